@@ -1,0 +1,659 @@
+// dram read channel of one cro_mem client
+interface cro_mem_rd_if;
+  import cro_pkg::*;
+
+  logic       req_valid;
+  logic       req_ready;
+  mem_addr_t  req_addr;
+  mem_beats_t req_beats;
+  mem_tag_t   req_tag;
+
+  // no ready on the return path: a client issues only reads it can sink
+  logic       rsp_valid;
+  data_t      rsp_data;
+  mem_tag_t   rsp_tag;
+  logic       rsp_last;
+
+  modport client(
+      output req_valid,
+      output req_addr,
+      output req_beats,
+      output req_tag,
+      input req_ready,
+      input rsp_valid,
+      input rsp_data,
+      input rsp_tag,
+      input rsp_last
+  );
+
+  modport mem(
+      input req_valid,
+      input req_addr,
+      input req_beats,
+      input req_tag,
+      output req_ready,
+      output rsp_valid,
+      output rsp_data,
+      output rsp_tag,
+      output rsp_last
+  );
+
+  modport monitor(
+      input req_valid,
+      input req_ready,
+      input req_addr,
+      input req_beats,
+      input req_tag,
+      input rsp_valid,
+      input rsp_data,
+      input rsp_tag,
+      input rsp_last
+  );
+endinterface
+
+// dram write channel of one cro_mem client, one 64-byte beat per request
+interface cro_mem_wr_if;
+  import cro_pkg::*;
+
+  logic      req_valid;
+  logic      req_ready;
+  mem_addr_t req_addr;
+  data_t     req_data;
+  keep_t     req_strb;
+  logic      req_ack;
+  mem_tag_t  req_tag;
+
+  // completion of a beat that asked for one
+  logic      rsp_valid;
+  mem_tag_t  rsp_tag;
+
+  modport client(
+      output req_valid,
+      output req_addr,
+      output req_data,
+      output req_strb,
+      output req_ack,
+      output req_tag,
+      input req_ready,
+      input rsp_valid,
+      input rsp_tag
+  );
+
+  modport mem(
+      input req_valid,
+      input req_addr,
+      input req_data,
+      input req_strb,
+      input req_ack,
+      input req_tag,
+      output req_ready,
+      output rsp_valid,
+      output rsp_tag
+  );
+
+  modport monitor(
+      input req_valid,
+      input req_ready,
+      input req_addr,
+      input req_data,
+      input req_strb,
+      input req_ack,
+      input req_tag,
+      input rsp_valid,
+      input rsp_tag
+  );
+endinterface
+
+// axi4-stream with tkeep
+interface cro_axis_if #(
+    parameter int DATA_BITS = cro_pkg::DATA_W,
+    parameter int USER_BITS = 1
+);
+  logic                   tvalid;
+  logic                   tready;
+  logic [  DATA_BITS-1:0] tdata;
+  logic [DATA_BITS/8-1:0] tkeep;
+  logic                   tlast;
+  logic [  USER_BITS-1:0] tuser;
+
+  modport source(
+      output tvalid,
+      output tdata,
+      output tkeep,
+      output tlast,
+      output tuser,
+      input tready
+  );
+
+  modport sink(input tvalid, input tdata, input tkeep, input tlast, input tuser, output tready);
+
+  modport monitor(input tvalid, input tready, input tdata, input tkeep, input tlast, input tuser);
+endinterface
+
+// parsed descriptors from a port, with slot re-reads for parked requests
+interface cro_desc_if;
+  import cro_pkg::*;
+
+  logic  valid;
+  logic  ready;
+  desc_t desc;
+
+  // re-read of a slot's descriptor, answered after a fixed latency
+  logic  reread_valid;
+  logic  reread_ready;
+  slot_t reread_slot;
+  logic  reread_rsp_valid;
+  desc_t reread_rsp_desc;
+
+  modport parse(
+      output valid,
+      output desc,
+      input ready,
+      input reread_valid,
+      input reread_slot,
+      output reread_ready,
+      output reread_rsp_valid,
+      output reread_rsp_desc
+  );
+
+  modport pipe(
+      input valid,
+      input desc,
+      output ready,
+      output reread_valid,
+      output reread_slot,
+      input reread_ready,
+      input reread_rsp_valid,
+      input reread_rsp_desc
+  );
+
+  modport monitor(
+      input valid,
+      input ready,
+      input desc,
+      input reread_valid,
+      input reread_ready,
+      input reread_slot,
+      input reread_rsp_valid,
+      input reread_rsp_desc
+  );
+endinterface
+
+// verdicts into a port's verdict fifo, in pipeline order
+interface cro_verdict_if;
+  import cro_pkg::*;
+
+  logic     valid;
+  logic     ready;
+  verdict_t verdict;
+
+  modport pipe(output valid, output verdict, input ready);
+
+  modport parse(input valid, input verdict, output ready);
+
+  modport monitor(input valid, input ready, input verdict);
+endinterface
+
+// realigned payload from ring read-out, packed from byte 0
+interface cro_pay_if;
+  import cro_pkg::*;
+
+  logic      valid;
+  logic      ready;
+  data_t     data;
+  keep_t     keep;
+  logic      last;
+  pay_meta_t meta;
+
+  modport source(output valid, output data, output keep, output last, output meta, input ready);
+
+  modport sink(input valid, input data, input keep, input last, input meta, output ready);
+
+  modport monitor(input valid, input ready, input data, input keep, input last, input meta);
+endinterface
+
+// cut-through verdict notice to a lane, for its count and the context prefetch
+interface cro_notice_if;
+  import cro_pkg::*;
+
+  logic     valid;
+  flow_id_t flow_id;
+  logic     dir;
+  logic     ctx_valid;
+  logic     end_of_stream;
+  logic     abort;
+
+  modport pipe(
+      output valid,
+      output flow_id,
+      output dir,
+      output ctx_valid,
+      output end_of_stream,
+      output abort
+  );
+
+  modport lane(
+      input valid,
+      input flow_id,
+      input dir,
+      input ctx_valid,
+      input end_of_stream,
+      input abort
+  );
+endinterface
+
+// bounded request slot into the lookup arbiter
+interface cro_req_if;
+  import cro_pkg::*;
+
+  logic     valid;
+  logic     ready;
+  ctl_req_t req;
+
+  modport source(output valid, output req, input ready);
+
+  modport pipe(input valid, input req, output ready);
+
+  modport monitor(input valid, input ready, input req);
+endinterface
+
+// cro_flow to cro_fcache lookups
+interface cro_lookup_if;
+  import cro_pkg::*;
+
+  logic      valid;
+  logic      ready;
+  pipe_req_t req;
+
+  modport flow (output valid, output req, input ready);
+
+  modport fcache(input valid, input req, output ready);
+
+  modport monitor(input valid, input ready, input req);
+endinterface
+
+// cro_fcache and the table engine: misses, fills, rehomes, claim release
+interface cro_table_if;
+  import cro_pkg::*;
+
+  logic                      miss_valid;
+  logic                      miss_ready;
+  logic         [MISS_W-1:0] miss_entry;
+  flow_key_t                 miss_key;
+  bucket_t                   miss_bucket1;
+  bucket_t                   miss_bucket2;
+  logic                      miss_may_create;
+
+  logic                      fill_valid;
+  logic         [MISS_W-1:0] fill_entry;
+  lookup_e                   fill_status;
+  flow_record_t              fill_record;
+  home_t                     fill_home;
+
+  logic                      rehome_valid;
+  logic                      rehome_ready;
+  flow_key_t                 rehome_key;
+  home_t                     rehome_from;
+  home_t                     rehome_to;
+
+  logic                      rehome_ack_valid;
+  logic                      rehome_ack_cached;
+  flow_record_t              rehome_ack_record;
+
+  logic                      unpin_valid;
+  flow_key_t                 unpin_key;
+
+  logic                      claim_release_valid;
+  bucket_t                   claim_release_bucket;
+
+  modport fcache(
+      output miss_valid,
+      output miss_entry,
+      output miss_key,
+      output miss_bucket1,
+      output miss_bucket2,
+      output miss_may_create,
+      input miss_ready,
+      input fill_valid,
+      input fill_entry,
+      input fill_status,
+      input fill_record,
+      input fill_home,
+      input rehome_valid,
+      input rehome_key,
+      input rehome_from,
+      input rehome_to,
+      output rehome_ready,
+      output rehome_ack_valid,
+      output rehome_ack_cached,
+      output rehome_ack_record,
+      input unpin_valid,
+      input unpin_key,
+      output claim_release_valid,
+      output claim_release_bucket
+  );
+
+  modport table_engine(
+      input miss_valid,
+      input miss_entry,
+      input miss_key,
+      input miss_bucket1,
+      input miss_bucket2,
+      input miss_may_create,
+      output miss_ready,
+      output fill_valid,
+      output fill_entry,
+      output fill_status,
+      output fill_record,
+      output fill_home,
+      output rehome_valid,
+      output rehome_key,
+      output rehome_from,
+      output rehome_to,
+      input rehome_ready,
+      input rehome_ack_valid,
+      input rehome_ack_cached,
+      input rehome_ack_record,
+      output unpin_valid,
+      output unpin_key,
+      input claim_release_valid,
+      input claim_release_bucket
+  );
+endinterface
+
+// tcpst: fixed-latency pure function of record, request, time and configuration
+interface cro_tcpst_if;
+  import cro_pkg::*;
+
+  logic       in_valid;
+  tcpst_in_t  in_data;
+  logic       out_valid;
+  tcpst_out_t out_data;
+
+  modport pipe(output in_valid, output in_data, input out_valid, input out_data);
+
+  modport tcpst(input in_valid, input in_data, output out_valid, output out_data);
+endinterface
+
+// record write-back into the fcache line, which ends the flow's hazard
+interface cro_wb_if;
+  import cro_pkg::*;
+
+  logic               valid;
+  fcache_set_t        set;
+  logic         [1:0] way;
+  flow_record_t       record;
+  logic               delete_flow;
+  flow_key_t          key;
+
+  modport pipe(output valid, output set, output way, output record, output delete_flow, output key);
+
+  modport fcache(input valid, input set, input way, input record, input delete_flow, input key);
+endinterface
+
+// dispatch to cro_seg, completed inside the flow's hazard window
+interface cro_seg_if;
+  import cro_pkg::*;
+
+  logic     op_valid;
+  logic     op_ready;
+  seg_op_t  op;
+  logic     res_valid;
+  seg_res_t res;
+
+  modport pipe(output op_valid, output op, input op_ready, input res_valid, input res);
+
+  modport seg(input op_valid, input op, output op_ready, output res_valid, output res);
+endinterface
+
+// block and segment-array allocation from cro_buf
+interface cro_buf_if;
+  import cro_pkg::*;
+
+  logic       block_alloc_valid;
+  logic       block_alloc_ready;
+  block_ptr_t block_alloc_ptr;
+  logic       block_free_valid;
+  logic       block_free_ready;
+  block_ptr_t block_free_ptr;
+  logic       array_alloc_valid;
+  logic       array_alloc_ready;
+  seg_ptr_t   array_alloc_ptr;
+  logic       array_free_valid;
+  logic       array_free_ready;
+  seg_ptr_t   array_free_ptr;
+  logic       pressure;
+
+  modport client(
+      input block_alloc_valid,
+      output block_alloc_ready,
+      input block_alloc_ptr,
+      output block_free_valid,
+      input block_free_ready,
+      output block_free_ptr,
+      input array_alloc_valid,
+      output array_alloc_ready,
+      input array_alloc_ptr,
+      output array_free_valid,
+      input array_free_ready,
+      output array_free_ptr,
+      input pressure
+  );
+
+  modport pool(
+      output block_alloc_valid,
+      input block_alloc_ready,
+      output block_alloc_ptr,
+      input block_free_valid,
+      output block_free_ready,
+      input block_free_ptr,
+      output array_alloc_valid,
+      input array_alloc_ready,
+      output array_alloc_ptr,
+      input array_free_valid,
+      output array_free_ready,
+      input array_free_ptr,
+      output pressure
+  );
+endinterface
+
+// ready-list pops and slot extensions between cro_seg and a lane's drain slots
+interface cro_drain_if;
+  import cro_pkg::*;
+
+  logic pop_valid;
+  logic pop_ready;
+  drain_t pop;
+
+  logic extend_valid;
+  logic extend_dir;
+  flow_id_t extend_flow_id;
+  seq_t extend_stop;
+
+  modport seg(
+      output pop_valid,
+      output pop,
+      input pop_ready,
+      output extend_valid,
+      output extend_dir,
+      output extend_flow_id,
+      output extend_stop
+  );
+
+  modport lane(
+      input pop_valid,
+      input pop,
+      output pop_ready,
+      input extend_valid,
+      input extend_dir,
+      input extend_flow_id,
+      input extend_stop
+  );
+endinterface
+
+// configuration down, status up
+interface cro_cfg_if;
+  import cro_pkg::*;
+
+  cfg_t    cfg;
+  status_t status;
+
+  modport csr(output cfg, input status);
+
+  modport unit(input cfg);
+endinterface
+
+// rare-condition events into the event queue, never back-pressured
+interface cro_event_if;
+  import cro_pkg::*;
+
+  logic   valid;
+  event_t event_data;
+
+  modport source(output valid, output event_data);
+
+  modport sink(input valid, input event_data);
+endinterface
+
+// statistics counter increments
+interface cro_stat_if #(
+    parameter int COUNT = 1
+);
+  logic [COUNT-1:0]       inc;
+  logic [COUNT-1:0][15:0] amount;
+
+  modport source(output inc, output amount);
+
+  modport sink(input inc, input amount);
+endinterface
+
+// axi4 manager port to the dram controller
+interface cro_axi_if;
+  import cro_pkg::*;
+
+  logic      [MEM_ID_W-1:0] awid;
+  mem_addr_t                awaddr;
+  logic      [         7:0] awlen;
+  logic      [         2:0] awsize;
+  logic      [         1:0] awburst;
+  logic                     awvalid;
+  logic                     awready;
+  data_t                    wdata;
+  keep_t                    wstrb;
+  logic                     wlast;
+  logic                     wvalid;
+  logic                     wready;
+  logic      [MEM_ID_W-1:0] bid;
+  logic      [         1:0] bresp;
+  logic                     bvalid;
+  logic                     bready;
+  logic      [MEM_ID_W-1:0] arid;
+  mem_addr_t                araddr;
+  logic      [         7:0] arlen;
+  logic      [         2:0] arsize;
+  logic      [         1:0] arburst;
+  logic                     arvalid;
+  logic                     arready;
+  logic      [MEM_ID_W-1:0] rid;
+  data_t                    rdata;
+  logic      [         1:0] rresp;
+  logic                     rlast;
+  logic                     rvalid;
+  logic                     rready;
+
+  modport manager(
+      output awid,
+      output awaddr,
+      output awlen,
+      output awsize,
+      output awburst,
+      output awvalid,
+      input awready,
+      output wdata,
+      output wstrb,
+      output wlast,
+      output wvalid,
+      input wready,
+      input bid,
+      input bresp,
+      input bvalid,
+      output bready,
+      output arid,
+      output araddr,
+      output arlen,
+      output arsize,
+      output arburst,
+      output arvalid,
+      input arready,
+      input rid,
+      input rdata,
+      input rresp,
+      input rlast,
+      input rvalid,
+      output rready
+  );
+
+  modport subordinate(
+      input awid,
+      input awaddr,
+      input awlen,
+      input awsize,
+      input awburst,
+      input awvalid,
+      output awready,
+      input wdata,
+      input wstrb,
+      input wlast,
+      input wvalid,
+      output wready,
+      output bid,
+      output bresp,
+      output bvalid,
+      input bready,
+      input arid,
+      input araddr,
+      input arlen,
+      input arsize,
+      input arburst,
+      input arvalid,
+      output arready,
+      output rid,
+      output rdata,
+      output rresp,
+      output rlast,
+      output rvalid,
+      input rready
+  );
+
+  modport monitor(
+      input awid,
+      input awaddr,
+      input awlen,
+      input awsize,
+      input awburst,
+      input awvalid,
+      input awready,
+      input wdata,
+      input wstrb,
+      input wlast,
+      input wvalid,
+      input wready,
+      input bid,
+      input bresp,
+      input bvalid,
+      input bready,
+      input arid,
+      input araddr,
+      input arlen,
+      input arsize,
+      input arburst,
+      input arvalid,
+      input arready,
+      input rid,
+      input rdata,
+      input rresp,
+      input rlast,
+      input rvalid,
+      input rready
+  );
+endinterface
