@@ -1,0 +1,209 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work, by working concrete
+cases through it, and each fault found is listed below with its fix and the test or run that will
+cover it. Rules R16 to R21 came from a second pass over the revised plan and are specified in
+:doc:`interface`.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two SYNs of new flows that hash to the same bucket miss together, both see the same way
+       free, and both records are given that way. The later write-back of one overwrites the
+       other.
+     - Data corruption
+     - Choosing a free way claims the bucket until the new record's key and valid bit are in DRAM.
+       Other free-way choices and displacements check the claims.
+     - planned: concurrent and back-to-back SYNs of flows sharing a bucket on a 2^10-bucket table;
+       Murphi model run
+   * - R2
+     - A displacement reads a victim's record from DRAM while a newer dirty copy sits in the
+       record cache. The cache writes the newer copy to the new slot, and the engine then writes
+       its stale copy over it.
+     - Data corruption
+     - The rehome acknowledgement returns the cached copy and pins the line until the engine's
+       writes are issued. Without a cached copy the engine reads the old slot again after the
+       acknowledgement.
+     - planned: the Murphi counterexample replayed as a directed test, a dirty victim displaced
+       while its cache set evicts
+   * - R3
+     - In context mode, one direction sending a packet every 19 cycles waits for the scanner's
+       context of each burst before the next, so any return latency above about 9 cycles backs up
+       the lane, the ring and ingress.
+     - Throughput
+     - Ready data of the same direction continues the open burst, and a burst whose context is
+       still outstanding steps aside into a per-direction side queue so other directions pass.
+     - planned: single-direction trains of 65-byte and 600-byte frames at line rate with context
+       return latencies of 20 and 100 cycles
+   * - R4
+     - An in-order fragmented datagram is drained from DRAM while the next unfragmented packet of
+       the direction is cut through and reaches the scanner first.
+     - Wrong delivery
+     - An in-order reassembled datagram always goes through a one-segment array and a drain, so
+       later packets of the direction queue behind it.
+     - planned: an in-order fragmented datagram followed at once by an in-order packet, IPv4 and
+       IPv6
+   * - R5
+     - A packet of a cached flow waits about 150 cycles in the ring behind a packet whose record
+       is being fetched, missing the 48-cycle latency target.
+     - Latency target
+     - Read-out follows verdict order. Pass-through keeps the order of each flow and of the
+       packets that bypass the lookup, not the order of the port.
+     - planned: latency of a cached-flow packet measured behind a record miss and behind a
+       9,600-byte frame
+   * - R6
+     - After a fill moves the in-order point by 60 KB, the TCP checks still use the old point:
+       in-window packets are rejected, and a RST at the old point is accepted while the exact one
+       is not.
+     - Wrong delivery
+     - Every segment-store result returns the new in-order point, which the record write-back
+       stores within the flow's hazard window.
+     - planned: valid RST with eight segments buffered after a fill, a RST at the stale point
+       rejected, window checks after a large fill at scale 14
+   * - R7
+     - A flow is deleted while its flush waits for a drain slot. Its segment array and handle are
+       reused by a new flow, and the late drain reads garbage, frees blocks twice and writes
+       another flow's context.
+     - Data corruption, hang
+     - Deletion marks a queued or draining array dying. The last drain-done frees the array and
+       then the handle, and drain-done is matched by flow generation.
+     - planned: RST flush with every drain slot busy and a close timeout shorter than the drain,
+       then a new flow on the same 5-tuple
+   * - R8
+     - A fast direction with one reordered packet keeps every later packet behind a drain that
+       reads one scattered block per DRAM round trip, about 6.5 Gb/s, until the quota is reached.
+     - Throughput
+     - Consecutive block allocation and whole link-line reads first reduced it. Superseded by the
+       index nodes of R17.
+     - planned: single-direction drain rate for consecutive and scattered blocks
+   * - R9
+     - A picked-up connection with window scale 7 has every packet beyond the unscaled window
+       rejected, and its stream stops without a gap marker.
+     - Wrong delivery
+     - A picked-up direction's scale is unknown and it is checked against 65,535 x 2^14. PAWS
+       starts from the first timestamp seen.
+     - planned: midstream pickup of a scale-7 connection with one lost packet
+   * - R10
+     - 4,096 datagrams in 1,024 fixed sets overflow sets with half the table free, and a
+       9,216-byte datagram in 8-byte fragments exceeds any fixed fragment list.
+     - Wrong delivery
+     - Descriptors come from a free list behind two-choice tags with spare ways and a stash. Each
+       descriptor has a coverage bitmap in 8-byte units and an offset-indexed block table.
+     - planned: 4,096 concurrent datagrams, and a 9,216-byte datagram in 8-byte fragments in random
+       order
+   * - R11
+     - With a pool block per segment array, one-packet segments of 64 to 1,460 bytes give 66.5%
+       utilization at one hole and 79.9% at four.
+     - Target missed
+     - Segment arrays have their own region and free stack, so pool blocks hold payload only. The
+       array overhead is reported beside the figure.
+     - planned: utilization measured at one to eight holes with that segment mix
+   * - R12
+     - Packets that close a hole on a cached flow go through DRAM and take at least 240 cycles to
+       reach the scanner.
+     - Latency target
+     - Narrow and fill packets are cut through when no drain is queued or running, and the head
+       segment's drain is created after the fill packet's verdict.
+     - planned: latency of hole-closing in-order packets at 5% and 10% out of order
+   * - R13
+     - Popping the drain ready list from DRAM allows 3.2 million drains a second per lane against
+       14.7 million fills at 10% out of order with 65-byte frames.
+     - Target missed
+     - An on-chip ready FIFO of 64 handles per lane spills to DRAM only when full, and each lane
+       has at least 16 drain slots.
+     - planned: line rate at 10% out of order with 65-byte frames and 1,024 flows
+   * - R14
+     - The slot tables, 512 entries of at least 564 bits, were missing from the SRAM budget and
+       push it past 6 Mbit.
+     - SRAM overflow
+     - The parser applies the IPv6 digest and the policy lookup so an entry is about 360 bits, and
+       parking structures hold slot indices. The budget is about 5.8 Mbit.
+     - planned: the memory report of make synth
+   * - R15
+     - With 1,024 flows and 256 context cache entries, most bursts miss their context slot and wait
+       a DRAM round trip. Caching a context for every cached record would take 8.4 Mbit.
+     - Latency target at risk
+     - No change. A cached flow is defined as one whose record and context slot are both on chip,
+       and the figure with a context miss is reported beside the target.
+     - planned: latency with the context slot cached and with it missing
+   * - R16
+     - In context mode a fill packet steps aside into its direction's side queue to wait for a
+       context return. The lane has already counted it, so the drain it created starts and its
+       bytes reach the scanner before the fill packet's.
+     - Wrong delivery
+     - A drain starts only once its recorded cut-through count has been delivered and its
+       direction's side queue is empty.
+     - planned: context mode with a 100-cycle context return, a hole filled while the previous
+       burst's context is outstanding, offsets checked in order
+   * - R17
+     - With one link entry per block, a drain of blocks scattered over a fragmented pool reads one
+       block per DRAM round trip, so one direction cannot keep up with its lane.
+     - Throughput
+     - Blocks are listed in chained 256-byte index nodes of 31 entries, so one read yields up to 31
+       blocks wherever they lie.
+     - planned: single-direction drain rate on a pool fragmented by random frees, against the lane
+       rate
+   * - R18
+     - A last-wins retransmission overlaps bytes more than 64 blocks into a segment. The bounded
+       walk resolves it first-wins without a compare, so the policy is broken and a difference goes
+       unreported.
+     - Wrong delivery
+     - Each segment has a root node keyed by start sequence above its leaf nodes, so any byte is
+       found in two dependent reads. The walk bound is removed and the quota is capped at 961
+       blocks.
+     - planned: differing last-wins and first-wins retransmissions at the start, middle and end of
+       a 240 KB segment
+   * - R19
+     - A packet overlaps bytes whose store plan has not yet issued its writes. The compare reads
+       stale DRAM, or a last-wins overwrite is later overwritten by the earlier plan's writes.
+     - Data corruption
+     - Overlap compares and in-place overwrites wait until every earlier store plan covering the
+       bytes has issued its writes, parking only that direction.
+     - planned: back-to-back overlapping out-of-order packets of one direction under AXI write
+       backpressure, under both policies
+   * - R20
+     - A client reconnects on a 5-tuple shortly after a RST. Its SYN finds the reset flow and every
+       packet is passed as reset until the close timeout, so the new connection is never scanned.
+     - Missed delivery
+     - An initial SYN on a reset or fully closed flow deletes it and creates a new flow with a new
+       handle and generation in the same pipeline operation.
+     - planned: RST followed at once by a SYN and data on the same 5-tuple, with and without the
+       old flow's drain still running
+   * - R21
+     - A reassembled datagram that overlaps buffered bytes is linked in without a copy, so its
+       blocks cannot carry the buffered bytes that first-wins keeps, and the blocks it replaces
+       leak.
+     - Wrong delivery, leak
+     - The overlapped bytes are compared, winning buffered bytes are copied into the datagram's
+       blocks before they are linked, and the replaced blocks are freed.
+     - planned: a fragmented datagram overlapping a buffered segment with differing bytes, under
+       both policies, with the free block count checked after the flow is deleted
+
+Model runs
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Model
+     - Findings
+     - Run
+   * - Flow-record messages between the table engine, the record cache and DRAM (claims, rehome,
+       write-back)
+     - R1, R2
+     - planned: make model
+   * - Lookup pipeline with the hazard table and miss entries, cycle by cycle
+     - R1, R2
+     - planned: make model

@@ -1,0 +1,1401 @@
+Interface
+=========
+
+``cro_tre`` receives two 100GbE packet streams on 512-bit AXI4-Stream ports and forwards every
+frame, unchanged, on the pass-through stream of the same port with a flow ID and a reason code.
+The payload of every tracked TCP direction leaves on one of two scanner lanes as an in-order byte
+stream, with the scanner's saved context or the last delivered bytes at the start of each burst.
+Flow records, out-of-order payload and scanner contexts are held in DRAM behind two AXI4 manager
+ports. Software configures the block and reads its counters and events through an AXI4-Lite port.
+Every port runs on ``clk`` (384 MHz).
+
+This chapter specifies what is visible at the ports and registers. The internal structure is
+described in :doc:`design`.
+
+Ports
+-----
+
+Port names are flat. Where a group exists once per port or lane, the prefix carries the index
+(``s0_rx_tdata``, ``s1_rx_tdata``). All AXI signals follow the AXI4 and AXI4-Stream protocols,
+so a valid signal, once asserted, stays asserted with its payload stable until the handshake.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========  =========  =====  =====================================================================
+Port      Direction  Width  Description
+========  =========  =====  =====================================================================
+clk       in         1      Clock of every port, 384 MHz
+rst_n     in         1      Reset, active low, sampled on ``clk``
+irq       out        1      Interrupt, level, high while an unmasked interrupt source is set
+========  =========  =====  =====================================================================
+
+Ingress (s0_rx, s1_rx)
+~~~~~~~~~~~~~~~~~~~~~~
+
+============  =========  =====  =================================================================
+Port          Direction  Width  Description
+============  =========  =====  =================================================================
+s*_rx_tdata   in         512    Frame bytes, byte 0 of the beat in bits 7:0
+s*_rx_tkeep   in         64     Byte enables, contiguous from bit 0, all ones except on the last
+                                beat of a frame
+s*_rx_tlast   in         1      Last beat of a frame
+s*_rx_tuser   in         1      MAC error, valid on the last beat only
+s*_rx_tvalid  in         1      Beat valid
+s*_rx_tready  out        1      Beat accepted
+============  =========  =====  =================================================================
+
+A frame is the Ethernet frame from the destination MAC address up to and excluding the FCS. Frames
+of 14 to 9,600 bytes are accepted. A frame longer than 9,600 bytes is accepted in full at the port,
+dropped, counted under ``REASON_OVERSIZE`` and reported by ``EVENT_OVERSIZE``. It does not appear on
+pass-through.
+
+Pass-through (m0_pt, m1_pt)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============  =========  =====  =================================================================
+Port          Direction  Width  Description
+============  =========  =====  =================================================================
+m*_pt_tdata   out        512    Frame bytes as received
+m*_pt_tkeep   out        64     As received
+m*_pt_tlast   out        1      As received
+m*_pt_tuser   out        40     ``pt_user_t``, the same value on every beat of a frame
+m*_pt_tvalid  out        1      Beat valid
+m*_pt_tready  in         1      Beat accepted
+============  =========  =====  =================================================================
+
+Every frame received on ``s<n>_rx`` leaves on ``m<n>_pt`` with the same bytes and beat boundaries,
+apart from oversize frames. Holding ``m<n>_pt_tready`` low stalls the read-out of port n, which in
+turn stalls that port's scanner traffic and, once the packet ring is full, its ingress.
+
+.. list-table:: pt_user_t (40 bits)
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Bits
+     - Field
+     - Description
+   * - 39
+     - flow_valid
+     - The frame belongs to a tracked flow, and flow_id and dir are valid. Zero for every frame
+       whose reason is decided by the parser, for ``REASON_TABLE_FULL``, and for
+       ``REASON_NO_FLOW`` when no flow exists.
+   * - 38:29
+     - flow_id.gen
+     - Generation of the flow handle
+   * - 28:7
+     - flow_id.handle
+     - Flow handle
+   * - 6
+     - dir
+     - Direction of the frame within its flow, 0 for the initiator's direction
+   * - 5:0
+     - reason
+     - ``reason_e`` code, see `Reason codes`_
+
+When flow_valid is 0, flow_id and dir are 0.
+
+Scanner lanes (m0_scan, m1_scan)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  =========  =====  ===============================================================
+Port            Direction  Width  Description
+==============  =========  =====  ===============================================================
+m*_scan_tdata   out        512    Stream bytes packed from byte 0
+m*_scan_tkeep   out        64     Byte enables, contiguous from bit 0
+m*_scan_tlast   out        1      Last beat of a burst
+m*_scan_tuser   out        71     ``scan_user_t``
+m*_scan_tvalid  out        1      Beat valid
+m*_scan_tready  in         1      Beat accepted
+==============  =========  =====  ===============================================================
+
+.. list-table:: scan_user_t (71 bits)
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Bits
+     - Field
+     - Description
+   * - 70:61
+     - flow_id.gen
+     - Generation of the flow handle
+   * - 60:39
+     - flow_id.handle
+     - Flow handle
+   * - 38
+     - dir
+     - Direction
+   * - 37:6
+     - offset
+     - Stream offset of the first byte of the beat (for a context beat, of the first data byte
+       that follows it)
+   * - 5
+     - gap
+     - Bytes between the end of the previous data beat of this direction and ``offset`` were not
+       delivered
+   * - 4:3
+     - kind
+     - ``beat_kind_e``: 0 data, 1 context, 2 replay
+   * - 2
+     - fresh
+     - Context beat only. The direction has no saved context and tdata is zero.
+   * - 1
+     - end_of_stream
+     - The direction's stream ended at a FIN. Set on the last beat of its final burst.
+   * - 0
+     - abort
+     - The direction's stream ended without a FIN. Set on the last beat of its final burst.
+
+The beat kinds and the rules a scanner model checks are given in `Scanner streams`_.
+
+Context return (s0_ctx, s1_ctx)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  =========  =====  ================================================================
+Port           Direction  Width  Description
+=============  =========  =====  ================================================================
+s*_ctx_tdata   in         512    The 64-byte scanner context after a burst
+s*_ctx_tuser   in         33     ``ctx_user_t``
+s*_ctx_tlast   in         1      Always 1, one beat per context
+s*_ctx_tvalid  in         1      Context valid
+s*_ctx_tready  out        1      Context accepted
+=============  =========  =====  ================================================================
+
+.. list-table:: ctx_user_t (33 bits)
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Bits
+     - Field
+     - Description
+   * - 32:23
+     - flow_id.gen
+     - Generation, as in the burst
+   * - 22:1
+     - flow_id.handle
+     - Handle, as in the burst
+   * - 0
+     - dir
+     - Direction, as in the burst
+
+``s<n>_ctx`` carries the contexts of the bursts sent on ``m<n>_scan``. There is no tkeep, and all
+64 bytes are stored.
+
+DRAM (m0_axi, m1_axi)
+~~~~~~~~~~~~~~~~~~~~~
+
+Each port is an AXI4 manager with 512-bit data. Signals not listed (lock, cache, prot, qos, region,
+user) are not present and the subordinate must take their default values.
+
+================  =========  =====  ================================================================
+Port              Direction  Width  Description
+================  =========  =====  ================================================================
+m*_axi_awid       out        8      Write ID
+m*_axi_awaddr     out        40     Byte address, 64-byte aligned
+m*_axi_awlen      out        8      Beats minus one, 0 to 3
+m*_axi_awsize     out        3      Always 6 (64 bytes)
+m*_axi_awburst    out        2      Always 1 (INCR)
+m*_axi_awvalid    out        1
+m*_axi_awready    in         1
+m*_axi_wdata      out        512
+m*_axi_wstrb      out        64     Byte strobes, any pattern
+m*_axi_wlast      out        1
+m*_axi_wvalid     out        1
+m*_axi_wready     in         1
+m*_axi_bid        in         8
+m*_axi_bresp      in         2
+m*_axi_bvalid     in         1
+m*_axi_bready     out        1      Always 1 outside reset
+m*_axi_arid       out        8      Read ID
+m*_axi_araddr     out        40     Byte address, 64-byte aligned
+m*_axi_arlen      out        8      Beats minus one, 0 to 3
+m*_axi_arsize     out        3      Always 6
+m*_axi_arburst    out        2      Always 1 (INCR)
+m*_axi_arvalid    out        1
+m*_axi_arready    in         1
+m*_axi_rid        in         8
+m*_axi_rdata      in         512
+m*_axi_rresp      in         2
+m*_axi_rlast      in         1
+m*_axi_rvalid     in         1
+m*_axi_rready     out        1      Always 1 outside reset
+================  =========  =====  ================================================================
+
+The use of these ports is specified in `DRAM`_.
+
+Registers (s_csr)
+~~~~~~~~~~~~~~~~~
+
+================  =========  =====  ================================================================
+Port              Direction  Width  Description
+================  =========  =====  ================================================================
+s_csr_awaddr      in         16     Byte address, bits 1:0 ignored
+s_csr_awprot      in         3      Ignored
+s_csr_awvalid     in         1
+s_csr_awready     out        1
+s_csr_wdata       in         32
+s_csr_wstrb       in         4      Byte strobes
+s_csr_wvalid      in         1
+s_csr_wready      out        1
+s_csr_bresp       out        2      OKAY, or SLVERR when the write changed nothing
+s_csr_bvalid      out        1
+s_csr_bready      in         1
+s_csr_araddr      in         16     Byte address, bits 1:0 ignored
+s_csr_arprot      in         3      Ignored
+s_csr_arvalid     in         1
+s_csr_arready     out        1
+s_csr_rdata       out        32
+s_csr_rresp       out        2      OKAY, or SLVERR for an unmapped address
+s_csr_rvalid      out        1
+s_csr_rready      in         1
+================  =========  =====  ================================================================
+
+Reset and bring-up
+------------------
+
+The block has one clock domain, so a reset always resets all of it. ``rst_n`` is sampled on
+``clk`` and passes through a two-stage reset synchronizer. While
+``rst_n`` is low, and for the two cycles after it is first sampled high, every ready and valid
+output of the block is low, so no port accepts or offers a transfer. These outputs are gated with
+``rst_n`` directly, so they fall in the cycle ``rst_n`` falls. The MACs, the scanner and the DRAM
+controller must be reset together with the block.
+
+The register port accepts an access in the first cycle after reset ends. An access that the
+manager presents while ``rst_n`` is still low, or in the two cycles after, is held by the manager
+and accepted once reset ends.
+
+After reset every register holds its reset value and the ingress ports hold ``tready`` low. Software
+brings the block up as follows:
+
+1. Write the size registers, the region bases, the hash keys and the digest key.
+2. Write the dynamic registers as needed (they can also be written later).
+3. Write ``CTRL.ENABLE`` = 1. The static registers are locked from this write on
+   (``STATUS.LOCKED``).
+4. The flow table clear sweep runs (``STATUS.CLEARING``). It writes every bucket of the configured
+   table to invalid records, so its length is proportional to 2^``TABLE_SIZE``.
+5. When the sweep ends, ``STATUS.READY`` and ``INT_STATUS.READY`` are set and both ingress ports
+   raise ``tready``.
+
+The block pool, the index nodes, the segment arrays and the handles need no clearing, because each
+allocator hands out never-used entries in ascending order before it reuses freed ones.
+
+Writing ``CTRL.ENABLE`` = 0 after bring-up pauses ingress. Each port lowers ``tready`` at the next
+frame boundary (immediately if no frame is in progress, otherwise after the frame's last beat) and
+``STATUS.READY`` falls. Everything already accepted is processed and delivered as usual, and timers
+keep running. Writing 1 again raises ``tready`` without a new sweep.
+
+A reset in mid-traffic loses all state. Frames in flight at every port are cut off (a stream may
+end without tlast), AXI transactions in flight are abandoned, and contexts not yet returned are
+forgotten. DRAM contents are not trusted after a reset. Software configures the block again, the
+flow table is cleared again and every allocator starts from its first entry, so nothing written
+before the reset is read before it has been written again.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Reserved bits read as zero and ignore
+writes. Byte strobes apply per byte, and a range check sees the value after the strobes are
+applied.
+
+=====  ==================================================================================
+Type   Meaning
+=====  ==================================================================================
+RO     Read only. A write changes nothing and is answered SLVERR.
+RW     Read and write. Takes effect as described for the register.
+RWS    Read and write until ``CTRL.ENABLE`` is first written 1, then locked until reset. A
+       write to a locked register changes nothing and is answered SLVERR.
+WO     Write only, reads as zero.
+RC     Read with a side effect as described for the register. A write is answered SLVERR.
+=====  ==================================================================================
+
+A write whose value is outside a field's range changes nothing and is answered SLVERR. A read
+or write of an unmapped address is answered SLVERR, and a read returns zero.
+
+The register port handles one read and one write at a time. Once a write's address has been
+accepted, ``awready`` stays low until the write's response has been taken, and ``wready`` behaves
+in the same way for its data. Once a read's address has been accepted, ``arready`` stays low until
+the read data has been taken. The address
+and data of a write may arrive in either order. A write is performed when both have been accepted,
+and a read when its address has been accepted. If a read and a write are performed in the same
+cycle, the write is performed first, so a read of the same address returns the new value.
+
+A dynamic (RW) register takes effect for the operations that start after the write is performed.
+An operation already under way when the write is performed uses either the old or the new value,
+and which one is free. Each register below states what counts as the start of its operation.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 14 44
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x43520100
+     - Identification, see below
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0x00000000
+     - Enable and midstream pickup
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0x00000000
+     - Bring-up and pressure status
+   * - 0x000C
+     - SCAN
+     - RW
+     - 0x00004000
+     - Scanner mode and replay length
+   * - 0x0010
+     - INT_STATUS
+     - RO
+     - 0x00000000
+     - Interrupt sources
+   * - 0x0014
+     - INT_MASK
+     - RW
+     - 0x0000000F
+     - Interrupt masks, 1 masks the source
+   * - 0x0018
+     - INT_CLEAR
+     - WO
+     - 0x00000000
+     - Write 1 to clear a sticky interrupt source
+   * - 0x0040
+     - TABLE_SIZE
+     - RWS
+     - 0x0000000A
+     - Flow table buckets as log2, bits 4:0, 10 to 20
+   * - 0x0044
+     - SEG_ARRAYS
+     - RWS
+     - 0x0000000A
+     - Segment arrays as log2, bits 4:0, 4 to 18
+   * - 0x0048
+     - POOL_BLOCKS
+     - RWS
+     - 0x00001000
+     - Pool blocks, bits 23:0, 256 to 2^23
+   * - 0x004C
+     - HANDLE_COUNT
+     - RWS
+     - 0x00001000
+     - Flow handles, bits 22:0, 64 to 2^22
+   * - 0x0050
+     - NODE_COUNT
+     - RWS
+     - 0x00001000
+     - Index nodes, bits 21:0, 64 to 2^21
+   * - 0x0080 to 0x00CC
+     - <region>_BASE_LO, <region>_BASE_HI
+     - RWS
+     - 0x00000000
+     - Region bases, see below
+   * - 0x0100 to 0x0114
+     - HASH_KEY1[0..5]
+     - RWS
+     - 0x00000000
+     - Bucket hash key 1, 192 bits
+   * - 0x0120 to 0x0134
+     - HASH_KEY2[0..5]
+     - RWS
+     - 0x00000000
+     - Bucket hash key 2, 192 bits
+   * - 0x0140 to 0x0154
+     - INDEX_KEY[0..5]
+     - RWS
+     - 0x00000000
+     - Record cache index key, 192 bits
+   * - 0x0160 to 0x018C
+     - DIGEST_KEY[0..11]
+     - RWS
+     - 0x00000000
+     - IPv6 address digest key, 384 bits
+   * - 0x0200
+     - TICK_CYCLES
+     - RW
+     - 384000
+     - Cycles per tick, bits 31:0 (0 and 1 both give a tick every cycle)
+   * - 0x0204
+     - IDLE_TIMEOUT
+     - RW
+     - 300000
+     - Idle timeout in ticks, bits 22:0, 0 disables it
+   * - 0x0208
+     - HALF_OPEN_TIMEOUT
+     - RW
+     - 30000
+     - Half-open timeout in ticks, bits 22:0, 0 disables it
+   * - 0x020C
+     - CLOSE_TIMEOUT
+     - RW
+     - 10000
+     - Close timeout in ticks, bits 22:0, 0 disables it
+   * - 0x0210
+     - FRAG_TIMEOUT
+     - RW
+     - 30000
+     - Fragment reassembly timeout in ticks, bits 22:0, 0 disables it
+   * - 0x0214
+     - SWEEP_INTERVAL
+     - RW
+     - 256
+     - Cycles between two background sweep reads, bits 15:0, 0 stops the sweep
+   * - 0x0218
+     - EMIT_QUANTUM
+     - RW
+     - 1024
+     - Bytes per scanner turn, bits 15:0, 64 to 65,535
+   * - 0x021C
+     - DIR_QUOTA
+     - RW
+     - 512
+     - Blocks a direction may hold, bits 23:0, 1 to 961
+   * - 0x0220
+     - LOW_WATERMARK
+     - RW
+     - 256
+     - Free blocks below which pressure flushing starts, bits 23:0
+   * - 0x0224
+     - HIGH_WATERMARK
+     - RW
+     - 512
+     - Free blocks above which pressure flushing stops, bits 23:0
+   * - 0x0300
+     - POLICY_DEFAULT
+     - RW
+     - 0x00000000
+     - Bit 0: overlap policy when no prefix matches, 0 first-wins, 1 last-wins
+   * - 0x0400 to 0x05FC
+     - POLICY[0..15]
+     - RW
+     - 0x00000000
+     - Overlap-policy table, 32 bytes per entry, see below
+   * - 0x0600
+     - EVENT_POP
+     - RC
+     - 0x00000000
+     - Pops the oldest event into EVENT_SEQ, EVENT_FLOW and EVENT_INFO
+   * - 0x0604
+     - EVENT_SEQ
+     - RO
+     - 0x00000000
+     - Sequence number of the popped event
+   * - 0x0608
+     - EVENT_FLOW
+     - RO
+     - 0x00000000
+     - Flow ID of the popped event
+   * - 0x060C
+     - EVENT_INFO
+     - RO
+     - 0x00000000
+     - Type, direction and detail of the popped event
+   * - 0x0610
+     - EVENT_COUNT
+     - RO
+     - 0x00000000
+     - Events in the queue, bits 8:0, 0 to 256
+   * - 0x0614
+     - EVENT_THRESHOLD
+     - RW
+     - 0x00000000
+     - Bits 7:0. ``INT_STATUS.EVENT`` is set while EVENT_COUNT exceeds it.
+   * - 0x1000 to 0x11FC
+     - STAT[0..63] LO, HI
+     - RO
+     - 0x00000000
+     - 64-bit statistics counters, 8 bytes each, see below
+
+ID and control
+~~~~~~~~~~~~~~
+
+======  =======  ======  ===============================================================
+Bits    Field    Reset   ID
+======  =======  ======  ===============================================================
+31:16   MAGIC    0x4352  Constant
+15:0    VERSION  0x0100  Register map version, major in bits 15:8 and minor in bits 7:0
+======  =======  ======  ===============================================================
+
+=====  ================  =====  ========================================================
+Bits   Field             Reset  CTRL
+=====  ================  =====  ========================================================
+0      ENABLE            0      Opens ingress. The first 1 locks the static registers and
+                                starts the clear sweep. 0 pauses ingress.
+1      MIDSTREAM         0      Midstream pickup. Takes effect for packets that reach the
+                                lookup after the write.
+=====  ================  =====  ========================================================
+
+=====  ========  ======================================================================
+Bits   Field     STATUS
+=====  ========  ======================================================================
+0      READY     ``CTRL.ENABLE`` is 1 and the clear sweep has finished, so ingress is
+                 open
+1      CLEARING  The clear sweep is running
+2      LOCKED    The static registers are locked
+3      PRESSURE  Free pool blocks fell below ``LOW_WATERMARK`` and have not yet risen
+                 above ``HIGH_WATERMARK``
+=====  ========  ======================================================================
+
+=====  =============  =====  =============================================================
+Bits   Field          Reset  SCAN
+=====  =============  =====  =============================================================
+0      MODE           0      0 context mode, 1 replay mode
+14:8   REPLAY_LENGTH  64     Replay bytes, 1 to 64
+=====  =============  =====  =============================================================
+
+A change of either SCAN field takes effect at each direction's next burst, counted from the cycle
+in which the burst's first beat is formed. A burst in progress finishes in the old mode.
+
+Interrupts
+~~~~~~~~~~
+
+INT_STATUS, INT_MASK and INT_CLEAR use the same bit positions. ``irq`` is driven by a flop and is
+high in the cycle after ``INT_STATUS & ~INT_MASK`` is nonzero. Writing 1 to a bit of INT_CLEAR clears that sticky source.
+A source that is set in the same cycle as it is cleared stays set.
+
+=====  ========  ======  ==============================================================
+Bits   Field     Kind    Set when
+=====  ========  ======  ==============================================================
+0      EVENT     level   EVENT_COUNT is greater than EVENT_THRESHOLD. Cleared by popping
+                         events, not by INT_CLEAR.
+1      OVERFLOW  sticky  An event was lost because the queue was full
+2      PRESSURE  sticky  Free pool blocks fell below ``LOW_WATERMARK``
+3      READY     sticky  The clear sweep finished
+=====  ========  ======  ==============================================================
+
+Sizes
+~~~~~
+
+The size registers are static (RWS). A value outside the range is rejected at the write, so the
+block cannot be enabled with an invalid size.
+
+=============  ======  =====================  ===============================================
+Register       Bits    Range                  Meaning
+=============  ======  =====================  ===============================================
+TABLE_SIZE     4:0     10 to 20               log2 of the number of flow-table buckets
+SEG_ARRAYS     4:0     4 to 18                log2 of the number of segment arrays
+POOL_BLOCKS    23:0    256 to 8,388,608       Number of 256-byte pool blocks
+HANDLE_COUNT   22:0    64 to 4,194,304        Number of flow handles, so of concurrent flows
+NODE_COUNT     21:0    64 to 2,097,152        Number of 256-byte index nodes
+=============  ======  =====================  ===============================================
+
+Region bases
+~~~~~~~~~~~~
+
+Each region base is a 40-bit byte address in two registers. ``<region>_BASE_LO`` holds address
+bits 31:12 in bits 31:12 (bits 11:0 read as zero, so every region is 4 KiB aligned) and
+``<region>_BASE_HI`` holds address bits 39:32 in bits 7:0. The regions and their sizes are given in
+`DRAM`_. Regions must not overlap. If they do, the contents of DRAM are undefined.
+
+========  ==========================  ==========================
+Offset    Register pair               Region
+========  ==========================  ==========================
+0x0080    FLOW_TABLE_BASE_LO, _HI     Flow table
+0x0088    BLOCK_POOL_BASE_LO, _HI     Block pool
+0x0090    LINK_TABLE_BASE_LO, _HI     Link table (index nodes)
+0x0098    BLOCK_STACK_BASE_LO, _HI    Block free stack
+0x00A0    SEG_ARRAY_BASE_LO, _HI      Segment arrays
+0x00A8    SEG_STACK_BASE_LO, _HI      Segment-array free stack
+0x00B0    HANDLE_STACK_BASE_LO, _HI   Handle free stack
+0x00B8    CONTEXT_BASE_LO, _HI        Context slots
+0x00C0    FRAG_BASE_LO, _HI           Fragment descriptors
+0x00C8    NODE_STACK_BASE_LO, _HI     Index-node free stack
+========  ==========================  ==========================
+
+The LO register is at the listed offset and the HI register 4 bytes above it.
+
+Keys
+~~~~
+
+The keys are static (RWS). Word k of a key is at the key's offset plus 4k and holds key bits
+32k+31 to 32k. The keys are used as described in `Flow key and hashes`_. They reset to zero, which
+is a valid but useless key (every flow hashes to bucket 0), so software must write random keys.
+
+Timeouts, limits and scheduling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tick is ``TICK_CYCLES`` cycles. A new prescaler value is used from the next tick. The four
+timeouts count ticks, and a timeout of 0 disables it. A timeout takes effect for every expiry check
+made after the write, including checks of flows that were last seen before it. The use of the
+timeouts is given in `Aging`_.
+
+``SWEEP_INTERVAL`` sets the cycles between two reads of the background sweep. The sweep reads one
+flow-table bucket and one fragment-table set per read, in ascending order, and wraps. A value of 0
+stops it. The new interval applies from the next read.
+
+``EMIT_QUANTUM`` is the number of data bytes a lane grants a direction per turn of its rotation.
+It takes effect at the next grant.
+
+``DIR_QUOTA`` is the number of pool blocks one direction may hold for out-of-order data. Its upper
+limit of 961 follows from the two-level segment index (31 leaf nodes of 31 blocks each). It takes
+effect at the next store of any direction. ``LOW_WATERMARK`` and ``HIGH_WATERMARK`` are compared
+with the number of free pool blocks at every allocation and free. Software should keep the low
+watermark below the high one. If it does not, each pressure check flushes at most one direction.
+
+Overlap-policy table
+~~~~~~~~~~~~~~~~~~~~
+
+Entry n occupies 32 bytes at 0x0400 + 32n.
+
+========  =========  =================================================================
+Offset    Register   Fields
+========  =========  =================================================================
++0x00     PREFIX0    Prefix bits 31:0
++0x04     PREFIX1    Prefix bits 63:32
++0x08     PREFIX2    Prefix bits 95:64
++0x0C     PREFIX3    Prefix bits 127:96
++0x10     CONTROL    See below
++0x14     Reserved   Up to +0x1C, reads as zero
+========  =========  =================================================================
+
+=====  ==========  ================================================================
+Bits   Field       CONTROL
+=====  ==========  ================================================================
+7:0    LENGTH      Prefix length, 0 to 32 for IPv4 and 0 to 128 for IPv6
+8      LAST_WINS   Policy, 0 first-wins, 1 last-wins
+30     IPV6        The entry matches IPv6 destinations, otherwise IPv4
+31     VALID       The entry takes part in lookups
+=====  ==========  ================================================================
+
+An IPv6 prefix is the address with its first byte on the wire in bits 127:120. An IPv4 prefix is
+held in bits 31:0 with its first byte in bits 31:24, and bits 127:32 are ignored. A prefix
+matches when its first LENGTH bits equal those of the packet's destination address and the family
+agrees, so a length of 0 matches every address of that family. Of the valid matching entries the
+longest prefix wins, and between equal lengths the lowest entry index wins. If none matches,
+``POLICY_DEFAULT`` applies.
+
+The policy of a packet is looked up once, while the parser handles the packet, so a table write
+takes effect for packets whose first beat arrives after the write. A packet already in the parser
+uses the old or the new table. To change an entry, software clears VALID, writes the prefix and
+then writes CONTROL with VALID set, because a lookup may otherwise see a partly written entry.
+
+Event queue
+~~~~~~~~~~~
+
+The event queue holds 256 events. Reading EVENT_POP removes the oldest event and copies it into
+EVENT_SEQ, EVENT_FLOW and EVENT_INFO, where it stays until the next read of EVENT_POP. The read
+returns bit 31 set and, in bits 8:0, the events left in the queue. When the queue is empty the read
+returns zero and EVENT_SEQ, EVENT_FLOW and EVENT_INFO are set to zero.
+
+========  =======  ======  ==========================================================
+Register  Bits     Field   Meaning
+========  =======  ======  ==========================================================
+POP       31       VALID   An event was popped
+POP       8:0      COUNT   Events left after the pop
+SEQ       31:0     SEQ     ``event_t.seq``
+FLOW      31:22    GEN     ``event_t.flow_id.gen``
+FLOW      21:0     HANDLE  ``event_t.flow_id.handle``
+INFO      31:27    KIND    ``event_t.kind`` (``event_e``)
+INFO      26       DIR     ``event_t.dir``
+INFO      25:0     DETAIL  ``event_t.detail``
+========  =======  ======  ==========================================================
+
+Events raised in the same cycle enter the queue in an order that is free. An event that finds the
+queue full is lost, counted in ``STAT_EVENT_OVERFLOWS`` and sets ``INT_STATUS.OVERFLOW``. A push
+in the same cycle as a pop from a full queue is not lost. The event types and their detail fields
+are given in `Events`_.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+Counter i has its low word at 0x1000 + 8i and its high word at 0x1004 + 8i. A read of any low word
+returns bits 31:0 and copies bits 63:32 of the same counter into one shadow register. A read of any
+high word returns the shadow register, so software reads the low word first. A read returns the
+counter as it was before the increments of the cycle in which the read is performed. Counters wrap
+at 2^64 and are cleared only by reset. Indices 18 to 31 and 55 to 63 are unmapped. The gauges
+(marked G) read a current level instead of a count, and their high word is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Index
+     - Name
+     - Counts
+   * - 0 to 17
+     - STAT_REASON_<reason>
+     - Frames leaving on either pass-through port with that reason code (index equals the code),
+       oversize frames under ``REASON_OVERSIZE``, and reassembled datagrams by the reason the lookup
+       gave them
+   * - 32, 33
+     - STAT_RX_PACKETS0, 1
+     - Frames received on port 0, 1, oversize and MAC-error frames included
+   * - 34, 35
+     - STAT_RX_BYTES0, 1
+     - Bytes received on port 0, 1 (bytes with tkeep set)
+   * - 36, 37
+     - STAT_CUT_BYTES0, 1
+     - Payload bytes delivered by cut-through on lane 0, 1
+   * - 38, 39
+     - STAT_DELIVERED_BYTES0, 1
+     - Bytes in data beats on lane 0, 1, cut-through and drained together
+   * - 40
+     - STAT_FCACHE_HITS
+     - Lookups that found their record in the record cache
+   * - 41
+     - STAT_FCACHE_MISSES
+     - Lookups that started or joined a record fetch
+   * - 42
+     - STAT_STASH_OCCUPANCY (G)
+     - Records in the 64-entry stash
+   * - 43
+     - STAT_FLOWS_CREATED
+     - Flows created
+   * - 44
+     - STAT_FLOWS_DELETED
+     - Flows deleted, their handle returned
+   * - 45, 46
+     - STAT_BACKPRESSURE0, 1
+     - Cycles with ``s<n>_rx_tvalid`` high and ``s<n>_rx_tready`` low while ``STATUS.READY`` is 1
+   * - 47
+     - STAT_EVENT_OVERFLOWS
+     - Events lost to a full queue
+   * - 48
+     - STAT_FREE_BLOCKS (G)
+     - Free pool blocks
+   * - 49
+     - STAT_FREE_NODES (G)
+     - Free index nodes
+   * - 50
+     - STAT_FREE_SEG_ARRAYS (G)
+     - Free segment arrays
+   * - 51, 52
+     - STAT_GAP_BYTES0, 1
+     - Bytes skipped by gap markers on lane 0, 1
+   * - 53, 54
+     - STAT_AXI_ERRORS0, 1
+     - SLVERR or DECERR responses on AXI port 0, 1
+
+At every point where no traffic is in flight, the free gauges equal their size registers minus the
+blocks, nodes and arrays held by buffered data and incomplete datagrams. After all flows have been
+deleted they equal the size registers.
+
+Flow key and hashes
+-------------------
+
+Both directions of a connection map to one flow key, ``flow_key_t`` (161 bits). The endpoint with
+the lower (address, port) pair, compared as unsigned numbers with the address first, is endpoint
+a. If both endpoints are equal, the source is endpoint a.
+
+=======  =========  ======================================================================
+Bits     Field      Value
+=======  =========  ======================================================================
+160      is_ipv6    1 for IPv6
+159:32   addr_pair  IPv4: zero in bits 159:96, address a in 95:64, address b in 63:32.
+                    IPv6: the digest of address a followed by address b.
+31:16    port_a     TCP port of endpoint a
+15:0     port_b     TCP port of endpoint b
+=======  =========  ======================================================================
+
+The hashes are Toeplitz hashes. For a key K of k bits and an input x of n bits, both taken from
+their most significant bit, the m-bit hash is the XOR, over every input bit i (i = 0 for the most
+significant) that is 1, of key bits k-1-i down to k-m-i taken as an m-bit value with bit k-1-i
+as its most significant bit. The keys and inputs are:
+
+=================  ===============  =====================  ======  =====================
+Hash               Key              Input                  Output  Use
+=================  ===============  =====================  ======  =====================
+IPv6 digest        DIGEST_KEY, 384  address a, address b   128     addr_pair of IPv6
+                                    (256 bits)
+Bucket hash 1      HASH_KEY1, 192   flow key (161 bits)    32      bits TABLE_SIZE-1:0
+Bucket hash 2      HASH_KEY2, 192   flow key               32      bits TABLE_SIZE-1:0
+Record cache set   INDEX_KEY, 192   flow key               32      bits 10:0
+=================  ===============  =====================  ======  =====================
+
+A flow's record is held in one of the four ways of either bucket, or in the 64-entry stash. A
+test that needs two flows in one bucket chooses keys whose hash 1 or hash 2 agree.
+
+The flow ID is {generation, handle}. Handles are handed out from 0 upward and then reused from a
+free stack, and a reused handle has its generation incremented modulo 1,024. Which handle a new
+flow receives is not specified further, so a testbench learns flow IDs from the output.
+
+Packet handling
+---------------
+
+Parsing
+~~~~~~~
+
+A frame is checked in the order below, and the first check that fails gives its reason code. A
+frame that passes every check is a TCP segment and enters the lookup, unless it is a fragment.
+
+1. The MAC error bit on the last beat (``REASON_MAC_ERROR``).
+2. The frame length, at most 9,600 bytes (``REASON_OVERSIZE``, frame dropped).
+3. The Ethernet header, with up to two VLAN tags of type 0x8100 or 0x88A8 in any combination. A
+   frame shorter than its Ethernet header is ``REASON_MALFORMED``. An ethertype other than 0x0800
+   or 0x86DD after at most two tags is ``REASON_NON_TCP``, so a third tag gives that code too.
+4. The IP header. A wrong version, an IPv4 header length below 5 words, or an IP length that is
+   shorter than the header or longer than the frame is ``REASON_MALFORMED``. An IPv6 payload
+   length of zero (jumbogram) is ``REASON_UNSUPPORTED``. IPv4 options are skipped unread.
+5. The IPv4 header checksum (``REASON_IP_CHECKSUM``).
+6. The IPv6 extension headers. Hop-by-hop, routing, destination options and fragment headers
+   are skipped. ESP (50), AH (51), mobility (135) and every other extension header are
+   ``REASON_UNSUPPORTED``, and a header that runs past the IP payload is ``REASON_MALFORMED``.
+7. The upper-layer protocol, which must be TCP (``REASON_NON_TCP``). This includes fragments of
+   non-TCP datagrams.
+8. Fragmentation (``REASON_FRAGMENT``). An IPv4 packet is a fragment when MF is set or its offset
+   is nonzero, and an IPv6 packet when its fragment header has a nonzero offset or M flag. An IPv6
+   fragment header with offset 0 and M clear is an atomic fragment, and the packet is handled as
+   unfragmented.
+9. The TCP header. A data offset below 5, a header that runs past the IP payload, or an option
+   whose length is below 2 or runs past the header is ``REASON_MALFORMED``. The whole header
+   chain, TCP options included, must end within the first 256 bytes of the frame (the parse
+   window), and a chain that runs past it is ``REASON_MALFORMED``.
+10. The TCP checksum over the pseudo-header and segment (``REASON_TCP_CHECKSUM``).
+
+The payload is the bytes between the end of the TCP header and the end of the IP packet, so
+Ethernet padding is never payload. The parser reads the window-scale option (kind 3) and the
+timestamp option (kind 8). A window scale above 14 is taken as 14.
+
+Reason codes
+~~~~~~~~~~~~
+
+Codes 1 to 7 and 12 are decided by the parser and the frame does not enter the lookup. Every other
+code is decided by the lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 10 60
+
+   * - Code
+     - Name
+     - flow_valid
+     - Applies when
+   * - 0
+     - REASON_NONE
+     - 1
+     - The packet was handled by its flow. Its payload, if any, was delivered, stored, or held
+       behind a drain.
+   * - 1
+     - REASON_NON_TCP
+     - 0
+     - Not IPv4 or IPv6, or not TCP
+   * - 2
+     - REASON_MAC_ERROR
+     - 0
+     - The MAC marked the frame bad
+   * - 3
+     - REASON_IP_CHECKSUM
+     - 0
+     - The IPv4 header checksum is wrong
+   * - 4
+     - REASON_TCP_CHECKSUM
+     - 0
+     - The TCP checksum is wrong. For a reassembled datagram the datagram is discarded and only
+       counted.
+   * - 5
+     - REASON_MALFORMED
+     - 0
+     - A header is inconsistent with its lengths or with the frame
+   * - 6
+     - REASON_UNSUPPORTED
+     - 0
+     - A header the block does not parse (ESP, AH, mobility and unknown IPv6 extension headers,
+       jumbogram)
+   * - 7
+     - REASON_FRAGMENT
+     - 0
+     - A TCP fragment. It was passed to fragment reassembly.
+   * - 8
+     - REASON_NO_FLOW
+     - 0 or 1
+     - The packet does not create a flow and finds none, or its direction has no initial sequence
+       number and midstream pickup is off (flow_valid 1 in that case). Nothing is delivered.
+   * - 9
+     - REASON_TABLE_FULL
+     - 0
+     - The packet would create a flow, but the stash is full or no handle is free
+   * - 10
+     - REASON_OUT_OF_WINDOW
+     - 1
+     - The packet's last byte lies beyond the right edge of the window, or a SYN arrives on an
+       established direction, or a RST lies outside the window
+   * - 11
+     - REASON_PAWS
+     - 1
+     - The timestamp is older than the direction's most recent one
+   * - 12
+     - REASON_OVERSIZE
+     - 0
+     - The frame is longer than 9,600 bytes. Counted only, because the frame is dropped.
+   * - 13
+     - REASON_FLOW_RESET
+     - 1
+     - The flow was reset by a valid RST, or both its directions are closed, it has not been
+       deleted yet, and the packet is not an initial SYN
+   * - 14
+     - REASON_OLD_DATA
+     - 1
+     - Every payload byte lies before the in-order point
+   * - 15
+     - REASON_NO_BUFFER
+     - 1
+     - Payload that had to be stored was not, for lack of a block, an index node or a segment
+       array, or because it would open a ninth hole
+   * - 16
+     - REASON_OTHER_LANE
+     - 1
+     - Handled as for code 0, but the packet arrived on the port that is not its direction's lane,
+       so its payload was stored and drained instead of cut through
+   * - 17
+     - REASON_RST_INEXACT
+     - 1
+     - An in-window RST whose sequence number is not exactly the next expected one. Nothing
+       changes.
+
+A packet that qualifies for several lookup codes gets the first one that applies in this order:
+TABLE_FULL, NO_FLOW (unknown key), FLOW_RESET, NO_FLOW (direction without state), RST_INEXACT or
+OUT_OF_WINDOW for a RST, PAWS, OUT_OF_WINDOW, OLD_DATA, NO_BUFFER, OTHER_LANE. A RST is judged by
+its sequence number before PAWS, so a valid RST is never refused for its timestamp.
+
+Connection tracking
+~~~~~~~~~~~~~~~~~~~
+
+An initial SYN (SYN set, ACK clear) for an unknown key creates a flow, and its sender's direction
+is direction 0. With ``CTRL.MIDSTREAM`` set, any other packet for an unknown key also creates a
+flow (midstream pickup), and its sender's direction is direction 0. Any other packet for an
+unknown key gets ``REASON_NO_FLOW``. A flow whose record has expired is deleted when the packet
+finds it and then counts as unknown. A packet of a flow that was reset by a valid RST, or whose two
+directions have both ended at a FIN, gets ``REASON_FLOW_RESET`` and changes nothing, except an
+initial SYN, which deletes the old flow and creates a new one with a new flow ID in the same
+operation.
+
+Each direction records its initial sequence number (ISN) from its SYN and expects ISN + 1 next. A
+retransmitted SYN with the same sequence number changes nothing, and any other SYN on an
+established flow gets ``REASON_OUT_OF_WINDOW``. The stream offset of the byte with sequence number
+s is (s - ISN - 1) mod 2^32, so the first byte after the SYN has offset 0. A direction of a
+picked-up flow that has no state yet is picked up by its first packet, whose sequence number
+becomes the in-order point and offset 0. In a flow that was created by a SYN, a direction without
+state that sends a non-SYN packet gets ``REASON_NO_FLOW`` (flow_valid 1) and nothing changes.
+
+The window scale of a direction is the value in its SYN (at most 14) when both SYNs carried the
+option, and 0 otherwise. Timestamps are used by a direction when both SYNs carried the option, and
+by a picked-up direction when its first packet carried one. A picked-up direction's scale is
+unknown. Every packet with ACK set updates its direction's advertised window field. The payload of
+direction d is checked against the window W of the other direction, which is that direction's
+latest window field shifted by its scale, or 65,535 x 2^14 when its scale is unknown or it has no
+state.
+
+With n the in-order point of direction d, a packet with sequence number s and payload length L
+(a FIN counts as one more sequence number after the payload) is classed with 32-bit serial
+arithmetic, in this order:
+
+* control, when L is 0 and there is no FIN: used only for its flags, ACK and window
+* in order, when s equals n
+* partly old, when s is before n and s + L is after n: the first n - s bytes are trimmed and the
+  rest is handled as in order
+* old, when s + L is at or before n (``REASON_OLD_DATA``)
+* out of order, when s is after n and (s + L - n) mod 2^32 is at most W
+* outside the window otherwise (``REASON_OUT_OF_WINDOW``, ``EVENT_OUT_OF_WINDOW``), not stored
+
+A direction using timestamps checks every packet that carries the option: when its TSval is older
+than the direction's most recent TSval by 32-bit serial comparison, the packet gets ``REASON_PAWS``
+and ``EVENT_PAWS`` and changes nothing. An in-order or partly old packet that passes sets the
+most recent TSval.
+
+A RST is valid when its sequence number equals the in-order point of its direction. A valid RST
+raises ``EVENT_RST_VALID``, flushes the buffered data of both directions with gap markers, ends
+both streams with abort and marks the flow reset. A RST whose sequence number lies after the
+in-order point and within W gets ``REASON_RST_INEXACT`` and ``EVENT_RST_INEXACT`` and changes
+nothing, and any other RST gets ``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WINDOW``.
+
+A FIN ends its direction. When the FIN is reached in order the stream ends with end_of_stream and
+the direction is closed. A FIN that arrives out of order is held with the buffered data until the
+in-order point reaches it. A flow is closed when both directions have ended at their FIN.
+
+Buffering and overlaps
+~~~~~~~~~~~~~~~~~~~~~~
+
+In-order payload is cut through to the direction's lane when the direction has no drain queued or
+running and the packet arrived on the lane's port. Otherwise it is stored and delivered by a drain
+behind the data already queued. Out-of-order payload is stored in the direction's segment array,
+which holds up to eight segments. The segments stay sorted, disjoint and non-adjacent, so a packet
+that touches a segment extends it and one that touches two merges them. A packet that would make a
+ninth segment is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). When in-order payload
+reaches the first segment, the first segment becomes deliverable and is drained after the packet.
+
+Stored bytes are held in 256-byte pool blocks. A new segment starts at the beginning of a block,
+bytes appended to a segment continue in the free space of its last block, and bytes prepended to
+a segment are placed so that they end at a block boundary. Bytes that fill the hole between two
+segments are appended to the first of them. A direction's block count, which the quota limits, is
+the number of blocks holding its buffered or queued bytes.
+
+Where a packet overlaps bytes already buffered, the overlapped bytes are compared and any
+difference raises ``EVENT_RETRANS_DIFFER``. The packet's policy then decides. Under first-wins
+the buffered bytes are kept and only the packet's new bytes are stored. Under last-wins the
+packet's bytes replace the buffered ones in place. This holds whatever the depth of the overlapped
+bytes in the segment. A reassembled datagram that overlaps buffered bytes is resolved in the same
+way. Bytes before the in-order point are trimmed without a compare.
+
+When a store would raise a direction's block count above ``DIR_QUOTA``, the direction is flushed
+first (``EVENT_QUOTA_FLUSH``). Its segments are delivered in order with a gap marker over each hole,
+its in-order point moves to the end of the last segment, and the packet is then handled against the
+new in-order point. When the number of free pool blocks falls below ``LOW_WATERMARK``, directions
+holding buffered data are flushed in the same way (``EVENT_PRESSURE_FLUSH``), largest first as far
+as the block tracks them, until the number exceeds ``HIGH_WATERMARK``. Which directions are chosen
+is free.
+
+A store that cannot obtain every block, index node or segment array it needs stores none of the
+packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave their hole, which a
+later flush marks as a gap. In-order bytes lost this way are skipped, so the in-order point moves
+past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY`` and
+``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
+store.
+
+Fragments
+~~~~~~~~~
+
+Every fragment is passed through with ``REASON_FRAGMENT`` and is held for reassembly. Fragments
+belong to one datagram when their addresses, identification and (IPv4) protocol agree. Up to 4,096
+datagrams are reassembled at once. A fragment that starts a new datagram when 4,096 are open is
+dropped (``EVENT_FRAG_TABLE_FULL``). The following fragments are dropped with an event while the
+rest of their datagram is kept:
+
+* a fragment that overlaps bytes already received for its datagram, an exact duplicate included
+  (``EVENT_FRAG_OVERLAP``),
+* a first fragment (offset 0) whose payload is shorter than the TCP header it announces, or than
+  20 bytes (``EVENT_FRAG_TINY``).
+
+A fragment that would make the datagram longer than 9,216 bytes of IP payload discards the whole
+datagram (``EVENT_FRAG_OVERSIZE``). A datagram that is not complete within ``FRAG_TIMEOUT`` ticks
+of its first fragment is discarded (``EVENT_FRAG_TIMEOUT``). A complete datagram has its TCP
+checksum checked and then enters the lookup as one TCP segment that arrived on the port of its
+completing fragment. It has no pass-through frame of its own. Its payload is always stored and
+drained, never cut through.
+
+Aging
+~~~~~
+
+A packet sets its flow's last-seen time to the current tick when it is classed (control, in order,
+partly old or out of order). Packets that are old, outside the window, fail PAWS or belong to a
+reset or closed flow do not refresh it, so such traffic cannot keep a flow alive. A flow expires
+when more ticks than its timeout have passed since it was last seen, counted modulo 2^24. The
+close timeout applies to reset flows and flows with both directions closed, the half-open timeout
+to flows with no direction established or picked up, and the idle timeout to all others. An expired
+flow is deleted when it is next accessed or when the background sweep reaches it, so deletion
+happens no earlier than the timeout and, with the sweep running, no later than the timeout plus one
+tick plus one sweep of the table (2^TABLE_SIZE x SWEEP_INTERVAL cycles) plus 1,000 cycles.
+
+Deleting a flow flushes each direction's buffered data with gap markers and ends each stream that
+has not ended with abort. It frees the flow's blocks, nodes and segment arrays once any drain has
+finished, and then returns the handle.
+
+Scanner streams
+---------------
+
+Each direction is bound to one lane for its lifetime, the lane with the index of the port on which
+its first payload-carrying packet arrived. All its bursts use that lane. A direction that never
+carries payload has no bursts, even when it sends a FIN or RST.
+
+A burst is a run of beats ending with tlast, all of one direction. A burst carries at most
+``EMIT_QUANTUM`` + 63 data bytes. Its beats are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Content
+   * - CONTEXT (1)
+     - Context mode only, always the first beat. tkeep is all ones. tdata is the context returned
+       for the direction's previous context-mode burst, or zero with fresh set when there is none
+       (first burst of the direction, or first burst after a change of SCAN.MODE). offset is that
+       of the first data byte that follows.
+   * - REPLAY (2)
+     - Replay mode only, the first beat when present. It carries the last r bytes delivered on the
+       direction, where r is the smaller of ``SCAN.REPLAY_LENGTH`` and the bytes delivered in replay
+       mode since the stream start, the last gap or the last mode change. offset is that of the first
+       replay byte. The beat is left out when r is 0.
+   * - DATA (0)
+     - Stream bytes, 1 to 64 per beat, packed from byte 0. The last beat of a direction's final
+       burst may carry no bytes (tkeep zero) when it only ends the stream.
+
+A scanner model checks the following rules:
+
+1. Every beat of a burst has the same flow_id and dir, and a burst in context mode starts with
+   exactly one context beat. A burst has at least one data beat.
+2. The data beats of a direction are delivered in order. The offset of each data beat equals the
+   end of the previous data beat of the direction, or, when gap is set, lies after it, and the bytes
+   in between are not delivered. The first data beat of a direction has offset 0 unless gap is set.
+   Only data beats carry gap.
+3. Every delivered byte equals the byte of the stream at its offset, taking the overlap policy
+   into account, and each offset is delivered at most once.
+4. The last beat of a direction's final burst has either end_of_stream or abort set, and tlast.
+   end_of_stream is set only when the stream ends at a FIN, and its end offset is the FIN's offset.
+   Nothing of the direction follows.
+5. For every burst that begins with a context beat, the scanner returns one context on the lane's
+   ``s<n>_ctx`` with the burst's flow_id and dir. It returns the contexts of a lane in the order of
+   the lane's bursts, and must not wait for later beats on ``m<n>_scan`` before returning one.
+6. The context beat of a direction's burst carries the context returned for that direction's
+   previous context-mode burst.
+7. A change of SCAN.MODE or SCAN.REPLAY_LENGTH applies from each direction's next burst.
+
+The block matches returned contexts to bursts by order alone and does not check ctx tuser. A
+context returned for a burst of a flow that has since been deleted, or of a direction that has
+ended, is accepted and discarded. ``s<n>_ctx_tready`` never depends on ``m<n>_scan_tready``.
+
+Ordering
+--------
+
+The following orders hold at the ports. Every order not listed is free.
+
+* Pass-through keeps the arrival order of the frames of each port that the parser decides (codes
+  1 to 7), and the arrival order of the frames of each port that enter the lookup and have the same
+  flow key. Frames of different flow keys, and frames of one key that were decided by the parser
+  and by the lookup, may leave in another order.
+* Packets of one flow that arrive on one port are processed in arrival order. Packets of one flow
+  that arrive on different ports are processed in an order that is free, and so is the order of a
+  reassembled datagram relative to packets of its flow that arrive after its completing fragment.
+  Overlap resolution, RST validity and window checks follow the processing order.
+* The bytes of a direction reach the scanner in offset order on its lane (see `Scanner streams`_).
+  Bursts of different directions, on one lane or on two, are in a free order.
+* Contexts are returned in the burst order of their lane.
+* Events enter the queue in the order they are raised.
+* Statistics counters are updated some cycles after what they count, so a testbench reads them
+  after the traffic has drained.
+
+Events
+------
+
+Every event carries ``event_t``: kind, flow ID, direction, a sequence number and a 26-bit detail.
+Events of a packet that has no flow carry flow ID 0 and direction 0. The packet fields of the
+detail are payload length in bits 13:0 and TCP flags (``tcp_flags_t``) in bits 21:14. The fragment
+fields are the offset in 8-byte units in bits 12:0, the fragment payload length in 8-byte units,
+rounded up, in bits 23:13, and the MF (or M) flag in bit 24. For fragment events seq holds the
+identification, zero-extended for IPv4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 25 48
+
+   * - Code
+     - Kind
+     - seq
+     - Raised when, and detail
+   * - 0
+     - EVENT_OUT_OF_WINDOW
+     - Packet sequence number
+     - A packet or RST outside the window, or payload beyond a FIN. Packet fields.
+   * - 1
+     - EVENT_RST_INEXACT
+     - RST sequence number
+     - An in-window RST that is not exact. Bits 25:0 hold the low bits of the in-order point.
+   * - 2
+     - EVENT_RST_VALID
+     - RST sequence number
+     - A valid RST. Bits 3:0 and 7:4 hold the segments buffered in direction 0 and 1.
+   * - 3
+     - EVENT_TABLE_FULL
+     - Packet sequence number
+     - A new flow found the stash full. Packet fields.
+   * - 4
+     - EVENT_RETRANS_DIFFER
+     - First overlapped sequence number
+     - Overlapped bytes differ from the buffered ones. Bits 13:0 hold the overlap length and bit
+       14 the policy applied (1 last-wins). One event per packet or datagram.
+   * - 5
+     - EVENT_NINTH_HOLE
+     - Packet sequence number
+     - A packet would open a ninth hole. Packet fields.
+   * - 6
+     - EVENT_PAWS
+     - Packet sequence number
+     - A packet failed the timestamp check. Packet fields.
+   * - 7
+     - EVENT_FRAG_OVERLAP
+     - Identification
+     - An overlapping fragment was dropped. Fragment fields.
+   * - 8
+     - EVENT_FRAG_TINY
+     - Identification
+     - A tiny first fragment was dropped. Fragment fields.
+   * - 9
+     - EVENT_FRAG_OVERSIZE
+     - Identification
+     - A datagram grew beyond 9,216 bytes and was discarded. Fragment fields.
+   * - 10
+     - EVENT_FRAG_TIMEOUT
+     - Identification
+     - An incomplete datagram expired. Detail zero.
+   * - 11
+     - EVENT_QUOTA_FLUSH
+     - In-order point before the flush
+     - A direction was flushed. Bits 23:0 hold its blocks, bits 25:24 the cause (0 quota, 1 segment
+       index full).
+   * - 12
+     - EVENT_PRESSURE_FLUSH
+     - In-order point before the flush
+     - A direction was flushed under pool pressure. Bits 23:0 hold its blocks.
+   * - 13
+     - EVENT_POOL_EMPTY
+     - Packet sequence number
+     - A store found the pool empty, once each time it runs out. Bits 1:0 hold the pool (0
+       blocks, 1 index nodes).
+   * - 14
+     - EVENT_HANDLES_EMPTY
+     - Packet sequence number
+     - A new flow found no free handle. Packet fields.
+   * - 15
+     - EVENT_FRAG_TABLE_FULL
+     - Identification
+     - A new datagram found 4,096 open. Fragment fields.
+   * - 16
+     - EVENT_SEG_ARRAYS_EMPTY
+     - Packet sequence number
+     - A direction needed a segment array and none was free, once each time they run out.
+       Packet fields.
+   * - 17
+     - EVENT_OVERSIZE
+     - Zero
+     - A frame longer than 9,600 bytes was dropped. Bit 0 holds the port.
+
+DRAM
+----
+
+Regions
+~~~~~~~
+
+Every region starts at its base register. The sizes follow from the size registers. At full size
+the regions take about 3.4 GiB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 16 20
+
+   * - Region
+     - Layout
+     - Size
+     - Full size
+   * - Flow table
+     - Bucket b at 256b, way w at +64w, one 64-byte record each
+     - 256 x 2^TABLE_SIZE
+     - 256 MiB
+   * - Block pool
+     - Block p at 256p
+     - 256 x POOL_BLOCKS
+     - 2 GiB
+   * - Link table (index nodes)
+     - Node i at 256i
+     - 256 x NODE_COUNT
+     - 512 MiB
+   * - Block free stack
+     - 4-byte entries
+     - 4 x POOL_BLOCKS
+     - 32 MiB
+   * - Segment arrays
+     - Array i at 256i
+     - 256 x 2^SEG_ARRAYS
+     - 64 MiB
+   * - Segment-array free stack
+     - 4-byte entries
+     - 4 x 2^SEG_ARRAYS
+     - 1 MiB
+   * - Handle free stack
+     - 4-byte entries
+     - 4 x HANDLE_COUNT
+     - 16 MiB
+   * - Context slots
+     - Handle h, direction d at 128h + 64d
+     - 128 x HANDLE_COUNT
+     - 512 MiB
+   * - Fragment descriptors
+     - Descriptor i at 512i
+     - 2 MiB
+     - 2 MiB
+   * - Index-node free stack
+     - 4-byte entries
+     - 4 x NODE_COUNT
+     - 8 MiB
+
+The contents of the regions are private to the block, and a testbench models DRAM as plain memory.
+
+AXI usage
+~~~~~~~~~
+
+Every transaction covers 1 to 4 beats of 64 bytes within one 256-byte aligned unit, and is issued
+on the port given by the XOR of address bits 39:8, so all traffic of one unit uses one port. Both
+ports address the same memory with full 40-bit addresses.
+
+* Each port has at most 128 reads outstanding, counted from the AR handshake to the last R beat.
+* IDs are 8 bits wide and chosen by the block. The subordinate may reorder transactions with
+  different IDs and interleave their read data, and must keep the AXI order of transactions with
+  the same ID.
+* An AW is issued only when all the data of its burst is buffered. W beats follow AW order and
+  never wait for a B or R response.
+* A read of bytes written by an earlier write is issued only after the write's B response. Two
+  writes to the same bytes that are outstanding together use the same ID.
+* ``bready`` and ``rready`` are high outside reset.
+* An SLVERR or DECERR response is counted in ``STAT_AXI_ERRORS<n>`` and otherwise ignored, so read
+  data is used as returned. The testbench DRAM model answers OKAY.
+
+Targets
+-------
+
+The targets below are measured by the top-level tests and ``make synth``. The first four are the
+customer's requirements. The fifth is a design figure that the drain structure is sized for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Measuring conditions
+   * - Line rate on both ports, zero ingress backpressure cycles
+     - Frames of 65 to 1,518 bytes on both ports back to back, 1,024 active flows, 0%, 5% and 10%
+       of TCP packets out of sequence, DRAM model with 120-cycle latency, scanner always ready.
+       Measured by ``STAT_BACKPRESSURE0`` and ``1``.
+   * - At least 80% of allocated block bytes hold payload
+     - Segments uniform from 64 to 1,460 bytes, up to eight holes per flow. Payload bytes buffered
+       over 256 x (POOL_BLOCKS - STAT_FREE_BLOCKS). Segment-array and index-node bytes are reported
+       beside the figure.
+   * - At most 6 Mbit of on-chip SRAM
+     - As reported by ``make synth``
+   * - First payload byte at the scanner within 48 cycles
+     - In-order packet of a cached flow (record in the record cache and the direction's context
+       slot in the context cache), from the packet's last beat at ``s<n>_rx`` to its first data
+       byte at ``m<n>_scan``, scanner ready. The figure with a context-slot miss is reported
+       beside it.
+   * - One direction drains at the lane rate
+     - A single direction with a long drain of 256-byte blocks scattered over the pool, DRAM model
+       with 120-cycle latency, scanner always ready
+
+Each port carries 294 million beats a second at 65-byte frames (147 Mpps, two beats each), against
+384 million a second at 384 MHz.
+
+Internal rules
+--------------
+
+The following rules are not visible at the ports. They constrain the units and will move into the
+unit chapters as those are written.
+
+1. A drain records, when it is created, the number of cut-through packets its lane had been given
+   for the direction. It starts only once the lane has delivered that many and the direction's
+   side queue (bursts waiting for a context return) is empty, so a fill packet that stepped aside
+   for a context is never overtaken by the drain it created.
+2. A segment's blocks are listed in leaf index nodes of 256 bytes, each holding up to 31 block
+   entries of 8 bytes and a pointer to the next leaf. One DRAM read gives a drain up to 31
+   successive blocks wherever they lie, so a single direction can drain at the lane rate on a
+   fragmented pool. Index nodes are allocated from the link-table region through their own free
+   stack.
+3. Each segment has a root node of up to 31 leaf pointers keyed by the start sequence number of
+   each leaf, so the block under any byte is found with at most two dependent reads. Overlap walks
+   have no depth bound and last-wins applies at any depth. A segment therefore holds at most 961
+   blocks, which caps ``DIR_QUOTA``. A direction whose root node is full is flushed as if it had
+   reached its quota.
+4. An overlap compare or in-place overwrite waits until every earlier store plan that covers the
+   same bytes has issued its writes to cro_mem. Only the waiting direction is parked.
+5. An initial SYN on a reset or closed flow deletes the old flow and creates the new one, with a
+   new handle and generation, in one pipeline operation, so the reconnect is tracked and scanned
+   even while the old flow's drains finish.
+6. When a reassembled datagram overlaps buffered bytes, the overlapped bytes are compared. Where the
+   buffered bytes win (first-wins), they are copied into the datagram's blocks before those are
+   linked. The blocks that the datagram's blocks replace are then freed.
