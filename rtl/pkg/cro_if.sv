@@ -257,7 +257,7 @@ interface cro_req_if;
   modport monitor(input valid, input ready, input req);
 endinterface
 
-// cro_flow to cro_fcache lookups
+// cro_flow to cro_fcache lookups; misses leave the hazard table and merged requests come back
 interface cro_lookup_if;
   import cro_pkg::*;
 
@@ -265,46 +265,88 @@ interface cro_lookup_if;
   logic      ready;
   pipe_req_t req;
 
-  modport flow (output valid, output req, input ready);
+  // a request parked in a miss entry gives up its hazard entry
+  logic      divert_valid;
+  flow_key_t divert_key;
 
-  modport fcache(input valid, input req, output ready);
+  // merged requests replayed in order after the fill, through the hazard check
+  logic      replay_valid;
+  logic      replay_ready;
+  pipe_req_t replay_req;
 
-  modport monitor(input valid, input ready, input req);
+  modport flow (
+      output valid,
+      output req,
+      input ready,
+      input divert_valid,
+      input divert_key,
+      input replay_valid,
+      input replay_req,
+      output replay_ready
+  );
+
+  modport fcache(
+      input valid,
+      input req,
+      output ready,
+      output divert_valid,
+      output divert_key,
+      output replay_valid,
+      output replay_req,
+      input replay_ready
+  );
+
+  modport monitor(
+      input valid,
+      input ready,
+      input req,
+      input divert_valid,
+      input divert_key,
+      input replay_valid,
+      input replay_ready,
+      input replay_req
+  );
 endinterface
 
 // cro_fcache and the table engine: misses, fills, rehomes, claim release
 interface cro_table_if;
   import cro_pkg::*;
 
-  logic                      miss_valid;
-  logic                      miss_ready;
-  logic         [MISS_W-1:0] miss_entry;
-  flow_key_t                 miss_key;
-  bucket_t                   miss_bucket1;
-  bucket_t                   miss_bucket2;
-  logic                      miss_may_create;
+  logic                       miss_valid;
+  logic                       miss_ready;
+  logic         [ MISS_W-1:0] miss_entry;
+  flow_key_t                  miss_key;
+  bucket_t                    miss_bucket1;
+  bucket_t                    miss_bucket2;
+  logic                       miss_may_create;
 
-  logic                      fill_valid;
-  logic         [MISS_W-1:0] fill_entry;
-  lookup_e                   fill_status;
-  flow_record_t              fill_record;
-  home_t                     fill_home;
+  logic                       fill_valid;
+  logic         [ MISS_W-1:0] fill_entry;
+  lookup_e                    fill_status;
+  flow_record_t               fill_record;
+  home_t                      fill_home;
 
-  logic                      rehome_valid;
-  logic                      rehome_ready;
-  flow_key_t                 rehome_key;
-  home_t                     rehome_from;
-  home_t                     rehome_to;
+  logic                       rehome_valid;
+  logic                       rehome_ready;
+  flow_key_t                  rehome_key;
+  home_t                      rehome_from;
+  home_t                      rehome_to;
 
-  logic                      rehome_ack_valid;
-  logic                      rehome_ack_cached;
-  flow_record_t              rehome_ack_record;
+  logic                       rehome_ack_valid;
+  logic                       rehome_ack_cached;
+  flow_record_t               rehome_ack_record;
 
-  logic                      unpin_valid;
-  flow_key_t                 unpin_key;
+  logic                       unpin_valid;
+  flow_key_t                  unpin_key;
 
-  logic                      claim_release_valid;
-  bucket_t                   claim_release_bucket;
+  logic                       claim_release_valid;
+  bucket_t                    claim_release_bucket;
+
+  // evicted or deleted lines whose home is a stash slot
+  logic                       stash_wb_valid;
+  logic                       stash_wb_ready;
+  logic         [STASH_W-1:0] stash_wb_slot;
+  flow_record_t               stash_wb_record;
 
   modport fcache(
       output miss_valid,
@@ -330,7 +372,11 @@ interface cro_table_if;
       input unpin_valid,
       input unpin_key,
       output claim_release_valid,
-      output claim_release_bucket
+      output claim_release_bucket,
+      output stash_wb_valid,
+      output stash_wb_slot,
+      output stash_wb_record,
+      input stash_wb_ready
   );
 
   modport table_engine(
@@ -357,7 +403,11 @@ interface cro_table_if;
       output unpin_valid,
       output unpin_key,
       input claim_release_valid,
-      input claim_release_bucket
+      input claim_release_bucket,
+      input stash_wb_valid,
+      input stash_wb_slot,
+      input stash_wb_record,
+      output stash_wb_ready
   );
 endinterface
 

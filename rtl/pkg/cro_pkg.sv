@@ -488,6 +488,8 @@ package cro_pkg;
     logic                 table_ready;
     logic [STASH_W:0]     stash_used;
     logic [BLOCK_PTR_W:0] free_blocks;
+    logic [21:0]          free_nodes;
+    logic                 pressure;
     logic [HANDLE_W:0]    free_handles;
     logic [SEG_PTR_W:0]   free_seg_arrays;
     logic [12:0]          frag_used;
