@@ -47,7 +47,7 @@ def run(name, toplevel, filelists, test_module, parameters=None, defines=None,
         "-Wno-style",
         "-Wno-DECLFILENAME",
         "-O2",
-        "-j", "0",
+        "-j", "2",
     ] + list(build_args or [])
     runner.build(
         sources=sources,

@@ -1,0 +1,75 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-print-directory
+
+BUILD := build
+PYTHON ?= python3
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(shell echo $$(( $(NPROC) < 8 ? $(NPROC) : 8 )))
+MUTANT_TIMEOUT ?= 300
+
+# verilator builds share the runtime and cocotb objects through ccache
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
+.PHONY: all ci lint test elab mutants mutants-draw model coverage formal pnr synth clean
+
+all: ci
+
+# stop at the first failing check
+ci:
+	@$(MAKE) lint
+	@$(MAKE) test
+	@$(MAKE) elab
+	@$(MAKE) mutants
+	@# CI reads the last line, so end on the pytest summary
+	@tail -n 1 $(BUILD)/test.log
+
+lint:
+	@bash dv/scripts/lint.sh
+
+# pytest exits 5 when it collects nothing, and that fails here as well
+test:
+	@mkdir -p $(BUILD)
+	@status=0; \
+	CRO_BUILD=$(CURDIR)/$(BUILD) $(PYTHON) -m pytest -n $(JOBS) -q dv/tests \
+		>$(BUILD)/test.log 2>&1 || status=$$?; \
+	grep -E '^(FAILED|ERROR) ' $(BUILD)/test.log || true; \
+	if [[ $$status -eq 5 ]]; then echo "test: no tests collected, log in $(BUILD)/test.log"; \
+	elif [[ $$status -ne 0 ]]; then echo "test: pytest exit $$status, log in $(BUILD)/test.log"; fi; \
+	tail -n 1 $(BUILD)/test.log; \
+	exit $$status
+
+elab:
+	@bash dv/scripts/elab.sh
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-draw:
+	@[[ -n "$(UNIT)" && -n "$(COUNT)" ]] || { echo "usage: make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>] [TEST=<pytest node>]"; exit 1; }
+	@$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --count $(COUNT) \
+		$(if $(SEED),--seed $(SEED)) $(if $(TEST),--test $(TEST))
+
+model:
+	@[[ -f dv/murphi/run.sh ]] || { echo "model: dv/murphi/run.sh is missing"; exit 1; }
+	@bash dv/murphi/run.sh
+
+# later checks fail until they exist, so nothing passes unrun
+coverage:
+	@echo "coverage: not yet available: no coverage run, it joins once every unit runs at the top level"; exit 1
+
+formal:
+	@echo "formal: not yet available: no SymbiYosys proofs in dv/formal"; exit 1
+
+pnr:
+	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
+
+synth:
+	@echo "synth: not yet available: no synthesis configuration in syn/"; exit 1
+
+clean:
+	rm -rf $(BUILD)

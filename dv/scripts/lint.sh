@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+source dv/scripts/builds.sh
+
+out=${CRO_BUILD:-build}/lint
+mkdir -p "$out"
+failed=0
+
+# slang waivers
+# a build reads whole file lists, so definitions outside its top's hierarchy
+# and package items that only other units use are expected
+slang_waivers=(
+  -Wno-unused-def
+  -Wno-unused-package-parameter
+  -Wno-unused-package-typedef
+)
+
+report() {
+  local tool=$1 top=$2 status=$3 log=$4 count
+  if [[ $status -eq 0 ]]; then
+    printf 'lint  %-10s %-20s ok\n' "$tool" "$top"
+  else
+    count=$(grep -E '^%(Warning|Error)|(^|: )(warning|error):' "$log" | grep -vc 'Exiting due to' || true)
+    printf 'lint  %-10s %-20s FAIL (%s messages, %s)\n' "$tool" "$top" "$count" "$log"
+    failed=1
+  fi
+}
+
+builds=$(read_builds)
+[[ -n $builds ]] || { echo "lint: no builds in $BUILDS_FILE"; exit 1; }
+
+while read -r top lists; do
+  # unreadable file lists fail both tools
+  if ! sources=$(build_sources $lists 2>&1); then
+    printf 'lint  %-10s %-20s FAIL (%s)\n' "files" "$top" "$(head -n 1 <<<"$sources")"
+    failed=1
+    continue
+  fi
+
+  log=$out/$top.verilator.log
+  status=0
+  verilator --lint-only -Wall --top-module "$top" -Irtl/pkg \
+    dv/lint/waivers.vlt $sources >"$log" 2>&1 || status=$?
+  report verilator "$top" "$status" "$log"
+
+  log=$out/$top.slang.log
+  status=0
+  slang --top "$top" --allow-toplevel-iface-ports -Irtl/pkg -Weverything -Werror "${slang_waivers[@]}" \
+    --error-limit=0 --color-diagnostics=false $sources >"$log" 2>&1 || status=$?
+  report slang "$top" "$status" "$log"
+done <<<"$builds"
+
+exit "$failed"

@@ -1,0 +1,55 @@
+# Mutation operators
+
+Each mutant is one textual change to one RTL line, recorded in `mutants.tsv` and applied only to a copy of the tree under `build/mutants/<id>`. The operator list below is fixed. `draw.py` picks one operator among those that apply to a drawn line, and one occurrence within the line, with a generator seeded from the draw seed and the line's location.
+
+| Operator | Change | Applies to |
+| --- | --- | --- |
+| cond-invert | `if (c)` becomes `if (!(c))` | `if` and `else if` conditions in procedures, except the reset test |
+| eq-ne | `==` and `!=` are swapped | any expression |
+| relational | `<` and `<=` are swapped, and likewise `>` and `>=` | any expression except the assignment operator |
+| add-sub | binary `+` and `-` are swapped | expressions outside index and part selects |
+| and-or | `&&` and `\|\|`, or `&` and `\|`, are swapped | any expression |
+| const-flip | `1'b1`, `'1` become `1'b0`, `'0`, and the reverse | any expression |
+| term-drop | one operand of a top-level `&&`, `\|\|`, `&` or `\|` chain is removed | conditions, right-hand sides and port connections without a top-level `?:` |
+| reset-stuck | the right-hand side is replaced by the target's reset value | assignments in `always_ff` outside the reset branch, to targets that the reset branch assigns |
+| off-by-one | a numeric literal is incremented, or decremented where the increment overflows its width | expressions outside index and part selects, one-bit literals excluded |
+
+## Line selection
+
+The lines of a unit are the `.sv` files named in `rtl/<unit>/<unit>.f`. A line is a candidate when at least one operator applies to it. Blank lines, comments, declarations, module headers, parameter overrides, `for` headers, `begin` and `end` lines and generate conditions are never drawn.
+
+A candidate is a control line when it sits inside an `always_ff` or `always_comb` block (state and register updates, conditions, next-state logic). Every other candidate is a data line (continuous assignments, instance port connections, function bodies). Half of a draw comes from each class, rounded toward control. Where a class runs out, the other class makes up the difference.
+
+Lines are drawn with `shuf -n` over the sorted candidate list of each class. The `--random-source` file is 1 MiB of SHAKE-256 output from the seed, so the same seed, table and RTL give the same draw. Lines already in the table are not drawn again.
+
+## Table
+
+`mutants.tsv` is tab-separated. Rows are only ever appended by a draw. A row is removed by hand only when its mutant does not build or its line no longer exists.
+
+| Column | Content |
+| --- | --- |
+| id | `m` and a three-digit number, in draw order |
+| unit | RTL folder under `rtl/` |
+| file, line | location in the unmutated tree |
+| old, new | the whole line before and after the change, leading and trailing space removed |
+| operator | name from the list above |
+| class | `control` or `data` |
+| test | pytest node id run against the mutant |
+| ci | `yes` once the unit's own tests pass in CI, otherwise `no` |
+| waiver | `-`, or the reason a surviving mutant is accepted |
+
+## Results
+
+`make mutants` runs every row with `ci` set to `yes`, with a time limit per row (`MUTANT_TIMEOUT`, 300 s by default). The row's test is run with `pytest -x` in the copy, and its outcome is classified as follows.
+
+| Result | Meaning | Target |
+| --- | --- | --- |
+| killed | the test failed, by a check, an assertion or the cycle watchdog | passes |
+| survived | the test passed | fails |
+| waived | the test passed and the row has a waiver | passes |
+| build error | a simulator build failed | fails |
+| timeout | the time limit expired | fails |
+| line gone | the line no longer matches `old` | fails |
+| pytest exit N | the test was not found or pytest stopped abnormally | fails |
+
+At most two rows may carry a waiver. A survivor is otherwise answered by a new test, or by an equivalence proof with eqy after which the row is waived with that reason.
