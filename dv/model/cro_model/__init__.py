@@ -1,0 +1,2 @@
+from . import layout
+from .toeplitz import digest128, toeplitz, toeplitz_bytes

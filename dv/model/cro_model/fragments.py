@@ -1,0 +1,104 @@
+import logging
+
+from . import layout as L
+from .parse_model import parse_frame
+
+logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
+
+from scapy.layers.inet import IP  # noqa: E402
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment  # noqa: E402
+from scapy.layers.l2 import Ether  # noqa: E402
+from scapy.packet import Raw  # noqa: E402
+
+MAX_DATAGRAM = 9216
+UNIT = 8
+
+
+def fragment_detail(offset_units, length, more):
+    return (offset_units & 0x1FFF) | ((-(-length // UNIT) & 0x7FF) << 13) | (more << 24)
+
+
+class Datagram:
+    def __init__(self, header):
+        self.header = header
+        self.pieces = {}
+        self.total = None
+
+
+class Reassembly:
+    """IP fragment reassembly as the fragment table does it, feeding the model's lookup."""
+
+    def __init__(self, model):
+        self.model = model
+        self.open = {}
+
+    def add(self, port, data, result, now, outcome):
+        packet = Ether(data)
+        if packet.haslayer(IPv6ExtHdrFragment):
+            network = packet[IPv6]
+            header = packet[IPv6ExtHdrFragment]
+            key = (1, network.src, network.dst, header.id)
+            offset_units, more, ident = header.offset, header.m, header.id
+            payload = bytes(header.payload)
+            proto = header.nh
+        else:
+            network = packet[IP]
+            key = (0, network.src, network.dst, network.id, network.proto)
+            offset_units, more, ident = network.frag, int(network.flags.MF), network.id
+            payload = bytes(network.payload)[:network.len - 4 * network.ihl]
+            proto = network.proto
+        detail = fragment_detail(offset_units, len(payload), more)
+        start = offset_units * UNIT
+        stop = start + len(payload)
+
+        datagram = self.open.get(key)
+        if datagram is None:
+            if len(self.open) >= 4096:
+                self.model._event(outcome, L.EVENT_FRAG_TABLE_FULL, None, 0, ident, detail)
+                return
+            datagram = self.open[key] = Datagram((network, proto))
+
+        if start == 0:
+            tcp_header = 4 * (payload[12] >> 4) if len(payload) > 12 else 0
+            if len(payload) < 20 or len(payload) < tcp_header:
+                self.model._event(outcome, L.EVENT_FRAG_TINY, None, 0, ident, detail)
+                return
+        if any(start < end and begin < stop for begin, (end, _) in datagram.pieces.items()):
+            self.model._event(outcome, L.EVENT_FRAG_OVERLAP, None, 0, ident, detail)
+            return
+        if stop > MAX_DATAGRAM:
+            self.model._event(outcome, L.EVENT_FRAG_OVERSIZE, None, 0, ident, detail)
+            del self.open[key]
+            return
+        datagram.pieces[start] = (stop, payload)
+        if not more:
+            datagram.total = stop
+        if datagram.total is None:
+            return
+
+        position = 0
+        body = bytearray()
+        for begin in sorted(datagram.pieces):
+            end, piece = datagram.pieces[begin]
+            if begin != position:
+                return
+            body += piece
+            position = end
+        if position != datagram.total:
+            return
+        del self.open[key]
+        self._complete(port, key, bytes(body), now)
+
+    def _complete(self, port, key, body, now):
+        if key[0]:
+            rebuilt = Ether() / IPv6(src=key[1], dst=key[2], nh=6) / Raw(body)
+        else:
+            rebuilt = Ether() / IP(src=key[1], dst=key[2], proto=key[4]) / Raw(body)
+        result = parse_frame(bytes(rebuilt), False, self.model.cfg, port)
+        from .top_model import Outcome
+        outcome = Outcome(port, bytes(rebuilt))
+        outcome.reason = result.reason
+        if result.kind == "tcp":
+            outcome.desc = result.desc
+            self.model._lookup(result, port, now, outcome, datagram=True)
+        self.model.counters[f"reason{outcome.reason}"] += 1

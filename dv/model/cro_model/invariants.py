@@ -1,0 +1,45 @@
+from . import layout as L
+from .streams import Run
+
+ACCEPTED_REASONS = (L.REASON_NONE, L.REASON_OTHER_LANE)
+
+
+def observed_runs(raw_runs):
+    """Runs of a scanner-model stream ([offset, bytes] pairs) as Run objects, empty ones dropped."""
+    runs = []
+    end = 0
+    for offset, data in raw_runs:
+        if data:
+            runs.append(Run(offset, data, offset != end))
+        end = offset + len(data)
+    return runs
+
+
+def check_delivery(accepted, runs, ended, allow_pending):
+    """Every accepted byte is delivered once, in order, or lies under a gap marker.
+
+    accepted holds (offset, length) ranges of payload that the block took for the direction,
+    runs the delivered runs in arrival order."""
+    errors = []
+    end = 0
+    for run in runs:
+        if run.offset < end:
+            errors.append(f"offset {run.offset} delivered again or out of order (end {end})")
+        end = max(end, run.end)
+
+    covered = []
+    position = 0
+    for run in runs:
+        covered.append((position, run.end))
+        position = run.end
+    for offset, length in accepted:
+        stop = offset + length
+        if stop <= position:
+            continue
+        if ended:
+            errors.append(f"accepted bytes {max(offset, position)}..{stop} neither delivered "
+                          f"nor under a gap, the stream ended at {position}")
+        elif not allow_pending:
+            errors.append(f"accepted bytes {max(offset, position)}..{stop} not delivered "
+                          f"(delivered up to {position})")
+    return errors

@@ -1,0 +1,372 @@
+import copy
+
+from . import layout as L
+
+MASK32 = 0xFFFFFFFF
+MASK24 = 0xFFFFFF
+MAX_WINDOW = 65535 << L.WSCALE_MAX
+
+PACKET_SOURCES = (L.SOURCE_PORT0, L.SOURCE_PORT1, L.SOURCE_FRAG)
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value & 0x80000000 else value
+
+
+def window_of(direction):
+    if direction["state"] == L.TCP_NONE or direction["wscale"] == L.WSCALE_UNKNOWN:
+        return MAX_WINDOW
+    return direction["window"] << direction["wscale"]
+
+
+def timeout_of(fields, cfg):
+    states = (fields["dir0"]["state"], fields["dir1"]["state"])
+    if fields["reset_seen"] or states == (L.TCP_CLOSED, L.TCP_CLOSED):
+        return cfg["close_timeout"]
+    if not any(state in (L.TCP_OPEN, L.TCP_PICKED) for state in states):
+        return cfg["half_open_timeout"]
+    return cfg["idle_timeout"]
+
+
+def is_expired(fields, now, cfg):
+    return ((now - fields["last_seen"]) & MASK24) > timeout_of(fields, cfg)
+
+
+def has_segments(fields):
+    return bool(fields["dir0"]["seg_valid"] or fields["dir1"]["seg_valid"])
+
+
+def fresh_record(fields):
+    created = L.flow_fields_t.zero()
+    created["valid"] = 1
+    created["key"] = copy.deepcopy(fields["key"])
+    created["flow_id"] = copy.deepcopy(fields["flow_id"])
+    return created
+
+
+# full output plus the fields the rules leave open
+class Expected:
+
+    def __init__(self, tcpst_in):
+        self.out = L.tcpst_out_t.zero()
+        self.out["req"] = copy.deepcopy(tcpst_in["req"])
+        self.out["record"] = copy.deepcopy(tcpst_in["record"])
+        self.free = set()
+        self.write_back = None
+        self.ambiguous = ""
+
+    def set(self, **values):
+        self.out.update(values)
+
+    def event(self, kind, fields=None):
+        self.out["event_valid"] = 1
+        self.out["event_data"]["kind"] = kind
+        if fields is not None:
+            self.out["event_data"]["flow_id"] = copy.deepcopy(fields["flow_id"])
+        else:
+            self.free.add("event_flow_id")
+
+    def mismatches(self, seen):
+        errors = []
+        out = self.out
+        simple = ["delete_flow", "recreate", "pkt_class", "reason", "action", "dir", "lane",
+                  "seq", "offset", "trim", "length", "end_of_stream", "abort", "seg_op",
+                  "event_valid"]
+        for field in simple:
+            if field not in self.free and seen[field] != out[field]:
+                errors.append(f"{field}: expected {out[field]}, seen {seen[field]}")
+        if out["event_valid"] and seen["event_valid"]:
+            if seen["event_data"]["kind"] != out["event_data"]["kind"]:
+                errors.append(f"event kind: expected {out['event_data']['kind']}, "
+                              f"seen {seen['event_data']['kind']}")
+            if ("event_flow_id" not in self.free
+                    and seen["event_data"]["flow_id"] != out["event_data"]["flow_id"]):
+                errors.append("event flow_id differs")
+        if self.write_back is not None and seen["write_back"] != self.write_back:
+            errors.append(f"write_back: expected {self.write_back}, seen {seen['write_back']}")
+        if seen["req"] != out["req"]:
+            errors.append("req not passed through")
+        if "record" not in self.free:
+            expected_fields = out["record"]["fields"]
+            seen_fields = seen["record"]["fields"]
+            for name in expected_fields:
+                if name == "flow_id" and "record_flow_id" in self.free:
+                    continue
+                if name in ("dir0", "dir1"):
+                    for sub, value in expected_fields[name].items():
+                        if seen_fields[name][sub] != value:
+                            errors.append(f"record.{name}.{sub}: expected {value:#x}, "
+                                          f"seen {seen_fields[name][sub]:#x}")
+                elif seen_fields[name] != expected_fields[name]:
+                    errors.append(f"record.{name}: expected {expected_fields[name]}, "
+                                  f"seen {seen_fields[name]}")
+        return errors
+
+
+def control_request(tcpst_in, cfg):
+    expected = Expected(tcpst_in)
+    source = tcpst_in["req"]["source"]
+    fields = expected.out["record"]["fields"]
+
+    expected.write_back = 1
+    expected.set(action=L.ACTION_NONE, seg_op=L.SEG_NONE)
+    expected.free |= {"pkt_class", "reason", "dir", "lane", "seq", "offset", "trim", "length",
+                      "end_of_stream", "abort", "recreate"}
+
+    if tcpst_in["lookup"] != L.LOOKUP_FOUND:
+        expected.ambiguous = "control request without a found record"
+        return expected
+
+    if source == L.SOURCE_AGE_PROBE:
+        if is_expired(fields, tcpst_in["now"], cfg):
+            expected.set(delete_flow=1,
+                         seg_op=L.SEG_DELETE if has_segments(fields) else L.SEG_NONE)
+            expected.free.add("record")
+            expected.write_back = None
+    elif source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
+        expected.set(seg_op=L.SEG_FLUSH)
+    elif source == L.SOURCE_DRAIN:
+        expected.set(seg_op=L.SEG_DRAIN_END)
+    return expected
+
+
+def tcpst(tcpst_in, cfg):
+    if tcpst_in["req"]["source"] not in PACKET_SOURCES:
+        return control_request(tcpst_in, cfg)
+    return packet_request(tcpst_in, cfg)
+
+
+def packet_request(tcpst_in, cfg):
+    expected = Expected(tcpst_in)
+    desc = tcpst_in["req"]["desc"]
+    flags = desc["flags"]
+    now = tcpst_in["now"]
+    lookup = tcpst_in["lookup"]
+    original = tcpst_in["record"]["fields"]
+    fields = expected.out["record"]["fields"]
+    syn_only = flags["syn"] and not flags["ack"]
+
+    expected.set(action=L.ACTION_NONE, seg_op=L.SEG_NONE)
+    expected.free |= {"dir", "lane", "seq", "offset", "trim"}
+
+    def refuse(reason, write_back=0):
+        expected.out["record"] = copy.deepcopy(tcpst_in["record"])
+        expected.set(reason=reason)
+        expected.write_back = write_back
+        expected.free.add("pkt_class")
+        return expected
+
+    # lookup
+    if lookup == L.LOOKUP_REFUSED:
+        expected.event(L.EVENT_TABLE_FULL)
+        return refuse(L.REASON_TABLE_FULL)
+    if lookup == L.LOOKUP_ABSENT:
+        return refuse(L.REASON_NO_FLOW)
+
+    created = lookup == L.LOOKUP_CREATED
+
+    # expiry
+    if lookup == L.LOOKUP_FOUND and is_expired(original, now, cfg):
+        expected.set(delete_flow=1,
+                     seg_op=L.SEG_DELETE if has_segments(original) else L.SEG_NONE)
+        if syn_only or cfg["midstream_pickup"]:
+            expected.set(recreate=1)
+            expected.free.add("record_flow_id")
+            expected.out["record"]["fields"] = fields = fresh_record(original)
+            created = True
+        else:
+            expected.set(reason=L.REASON_NO_FLOW)
+            expected.free |= {"record", "pkt_class"}
+            expected.write_back = None
+            return expected
+
+    # reset or closed flow
+    elif lookup == L.LOOKUP_FOUND and (
+            original["reset_seen"]
+            or (original["dir0"]["state"] == L.TCP_CLOSED
+                and original["dir1"]["state"] == L.TCP_CLOSED)):
+        if syn_only:
+            expected.set(delete_flow=1, recreate=1)
+            if has_segments(original):
+                expected.free.add("seg_op")
+            expected.free.add("record_flow_id")
+            expected.out["record"]["fields"] = fields = fresh_record(original)
+            created = True
+        else:
+            return refuse(L.REASON_FLOW_RESET)
+
+    # created record
+    if created:
+        fields["initiator"] = desc["dir"]
+        if not syn_only:
+            fields["picked_up"] = 1
+
+    d_index = desc["dir"] ^ fields["initiator"]
+    d = fields[f"dir{d_index}"]
+    r = fields[f"dir{d_index ^ 1}"]
+    expected.set(dir=d_index)
+    expected.free.discard("dir")
+
+    seq = desc["seq"]
+    length = desc["payload_len"]
+    fin = flags["fin"]
+    wscale = min(desc["wscale"], L.WSCALE_MAX)
+
+    def take_syn(direction):
+        direction["isn"] = seq
+        direction["next_seq"] = (seq + 1) & MASK32
+        direction["window"] = desc["window"]
+        direction["wscale_offered"] = desc["wscale_present"]
+        direction["wscale"] = wscale
+        direction["ts_enabled"] = desc["ts_present"]
+        direction["ts_recent"] = desc["ts_value"]
+        direction["state"] = L.TCP_SYN
+
+    def out_of_window():
+        expected.event(L.EVENT_OUT_OF_WINDOW, fields)
+        return refuse(L.REASON_OUT_OF_WINDOW)
+
+    # syn handling
+    if flags["syn"]:
+        if created and flags["ack"]:
+            expected.ambiguous = "syn-ack creating a flow"
+            return expected
+        if d["state"] == L.TCP_SYN and d["isn"] == seq:
+            pass
+        elif not flags["ack"] and d["state"] == L.TCP_NONE:
+            take_syn(d)
+        elif flags["ack"] and d["state"] == L.TCP_NONE and r["state"] == L.TCP_SYN:
+            take_syn(d)
+            if not (d["wscale_offered"] and r["wscale_offered"]):
+                d["wscale"] = 0
+                r["wscale"] = 0
+            if not (d["ts_enabled"] and r["ts_enabled"]):
+                d["ts_enabled"] = 0
+                r["ts_enabled"] = 0
+            if desc["ack"] == (r["isn"] + 1) & MASK32:
+                r["state"] = L.TCP_OPEN
+        else:
+            return out_of_window()
+    elif flags["ack"] and r["state"] == L.TCP_SYN and desc["ack"] == (r["isn"] + 1) & MASK32:
+        r["state"] = L.TCP_OPEN
+        if flags["rst"]:
+            expected.ambiguous = "rejected rst whose ack opens the peer"
+
+    # pickup
+    if not flags["syn"] and d["state"] == L.TCP_NONE:
+        if not fields["picked_up"]:
+            return refuse(L.REASON_NO_FLOW)
+        d["next_seq"] = seq
+        d["isn"] = (seq - 1) & MASK32
+        d["wscale"] = L.WSCALE_UNKNOWN
+        d["window"] = desc["window"]
+        d["ts_enabled"] = desc["ts_present"]
+        d["ts_recent"] = desc["ts_value"]
+        d["state"] = L.TCP_PICKED
+
+    # rst, where only the exact one goes on to the window and time updates
+    reset = False
+    if flags["rst"]:
+        distance = (seq - d["next_seq"]) & MASK32
+        if distance == 0:
+            reset = True
+            d["state"] = L.TCP_RESET
+            r["state"] = L.TCP_RESET
+            fields["reset_seen"] = 1
+            expected.event(L.EVENT_RST_VALID, fields)
+            if has_segments(fields):
+                expected.set(seg_op=L.SEG_FLUSH_ALL)
+            expected.set(abort=1)
+            expected.free.add("pkt_class")
+        elif distance < window_of(r):
+            expected.event(L.EVENT_RST_INEXACT, fields)
+            return refuse(L.REASON_RST_INEXACT)
+        else:
+            return out_of_window()
+        expected.ambiguous = ""
+
+    # window update
+    if flags["ack"]:
+        d["window"] = desc["window"]
+
+    if reset:
+        fields["last_seen"] = now
+        expected.set(reason=L.REASON_NONE, length=0)
+        expected.write_back = 1
+        return expected
+
+    # sequence class
+    rel = signed32(seq - d["next_seq"])
+    span = length + fin
+    end_rel = signed32(seq + span - d["next_seq"])
+    trim = 0
+    if length == 0 and not fin:
+        pkt_class = L.CLASS_CONTROL
+    elif rel == 0:
+        pkt_class = L.CLASS_IN_ORDER
+    elif rel < 0 and end_rel > 0:
+        pkt_class = L.CLASS_PARTLY_OLD
+        trim = (d["next_seq"] - seq) & MASK32
+    elif rel < 0:
+        pkt_class = L.CLASS_OLD
+    elif ((seq + span - d["next_seq"]) & MASK32) <= window_of(r):
+        pkt_class = L.CLASS_FUTURE
+    else:
+        pkt_class = L.CLASS_OUTSIDE
+
+    # paws
+    if d["ts_enabled"] and desc["ts_present"]:
+        if signed32(desc["ts_value"] - d["ts_recent"]) < 0:
+            pkt_class = L.CLASS_DROPPED
+        elif pkt_class in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD):
+            d["ts_recent"] = desc["ts_value"]
+
+    expected.set(pkt_class=pkt_class, reason=L.REASON_NONE)
+    if pkt_class == L.CLASS_OLD:
+        expected.set(reason=L.REASON_OLD_DATA)
+    elif pkt_class == L.CLASS_OUTSIDE:
+        expected.set(reason=L.REASON_OUT_OF_WINDOW)
+        expected.event(L.EVENT_OUT_OF_WINDOW, fields)
+    elif pkt_class == L.CLASS_DROPPED:
+        expected.set(reason=L.REASON_PAWS)
+        expected.event(L.EVENT_PAWS, fields)
+
+    # payload action
+    kept = length - trim
+    port = desc["port"]
+    if pkt_class in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD):
+        if not d["lane_valid"]:
+            d["lane"] = port
+            d["lane_valid"] = 1
+        if d["seg_valid"] or port != d["lane"]:
+            expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
+        else:
+            expected.set(action=L.ACTION_CUT)
+            d["next_seq"] = (d["next_seq"] + kept + fin) & MASK32
+            if fin:
+                d["state"] = L.TCP_CLOSED
+                expected.set(end_of_stream=1)
+    elif pkt_class == L.CLASS_FUTURE:
+        expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
+        if fin:
+            d["fin_seen"] = 1
+
+    # last seen
+    if pkt_class not in (L.CLASS_OUTSIDE, L.CLASS_DROPPED, L.CLASS_OLD):
+        fields["last_seen"] = now
+
+    # verdict fields
+    if expected.out["action"] != L.ACTION_NONE:
+        expected.free -= {"lane", "seq", "offset", "trim"}
+        expected.set(lane=d["lane"],
+                     seq=(seq + trim) & MASK32,
+                     offset=(seq + trim - d["isn"] - 1) & MASK32,
+                     trim=trim,
+                     length=kept)
+    else:
+        expected.set(length=0)
+
+    changed = expected.out["record"] != tcpst_in["record"]
+    expected.write_back = 1 if changed else None
+    return expected

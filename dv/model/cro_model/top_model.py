@@ -1,0 +1,380 @@
+import copy
+from collections import Counter, namedtuple
+from dataclasses import dataclass
+
+from . import layout as L
+from . import tcpst_model
+from .flows import (MASK32, Flow, NotModelled, SegmentStore, end_streams, flush_side,
+                    fresh_fields)
+from .parse_model import parse_frame
+from .streams import ABORT, END_OF_STREAM
+
+PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE}
+FLOW_REASONS = frozenset({
+    L.REASON_NONE, L.REASON_OUT_OF_WINDOW, L.REASON_PAWS, L.REASON_FLOW_RESET,
+    L.REASON_OLD_DATA, L.REASON_NO_BUFFER, L.REASON_OTHER_LANE, L.REASON_RST_INEXACT,
+})
+MAX_DATAGRAM = 9216
+FRAGMENT_UNIT = 8
+
+
+@dataclass(frozen=True)
+class Features:
+    """Blocks of the full design. A switch left off gives the behaviour of a build without it."""
+
+    out_of_order_buffer: bool = False
+    fragment_reassembly: bool = False
+    aging_sweep: bool = False
+    pressure_flush: bool = False
+
+
+FIRST_INTEGRATION = Features()
+FULL_DESIGN = Features(True, True, True, True)
+
+Event = namedtuple("Event", "kind flow dir seq detail")
+
+
+class Outcome:
+    """Expected handling of one received frame."""
+
+    __slots__ = ("port", "data", "reason", "flow", "dir", "dropped", "order_class", "events",
+                 "pkt_class", "desc")
+
+    def __init__(self, port, data):
+        self.port = port
+        self.data = data
+        self.reason = L.REASON_NONE
+        self.flow = None
+        self.dir = 0
+        self.dropped = False
+        self.order_class = "bypass"
+        self.events = []
+        self.pkt_class = None
+        self.desc = None
+
+    @property
+    def flow_valid(self):
+        return int(self.flow is not None)
+
+    def __repr__(self):
+        return (f"Outcome(port {self.port}, {len(self.data)} bytes, reason {self.reason}, "
+                f"{self.flow}, dir {self.dir})")
+
+
+def key_tuple(key):
+    return (key["is_ipv6"], key["addr_pair"], key["port_a"], key["port_b"])
+
+
+def is_jumbogram(data):
+    # the parser model reads a zero payload length as a short packet
+    offset = 12
+    for _ in range(2):
+        if data[offset:offset + 2] not in (b"\x81\x00", b"\x88\xa8"):
+            break
+        offset += 4
+    l3 = offset + 2
+    return (data[offset:offset + 2] == b"\x86\xdd" and len(data) >= l3 + 40
+            and data[l3] >> 4 == 6 and data[l3 + 4:l3 + 6] == b"\x00\x00")
+
+
+def packet_detail(desc):
+    return (desc["payload_len"] & 0x3FFF) | (L.tcp_flags_t.pack(desc["flags"]) << 14)
+
+
+def default_config():
+    return {
+        "midstream_pickup": 0,
+        "handle_count": 4096,
+        "digest_key": 0,
+        "default_policy": L.POLICY_FIRST_WINS,
+        "policy_table": [L.policy_entry_t.zero() for _ in range(L.POLICY_ENTRIES)],
+        "idle_timeout": 300000,
+        "half_open_timeout": 30000,
+        "close_timeout": 10000,
+        "frag_timeout": 30000,
+        "dir_quota_blocks": 512,
+    }
+
+
+class TopModel:
+    def __init__(self, features=FIRST_INTEGRATION, **config):
+        self.features = features
+        self.cfg = default_config()
+        self.cfg.update(config)
+        self.reset()
+
+    def reset(self):
+        self.flows = {}
+        self.all_flows = []
+        self.events = []
+        self.counters = Counter()
+        self.lookups = 0
+        self.datagrams = {}
+        self.numbers = 0
+
+    def configure(self, **changes):
+        unknown = set(changes) - set(self.cfg)
+        if unknown:
+            raise KeyError(f"unknown model settings {sorted(unknown)}")
+        self.cfg.update(changes)
+
+    # frames
+
+    def receive(self, port, data, mac_error=False, now=0):
+        data = bytes(data)
+        outcome = Outcome(port, data)
+        self.counters[f"rx_packets{port}"] += 1
+        self.counters[f"rx_bytes{port}"] += len(data)
+
+        result = parse_frame(data, mac_error, self.cfg, port)
+        if result.kind == "bypass" and is_jumbogram(data) and result.reason != L.REASON_MAC_ERROR:
+            result.reason = L.REASON_UNSUPPORTED
+        outcome.reason = result.reason
+        if result.kind == "drop":
+            outcome.dropped = True
+            self._event(outcome, L.EVENT_OVERSIZE, None, 0, 0, port)
+        elif result.kind == "frag":
+            if self.features.fragment_reassembly:
+                self._fragment(port, data, result, now, outcome)
+        elif result.kind == "tcp":
+            outcome.order_class = key_tuple(result.desc["key"])
+            outcome.desc = result.desc
+            self._lookup(result, port, now, outcome)
+
+        self.counters[f"reason{outcome.reason}"] += 1
+        return outcome
+
+    def _event(self, outcome, kind, flow, direction, seq, detail):
+        event = Event(kind, flow, direction if flow is not None else 0, seq & MASK32,
+                      detail & ((1 << L.EVENT_DETAIL_W) - 1))
+        self.events.append(event)
+        if outcome is not None:
+            outcome.events.append(event)
+
+    def _new_flow(self, key, fields=None):
+        self.numbers += 1
+        if fields is None:
+            fields = fresh_fields(key, self.numbers)
+        else:
+            fields["flow_id"] = {"gen": 0, "handle": self.numbers & ((1 << L.HANDLE_W) - 1)}
+        flow = Flow(self.numbers, key_tuple(key), fields)
+        self.flows[flow.key] = flow
+        self.all_flows.append(flow)
+        self.counters["flows_created"] += 1
+        return flow
+
+    def _delete(self, flow):
+        for index in (0, 1):
+            self._account_flush(flow, index)
+        end_streams(flow, ABORT)
+        flow.alive = False
+        if self.flows.get(flow.key) is flow:
+            del self.flows[flow.key]
+        self.counters["flows_deleted"] += 1
+
+    # lookup pipeline
+
+    def _lookup(self, result, port, now, outcome, datagram=False):
+        desc = result.desc
+        flags = desc["flags"]
+        syn_only = flags["syn"] and not flags["ack"]
+        key = key_tuple(desc["key"])
+        flow = self.flows.get(key)
+        self.lookups += 1
+
+        if flow is not None:
+            lookup = L.LOOKUP_FOUND
+            fields = flow.fields
+        elif syn_only or self.cfg["midstream_pickup"]:
+            if len(self.flows) >= self.cfg["handle_count"]:
+                lookup = L.LOOKUP_REFUSED
+            else:
+                lookup = L.LOOKUP_CREATED
+            fields = fresh_fields(desc["key"], 0)
+        else:
+            lookup = L.LOOKUP_ABSENT
+            fields = fresh_fields(desc["key"], 0)
+
+        request = L.pipe_req_t.zero()
+        request["source"] = L.SOURCE_FRAG if datagram else port
+        request["port"] = port
+        request["key"] = copy.deepcopy(desc["key"])
+        request["desc"] = desc
+        tcpst_in = {"req": request, "record": {"spare": 0, "fields": fields},
+                    "lookup": lookup, "now": now & 0xFFFFFF}
+        expected = tcpst_model.tcpst(tcpst_in, self.cfg)
+        if expected.ambiguous:
+            raise NotModelled(expected.ambiguous)
+        out = expected.out
+        outcome.reason = out["reason"]
+        outcome.pkt_class = out["pkt_class"]
+
+        if lookup == L.LOOKUP_REFUSED:
+            # the model refuses only for want of a handle, the stash never fills here
+            self._event(outcome, L.EVENT_HANDLES_EMPTY, None, 0, desc["seq"], packet_detail(desc))
+            return
+        if lookup == L.LOOKUP_ABSENT:
+            return
+
+        if out["delete_flow"]:
+            self._delete(flow)
+            flow = None
+            if not out["recreate"]:
+                return
+        new_fields = out["record"]["fields"]
+        if flow is None:
+            if out["reason"] not in (L.REASON_NONE,):
+                raise NotModelled(f"a new flow refused with reason {out['reason']}")
+            flow = self._new_flow(desc["key"], new_fields)
+        else:
+            flow.fields = new_fields
+        fields = flow.fields
+
+        d = desc["dir"] ^ fields["initiator"]
+        outcome.flow = flow
+        outcome.dir = d
+        if out["reason"] == L.REASON_NO_FLOW:
+            return
+
+        # events raised by the tcp checks
+        if out["event_valid"]:
+            kind = out["event_data"]["kind"]
+            if kind == L.EVENT_RST_INEXACT:
+                detail = flow.direction(d)["next_seq"] & ((1 << L.EVENT_DETAIL_W) - 1)
+            elif kind == L.EVENT_RST_VALID:
+                detail = (flow.sides[0].segment_count() & 0xF) | (
+                    (flow.sides[1].segment_count() & 0xF) << 4)
+            else:
+                detail = packet_detail(desc)
+            self._event(outcome, kind, flow, d, desc["seq"], detail)
+
+        if out["abort"]:
+            for index in (0, 1):
+                self._account_flush(flow, index)
+            end_streams(flow, ABORT)
+            return
+
+        kept = result.payload[out["trim"]:out["trim"] + out["length"]]
+        if out["action"] == L.ACTION_CUT:
+            self._cut(flow, d, out, kept, datagram)
+        elif out["action"] == L.ACTION_STORE:
+            self._store(flow, d, out, kept, desc, port, outcome)
+
+    def _account_flush(self, flow, index):
+        stream = flow.sides[index].stream
+        before = (stream.delivered_bytes, stream.gap_bytes) if stream else (0, 0)
+        if flush_side(flow, index):
+            stream = flow.sides[index].stream
+            self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
+            self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+
+    def _cut(self, flow, d, out, kept, datagram):
+        stream = flow.stream(d, out["lane"])
+        if kept:
+            stream.deliver(out["offset"], kept)
+            self.counters[f"delivered_bytes{stream.lane}"] += len(kept)
+            if not datagram:
+                self.counters[f"cut_bytes{stream.lane}"] += len(kept)
+        if out["end_of_stream"]:
+            self._end_direction(flow, d, (out["offset"] + len(kept)) & MASK32)
+
+    def _end_direction(self, flow, d, offset):
+        stream = flow.sides[d].stream
+        if stream is not None:
+            stream.finish(END_OF_STREAM, offset)
+
+    def _store(self, flow, d, out, kept, desc, port, outcome):
+        in_order = out["pkt_class"] in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD)
+        if not self.features.out_of_order_buffer:
+            outcome.reason = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
+            return
+
+        direction = flow.direction(d)
+        side = flow.sides[d]
+        store = SegmentStore(flow, d, desc["policy"])
+        start = out["offset"]
+        if in_order:
+            stored, differ = True, None
+            if kept:
+                stored, differ = store.place(start, kept)
+        else:
+            stored, differ = store.place(start, kept) if kept else (True, None)
+        if not stored:
+            outcome.reason = L.REASON_NO_BUFFER
+            self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
+            return
+        if differ is not None:
+            first, length = differ
+            seq = (direction["isn"] + 1 + first) & MASK32
+            self._event(outcome, L.EVENT_RETRANS_DIFFER, flow, d, seq,
+                        (length & 0x3FFF) | (desc["policy"] << 14))
+        if desc["flags"]["fin"]:
+            side.fin_offset = (start + len(kept)) & MASK32
+        self._check_quota(flow, d)
+        if in_order and port != direction["lane"]:
+            outcome.reason = L.REASON_OTHER_LANE
+
+        lane = direction["lane"] if direction["lane_valid"] else port
+        point = flow.offset_of(d, direction["next_seq"])
+        ready = store.take_ready(point)
+        if ready:
+            stream = flow.stream(d, lane)
+            stream.deliver(point, bytes(ready))
+            self.counters[f"delivered_bytes{stream.lane}"] += len(ready)
+            direction["next_seq"] = (direction["next_seq"] + len(ready)) & MASK32
+            point += len(ready)
+        if side.fin_offset is not None and point == side.fin_offset:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, d, point)
+        direction["seg_valid"] = int(bool(side.buffer))
+
+    def _check_quota(self, flow, d):
+        segments = flow.sides[d].segments()
+        stored = sum(len(data) for _, _, data in segments)
+        blocks = -(-stored // 256) + 2 * len(segments)
+        if blocks > self.cfg["dir_quota_blocks"]:
+            raise NotModelled("a direction near its quota, flushing is not modelled")
+
+    # aging
+
+    def sweep(self, now):
+        """Deletes every expired flow, as the background sweep does."""
+        if not self.features.aging_sweep:
+            return []
+        deleted = []
+        for flow in list(self.flows.values()):
+            if tcpst_model.is_expired(flow.fields, now & 0xFFFFFF, self.cfg):
+                self._delete(flow)
+                deleted.append(flow)
+        return deleted
+
+    # fragments
+
+    def _fragment(self, port, data, result, now, outcome):
+        if not self.features.out_of_order_buffer:
+            raise NotModelled("datagrams need the out-of-order buffer")
+        from .fragments import Reassembly
+        reassembly = self.datagrams.setdefault("engine", Reassembly(self))
+        reassembly.add(port, data, result, now, outcome)
+
+    # end of traffic
+
+    def streams(self):
+        """Every direction that has a stream, as (flow, dir, stream)."""
+        for flow in self.all_flows:
+            for index in (0, 1):
+                stream = flow.sides[index].stream
+                if stream is not None:
+                    yield flow, index, stream
+
+    def expected_counters(self):
+        counters = {f"reason{code}": self.counters[f"reason{code}"] for code in range(18)}
+        for index in (0, 1):
+            for name in ("rx_packets", "rx_bytes", "delivered_bytes", "gap_bytes"):
+                counters[f"{name}{index}"] = self.counters[f"{name}{index}"]
+            if not self.features.out_of_order_buffer:
+                counters[f"cut_bytes{index}"] = self.counters[f"cut_bytes{index}"]
+        counters["flows_created"] = self.counters["flows_created"]
+        counters["flows_deleted"] = self.counters["flows_deleted"]
+        return counters
