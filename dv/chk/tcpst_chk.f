@@ -1,0 +1,1 @@
+dv/chk/cro_tcpst_chk.sv

@@ -1,0 +1,1 @@
+rtl/tcpst/cro_tcpst.sv
