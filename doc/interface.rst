@@ -828,8 +828,9 @@ Parsing
 A frame is checked in the order below, and the first check that fails gives its reason code. A
 frame that passes every check is a TCP segment and enters the lookup, unless it is a fragment.
 
-1. The MAC error bit on the last beat (``REASON_MAC_ERROR``).
-2. The frame length, at most 9,600 bytes (``REASON_OVERSIZE``, frame dropped).
+1. The frame length, at most 9,600 bytes (``REASON_OVERSIZE``, frame dropped whatever its MAC
+   error bit).
+2. The MAC error bit on the last beat (``REASON_MAC_ERROR``).
 3. The Ethernet header, with up to two VLAN tags of type 0x8100 or 0x88A8 in any combination. A
    frame shorter than its Ethernet header is ``REASON_MALFORMED``. An ethertype other than 0x0800
    or 0x86DD after at most two tags is ``REASON_NON_TCP``, so a third tag gives that code too.
@@ -838,14 +839,16 @@ frame that passes every check is a TCP segment and enters the lookup, unless it 
    length of zero (jumbogram) is ``REASON_UNSUPPORTED``. IPv4 options are skipped unread.
 5. The IPv4 header checksum (``REASON_IP_CHECKSUM``).
 6. The IPv6 extension headers. Hop-by-hop, routing, destination options and fragment headers
-   are skipped. ESP (50), AH (51), mobility (135) and every other extension header are
+   are skipped. ESP (50), AH (51), mobility (135), HIP (139), shim6 (140), the experimental
+   values 253 and 254, and a chain of more than eight extension headers are
    ``REASON_UNSUPPORTED``, and a header that runs past the IP payload is ``REASON_MALFORMED``.
 7. The upper-layer protocol, which must be TCP (``REASON_NON_TCP``). This includes fragments of
    non-TCP datagrams.
 8. Fragmentation (``REASON_FRAGMENT``). An IPv4 packet is a fragment when MF is set or its offset
    is nonzero, and an IPv6 packet when its fragment header has a nonzero offset or M flag. An IPv6
    fragment header with offset 0 and M clear is an atomic fragment, and the packet is handled as
-   unfragmented.
+   unfragmented. A first fragment is ``REASON_FRAGMENT`` even when its TCP header is malformed,
+   and its descriptor then carries zero TCP fields.
 9. The TCP header. A data offset below 5, a header that runs past the IP payload, or an option
    whose length is below 2 or runs past the header is ``REASON_MALFORMED``. The whole header
    chain, TCP options included, must end within the first 256 bytes of the frame (the parse
@@ -999,8 +1002,8 @@ arithmetic, in this order:
 
 A direction using timestamps checks every packet that carries the option: when its TSval is older
 than the direction's most recent TSval by 32-bit serial comparison, the packet gets ``REASON_PAWS``
-and ``EVENT_PAWS`` and changes nothing. An in-order or partly old packet that passes sets the
-most recent TSval.
+and ``EVENT_PAWS``, and only its window field is taken (a RST is never checked). An in-order or
+partly old packet that passes sets the most recent TSval.
 
 A RST is valid when its sequence number equals the in-order point of its direction. A valid RST
 raises ``EVENT_RST_VALID``, flushes the buffered data of both directions with gap markers, ends
@@ -1327,8 +1330,8 @@ ports address the same memory with full 40-bit addresses.
 
 * Each port has at most 128 reads outstanding, counted from the AR handshake to the last R beat.
 * IDs are 8 bits wide and chosen by the block. The subordinate may reorder transactions with
-  different IDs and interleave their read data, and must keep the AXI order of transactions with
-  the same ID.
+  different IDs and must keep the AXI order of transactions with the same ID. It must return the
+  beats of one read burst together, without interleaving beats of another burst between them.
 * An AW is issued only when all the data of its burst is buffered. W beats follow AW order and
   never wait for a B or R response.
 * A read of bytes written by an earlier write is issued only after the write's B response. Two

@@ -1,0 +1,399 @@
+Ingress parser
+==============
+
+cro_parse is the ingress unit of one port. It takes the MAC stream a beat at a time, writes every
+beat into the port's packet ring, and parses the headers of the frame in a fixed-latency pipeline
+that runs alongside. When the frame has ended, the parser writes the frame's entry in the slot
+table and either sends a descriptor to the lookup pipeline or decides the verdict itself. The
+read-out engine then reads each frame from the ring exactly once. It sends the frame unchanged to
+the pass-through stream and, in the same read, sends the payload bytes selected by the verdict to
+the emit lane or the store engine, realigned to byte 0. The top instantiates the unit once per
+port with the parameter ``PORT``.
+
+The unit accepts one 512-bit beat per cycle and reads one beat per cycle out of the ring, so
+back-to-back 65-byte frames (two beats each) pass without backpressure when the verdicts keep up.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cro_cfg_if.unit``
+     - ``enable``, ``digest_key``, ``policy_table`` and ``default_policy`` are read. The other
+       fields are ignored.
+   * - ``rx``
+     - ``cro_axis_if.sink``
+     - Ingress frames. ``tuser[0]`` on the last beat is the MAC error flag.
+   * - ``pt``
+     - ``cro_axis_if.source``
+     - Pass-through frames with a ``pt_user_t`` on every beat
+   * - ``desc``
+     - ``cro_desc_if.parse``
+     - TCP descriptors to the lookup pipeline, and slot re-reads
+   * - ``frag``
+     - ``cro_desc_if.parse``
+     - Fragment descriptors to cro_frag. The re-read side is tied off (``reread_ready`` is 0).
+   * - ``verdict``
+     - ``cro_verdict_if.parse``
+     - Verdicts from the lookup pipeline, in pipeline order
+   * - ``cut``
+     - ``cro_pay_if.source``
+     - Payload of ``ACTION_CUT`` verdicts, to the emit lane
+   * - ``store``
+     - ``cro_pay_if.source``
+     - Payload of ``ACTION_STORE`` verdicts, to the store engine
+   * - ``event_out``
+     - ``cro_event_if.source``
+     - ``EVENT_OVERSIZE`` for every dropped frame
+   * - ``stat``
+     - ``cro_stat_if.source``
+     - Counter increments. The interface must be instantiated with ``COUNT`` equal to
+       ``cro_parse_pkg::STAT_COUNT`` (21).
+
+The testbench harness ``tb_cro_parse`` exposes the same signals as flat ports
+(``s_rx_*``, ``m_pt_*``, ``desc``, ``reread_*``, ``frag_*``, ``verdict*``, ``cut_*``,
+``store_*``, ``event_*``, ``stat_inc`` and ``stat_amount``) and contains nothing else.
+
+Frame acceptance
+----------------
+
+``rx.tready`` is high when all of the following hold. It is low during reset.
+
+* ``cfg.enable`` is set.
+* The ring has a free beat.
+* A slot is free, or the beat continues a frame that already has one. The slot is taken on the
+  first beat.
+* Fewer than 24 frame-end records wait for their header results.
+
+Every cycle with ``tvalid`` high and ``tready`` low is counted as backpressure. Bytes of a beat
+are counted from ``tkeep``, which must be contiguous from byte 0, and only the last beat of a frame
+may be partial. Byte 0 of the frame is ``tdata[7:0]``.
+
+A frame longer than 9,600 bytes is dropped. Beats past the limit are accepted and discarded, and
+at the last beat the ring write pointer returns to the start of the frame. The frame's slot stays
+in the table, marked as read out, so that slots keep their arrival order. The drop raises
+``EVENT_OVERSIZE`` with the port in ``detail[25]`` and the frame length, saturated at 16,383, in
+``detail[13:0]``, and it is counted under ``REASON_OVERSIZE``. A frame that is both oversize and
+marked bad by the MAC is dropped, because the ring no longer holds it.
+
+Classification
+--------------
+
+Each frame gets exactly one outcome. The checks below are applied in order and the first one that
+fails decides the reason code. A frame that passes all of them is a good TCP segment and its
+descriptor goes to the lookup pipeline.
+
+#. Oversize (dropped, ``REASON_OVERSIZE``).
+#. The MAC error flag (``REASON_MAC_ERROR``).
+#. A frame shorter than its Ethernet header and tags (``REASON_MALFORMED``).
+#. The ethertype after zero, one or two tags (TPID 0x8100 or 0x88A8 in any order) must be 0x0800
+   or 0x86DD, else ``REASON_NON_TCP``. A third tag therefore gives ``REASON_NON_TCP``.
+#. IP header lengths (``REASON_MALFORMED``): the version must match the ethertype, an IPv4 IHL
+   must be at least 5 and the total length at least IHL x 4, and the IP packet must end within the
+   frame. Bytes after the IP packet are Ethernet padding and take part in nothing.
+#. The IPv4 header checksum must fold to 0xFFFF (``REASON_IP_CHECKSUM``).
+#. IPv6 headers. A payload length of 0 (jumbogram) is ``REASON_UNSUPPORTED``. Extension headers
+   are then walked as described below.
+#. A fragment of a datagram that is not TCP is ``REASON_NON_TCP``, and a TCP fragment is
+   ``REASON_FRAGMENT``.
+#. The protocol must be TCP (6), else ``REASON_NON_TCP``.
+#. The TCP header (``REASON_MALFORMED``): the data offset must be at least 5, the header and its
+   options must end within the IP packet and within the first 256 bytes of the frame, and every
+   option must be well formed.
+#. The TCP checksum over the pseudo-header and the segment must fold to 0xFFFF
+   (``REASON_TCP_CHECKSUM``). The pseudo-header holds the source and destination addresses, the
+   protocol 6 and the segment length (16 bits for IPv4, 32 bits for IPv6). A stored checksum of
+   0x0000 and one of 0xFFFF are treated like any other value.
+
+IPv6 extension headers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The walk starts at the next-header field of the fixed header. Hop-by-hop (0, only directly after
+the fixed header), routing (43), destination options (60) and fragment (44) headers are skipped,
+in any order. The walk ends at the first other value, which is then classified:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Next header
+     - Outcome
+   * - 6
+     - TCP, checked further
+   * - 50, 51, 135, 139, 140, 253, 254, and 0 after the first header
+     - ``REASON_UNSUPPORTED`` (the extension headers that are not walked)
+   * - Any other value (59, 17, 1, 58 and so on)
+     - ``REASON_NON_TCP``
+
+An extension header that would reach past the end of the IP packet or past byte 256 of the frame
+is ``REASON_MALFORMED``, and this check comes before the classification of the value that ends the
+walk. The walker handles at most eight extension headers, and a chain that is still in extension
+headers after eight is ``REASON_UNSUPPORTED``. A fragment header with a nonzero offset ends the
+walk, because the bytes behind it are not headers, and its next-header field is the protocol. A
+fragment header with offset 0 lets the walk continue. When a chain holds more than one fragment
+header, the last one walked gives the fragment fields.
+
+TCP options
+~~~~~~~~~~~
+
+The options between byte 20 and the data offset are walked as a list. EOL (0) ends the list and
+the bytes after it are ignored. NOP (1) is one byte. Every other kind needs a length byte of at
+least 2, and the option must end at or before the data offset, else the frame is
+``REASON_MALFORMED``. A kind at the last option byte, with no room for its length, is malformed
+too. Window scale (kind 3, length 3) sets ``wscale_present`` and ``wscale``, clamped to 14.
+Timestamp (kind 8, length 10) sets ``ts_present`` and ``ts_value`` to TSval. When either option
+appears more than once the last one counts. A known kind with an unexpected length, and every
+unknown kind, is skipped by its length.
+
+Fragments
+~~~~~~~~~
+
+An IPv4 packet is a fragment when MF is set or its fragment offset is nonzero. An IPv6 packet is a
+fragment when a fragment header has a nonzero offset or the M flag set. A fragment header with both
+zero (an atomic fragment) is ignored. A TCP fragment is passed through with ``REASON_FRAGMENT`` and
+``flow_valid`` 0, its checksum is not checked, and its descriptor goes to the ``frag`` port with
+the fields below. Its payload is not sent to the ``cut`` or ``store`` port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Value
+   * - ``frag.is_fragment``
+     - 1
+   * - ``frag.ident``
+     - The IPv4 identification zero-extended, or the 32-bit IPv6 identification
+   * - ``frag.offset_units``, ``frag.more``
+     - Fragment offset in 8-byte units, and the MF or M flag
+   * - ``frag.l4_sum``
+     - Ones-complement sum, not inverted, of the bytes from the end of the IP headers to the end
+       of the IP packet. It is 0x0000 only when all those bytes are zero.
+   * - ``payload_start``, ``payload_len``
+     - The first byte after the IP headers, and the number of bytes up to the end of the IP
+       packet
+   * - ``key``, ``dir``, ``policy``
+     - As for a TCP descriptor. A fragment that carries no TCP fields uses ports 0 in the key.
+   * - TCP fields
+     - Taken from a first fragment (offset 0) when its data offset and header length pass the TCP
+       header check. The option fields also need well-formed options. Otherwise they are 0.
+
+Descriptor fields
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Value
+   * - ``port``, ``slot``
+     - ``PORT``, and the slot-table index of the frame
+   * - ``key``, ``dir``
+     - Canonical flow key and direction, see below
+   * - ``seq``, ``ack``, ``flags``, ``window``
+     - From the TCP header
+   * - ``wscale_present``, ``wscale``, ``ts_present``, ``ts_value``
+     - From the options
+   * - ``payload_len``
+     - IP packet end minus the end of the TCP header
+   * - ``payload_start``
+     - Frame offset of the first payload byte (end of the TCP header)
+   * - ``policy``
+     - Overlap policy of the destination address
+   * - ``frag``
+     - All zero
+
+Flow key and direction
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each endpoint is the pair {address, port}, compared as one unsigned number (48 bits for IPv4,
+144 bits for IPv6). Endpoint a is the lower one, and the source when both are equal. ``dir`` is 0
+when the source is endpoint a. ``port_a`` and ``port_b`` are the ports of a and b.
+For IPv4, ``is_ipv6`` is 0 and ``addr_pair`` is {64'b0, address a, address b}. For IPv6,
+``is_ipv6`` is 1 and ``addr_pair`` is the 128-bit Toeplitz hash of {address a, address b} under
+``cfg.digest_key``. Bit i of the 256-bit input, counted from its most significant bit, selects key
+bits i to i+127 (counted from the most significant key bit). The hash is the XOR of all selected
+windows, each read with its first key bit as the most significant bit.
+
+Policy lookup
+~~~~~~~~~~~~~
+
+The destination address is matched against the valid entries of ``cfg.policy_table`` of the same
+family. IPv4 compares ``prefix[31:0]`` over ``prefix_len`` bits (0 to 32), and IPv6 compares
+``prefix[127:0]`` (0 to 128). An entry whose length exceeds its family's width never matches. The
+longest matching prefix wins, and the lower index wins between equal lengths. Without a match
+``cfg.default_policy`` applies. The table is read while the frame is in the parser, five cycles
+behind the header extract stage.
+
+Slot table and verdicts
+-----------------------
+
+Slots are handed out in arrival order on the first beat of a frame and are freed in the same
+order, behind the oldest frame that has not been read out and whose descriptor has been sent.
+Ring space is freed with its slot, so the ring is also reclaimed in arrival order. A slot holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Store
+     - Size
+     - Contents
+   * - Packet ring
+     - 512 x 512 bits
+     - Every written beat, in a ``cro_ram_1r1w``
+   * - Descriptor table
+     - 256 x 385 bits
+     - ``desc_t`` of every slot, written at the end of the parse, in a ``cro_ram_1r1w``
+   * - Frame table
+     - 256 x 39 bits
+     - Ring start, frame length, payload start and the parser's reason code, in a
+       ``cro_ram_1r1w``
+   * - Verdict FIFO
+     - 256 x 121 bits
+     - Verdicts in arrival order, in a ``cro_fifo`` on a RAM
+   * - Slot flags
+     - 256 x 12 bits
+     - Read-out done, descriptor pending, ring end pointer, in flops
+   * - Send and bypass queues
+     - 3 x 256 x 8 bits
+     - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out
+
+A descriptor is sent from the table in slot order for its port. When its send queue is empty, a
+descriptor goes straight to the port's two-entry output buffer as the slot is written, without the
+table read. A good TCP segment then waits in its slot for the verdict that names it. Verdicts are accepted
+whenever ``verdict_ready`` is high, which is always outside reset, because the verdict FIFO holds
+one entry per slot. Every other frame (``REASON_FRAGMENT`` included) is queued for read-out at
+once with the parser's reason code. A verdict must name a slot whose descriptor was delivered and
+that has no verdict yet.
+
+Read-out picks the next frame from the oldest bypass frame and the head of the verdict FIFO,
+alternating when both are waiting, so neither kind waits behind the other. Bypass frames leave in
+arrival order among themselves, and verdict frames in verdict order.
+
+Read-out and realignment
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each beat of the frame is read from the ring once. The pass-through beat carries the ring data
+with ``tkeep`` set from the frame length. ``tuser`` carries ``flow_valid``, ``flow_id``, ``dir``
+and ``reason`` of the verdict. A frame decided by the parser has ``flow_valid`` 0, ``flow_id`` 0,
+``dir`` 0 and the parser's reason.
+
+When the verdict's action is ``ACTION_CUT`` or ``ACTION_STORE``, frame bytes
+``payload_start + trim`` to ``payload_start + trim + length - 1`` are sent to the ``cut`` or
+``store`` port, packed from byte 0, in beats of 64 bytes with the last beat partial. Every beat
+carries ``pay_meta_t`` with ``flow_id``, ``dir``, ``offset``, ``length``, ``plan``,
+``end_of_stream`` and ``abort`` from the verdict and ``gap`` 0. A verdict with length 0 and
+``end_of_stream`` or ``abort`` set sends one beat with ``keep`` 0 and ``last`` 1. A verdict with
+length 0 and neither flag sends nothing. The verdict's bytes must lie within the frame's payload.
+
+A payload beat is built from the current ring beat and the one before it. When the payload ends in
+the ring beat that also completes the previous payload beat, one more payload beat follows with no
+ring read. That beat is sent together with the next frame's first pass-through beat, which never
+carries payload, or on its own when the next frame's beat is not ready. If the destination of a
+beat is not ready, read-out stops, and the pass-through stream stops with it.
+
+Re-reads
+~~~~~~~~
+
+A re-read presented on ``reread_valid`` and ``reread_slot`` is answered on ``reread_rsp_valid``
+and ``reread_rsp_desc`` exactly two cycles later. ``reread_ready`` is high outside reset, because
+re-reads take priority over the descriptor sends that share the table's read port.
+
+Pipeline
+--------
+
+The parse pipeline never stalls. Its stages are listed below with the cycle in which each
+completes, counted from the beat that completes the header window (beat 3, or the last beat of a
+shorter frame).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - capture
+     - 1
+     - The first 256 bytes of the frame are copied, with missing bytes as zero
+   * - s1
+     - 2
+     - VLAN tags and ethertype
+   * - s2
+     - 3
+     - IP header fields, IP end, and the table of 25 possible IPv6 extension header positions
+   * - w1, w2
+     - 4, 5
+     - Extension header walk, four headers per stage
+   * - x
+     - 6
+     - TCP header extract, chain outcome, checksum byte ranges, pseudo-header
+   * - side units
+     - 11
+     - Checksum trees (two 32-bit add levels per stage, four stages), option walk (five stages),
+       endpoint order and Toeplitz hash, policy match, all aligned to five stages
+   * - join
+     - 12 or later
+     - The header result waits for its frame-end record, which carries the frame length, the
+       MAC flag and the sum of the payload beyond byte 256
+   * - c1, c2
+     - +2
+     - Checksum fold, reason, descriptor. The slot entry is written.
+
+The tail sum covers bytes 256 and beyond up to the IP end, masked beat by beat with the IP end
+that is taken from the first beat. It is ready five cycles after the last beat.
+
+Measured with a single frame and an idle pipeline, the descriptor is valid on ``desc`` 14 cycles
+after the last beat of a 65-byte frame and 8 to 9 cycles after the last beat of frames of 500
+bytes or more. After a verdict is accepted, the first pass-through beat is valid 8 cycles later
+and the first payload beat 9 cycles later.
+
+Statistics
+----------
+
+Each index of ``stat.inc`` pulses for one cycle per event, with the amount in the matching
+``stat.amount`` entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Index
+     - Counts
+   * - 0
+     - Frames received (last beats accepted), amount 1
+   * - 1
+     - Bytes received, amount the bytes of the accepted beat
+   * - 2
+     - Cycles with ``rx.tvalid`` high and ``rx.tready`` low, amount 1
+   * - 3 + r
+     - Frames given reason r by the parser (r from 1 to 17, only the parser's codes occur), amount
+       1. Index 3 is unused.
+
+Reset and configuration
+-----------------------
+
+Reset clears the ring and slot pointers, every queue and every pipeline valid. Frames in flight
+are lost, and no port accepts a transfer while reset is asserted. The configuration fields are
+sampled as frames pass, so ``digest_key`` and the policy table should be changed only while
+``cfg.enable`` is 0 or with the table update rules of the register map. Clearing ``cfg.enable``
+stops ingress at the next beat, including in the middle of a frame, while read-out goes on.
+
+Verification
+------------
+
+Bound checkers (``cro_parse_chk`` and the checkers of the rx, build, slots and read-out modules)
+assert AXI4-Stream stability on every stream, the two-cycle re-read latency, ring and slot-table
+occupancy bounds, that no internal queue overflows, that a verdict names a delivered descriptor,
+and that no frame is read out before its verdict or more than once.

@@ -1,0 +1,85 @@
+import sys
+from pathlib import Path
+
+import cro_sim
+
+HERE = Path(__file__).parent
+SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/parse/parse.f", "dv/chk/common_chk.f",
+           "dv/chk/parse_chk.f", "dv/tests/unit/parse/tb.f"]
+
+
+def frames():
+    if str(HERE) not in sys.path:
+        sys.path.insert(0, str(HERE))
+    import parse_frames
+    return parse_frames
+
+
+def test_model_bypass_reasons():
+    from cro_model import layout as L
+    from cro_model.parse_model import parse_frame
+    source = frames()
+    cfg = source.make_cfg()
+    for label, data in source.non_tcp_frames():
+        assert parse_frame(data, 0, cfg).reason == L.REASON_NON_TCP, label
+    for label, data in source.unsupported_frames():
+        assert parse_frame(data, 0, cfg).reason == L.REASON_UNSUPPORTED, label
+    for label, data in source.malformed_frames():
+        assert parse_frame(data, 0, cfg).reason == L.REASON_MALFORMED, label
+    assert parse_frame(source.window_edge_frame(254), 0, cfg).kind == "tcp"
+    assert parse_frame(source.window_edge_frame(258), 0, cfg).reason == L.REASON_MALFORMED
+    for stored in (0, 0xFFFF):
+        assert parse_frame(source.zero_sum_frame(stored=stored), 0, cfg).kind == "tcp"
+    wrong = source.set_tcp_checksum(source.frame(payload=b"xyz"), 0xFFFF)
+    assert parse_frame(wrong, 0, cfg).reason == L.REASON_TCP_CHECKSUM
+    assert parse_frame(source.frame(payload=bytes(9547)), 0, cfg).kind == "drop"
+    assert parse_frame(source.frame(payload=b"x"), 1, cfg).reason == L.REASON_MAC_ERROR
+
+
+def test_model_fields():
+    import ipaddress
+    from cro_model.parse_model import parse_frame
+    from cro_model.toeplitz import digest128
+    source = frames()
+    cfg = source.make_cfg()
+
+    data = source.frame(src="10.1.7.9", dst="10.1.0.2", sport=80, dport=5000, seq=7, ack=9,
+                        flags="PA", window=321, payload=b"hello",
+                        options=[("WScale", 15), ("NOP", None), ("Timestamp", (44, 0))],
+                        pad=b"\xee" * 4)
+    result = parse_frame(data, 0, cfg)
+    desc = result.desc
+    assert desc["dir"] == 1 and desc["key"]["port_a"] == 5000 and desc["key"]["port_b"] == 80
+    assert desc["key"]["addr_pair"] == (int(ipaddress.ip_address("10.1.0.2")) << 32) | int(
+        ipaddress.ip_address("10.1.7.9"))
+    assert desc["wscale"] == 14 and desc["ts_value"] == 44 and desc["window"] == 321
+    assert desc["payload_len"] == 5 and result.payload == b"hello"
+    assert desc["policy"] == 1
+
+    data = source.frame(ipv6=True, src="2001:db8::2", dst="2001:db8::1", sport=9, dport=9,
+                        payload=b"six")
+    desc = parse_frame(data, 0, cfg).desc
+    low = int(ipaddress.ip_address("2001:db8::1"))
+    high = int(ipaddress.ip_address("2001:db8::2"))
+    assert desc["dir"] == 1
+    assert desc["key"]["addr_pair"] == digest128(cfg["digest_key"], low, high)
+    assert desc["policy"] == 1
+
+    # longest match, then lower index on a tie
+    assert parse_frame(source.frame(dst="10.1.0.2"), 0, cfg).desc["policy"] == 1
+    assert parse_frame(source.frame(dst="10.1.0.3"), 0, cfg).desc["policy"] == 0
+    assert parse_frame(source.frame(dst="10.9.0.3"), 0, cfg).desc["policy"] == 1
+    assert parse_frame(source.frame(dst="192.168.3.4"), 0, cfg).desc["policy"] == 1
+    assert parse_frame(source.frame(ipv6=True, dst="2001:db8::2"), 0, cfg).desc["policy"] == 0
+    assert parse_frame(source.frame(ipv6=True, dst="2001:db8:0:7::9"), 0,
+                       cfg).desc["policy"] == 0
+
+    fragments = source.ipv4_fragments(b"q" * 50, 3, ident=0x55)
+    first = parse_frame(fragments[0], 0, cfg).desc["frag"]
+    second = parse_frame(fragments[1], 0, cfg).desc["frag"]
+    assert first["is_fragment"] and first["more"] and first["offset_units"] == 0
+    assert second["offset_units"] == 3 and first["ident"] == 0x55
+
+
+def test_parse():
+    cro_sim.run("parse", "tb_cro_parse", SOURCES, "parse_tb", module_dir=HERE)
