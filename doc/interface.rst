@@ -205,7 +205,7 @@ m*_axi_wready     in         1
 m*_axi_bid        in         8
 m*_axi_bresp      in         2
 m*_axi_bvalid     in         1
-m*_axi_bready     out        1      Always 1 outside reset
+m*_axi_bready     out        1      Response accepted
 m*_axi_arid       out        8      Read ID
 m*_axi_araddr     out        40     Byte address, 64-byte aligned
 m*_axi_arlen      out        8      Beats minus one, 0 to 3
@@ -218,7 +218,7 @@ m*_axi_rdata      in         512
 m*_axi_rresp      in         2
 m*_axi_rlast      in         1
 m*_axi_rvalid     in         1
-m*_axi_rready     out        1      Always 1 outside reset
+m*_axi_rready     out        1      Read data accepted
 ================  =========  =====  ================================================================
 
 The use of these ports is specified in `DRAM`_.
@@ -625,7 +625,7 @@ Timeouts, limits and scheduling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tick is ``TICK_CYCLES`` cycles. A new prescaler value is used from the next tick. The four
-timeouts count ticks, and a timeout of 0 disables it. A timeout takes effect for every expiry check
+timeouts count ticks. A timeout takes effect for every expiry check
 made after the write, including checks of flows that were last seen before it. The use of the
 timeouts is given in `Aging`_.
 
@@ -710,10 +710,11 @@ Statistics counters
 
 Counter i has its low word at 0x1000 + 8i and its high word at 0x1004 + 8i. A read of any low word
 returns bits 31:0 and copies bits 63:32 of the same counter into one shadow register. A read of any
-high word returns the shadow register, so software reads the low word first. A read returns the
-counter as it was before the increments of the cycle in which the read is performed. Counters wrap
-at 2^64 and are cleared only by reset. Indices 18 to 31 and 55 to 63 are unmapped. The gauges
-(marked G) read a current level instead of a count, and their high word is zero.
+high word returns the shadow register, so software reads the low word first. A read includes
+the increments presented up to two cycles before the cycle in which the read is performed. Counters
+wrap at 2^64 and are cleared only by reset. Indices 18 to 31 and 55 to 63 are unmapped. The gauges
+(marked G) read a current level instead of a count, and a read of a gauge's low word loads zero
+into the shadow register.
 
 .. list-table::
    :header-rows: 1
@@ -1099,8 +1100,9 @@ Each direction is bound to one lane for its lifetime, the lane with the index of
 its first payload-carrying packet arrived. All its bursts use that lane. A direction that never
 carries payload has no bursts, even when it sends a FIN or RST.
 
-A burst is a run of beats ending with tlast, all of one direction. A burst carries at most
-``EMIT_QUANTUM`` + 63 data bytes. Its beats are:
+A burst is a run of beats ending with tlast, all of one direction. A burst ends at the end of the
+packet (cut-through) or beat (drain) in which it reaches ``EMIT_QUANTUM`` data bytes, so it carries
+at most ``EMIT_QUANTUM`` bytes plus the rest of that packet or beat. Its beats are:
 
 .. list-table::
    :header-rows: 1
@@ -1303,9 +1305,9 @@ the regions take about 3.4 GiB.
      - 4 x 2^SEG_ARRAYS
      - 1 MiB
    * - Handle free stack
-     - 4-byte entries
-     - 4 x HANDLE_COUNT
-     - 16 MiB
+     - 8-byte entries (flow IDs with their generation)
+     - 8 x HANDLE_COUNT
+     - 32 MiB
    * - Context slots
      - Handle h, direction d at 128h + 64d
      - 128 x HANDLE_COUNT
@@ -1336,7 +1338,8 @@ ports address the same memory with full 40-bit addresses.
   never wait for a B or R response.
 * A read of bytes written by an earlier write is issued only after the write's B response. Two
   writes to the same bytes that are outstanding together use the same ID.
-* ``bready`` and ``rready`` are high outside reset.
+* ``bready`` and ``rready`` are low in reset. Outside reset ``rready`` can be low for a few cycles
+  when both ports return a beat for the same client.
 * An SLVERR or DECERR response is counted in ``STAT_AXI_ERRORS<n>`` and otherwise ignored, so read
   data is used as returned. The testbench DRAM model answers OKAY.
 

@@ -60,6 +60,9 @@ KEYS = [
     ("DIGEST_KEY", 0x0160, 12, "digest_key"),
 ]
 
+CTRL = 0x0004
+INT_MASK = 0x0014
+EVENT_THRESHOLD = 0x0614
 POLICY_TABLE = 0x0400
 POLICY_STRIDE = 0x20
 POLICY_ENTRIES = 16
@@ -135,7 +138,8 @@ def _register_map():
                                   policy_control_ok))
         # reserved words of an entry answer like a read-only zero
         for word in range(3):
-            registers.append(Register(base + 0x14 + 4 * word, f"POLICY[{entry}].RESERVED{word}", RO))
+            registers.append(Register(base + 0x14 + 4 * word,
+                                      f"POLICY[{entry}].RESERVED{word}", RO))
 
     registers += [
         Register(0x0600, "EVENT_POP", RC),
@@ -199,13 +203,13 @@ class CsrModel:
         return self.values[BY_NAME[name].address]
 
     def status_word(self):
-        ready = self.values[0x0004] & 1 and self.status["table_ready"]
+        ready = self.values[CTRL] & 1 and self.status["table_ready"]
         clearing = self.locked and not self.status["table_ready"]
         return (bool(ready) | bool(clearing) << 1 | self.locked << 2
                 | bool(self.status["pressure"]) << 3)
 
     def int_status(self):
-        level = INT_EVENT if len(self.queue) > self.values[0x0614] else 0
+        level = INT_EVENT if len(self.queue) > self.values[EVENT_THRESHOLD] else 0
         return self.sticky | level
 
     def write(self, address, data, strobe=0xF):
@@ -280,13 +284,9 @@ class CsrModel:
     # one clock cycle
 
     def step(self, status=None, events=(), increments=(), write=None, read=None):
-        """Advances one cycle with the inputs presented and the accesses performed in it.
-
-        status is a packed status_t, events a list of packed event_t in source order,
-        increments (index, amount) pairs, write (address, data, strobe) and read an address.
-        Returns (write okay, (read data, read okay)).
-        """
-        irq_next = 1 if self.int_status() & ~self.values[0x0014] & 0xF else 0
+        """One cycle: packed status_t, packed event_t list in source order, (index, amount)
+        pairs, and the write (address, data, strobe) and read address performed in it."""
+        irq_next = 1 if self.int_status() & ~self.values[INT_MASK] & 0xF else 0
         sticky_set = 0
 
         self.clear = 0

@@ -1,0 +1,1 @@
+dv/chk/cro_csr_chk.sv
