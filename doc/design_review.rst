@@ -193,17 +193,38 @@ Findings
 Model runs
 ----------
 
+Both models are run by ``make model`` (``dv/murphi/run.sh``). Each fault was first shown by a
+variant of the model without its fix, and the fixed model then passes. The figures below are from
+one run on an 8-core machine.
+
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 30 16 34 20
 
-   * - Model
-     - Findings
-     - Run
-   * - Flow-record messages between the table engine, the record cache and DRAM (claims, rehome,
-       write-back)
-     - R1, R2
-     - planned: make model
-   * - Lookup pipeline with the hazard table and miss entries, cycle by cycle
-     - R1, R2
-     - planned: make model
+   * - Model and variant
+     - Finding
+     - Result
+     - States, time
+   * - Flow-record messages, no bucket claims
+     - R1
+     - Fails: two records share a slot
+     - 206, under 1 s
+   * - Flow-record messages, rehome without the current record
+     - R2
+     - Fails: DRAM and cache lose the newest version
+     - 169,867, 13 s
+   * - Flow-record messages, fixed (two runs)
+     - R1, R2, write-through order, rehome of a waiting fill
+     - Passes
+     - 307,128 and 335,671, 15 s each
+   * - Lookup pipeline, hazard window opened at the data read
+     - Hazard window
+     - Fails: a request reads a stale record
+     - 19,074, under 1 s
+   * - Lookup pipeline, fixed, with liveness
+     - Hazard window
+     - Passes
+     - 372,540, 19 s
+
+The three faults the models found beyond R1 and R2 are described with their rules in :doc:`model`,
+and each counterexample is kept in ``dv/tests/cases/murphi`` for the lookup pipeline tests.
