@@ -5,29 +5,29 @@ module cro_free_stack_chk
     parameter int INDEX_W   = PTR_W,
     parameter int READS_MAX = 8
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic       [  PTR_W:0] cfg_count,
-    input logic                   init,
-    input logic                   alloc_valid,
-    input logic                   alloc_ready,
-    input logic       [PTR_W-1:0] alloc_ptr,
-    input logic                   free_valid,
-    input logic                   free_ready,
-    input logic       [PTR_W-1:0] free_ptr,
-    input logic       [  PTR_W:0] free_count,
-    input logic                   empty,
-    input logic       [  PTR_W:0] count_q,
-    input logic       [      3:0] reads_out,
-    input logic                   rd_req_valid,
-    input logic                   rd_req_ready,
-    input mem_addr_t              rd_req_addr,
-    input mem_beats_t             rd_req_beats,
-    input mem_tag_t               rd_req_tag,
-    input logic                   wr_req_valid,
-    input logic                   wr_req_ready,
-    input mem_addr_t              wr_req_addr,
-    input data_t                  wr_req_data
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic       [                PTR_W:0] cfg_count,
+    input logic                                 init,
+    input logic                                 alloc_valid,
+    input logic                                 alloc_ready,
+    input logic       [              PTR_W-1:0] alloc_ptr,
+    input logic                                 free_valid,
+    input logic                                 free_ready,
+    input logic       [              PTR_W-1:0] free_ptr,
+    input logic       [                PTR_W:0] free_count,
+    input logic                                 empty,
+    input logic       [                PTR_W:0] count_q,
+    input logic       [$clog2(READS_MAX+1)-1:0] reads_out,
+    input logic                                 rd_req_valid,
+    input logic                                 rd_req_ready,
+    input mem_addr_t                            rd_req_addr,
+    input mem_beats_t                           rd_req_beats,
+    input mem_tag_t                             rd_req_tag,
+    input logic                                 wr_req_valid,
+    input logic                                 wr_req_ready,
+    input mem_addr_t                            wr_req_addr,
+    input data_t                                wr_req_data
 );
 
   // $past has no history until two edges have been simulated
@@ -119,14 +119,15 @@ module cro_free_stack_chk
   a_spill_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(wr_req_valid) |-> reads_out == '0);
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_out <= 4'(READS_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) reads_out <= $bits(reads_out)'(READS_MAX));
 
 endmodule
 
 // a stack of flow ids holds {generation, handle}, and only the handle is below the count
 bind cro_free_stack cro_free_stack_chk #(
-    .PTR_W  (PTR_W),
-    .INDEX_W(PTR_W == cro_pkg::FLOW_ID_W ? cro_pkg::HANDLE_W : PTR_W)
+    .PTR_W(PTR_W),
+    .INDEX_W(PTR_W == cro_pkg::FLOW_ID_W ? cro_pkg::HANDLE_W : PTR_W),
+    .READS_MAX(READS_MAX)
 ) u_cro_free_stack_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -38,7 +38,8 @@ module cro_free_stack
   localparam int ROWS_W = $clog2(CACHE_ROWS + 1);
   localparam int ROW_ADDR_W = $clog2(CACHE_ROWS);
   localparam int SPILL_ROWS = SPILL_HIGH / ENTRIES;
-  localparam int READS_MAX = 8;
+  // enough reads in flight for 128 entries, about one number a cycle over a 120-cycle round trip
+  localparam int READS_MAX = 128 / ENTRIES;
   localparam int READS_W = $clog2(READS_MAX + 1);
   localparam int LEVEL_W = ROWS_W + FILL_W + 1;
   localparam int DRAM_ROWS_W = PTR_W + 1;
