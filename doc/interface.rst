@@ -1100,9 +1100,10 @@ Each direction is bound to one lane for its lifetime, the lane with the index of
 its first payload-carrying packet arrived. All its bursts use that lane. A direction that never
 carries payload has no bursts, even when it sends a FIN or RST.
 
-A burst is a run of beats ending with tlast, all of one direction. A burst ends at the end of the
-packet (cut-through) or beat (drain) in which it reaches ``EMIT_QUANTUM`` data bytes, so it carries
-at most ``EMIT_QUANTUM`` bytes plus the rest of that packet or beat. Its beats are:
+A burst is a run of beats ending with tlast, all of one direction. While the next data of its
+direction is ready, a burst continues. When another source of the lane (the cut-through queue or a
+drain slot) is waiting, the burst ends at the end of the packet (cut-through) or beat (drain) in
+which it reaches ``EMIT_QUANTUM`` data bytes. Its beats are:
 
 .. list-table::
    :header-rows: 1

@@ -92,7 +92,6 @@ class _WriteBurst:
 
 
 class AxiDram:
-    """AXI4 subordinate with a fixed base latency, per-ID order and random ready."""
 
     def __init__(self, dut, prefix, memory, seed, port=None, latency=120, jitter=0,
                  ar_rate=1.0, aw_rate=1.0, w_rate=1.0, r_rate=1.0, b_rate=1.0,
@@ -344,7 +343,6 @@ class AxiDram:
 
 
 class ClientDram:
-    """cro_mem as one client sees it: flat rd/wr channels, ordered per block, 120-cycle reads."""
 
     def __init__(self, dut, prefix, memory, seed, latency=120, jitter=0, rd_rate=1.0,
                  wr_rate=1.0, ack_latency=(20, 60)):

@@ -40,7 +40,6 @@ def byte_of(value, index):
 
 
 class Arbiter:
-    """Fixed priority with age counters, one grant per call."""
 
     def __init__(self, count=CLIENTS, age_limit=AGE_LIMIT):
         self.age = [0] * count
@@ -61,7 +60,6 @@ class Arbiter:
 
 
 class MemModel:
-    """Bytes as the clients of cro_mem must see them, in handshake order."""
 
     def __init__(self, history_cycles=20000):
         self.image = Memory()
@@ -115,8 +113,8 @@ class MemModel:
         return True
 
     def adopt_after_reset(self, memory):
-        """Writes in flight at reset may or may not have landed. Return lines that hold a byte
-        no write ever gave them, then take the DRAM contents as the new reference."""
+        # writes in flight at a reset may or may not have landed, so DRAM becomes the reference
+        # once every byte it holds is one that some write gave it
         wrong = []
         for line in set(self.image.lines) | set(memory.lines):
             mine = self.image.line(line << 6)

@@ -1,0 +1,1 @@
+dv/chk/cro_mem_chk.sv
