@@ -138,6 +138,27 @@ def parse_tcp_header(frame, l4, ip_end, desc):
     return frame.u16(l4), frame.u16(l4 + 2), header_end
 
 
+# the fragment check comes first, so a bad tcp header still gives REASON_FRAGMENT
+def fragment_tcp_fields(frame, l4, ip_end, desc):
+    if l4 + 20 > ip_end:
+        return 0, 0
+    data_offset = frame.data[l4 + 12] >> 4
+    header_end = l4 + 4 * data_offset
+    if data_offset < 5 or header_end > ip_end or header_end > PARSE_WINDOW:
+        return 0, 0
+    desc["seq"] = frame.u32(l4 + 4)
+    desc["ack"] = frame.u32(l4 + 8)
+    desc["flags"] = L.tcp_flags_t.unpack(frame.u8(l4 + 13))
+    desc["window"] = frame.u16(l4 + 14)
+    options = {"wscale_present": 0, "wscale": 0, "ts_present": 0, "ts_value": 0}
+    try:
+        parse_options(frame, l4 + 20, header_end, options)
+    except Reject:
+        options = {"wscale_present": 0, "wscale": 0, "ts_present": 0, "ts_value": 0}
+    desc.update(options)
+    return frame.u16(l4), frame.u16(l4 + 2)
+
+
 def parse_frame(data, mac_error, cfg, port=0):
     if len(data) > L.MAX_FRAME_BYTES:
         return ParseResult("drop", L.REASON_OVERSIZE)
@@ -245,19 +266,14 @@ def _parse(frame, cfg, port):
         result = ParseResult("frag", L.REASON_FRAGMENT)
         fragment["l4_sum"] = ones_sum(frame.data[l4:ip_end])
         desc["frag"] = fragment
-        desc["key"]["is_ipv6"] = int(is_ipv6)
-        result.unchecked |= {"slot", "payload_len", "payload_start"}
+        desc["payload_start"] = l4
+        desc["payload_len"] = ip_end - l4
+        result.unchecked.add("slot")
+        source_port = destination_port = 0
         if fragment["offset_units"] == 0:
-            # the fragment check comes first, so a bad tcp header still gives REASON_FRAGMENT
-            try:
-                source_port, destination_port, _ = parse_tcp_header(frame, l4, ip_end, desc)
-                desc["key"], desc["dir"] = canonical_key(is_ipv6, source, destination,
-                                                         source_port, destination_port, cfg)
-            except Reject:
-                result.unchecked |= {"key", "dir", "seq", "ack", "flags", "window",
-                                     "wscale_present", "wscale", "ts_present", "ts_value"}
-        else:
-            result.unchecked |= {"key", "dir", "policy"}
+            source_port, destination_port = fragment_tcp_fields(frame, l4, ip_end, desc)
+        desc["key"], desc["dir"] = canonical_key(is_ipv6, source, destination, source_port,
+                                                 destination_port, cfg)
         result.desc = desc
         return result
 
@@ -333,3 +349,25 @@ def pt_user(result, verdict=None):
                 "reason": result.reason}
     return {"flow_valid": verdict["flow_valid"], "flow_id": verdict["flow_id"],
             "dir": verdict["dir"], "reason": verdict["reason"]}
+
+
+# statistics indices of cro_parse
+STAT_FRAMES = 0
+STAT_BYTES = 1
+STAT_BACKPRESSURE = 2
+STAT_REASON_BASE = 3
+STAT_COUNT = 21
+OVERSIZE_LENGTH_MAX = 16383
+
+
+def reason_stat(result):
+    if result.kind == "tcp":
+        return None
+    return STAT_REASON_BASE + result.reason
+
+
+def oversize_event(length, port):
+    event = L.event_t.zero()
+    event["kind"] = L.EVENT_OVERSIZE
+    event["detail"] = (port << 25) | min(length, OVERSIZE_LENGTH_MAX)
+    return event

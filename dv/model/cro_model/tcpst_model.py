@@ -88,6 +88,9 @@ class Expected:
         if seen["req"] != out["req"]:
             errors.append("req not passed through")
         if "record" not in self.free:
+            if seen["record"]["spare"] != out["record"]["spare"]:
+                errors.append(f"record.spare: expected {out['record']['spare']:#x}, "
+                              f"seen {seen['record']['spare']:#x}")
             expected_fields = out["record"]["fields"]
             seen_fields = seen["record"]["fields"]
             for name in expected_fields:
@@ -107,27 +110,28 @@ class Expected:
 def control_request(tcpst_in, cfg):
     expected = Expected(tcpst_in)
     source = tcpst_in["req"]["source"]
+    ctl = tcpst_in["req"]["ctl"]
     fields = expected.out["record"]["fields"]
+    found = tcpst_in["lookup"] == L.LOOKUP_FOUND
 
-    expected.write_back = 1
-    expected.set(action=L.ACTION_NONE, seg_op=L.SEG_NONE)
-    expected.free |= {"pkt_class", "reason", "dir", "lane", "seq", "offset", "trim", "length",
-                      "end_of_stream", "abort", "recreate"}
+    # req.desc is not looked at, and the record is only written back when it was found
+    expected.set(action=L.ACTION_NONE, seg_op=L.SEG_NONE, pkt_class=L.CLASS_CONTROL,
+                 reason=L.REASON_NONE, dir=ctl["dir"], seq=ctl["seq"])
+    expected.write_back = int(found)
+    if found:
+        expected.set(lane=fields[f"dir{ctl['dir']}"]["lane"])
+    else:
+        expected.free.add("lane")
 
-    if tcpst_in["lookup"] != L.LOOKUP_FOUND:
-        expected.ambiguous = "control request without a found record"
-        return expected
-
-    if source == L.SOURCE_AGE_PROBE:
+    if source == L.SOURCE_DRAIN:
+        expected.set(seg_op=L.SEG_DRAIN_END)
+    elif found and source == L.SOURCE_AGE_PROBE:
         if is_expired(fields, tcpst_in["now"], cfg):
             expected.set(delete_flow=1,
                          seg_op=L.SEG_DELETE if has_segments(fields) else L.SEG_NONE)
-            expected.free.add("record")
-            expected.write_back = None
-    elif source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
+            fields["valid"] = 0
+    elif found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
         expected.set(seg_op=L.SEG_FLUSH)
-    elif source == L.SOURCE_DRAIN:
-        expected.set(seg_op=L.SEG_DRAIN_END)
     return expected
 
 
@@ -157,12 +161,22 @@ def packet_request(tcpst_in, cfg):
         expected.free.add("pkt_class")
         return expected
 
+    # a packet left without a record reports its own direction bit and sequence number
+    def without_record(reason):
+        refuse(reason)
+        first = (desc["seq"] + flags["syn"]) & MASK32
+        carries = desc["payload_len"] or flags["fin"]
+        expected.set(dir=desc["dir"], lane=0, offset=0, trim=0, length=0,
+                     pkt_class=L.CLASS_CONTROL, seq=first if carries else desc["seq"])
+        expected.free -= {"dir", "lane", "seq", "offset", "trim", "pkt_class"}
+        return expected
+
     # lookup
     if lookup == L.LOOKUP_REFUSED:
         expected.event(L.EVENT_TABLE_FULL)
-        return refuse(L.REASON_TABLE_FULL)
+        return without_record(L.REASON_TABLE_FULL)
     if lookup == L.LOOKUP_ABSENT:
-        return refuse(L.REASON_NO_FLOW)
+        return without_record(L.REASON_NO_FLOW)
 
     created = lookup == L.LOOKUP_CREATED
 
@@ -176,9 +190,9 @@ def packet_request(tcpst_in, cfg):
             expected.out["record"]["fields"] = fields = fresh_record(original)
             created = True
         else:
-            expected.set(reason=L.REASON_NO_FLOW)
-            expected.free |= {"record", "pkt_class"}
-            expected.write_back = None
+            without_record(L.REASON_NO_FLOW)
+            expected.out["record"]["fields"]["valid"] = 0
+            expected.write_back = 1
             return expected
 
     # reset or closed flow
@@ -367,6 +381,5 @@ def packet_request(tcpst_in, cfg):
     else:
         expected.set(length=0)
 
-    changed = expected.out["record"] != tcpst_in["record"]
-    expected.write_back = 1 if changed else None
+    expected.write_back = int(expected.out["record"] != tcpst_in["record"])
     return expected

@@ -237,3 +237,166 @@ def window_edge_frame(end):
     hop = IPv6ExtHdrHopByHop(options=[PadN(optdata=b"\x00" * hop_len)])
     options = [("NOP", None)] * options_len
     return frame(ipv6=True, ext=[hop], payload=b"e" * 31, options=options)
+
+
+def jumbogram_frame(tags=()):
+    data = frame(ipv6=True, tags=tags, payload=b"j" * 20)
+    return patch(data, 14 + 4 * len(tags) + 4, b"\x00\x00")
+
+
+def next_header_frame(value, after=None):
+    network = IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1])
+    if after is None:
+        network.nh = value
+    else:
+        network = network / after(nh=value)
+    return bytes(ethernet(()) / network / Raw(b"\x06\x01" + b"\x00" * 38))
+
+
+def chain(count, kind=IPv6ExtHdrDestOpt):
+    return [kind() for _ in range(count)]
+
+
+def routing_frame(segments_left, final_destination_sum=False):
+    addresses = ["2001:db8::99", "2001:db8::98"]
+    if final_destination_sum:
+        route = IPv6ExtHdrRouting(addresses=addresses, segleft=segments_left)
+        return frame(ipv6=True, ext=[route], payload=b"r" * 20)
+
+    # built with no segments left so the checksum covers the fixed header's destination
+    route = IPv6ExtHdrRouting(addresses=addresses, segleft=0)
+    data = frame(ipv6=True, ext=[route], payload=b"r" * 20)
+    return patch(data, 14 + 40 + 3, bytes([segments_left]))
+
+
+def tcp_header_bytes(data_offset=5, options=b"", sport=4100, dport=443, seq=0x01020304,
+                     ack=0x0A0B0C0D, flags=0x18, window=0x1234):
+    header = (sport.to_bytes(2, "big") + dport.to_bytes(2, "big") + seq.to_bytes(4, "big")
+              + ack.to_bytes(4, "big") + bytes([data_offset << 4, flags])
+              + window.to_bytes(2, "big") + b"\x00\x00\x00\x00")
+    return header + options
+
+
+def first_fragment(body, ipv6=False, ident=0x3333):
+    if ipv6:
+        network = (IPv6(src=IPV6_HOSTS[2], dst=IPV6_HOSTS[0])
+                   / IPv6ExtHdrFragment(nh=6, offset=0, m=1, id=ident))
+    else:
+        network = IP(src=IPV4_HOSTS[2], dst=IPV4_HOSTS[1], id=ident, proto=6, flags="MF")
+    return bytes(ethernet(()) / network / Raw(body))
+
+
+def bad_first_fragments():
+    wscale_then_zero_length = b"\x03\x03\x07\x02\x00\x00\x00\x00"
+    return [
+        ("first fragment of 12 tcp bytes", first_fragment(tcp_header_bytes()[:12])),
+        ("first fragment data offset 4", first_fragment(tcp_header_bytes(4) + b"d" * 16)),
+        ("first fragment data offset past fragment",
+         first_fragment(tcp_header_bytes(15) + b"d" * 16)),
+        ("first fragment bad option",
+         first_fragment(tcp_header_bytes(7, wscale_then_zero_length) + b"d" * 16)),
+        ("ipv6 first fragment of 16 tcp bytes",
+         first_fragment(tcp_header_bytes()[:16], ipv6=True)),
+        ("ipv6 first fragment data offset 3",
+         first_fragment(tcp_header_bytes(3) + b"d" * 20, ipv6=True)),
+    ]
+
+
+def spec_frames():
+    frames = [("ipv6 payload length 0", jumbogram_frame()),
+              ("ipv6 payload length 0 with a tag", jumbogram_frame(tags=("q",)))]
+    for value in (50, 51, 135, 139, 140, 253, 254):
+        frames.append((f"ipv6 next header {value} first", next_header_frame(value)))
+        frames.append((f"ipv6 next header {value} after routing",
+                       next_header_frame(value, IPv6ExtHdrRouting)))
+    frames.append(("ipv6 next header 200", next_header_frame(200)))
+
+    # chain length around the walker limit
+    frames.append(("ipv6 eight extension headers", frame(ipv6=True, ext=chain(8),
+                                                         payload=b"8" * 10)))
+    frames.append(("ipv6 hop and seven more", frame(ipv6=True, payload=b"8" * 10,
+                                                    ext=[IPv6ExtHdrHopByHop()] + chain(7))))
+    frames.append(("ipv6 nine extension headers", frame(ipv6=True, ext=chain(9),
+                                                        payload=b"9" * 10)))
+    frames.append(("ipv6 twelve extension headers",
+                   frame(ipv6=True, ext=chain(6) + chain(6, IPv6ExtHdrRouting),
+                         payload=b"c" * 10)))
+    frames.append(("ipv6 eight headers then udp",
+                   bytes(ethernet(()) / IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1])
+                         / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt()
+                         / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt()
+                         / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt()
+                         / UDP(sport=5, dport=53) / Raw(b"u" * 8))))
+
+    # routing with segments left
+    for segments in (1, 2, 255):
+        frames.append((f"ipv6 routing segments left {segments}", routing_frame(segments)))
+    frames.append(("ipv6 routing segments left 1, final destination sum",
+                   routing_frame(1, final_destination_sum=True)))
+    frames.append(("ipv6 hop routing(1) dest",
+                   frame(ipv6=True, payload=b"x" * 9,
+                         ext=[IPv6ExtHdrHopByHop(), IPv6ExtHdrRouting(segleft=0),
+                              IPv6ExtHdrDestOpt()])))
+
+    # hop-by-hop anywhere but first
+    for label, headers in (("after dest", [IPv6ExtHdrDestOpt(), IPv6ExtHdrHopByHop()]),
+                           ("after hop", [IPv6ExtHdrHopByHop(), IPv6ExtHdrHopByHop()]),
+                           ("after routing", [IPv6ExtHdrRouting(segleft=0),
+                                              IPv6ExtHdrHopByHop()]),
+                           ("after atomic fragment", [IPv6ExtHdrFragment(offset=0, m=0, id=5),
+                                                      IPv6ExtHdrHopByHop()]),
+                           ("last of eight", chain(7) + [IPv6ExtHdrHopByHop()])):
+        frames.append((f"ipv6 hop-by-hop {label}", frame(ipv6=True, ext=headers,
+                                                          payload=b"h" * 12)))
+    frames += bad_first_fragments()
+    return frames
+
+
+def multi_fault_frames():
+    base4 = frame(payload=b"m" * 20)
+    base6 = frame(ipv6=True, payload=b"m" * 20)
+    udp = bytes(ethernet(()) / IP(src=IPV4_HOSTS[0], dst=IPV4_HOSTS[1]) / UDP(sport=5, dport=53)
+                / Raw(b"q" * 30))
+    fragment = ipv4_fragments(b"f" * 40, 3, ident=0x999)[1]
+    l3 = 14
+
+    def spoil_ip_sum(data):
+        return patch(data, l3 + 10, bytes([data[l3 + 10] ^ 0x21]))
+
+    def spoil_tcp_sum(data):
+        return patch(data, len(data) - 1, bytes([data[-1] ^ 0x40]))
+
+    dest_past_packet = bytes(ethernet(()) / IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1], plen=24)
+                             / IPv6ExtHdrDestOpt(nh=50, len=3) / Raw(b"\x00" * 16))
+    return [
+        # (label, frame, mac error)
+        ("oversize with mac error", frame(payload=bytes(9700)), 1),
+        ("mac error on a short frame", base4[:30], 1),
+        ("mac error on a bad ip checksum", spoil_ip_sum(base4), 1),
+        ("mac error on arp", bytes(ethernet(()) / ARP()), 1),
+        ("third tag with a bad ip checksum",
+         spoil_ip_sum(bytes(ethernet(("q", "q", "q")) / IP() / TCP() / Raw(b"x" * 8))), 0),
+        ("ipv4 version 5 with a bad checksum", patch(base4, l3, bytes([0x55])), 0),
+        ("ipv4 ihl 4 with a bad checksum", patch(base4, l3, bytes([0x44])), 0),
+        ("ipv4 length past frame with a bad checksum",
+         patch(base4, l3 + 2, (len(base4) - l3 + 9).to_bytes(2, "big")), 0),
+        ("ipv6 version 4 with payload length 0",
+         patch(patch(base6, l3, bytes([0x40])), l3 + 4, b"\x00\x00"), 0),
+        ("bad ip checksum on udp", spoil_ip_sum(udp), 0),
+        ("bad ip checksum on a fragment", spoil_ip_sum(fragment), 0),
+        ("bad ip checksum on tcp data offset 4", spoil_ip_sum(_data_offset_frame(4)), 0),
+        ("ipv6 dest options past packet before esp", dest_past_packet, 0),
+        ("ipv6 payload length 0 before esp",
+         patch(next_header_frame(50), l3 + 4, b"\x00\x00"), 0),
+        ("ipv6 nine headers with hop-by-hop last",
+         frame(ipv6=True, ext=chain(8) + [IPv6ExtHdrHopByHop()], payload=b"z" * 4), 0),
+        ("udp fragment with a bad ip checksum",
+         spoil_ip_sum(bytes(ethernet(()) / IP(src=IPV4_HOSTS[0], dst=IPV4_HOSTS[1], flags="MF",
+                                              proto=17) / Raw(b"u" * 48))), 0),
+        ("fragment with a bad tcp checksum", spoil_tcp_sum(fragment), 0),
+        ("first fragment data offset 4 with a bad checksum",
+         spoil_tcp_sum(first_fragment(tcp_header_bytes(4) + b"d" * 16)), 0),
+        ("tcp data offset 4 with a bad tcp checksum", spoil_tcp_sum(_data_offset_frame(4)), 0),
+        ("bad option with a bad tcp checksum",
+         spoil_tcp_sum(frame(raw_options=b"\x02\x00\x05\xb4", payload=b"o" * 12)), 0),
+    ]

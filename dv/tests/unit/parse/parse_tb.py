@@ -16,6 +16,12 @@ CLOCK_PS = 2604
 BEAT_BYTES = L.DATA_W // 8
 REREAD_LATENCY = 2
 REPORT_LIMIT = 12
+PORT = int(os.environ.get("CRO_PARSE_PORT", "0"))
+
+# a descriptor counts as waiting this many cycles after its frame's last beat
+SEND_SLACK = 32
+SEND_WAIT_LIMIT = 32
+SEND_OVERTAKE_LIMIT = 4
 
 
 class Packet:
@@ -74,6 +80,17 @@ class ParseBench:
         self.pt_log = []
         self.counts = {"desc": 0, "frag": 0, "cut": 0, "store": 0, "reread": 0}
 
+        # statistics, events and descriptor send progress
+        self.accepted_bytes = 0
+        self.stat_totals = [0] * P.STAT_COUNT
+        self.events = []
+        self.last_beats = []
+        self.watch_sends = False
+        self.send_wait = {"desc": 0, "frag": 0}
+        self.send_wait_max = {"desc": 0, "frag": 0}
+        self.overtakes = {"desc": 0, "frag": 0}
+        self.overtakes_max = {"desc": 0, "frag": 0}
+
     def clear(self):
         self.desc_queue = deque()
         self.frag_queue = deque()
@@ -92,7 +109,7 @@ class ParseBench:
     # stimulus
 
     async def send(self, data, mac_error=0, label=""):
-        result = P.parse_frame(data, mac_error, self.cfg)
+        result = P.parse_frame(data, mac_error, self.cfg, PORT)
         packet = Packet(len(self.packets), bytes(data), mac_error, result, label)
         self.packets.append(packet)
         if result.kind == "tcp":
@@ -209,11 +226,18 @@ class ParseBench:
         tready = int(dut.s_rx_tready.value)
         if tvalid and tready:
             self.accepted_beats += 1
-            self.accepted_frames += int(dut.s_rx_tlast.value)
+            self.accepted_bytes += bin(int(dut.s_rx_tkeep.value)).count("1")
+            if int(dut.s_rx_tlast.value):
+                self.accepted_frames += 1
+                self.last_beats.append(self.cycle)
         if tvalid and not tready:
             self.backpressure_cycles += 1
             if self.watch_tready:
                 self.tready_drops += 1
+
+        self.sample_stats()
+        if self.watch_sends:
+            self.track_sends()
 
         if int(dut.desc_valid.value) and int(dut.desc_ready.value):
             self.take_desc(L.desc_t.unpack(int(dut.desc.value)))
@@ -245,6 +269,69 @@ class ParseBench:
                 self.rereads.append((self.cycle + REREAD_LATENCY, self.reread_slot,
                                      packet.seen_desc))
             self.reread_slot = None
+
+    def sample_stats(self):
+        dut = self.dut
+        inc = int(dut.stat_inc.value)
+        if inc:
+            amounts = int(dut.stat_amount.value)
+            for index in range(P.STAT_COUNT):
+                if not (inc >> index) & 1:
+                    continue
+                amount = (amounts >> (16 * index)) & 0xFFFF
+                if index != P.STAT_BYTES and amount != 1:
+                    self.fail(f"stat_inc[{index}] with amount {amount}")
+                self.stat_totals[index] += amount
+        if int(dut.event_valid.value):
+            self.events.append((self.cycle, L.event_t.unpack(int(dut.event_data.value))))
+
+    # cycles and sends of the other kind that pass a due descriptor whose port is ready
+    def track_sends(self):
+        dut = self.dut
+        sent = {}
+        waiting = {}
+        for name, queue in (("desc", self.desc_queue), ("frag", self.frag_queue)):
+            ready = int(getattr(dut, f"{name}_ready").value)
+            sent[name] = ready and int(getattr(dut, f"{name}_valid").value)
+            due = False
+            if queue and queue[0].index < len(self.last_beats):
+                due = self.cycle >= self.last_beats[queue[0].index] + SEND_SLACK
+            waiting[name] = ready and due and not sent[name]
+        for name, other in (("desc", "frag"), ("frag", "desc")):
+            if sent[name]:
+                self.send_wait[name] = 0
+                self.overtakes[name] = 0
+            elif waiting[name]:
+                self.send_wait[name] += 1
+                self.overtakes[name] += int(bool(sent[other]))
+            self.send_wait_max[name] = max(self.send_wait_max[name], self.send_wait[name])
+            self.overtakes_max[name] = max(self.overtakes_max[name], self.overtakes[name])
+
+    async def check_statistics(self):
+        for _ in range(30):
+            await RisingEdge(self.dut.clk)
+        expected = [0] * P.STAT_COUNT
+        expected[P.STAT_FRAMES] = self.accepted_frames
+        expected[P.STAT_BYTES] = self.accepted_bytes
+        expected[P.STAT_BACKPRESSURE] = self.backpressure_cycles
+        events = []
+        for packet in self.packets:
+            index = P.reason_stat(packet.result)
+            if index is not None:
+                expected[index] += 1
+            if packet.result.kind == "drop":
+                events.append((packet, P.oversize_event(len(packet.data), PORT)))
+        if self.accepted_frames != len(self.packets):
+            self.fail(f"{self.accepted_frames} frames accepted of {len(self.packets)} sent")
+        for index, (wanted, seen) in enumerate(zip(expected, self.stat_totals)):
+            if wanted != seen:
+                self.fail(f"stat index {index}: total {seen}, expected {wanted}")
+        if len(self.events) != len(events):
+            self.fail(f"{len(self.events)} events, expected {len(events)} for oversize frames")
+        for (cycle, seen), (packet, wanted) in zip(self.events, events):
+            if seen != wanted:
+                self.fail(f"event at cycle {cycle} for {packet.name()}: seen "
+                          f"{P.format_value(seen)}, expected {P.format_value(wanted)}")
 
     def take_desc(self, seen):
         if not self.desc_queue:
@@ -422,8 +509,9 @@ class ParseBench:
 
     def finish(self):
         self.dut._log.info("%s: %d frames sent, %d passed through, %s checked, %d backpressure "
-                           "cycles, %d errors", self.name, len(self.packets), self.pt_frames,
-                           self.counts, self.backpressure_cycles, len(self.errors))
+                           "cycles, longest send waits %s, %d errors", self.name,
+                           len(self.packets), self.pt_frames, self.counts,
+                           self.backpressure_cycles, self.send_wait_max, len(self.errors))
         path = Path(os.environ.get("CRO_BUILD", ".")) / f"parse_{self.name}_failures.txt"
         path.unlink(missing_ok=True)
         if self.errors:
@@ -573,6 +661,7 @@ async def header_variants_test(dut):
         await bench.send(data, mac_error=int(label == "mac error"), label=label)
     await bench.send(F.frame(payload=b"y" * 300), mac_error=1, label="mac error long")
     await bench.wait_idle()
+    await bench.check_statistics()
     bench.finish()
 
 
@@ -591,6 +680,7 @@ async def random_readout_test(dut):
         label, data = random_frame(rng)
         await bench.send(data, label=label)
     await bench.wait_idle(40000)
+    await bench.check_statistics()
     bench.finish()
 
 
@@ -612,6 +702,7 @@ async def line_rate_test(dut):
     if bench.tready_drops:
         bench.fail(f"s_rx_tready low for {bench.tready_drops} cycles of back-to-back 65-byte "
                    "frames with prompt verdicts")
+    await bench.check_statistics()
     bench.finish()
 
 
@@ -645,6 +736,7 @@ async def ring_full_test(dut):
         bench.fail(f"ingress stalled after {taken} one-beat frames with the slot table not full")
     bench.sink.pause = False
     await bench.wait_idle()
+    await bench.check_statistics()
     bench.finish()
 
 
@@ -678,6 +770,7 @@ async def order_test(dut):
         await bench.send(F.frame(payload=bytes([index]) * rng.randint(1, 200),
                                  sport=5000 + flow, seq=index), label=f"flow {flow}")
     await bench.wait_idle()
+    await bench.check_statistics()
     bench.finish()
 
 
@@ -711,4 +804,90 @@ async def enable_test(dut):
         bench.fail("ingress accepted a beat with cfg.enable low")
     bench.set_cfg(F.make_cfg(enable=1))
     await bench.wait_idle()
+    await bench.check_statistics()
+    bench.finish()
+
+
+@cocotb.test()
+async def spec_cases_test(dut):
+    bench = await start(dut, f"spec_port{PORT}")
+    bench.verdict_delay = (0, 10)
+    bench.desc_rate = 0.8
+    for label, data in F.spec_frames():
+        await bench.send(data, label=label)
+    for label, data, mac_error in F.multi_fault_frames():
+        await bench.send(data, mac_error=mac_error, label=label)
+    await bench.send(F.frame(payload=bytes(16400 - 54)), label="oversize past the length field")
+    await bench.send(F.frame(payload=bytes(9601 - 54)), mac_error=1,
+                     label="one byte oversize with mac error")
+    await bench.send(F.frame(payload=b"after the drops"), label="after the drops")
+    await bench.wait_idle()
+    await bench.check_statistics()
+    bench.finish()
+
+
+def send_mix(rng, count):
+    frames = []
+    ident = rng.getrandbits(16)
+    while len(frames) < count:
+        if rng.random() < 0.4:
+            ident = (ident + 1) & 0xFFFF
+            pieces = F.ipv4_fragments(bytes(rng.randbytes(40)), 3, ident=ident,
+                                      sport=rng.randrange(1024, 65536))
+            frames += [(f"fragment {index}", data) for index, data in enumerate(pieces)]
+        else:
+            frames.append(("one-beat tcp", F.frame(payload=b"", pad=b"\x00" * 6,
+                                                   sport=rng.randrange(1024, 65536),
+                                                   seq=rng.getrandbits(32))))
+    return frames
+
+
+@cocotb.test()
+async def send_fairness_test(dut):
+    bench = await start(dut, "send_fairness")
+    rng = random.Random(7)
+    bench.watch_sends = True
+
+    # both ports ready
+    for label, data in send_mix(rng, 150):
+        await bench.send(data, label=label)
+    await bench.wait_idle()
+
+    # both send queues filled while the ports are held, then released at several rates
+    phases = ((1.0, 1.0, 0.0), (0.5, 1.0, 0.0), (1.0, 0.4, 0.0), (1.0, 1.0, 0.5),
+              (0.6, 1.0, 0.3))
+    worst_wait = dict(bench.send_wait_max)
+    worst_overtakes = dict(bench.overtakes_max)
+    for desc_rate, frag_rate, reread_rate in phases:
+        bench.send_wait_max = {"desc": 0, "frag": 0}
+        bench.overtakes_max = {"desc": 0, "frag": 0}
+        bench.desc_rate = 0.0
+        bench.frag_rate = 0.0
+        for label, data in send_mix(rng, 320):
+            await bench.send(data, label=label)
+        for _ in range(700):
+            await RisingEdge(dut.clk)
+
+        # re-reads take table reads first, and need verdicts held back to have slots to name
+        bench.desc_rate = desc_rate
+        bench.frag_rate = frag_rate
+        bench.reread_rate = reread_rate
+        bench.verdict_delay = (100, 200) if reread_rate else (0, 0)
+        await bench.wait_idle()
+        dut._log.info("released at desc %.1f frag %.1f reread %.1f: longest waits %s cycles, "
+                      "most overtakes %s", desc_rate, frag_rate, reread_rate,
+                      bench.send_wait_max, bench.overtakes_max)
+        for name in ("desc", "frag"):
+            worst_wait[name] = max(worst_wait[name], bench.send_wait_max[name])
+            worst_overtakes[name] = max(worst_overtakes[name], bench.overtakes_max[name])
+    bench.reread_rate = 0.0
+
+    for name in ("desc", "frag"):
+        if worst_wait[name] > SEND_WAIT_LIMIT:
+            bench.fail(f"{name} port ready for {worst_wait[name]} cycles with a descriptor "
+                       "waiting and none sent")
+        if worst_overtakes[name] > SEND_OVERTAKE_LIMIT:
+            bench.fail(f"{worst_overtakes[name]} descriptors of the other port sent while a "
+                       f"{name} descriptor waited with its port ready")
+    await bench.check_statistics()
     bench.finish()

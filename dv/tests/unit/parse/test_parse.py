@@ -81,5 +81,76 @@ def test_model_fields():
     assert second["offset_units"] == 3 and first["ident"] == 0x55
 
 
+def test_model_spec_cases():
+    from cro_model import layout as L
+    from cro_model.parse_model import parse_frame
+    source = frames()
+    cfg = source.make_cfg()
+    outcomes = {label: parse_frame(data, 0, cfg) for label, data in source.spec_frames()}
+
+    def reason(label):
+        return outcomes[label].reason
+
+    for label in ("ipv6 payload length 0", "ipv6 payload length 0 with a tag",
+                  "ipv6 nine extension headers", "ipv6 twelve extension headers"):
+        assert reason(label) == L.REASON_UNSUPPORTED, label
+    for value in (50, 51, 135, 139, 140, 253, 254):
+        assert reason(f"ipv6 next header {value} first") == L.REASON_UNSUPPORTED
+        assert reason(f"ipv6 next header {value} after routing") == L.REASON_UNSUPPORTED
+    assert reason("ipv6 next header 200") == L.REASON_NON_TCP
+    assert reason("ipv6 eight headers then udp") == L.REASON_NON_TCP
+    for label in ("ipv6 eight extension headers", "ipv6 hop and seven more",
+                  "ipv6 routing segments left 1", "ipv6 routing segments left 255",
+                  "ipv6 hop routing(1) dest"):
+        assert outcomes[label].kind == "tcp", label
+    assert reason("ipv6 routing segments left 1, final destination sum") == \
+        L.REASON_TCP_CHECKSUM
+    for label in outcomes:
+        if label.startswith("ipv6 hop-by-hop"):
+            assert reason(label) == L.REASON_UNSUPPORTED, label
+
+    # bad first fragments keep their fragment reason and lose their tcp fields
+    for label, _ in source.bad_first_fragments():
+        result = outcomes[label]
+        assert result.reason == L.REASON_FRAGMENT and result.desc["frag"]["is_fragment"], label
+        assert result.desc["wscale_present"] == 0 and result.desc["ts_present"] == 0
+        if label != "first fragment bad option":
+            assert result.desc["seq"] == 0 and result.desc["key"]["port_a"] == 0, label
+    assert outcomes["first fragment bad option"].desc["seq"] == 0x01020304
+
+    expected = {
+        "oversize with mac error": L.REASON_OVERSIZE,
+        "mac error on a short frame": L.REASON_MAC_ERROR,
+        "mac error on a bad ip checksum": L.REASON_MAC_ERROR,
+        "mac error on arp": L.REASON_MAC_ERROR,
+        "third tag with a bad ip checksum": L.REASON_NON_TCP,
+        "ipv4 version 5 with a bad checksum": L.REASON_MALFORMED,
+        "ipv4 ihl 4 with a bad checksum": L.REASON_MALFORMED,
+        "ipv4 length past frame with a bad checksum": L.REASON_MALFORMED,
+        "ipv6 version 4 with payload length 0": L.REASON_MALFORMED,
+        "bad ip checksum on udp": L.REASON_IP_CHECKSUM,
+        "bad ip checksum on a fragment": L.REASON_IP_CHECKSUM,
+        "bad ip checksum on tcp data offset 4": L.REASON_IP_CHECKSUM,
+        "ipv6 dest options past packet before esp": L.REASON_MALFORMED,
+        "ipv6 payload length 0 before esp": L.REASON_UNSUPPORTED,
+        "ipv6 nine headers with hop-by-hop last": L.REASON_UNSUPPORTED,
+        "udp fragment with a bad ip checksum": L.REASON_IP_CHECKSUM,
+        "fragment with a bad tcp checksum": L.REASON_FRAGMENT,
+        "first fragment data offset 4 with a bad checksum": L.REASON_FRAGMENT,
+        "tcp data offset 4 with a bad tcp checksum": L.REASON_MALFORMED,
+        "bad option with a bad tcp checksum": L.REASON_MALFORMED,
+    }
+    for label, data, mac_error in source.multi_fault_frames():
+        assert parse_frame(data, mac_error, cfg).reason == expected[label], label
+    assert parse_frame(source.frame(payload=bytes(9547)), 0, cfg, port=1).desc is None
+    assert parse_frame(source.frame(payload=b"p"), 0, cfg, port=1).desc["port"] == 1
+
+
 def test_parse():
     cro_sim.run("parse", "tb_cro_parse", SOURCES, "parse_tb", module_dir=HERE)
+
+
+def test_parse_port1():
+    cro_sim.run("parse_port1", "tb_cro_parse", SOURCES, "parse_tb", parameters={"PORT": 1},
+                extra_env={"CRO_PARSE_PORT": "1"}, testcase=["spec_cases_test", "order_test"],
+                module_dir=HERE)

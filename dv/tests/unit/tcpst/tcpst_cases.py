@@ -74,7 +74,8 @@ class Stream:
 
         # the record as the cache would hold it next
         if lookup in (L.LOOKUP_FOUND, L.LOOKUP_CREATED) and not expected.ambiguous:
-            if "record" in expected.free:
+            deleted = expected.out["delete_flow"] and not expected.out["recreate"]
+            if "record" in expected.free or deleted:
                 flow.record = None
             else:
                 flow.record = copy.deepcopy(expected.out["record"])
@@ -103,15 +104,17 @@ class Stream:
         self.slot = (self.slot + 1) & 0xFF
         return self.request(flow, req, lookup, label or f"{flags} side {side}")
 
-    def control(self, flow, source, direction, advance=1, label=""):
+    def control(self, flow, source, direction, advance=1, lookup=None, desc=None, label=""):
         self.now = (self.now + advance) & MASK24
         req = L.pipe_req_t.zero()
+        if desc is not None:
+            req["desc"] = copy.deepcopy(desc)
         req["source"] = source
         req["key"] = copy.deepcopy(flow.key)
         req["ctl"].update(source=source, key=copy.deepcopy(flow.key),
                           flow_id=copy.deepcopy(flow.flow_id), dir=direction,
                           seq=self.rng.getrandbits(32))
-        return self.request(flow, req, None, label or f"control {source}")
+        return self.request(flow, req, lookup, label or f"control {source}")
 
 
 # both endpoints of one flow with their own sequence counters
@@ -525,8 +528,138 @@ def lookup_outcomes():
     return stream
 
 
+def records_without_flow():
+    stream = Stream(make_cfg(idle=5000, half_open=300, close=100), seed=21)
+    conn = open_connection(stream, client_ws=7, server_ws=3, ts=True)
+    conn.data(0, 100, port=1, timestamp=300)
+    conn.data(1, 60, timestamp=7100)
+    garbage = copy.deepcopy(stream.steps[-1].tcpst_in["req"]["desc"])
+    conn.flow.record["spare"] = stream.rng.getrandbits(L.RECORD_W - L.flow_fields_t.width)
+    record_dir(conn.flow, 1)["seg_valid"] = 1
+    record_dir(conn.flow, 1)["seg_ptr"] = 0x1D2C3
+    live = copy.deepcopy(conn.flow.record)
+    packets = [("PA", {"length": 200, "window": 4321, "timestamp": 400}),
+               ("A", {"window": 4321, "timestamp": 401}),
+               ("FPA", {"length": 10, "timestamp": 402, "window": 9}),
+               ("RA", {"window": 77}),
+               ("R", {"offset": 5}),
+               ("SA", {"ack": 1, "wscale": 2}),
+               ("PA", {"offset": 300, "length": 20, "timestamp": 1}),
+               ("S", {"offset": -1, "wscale": 4})]
+
+    # absent and refused lookups that carry a live record
+    for lookup in (L.LOOKUP_ABSENT, L.LOOKUP_REFUSED):
+        for side in (0, 1):
+            for flags, options in packets:
+                result = conn.send(side, flags, lookup=lookup, port=side, **options)
+                assert result.write_back == 0 and result.out["record"] == live
+                assert result.out["dir"] == conn.flow.client_dir ^ side
+                assert result.out["lane"] == 0 and result.out["offset"] == 0
+
+    # expired and deleted without a new connection
+    for segments in (1, 0):
+        live["fields"]["dir1"]["seg_valid"] = segments
+        for side in (0, 1):
+            for flags, options in packets[:-1]:
+                conn.flow.record = copy.deepcopy(live)
+                stream.now = (live["fields"]["last_seen"] + 5000) & MASK24
+                result = conn.send(side, flags, port=side ^ 1, **options)
+                assert result.out["delete_flow"] == 1 and result.out["recreate"] == 0
+                assert result.out["reason"] == L.REASON_NO_FLOW and result.write_back == 1
+                assert result.out["seg_op"] == (L.SEG_DELETE if segments else L.SEG_NONE)
+                assert result.out["record"]["fields"]["valid"] == 0
+                assert result.out["record"]["fields"]["dir0"] == live["fields"]["dir0"]
+
+    # half-open and reset records expiring under a packet that cannot create
+    half = Connection(stream, client_isn=0x7FFFFFFF)
+    stream.send(half.flow, 0, "S", seq=half.isn[0], wscale=5, timestamp=9)
+    result = stream.send(half.flow, 1, "SA", seq=half.isn[1], ack=half.next[0], advance=301)
+    assert result.out["delete_flow"] == 1 and result.write_back == 1
+    reset = open_connection(stream)
+    reset.send(0, "RA")
+    result = reset.send(1, "A", window=12, advance=101)
+    assert result.out["delete_flow"] == 1 and result.out["record"]["fields"]["valid"] == 0
+
+    # control requests ignore req.desc and write back only a found record
+    live["fields"]["dir1"]["seg_valid"] = 1
+    conn.flow.record = copy.deepcopy(live)
+    stream.now = (live["fields"]["last_seen"] + 10) & MASK24
+    for source in (L.SOURCE_DRAIN, L.SOURCE_AGE_PROBE, L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
+        for direction in (0, 1):
+            result = stream.control(conn.flow, source, direction, desc=garbage)
+            assert result.write_back == 1 and result.out["record"] == live
+            result = stream.control(conn.flow, source, direction, desc=garbage,
+                                    lookup=L.LOOKUP_ABSENT)
+            assert result.write_back == 0 and result.out["record"] == live
+    stream.now = (live["fields"]["last_seen"] + 5000) & MASK24
+    result = stream.control(conn.flow, L.SOURCE_AGE_PROBE, 1, desc=garbage)
+    assert result.out["delete_flow"] == 1 and result.out["seg_op"] == L.SEG_DELETE
+    assert result.write_back == 1 and result.out["record"]["fields"]["valid"] == 0
+    return stream
+
+
+def paws_precedence():
+    stream = Stream(make_cfg(), seed=22)
+    conn = open_connection(stream, ts=True)
+    conn.data(1, 10, timestamp=8000)
+    conn.data(0, 100, timestamp=500)
+    seen_at = conn.flow.fields()["last_seen"]
+
+    def client():
+        return record_dir(conn.flow, 0)
+
+    def dropped(result):
+        return (result.out["pkt_class"] == L.CLASS_DROPPED
+                and result.out["reason"] == L.REASON_PAWS
+                and result.out["event_data"]["kind"] == L.EVENT_PAWS
+                and result.out["action"] == L.ACTION_NONE)
+
+    # outside the window and old, both with an old timestamp
+    result = conn.data(0, 100, offset=5000, timestamp=499, window=2222, advance_counter=False)
+    assert dropped(result) and result.write_back == 1
+    assert client()["window"] == 2222 and client()["ts_recent"] == 500
+    assert conn.flow.fields()["last_seen"] == seen_at
+    result = conn.data(0, 50, offset=-100, timestamp=400, window=2222, advance_counter=False)
+    assert dropped(result) and result.write_back == 0
+
+    # in order with a window change, then the same again, then without ack
+    before = copy.deepcopy(client())
+    result = conn.data(0, 100, timestamp=10, window=3333, advance_counter=False)
+    assert dropped(result) and result.write_back == 1
+    assert client()["next_seq"] == before["next_seq"] and client()["window"] == 3333
+    result = conn.data(0, 100, timestamp=10, window=3333, advance_counter=False)
+    assert dropped(result) and result.write_back == 0
+    result = conn.send(0, "P", length=100, timestamp=10, window=1)
+    assert dropped(result) and client()["window"] == 3333
+    result = conn.send(0, "A", timestamp=10, window=5555)
+    assert dropped(result) and client()["window"] == 5555
+
+    # a future fin and a first payload, neither taking effect
+    result = conn.send(0, "FPA", offset=200, length=50, timestamp=11)
+    assert dropped(result) and client()["fin_seen"] == 0
+    other = open_connection(stream, ts=True)
+    result = other.data(0, 100, port=1, timestamp=50, advance_counter=False)
+    assert dropped(result) and record_dir(other.flow, 0)["lane_valid"] == 0
+
+    # a rst is judged by its sequence number only
+    result = conn.send(0, "R", offset=10, timestamp=1)
+    assert result.out["reason"] == L.REASON_RST_INEXACT
+    result = conn.send(0, "RA", offset=-1, timestamp=1, window=7)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    result = conn.send(0, "R", offset=5000, timestamp=1)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    result = conn.send(0, "RA", timestamp=1, window=4444)
+    assert result.out["reason"] == L.REASON_NONE and result.out["abort"] == 1
+    assert result.out["event_data"]["kind"] == L.EVENT_RST_VALID
+    assert client()["window"] == 4444 and conn.flow.fields()["reset_seen"] == 1
+    result = conn.data(0, 10, timestamp=1, advance_counter=False)
+    assert result.out["reason"] == L.REASON_FLOW_RESET
+    return stream
+
+
 SCENARIOS = [handshake_variants, data_classes, fin_handling, rst_handling, expiry_classes, paws,
-             midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes]
+             midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes,
+             records_without_flow, paws_precedence]
 
 
 # random request stream over a few connections
