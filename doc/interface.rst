@@ -848,13 +848,17 @@ frame that passes every check is a TCP segment and enters the lookup, unless it 
 8. Fragmentation (``REASON_FRAGMENT``). An IPv4 packet is a fragment when MF is set or its offset
    is nonzero, and an IPv6 packet when its fragment header has a nonzero offset or M flag. An IPv6
    fragment header with offset 0 and M clear is an atomic fragment, and the packet is handled as
-   unfragmented. A first fragment is ``REASON_FRAGMENT`` even when its TCP header is malformed,
-   and its descriptor then carries zero TCP fields.
+   unfragmented. A first fragment is ``REASON_FRAGMENT`` even when its TCP header is malformed.
+   Its descriptor then carries the TCP fields that were read before the fault (all zero when the
+   data offset is bad, the options zero when an option is bad).
 9. The TCP header. A data offset below 5, a header that runs past the IP payload, or an option
    whose length is below 2 or runs past the header is ``REASON_MALFORMED``. The whole header
    chain, TCP options included, must end within the first 256 bytes of the frame (the parse
    window), and a chain that runs past it is ``REASON_MALFORMED``.
-10. The TCP checksum over the pseudo-header and segment (``REASON_TCP_CHECKSUM``).
+10. The TCP checksum over the pseudo-header and segment (``REASON_TCP_CHECKSUM``). The
+    pseudo-header always takes the destination address of the IPv6 fixed header, also when a
+    routing header still has segments left, so such a packet checksummed over its final
+    destination is refused with ``REASON_TCP_CHECKSUM``.
 
 The payload is the bytes between the end of the TCP header and the end of the IP packet, so
 Ethernet padding is never payload. The parser reads the window-scale option (kind 3) and the
@@ -984,7 +988,8 @@ state that sends a non-SYN packet gets ``REASON_NO_FLOW`` (flow_valid 1) and not
 The window scale of a direction is the value in its SYN (at most 14) when both SYNs carried the
 option, and 0 otherwise. Timestamps are used by a direction when both SYNs carried the option, and
 by a picked-up direction when its first packet carried one. A picked-up direction's scale is
-unknown. Every packet with ACK set updates its direction's advertised window field. The payload of
+unknown. Every packet with ACK set, and a valid RST, updates its direction's advertised window
+field. The payload of
 direction d is checked against the window W of the other direction, which is that direction's
 latest window field shifted by its scale, or 65,535 x 2^14 when its scale is unknown or it has no
 state.
@@ -1003,7 +1008,8 @@ arithmetic, in this order:
 
 A direction using timestamps checks every packet that carries the option: when its TSval is older
 than the direction's most recent TSval by 32-bit serial comparison, the packet gets ``REASON_PAWS``
-and ``EVENT_PAWS``, and only its window field is taken (a RST is never checked). An in-order or
+and ``EVENT_PAWS``. Only its window field and the handshake step of its ACK are taken (a RST is
+never checked). An in-order or
 partly old packet that passes sets the most recent TSval.
 
 A RST is valid when its sequence number equals the in-order point of its direction. A valid RST
@@ -1262,7 +1268,8 @@ identification, zero-extended for IPv4.
    * - 17
      - EVENT_OVERSIZE
      - Zero
-     - A frame longer than 9,600 bytes was dropped. Bit 0 holds the port.
+     - A frame longer than 9,600 bytes was dropped. Bit 25 holds the port and bits 13:0 the
+       frame length, saturated at 16,383.
 
 DRAM
 ----
