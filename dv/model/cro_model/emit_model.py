@@ -69,7 +69,6 @@ class Slot:
 
 
 class EmitModel:
-    """Per-direction expectations for cro_emit: beats, header beats and slot contents."""
 
     def __init__(self):
         self.expected = {}
@@ -112,7 +111,7 @@ class EmitModel:
         # data beats, one per input beat
         data = bytearray()
         gap_reset = None
-        for position, beat in enumerate(burst.beats):
+        for beat in burst.beats:
             if not queue:
                 self.error(f"{name}: more data beats than payload")
                 break
@@ -189,7 +188,7 @@ class EmitModel:
     def check_slot_writes(self, writes, base, keys):
         addresses = {slot_address(base, flow & ((1 << L.HANDLE_W) - 1), direction):
                      (flow, direction) for flow, direction in keys}
-        for cycle, addr, data, strb in writes:
+        for _, addr, data, strb in writes:
             key = addresses.get(addr)
             if key is None:
                 self.error(f"slot write at {addr:#x} for no direction")

@@ -111,7 +111,6 @@ class Stream:
 
 
 class ScannerLane:
-    """One scanner lane: checks m<n>_scan, returns contexts on s<n>_ctx in burst order."""
 
     def __init__(self, dut, lane, seed, ready_rate=1.0, ctx_latency=20, replay_length=None,
                  max_burst_bytes=None):
