@@ -68,7 +68,7 @@ Frame acceptance
 
 ``rx.tready`` is high when all of the following hold. It is low during reset.
 
-* ``cfg.enable`` is set.
+* ``cfg.enable`` is set, or the beat continues a frame whose first beat has been accepted.
 * The ring has a free beat.
 * A slot is free, or the beat continues a frame that already has one. The slot is taken on the
   first beat.
@@ -77,6 +77,15 @@ Frame acceptance
 Every cycle with ``tvalid`` high and ``tready`` low is counted as backpressure. Bytes of a beat
 are counted from ``tkeep``, which must be contiguous from byte 0, and only the last beat of a frame
 may be partial. Byte 0 of the frame is ``tdata[7:0]``.
+
+Clearing ``cfg.enable`` pauses ingress at the next frame boundary. When no frame is in progress,
+``tready`` falls in the same cycle. Otherwise the remaining beats of the frame are accepted and
+``tready`` falls after its last beat, so a frame is never cut in two and no new frame starts while
+``cfg.enable`` is 0. Setting ``cfg.enable`` again raises ``tready`` in the same cycle, and nothing
+else is needed. The ring and frame-end conditions still apply while a frame is being
+finished, and a full ring can still stall it. Frames that were accepted are parsed and read out
+normally during the pause. The top holds ``cfg.enable`` low until the flow table has been
+cleared, and because no frame is in progress after reset, no beat is accepted before then.
 
 A frame longer than 9,600 bytes is dropped. Beats past the limit are accepted and discarded, and
 at the last beat the ring write pointer returns to the start of the frame. The frame's slot stays
@@ -387,13 +396,14 @@ Reset and configuration
 Reset clears the ring and slot pointers, every queue and every pipeline valid. Frames in flight
 are lost, and no port accepts a transfer while reset is asserted. The configuration fields are
 sampled as frames pass, so ``digest_key`` and the policy table should be changed only while
-``cfg.enable`` is 0 or with the table update rules of the register map. Clearing ``cfg.enable``
-stops ingress at the next beat, including in the middle of a frame, while read-out goes on.
+ingress is paused and the parser is empty, or with the table update rules of the register map.
+A pause (see `Frame acceptance`_) stops ingress between frames while read-out goes on.
 
 Verification
 ------------
 
 Bound checkers (``cro_parse_chk`` and the checkers of the rx, build, slots and read-out modules)
-assert AXI4-Stream stability on every stream, the two-cycle re-read latency, ring and slot-table
-occupancy bounds, that no internal queue overflows, that a verdict names a delivered descriptor,
-and that no frame is read out before its verdict or more than once.
+assert AXI4-Stream stability on every stream, that ingress pauses only between frames, the
+two-cycle re-read latency, ring and slot-table occupancy bounds, that no internal queue
+overflows, that a verdict names a delivered descriptor, and that no frame is read out before its
+verdict or more than once.

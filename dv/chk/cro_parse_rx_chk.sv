@@ -3,6 +3,11 @@ module cro_parse_rx_chk
 (
     input logic                clk,
     input logic                rst_n,
+    input logic                enable,
+    input logic                in_frame,
+    input logic                rx_valid,
+    input logic                rx_ready,
+    input logic                rx_last,
     input logic [RING_PTR_W:0] ring_wr,
     input logic [RING_PTR_W:0] ring_free_ptr,
     input logic                ring_we,
@@ -21,6 +26,13 @@ module cro_parse_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_we |-> ring_used < RING_BEATS[RING_PTR_W:0]);
 
+  // pause only at a frame boundary
+  a_pause_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable && !in_frame |-> !rx_ready);
+  a_frame_end_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_ready && rx_last
+      |=> !in_frame);
+
   // frame end records never refused
   a_end_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) fe_push |-> fe_in_ready);
@@ -30,6 +42,11 @@ endmodule
 bind cro_parse_rx cro_parse_rx_chk u_cro_parse_rx_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .enable       (enable),
+    .in_frame     (in_frame),
+    .rx_valid     (rx_valid),
+    .rx_ready     (rx_ready),
+    .rx_last      (rx_last),
     .ring_wr      (ring_wr),
     .ring_free_ptr(ring_free_ptr),
     .ring_we      (ring_we),

@@ -73,7 +73,9 @@ module cro_parse_rx
   // room checks
   assign ring_used = ring_wr - ring_free_ptr;
   assign slots_used = slot_tail - slot_head;
-  assign rx_ready = rst_n && enable && (ring_used < RING_BEATS[RING_PTR_W:0])
+
+  // a frame already started ignores enable, so a pause never cuts a frame in two
+  assign rx_ready = rst_n && (enable || in_frame) && (ring_used < RING_BEATS[RING_PTR_W:0])
       && (in_frame || slots_used < SLOTS[SLOT_W:0])
       && (fe_count < FE_LIMIT[FE_COUNT_W-1:0]);
 
