@@ -45,9 +45,10 @@ Ports
      - Pulse for every cycle in which a write for port p is offered and the port's
        buffers cannot take it.
    * - ``stat_error[p]``
-     - out
-     - Pulse for an R or B response with a response code other than OKAY, or with an
-       ID from the wrong range.
+     - out, 2 bits
+     - Number of error responses on port p (0 to 2). An R beat is an error response
+       when ``rresp`` is not OKAY or ``rid`` is a write ID, and a B response is one when
+       ``bresp`` is not OKAY or ``bid`` is a read ID.
    * - ``reads_in_flight[p]``
      - out
      - Read bursts issued on port p whose last beat has not yet reached its client
@@ -57,8 +58,10 @@ Ports
      - Write bursts opened on port p that have not yet received their B response
        (0 to 128).
 
-The status outputs are registered, and each pulse appears one cycle after the event
-it counts.
+The status outputs are registered and show the events of the previous cycle. A pulse
+or an error count appears one cycle after the handshake it counts, and a burst leaves
+``writes_in_flight`` one cycle after its B handshake. An R error and a B error of one
+port in the same cycle give ``stat_error`` a value of 2.
 
 Address mapping
 ---------------
@@ -259,12 +262,14 @@ one 64-byte read per cycle, and each port accepts one write beat per cycle. The 
 Reset
 -----
 
-While ``rst_n`` is low, no client request is accepted (``req_ready`` is low), no
-response is given, and on both AXI ports ``arvalid``, ``awvalid``, ``wvalid``,
-``rready`` and ``bready`` are low from the first clock edge of reset. Reset discards
-every request in flight, so the DDR controller must be reset with cro_mem. A response
-that arrives after reset for a request issued before it is not recognized and can
-reach a wrong client.
+While ``rst_n`` is low, no client request is accepted (``req_ready`` is low). From the
+first clock edge of reset, ``rsp_valid`` of every read and write channel is low, the
+status outputs are zero, and on both AXI ports ``arvalid``, ``awvalid``, ``wvalid``,
+``rready`` and ``bready`` are low. These outputs are driven from registers with a
+synchronous reset. In the cycle in which ``rst_n`` falls, before that edge, a response
+can still be given. Reset discards every request in flight, so the DDR controller must
+be reset with cro_mem. A response that arrives after reset for a request issued before
+it is not recognized and can reach a wrong client.
 
 Parameters
 ----------
@@ -296,7 +301,10 @@ The bound checker ``cro_mem_chk`` asserts on each AXI port that valid and payloa
 until ready, that bursts follow the rules of the address mapping section, that read IDs
 are unique in flight and at most 128, that R beats are not interleaved, that every W beat
 follows its AW and ``wlast`` marks exactly the last beat, that an AW leaves only with its
-whole burst buffered, and that R and B responses carry IDs in flight. On the client
-side it asserts that nothing is accepted in reset, that read responses and completions
-are given only for accepted requests with their tags, and that each burst arrives
-contiguous and no longer than four beats.
+whole burst buffered, and that R and B responses carry IDs in flight. For the status
+outputs it asserts that ``stat_error`` equals the number of error responses of the
+previous cycle, and that ``writes_in_flight`` is at most 128 and not below the number of
+AW handshakes still waiting for their B response. On the client side it asserts that
+nothing is accepted in reset, that read responses and completions are given only for
+accepted requests with their tags, and that each burst arrives contiguous and no longer
+than four beats.

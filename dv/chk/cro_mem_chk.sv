@@ -29,6 +29,7 @@ module cro_mem_chk
     input logic       [      PORTS-1:0]               axi_wvalid,
     input logic       [      PORTS-1:0]               axi_wready,
     input logic       [      PORTS-1:0][MEM_ID_W-1:0] axi_bid,
+    input logic       [      PORTS-1:0][         1:0] axi_bresp,
     input logic       [      PORTS-1:0]               axi_bvalid,
     input logic       [      PORTS-1:0]               axi_bready,
     input logic       [      PORTS-1:0][MEM_ID_W-1:0] axi_arid,
@@ -39,14 +40,18 @@ module cro_mem_chk
     input logic       [      PORTS-1:0]               axi_arvalid,
     input logic       [      PORTS-1:0]               axi_arready,
     input logic       [      PORTS-1:0][MEM_ID_W-1:0] axi_rid,
+    input logic       [      PORTS-1:0][         1:0] axi_rresp,
     input logic       [      PORTS-1:0]               axi_rlast,
     input logic       [      PORTS-1:0]               axi_rvalid,
     input logic       [      PORTS-1:0]               axi_rready,
     input logic       [      PORTS-1:0]               w_push,
-    input logic       [      PORTS-1:0]               w_push_last
+    input logic       [      PORTS-1:0]               w_push_last,
+    input logic       [      PORTS-1:0][         1:0] stat_error,
+    input logic       [      PORTS-1:0][         7:0] writes_in_flight
 );
 
   localparam int IDS = 1 << MEM_ID_W;
+  localparam int WRITES_IN_FLIGHT = 128;
   localparam int TAGS = 1 << MEM_TAG_W;
   localparam int BLOCK_W = MEM_ADDR_W - $clog2(BLOCK_BYTES);
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_BYTES_W);
@@ -59,14 +64,17 @@ module cro_mem_chk
         && ({1'b0, offset[BEAT_BYTES_W+:2]} + len[2:0] < BLOCK_BEATS[2:0]);
   endfunction
 
-  // reset history with a known start, because $past has none at the first edge
-  logic reset_held;
+  // reset history, trusted only once two edges have been simulated
+  logic [1:0] history = 2'b00;
+  logic       reset_prev;
+  logic       reset_held;
 
-  initial reset_held = 1'b0;
-
-  always @(posedge clk) begin
-    reset_held <= !rst_n;
+  always_ff @(posedge clk) begin
+    history    <= {history[0], 1'b1};
+    reset_prev <= !rst_n;
   end
+
+  assign reset_held = history[1] && reset_prev;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
 
@@ -221,6 +229,28 @@ module cro_mem_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         axi_awvalid[p] |-> bursts_buffered > aw_waiting);
 
+    // status outputs one cycle after their handshakes
+    logic [1:0] errors_seen;
+    int writes_unanswered;
+
+    always_ff @(posedge clk) begin
+      errors_seen <= 2'(r_fire && ((axi_rresp[p] != 2'b00) || axi_rid[p][MEM_ID_W-1]))
+          + 2'(b_fire && ((axi_bresp[p] != 2'b00) || !axi_bid[p][MEM_ID_W-1]));
+      if (!rst_n) begin
+        writes_unanswered <= 0;
+      end else begin
+        writes_unanswered <= writes_unanswered + int'(aw_fire) - int'(b_fire);
+      end
+    end
+
+    a_error_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_held || (stat_error[p] == errors_seen));
+    a_writes_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(writes_in_flight[p]) >= writes_unanswered)
+        && (int'(writes_in_flight[p]) <= WRITES_IN_FLIGHT));
+
   end
 
   for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_client
@@ -306,49 +336,53 @@ module cro_mem_chk
 endmodule
 
 bind cro_mem cro_mem_chk u_cro_mem_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rd_req_valid(rd_req_valid),
-    .rd_req_ready(rd_req_ready),
-    .rd_req_beats(rd_req_beats),
-    .rd_req_tag  (rd_req_tag),
-    .rd_rsp_valid(rd_rsp_valid),
-    .rd_rsp_tag  (rd_rsp_tag),
-    .rd_rsp_last (rd_rsp_last),
-    .wr_req_valid(wr_req_valid),
-    .wr_req_ready(wr_req_ready),
-    .wr_req_ack  (wr_req_ack),
-    .wr_req_tag  (wr_req_tag),
-    .wr_rsp_valid(wr_rsp_valid),
-    .wr_rsp_tag  (wr_rsp_tag),
-    .axi_awid    (axi_awid),
-    .axi_awaddr  (axi_awaddr),
-    .axi_awlen   (axi_awlen),
-    .axi_awsize  (axi_awsize),
-    .axi_awburst (axi_awburst),
-    .axi_awvalid (axi_awvalid),
-    .axi_awready (axi_awready),
-    .axi_wdata   (axi_wdata),
-    .axi_wstrb   (axi_wstrb),
-    .axi_wlast   (axi_wlast),
-    .axi_wvalid  (axi_wvalid),
-    .axi_wready  (axi_wready),
-    .axi_bid     (axi_bid),
-    .axi_bvalid  (axi_bvalid),
-    .axi_bready  (axi_bready),
-    .axi_arid    (axi_arid),
-    .axi_araddr  (axi_araddr),
-    .axi_arlen   (axi_arlen),
-    .axi_arsize  (axi_arsize),
-    .axi_arburst (axi_arburst),
-    .axi_arvalid (axi_arvalid),
-    .axi_arready (axi_arready),
-    .axi_rid     (axi_rid),
-    .axi_rlast   (axi_rlast),
-    .axi_rvalid  (axi_rvalid),
-    .axi_rready  (axi_rready),
-    .w_push      (w_push),
-    .w_push_last (w_push_last)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_req_valid    (rd_req_valid),
+    .rd_req_ready    (rd_req_ready),
+    .rd_req_beats    (rd_req_beats),
+    .rd_req_tag      (rd_req_tag),
+    .rd_rsp_valid    (rd_rsp_valid),
+    .rd_rsp_tag      (rd_rsp_tag),
+    .rd_rsp_last     (rd_rsp_last),
+    .wr_req_valid    (wr_req_valid),
+    .wr_req_ready    (wr_req_ready),
+    .wr_req_ack      (wr_req_ack),
+    .wr_req_tag      (wr_req_tag),
+    .wr_rsp_valid    (wr_rsp_valid),
+    .wr_rsp_tag      (wr_rsp_tag),
+    .axi_awid        (axi_awid),
+    .axi_awaddr      (axi_awaddr),
+    .axi_awlen       (axi_awlen),
+    .axi_awsize      (axi_awsize),
+    .axi_awburst     (axi_awburst),
+    .axi_awvalid     (axi_awvalid),
+    .axi_awready     (axi_awready),
+    .axi_wdata       (axi_wdata),
+    .axi_wstrb       (axi_wstrb),
+    .axi_wlast       (axi_wlast),
+    .axi_wvalid      (axi_wvalid),
+    .axi_wready      (axi_wready),
+    .axi_bid         (axi_bid),
+    .axi_bresp       (axi_bresp),
+    .axi_bvalid      (axi_bvalid),
+    .axi_bready      (axi_bready),
+    .axi_arid        (axi_arid),
+    .axi_araddr      (axi_araddr),
+    .axi_arlen       (axi_arlen),
+    .axi_arsize      (axi_arsize),
+    .axi_arburst     (axi_arburst),
+    .axi_arvalid     (axi_arvalid),
+    .axi_arready     (axi_arready),
+    .axi_rid         (axi_rid),
+    .axi_rresp       (axi_rresp),
+    .axi_rlast       (axi_rlast),
+    .axi_rvalid      (axi_rvalid),
+    .axi_rready      (axi_rready),
+    .w_push          (w_push),
+    .w_push_last     (w_push_last),
+    .stat_error      (stat_error),
+    .writes_in_flight(writes_in_flight)
 );
 
 module cro_mem_wr_engine_chk #(

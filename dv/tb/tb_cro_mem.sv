@@ -91,7 +91,7 @@ module tb_cro_mem
   wire [PORTS-1:0] stat_write_issued;
   wire [PORTS-1:0] stat_read_stall;
   wire [PORTS-1:0] stat_write_stall;
-  wire [PORTS-1:0] stat_error;
+  wire [PORTS-1:0][1:0] stat_error;
   wire [PORTS-1:0][$clog2(READS_IN_FLIGHT+1)-1:0] reads_in_flight;
   wire [PORTS-1:0][$clog2(READS_IN_FLIGHT+1)-1:0] writes_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -18,7 +18,7 @@ module cro_mem
     output logic              [PORTS-1:0]                    stat_write_issued,
     output logic              [PORTS-1:0]                    stat_read_stall,
     output logic              [PORTS-1:0]                    stat_write_stall,
-    output logic              [PORTS-1:0]                    stat_error,
+    output logic              [PORTS-1:0][              1:0] stat_error,
     output logic              [PORTS-1:0][ READ_COUNT_W-1:0] reads_in_flight,
     output logic              [PORTS-1:0][WRITE_COUNT_W-1:0] writes_in_flight
 );
@@ -423,8 +423,6 @@ module cro_mem
         .ack_taken       (ack_taken[p])
     );
 
-    assign writes_in_flight[p] = bursts;
-
     cro_mem_wr_engine #(
         .WRITE_BEATS(WRITE_BEATS)
     ) u_wr (
@@ -467,13 +465,23 @@ module cro_mem
         stat_write_issued[p] <= 1'b0;
         stat_read_stall[p]   <= 1'b0;
         stat_write_stall[p]  <= 1'b0;
-        stat_error[p]        <= 1'b0;
+        stat_error[p]        <= '0;
       end else begin
         stat_read_issued[p]  <= axi_arvalid[p] && axi_arready[p];
         stat_write_issued[p] <= axi_awvalid[p] && axi_awready[p];
         stat_read_stall[p]   <= (read_waiting[p] || (rd_request != '0)) && (rd_issue[p] == '0);
         stat_write_stall[p]  <= (wr_request != '0) && !wr_can_accept;
-        stat_error[p]        <= read_error[p] || write_error[p];
+        stat_error[p]        <= 2'(read_error[p]) + 2'(write_error[p]);
+      end
+    end
+
+    // kept apart from the table count, which drops with done a cycle after the b handshake
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        writes_in_flight[p] <= '0;
+      end else begin
+        writes_in_flight[p] <= writes_in_flight[p] + WRITE_COUNT_W'(w1_new_burst)
+            - WRITE_COUNT_W'(axi_bvalid[p] && axi_bready[p]);
       end
     end
 

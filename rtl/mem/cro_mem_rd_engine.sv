@@ -37,7 +37,7 @@ module cro_mem_rd_engine
 );
 
   localparam int AR_W = READ_ID_W + MEM_ADDR_W + MEM_BEATS_W;
-  localparam int R_W = MEM_ID_W + DATA_W + 1 + 2;
+  localparam int R_W = READ_ID_W + DATA_W + 1;
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_BYTES_W);
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -50,10 +50,9 @@ module cro_mem_rd_engine
 
   logic r_out_valid;
   logic r_out_ready;
-  logic [MEM_ID_W-1:0] r_id;
+  logic [READ_ID_W-1:0] r_id;
   data_t r_data;
   logic r_last;
-  logic [1:0] r_resp;
   logic r_load;
   logic [READ_ID_W-1:0] beat_slot;
 
@@ -79,7 +78,10 @@ module cro_mem_rd_engine
   assign arsize  = SIZE_BEAT;
   assign arburst = BURST_INCR;
 
-  // read data capture, a write id here counts as an error
+  // error responses, a write id counts as one
+  assign error   = rvalid && rready && ((rresp != 2'b00) || rid[MEM_ID_W-1]);
+
+  // read data capture
   cro_skid #(
       .WIDTH(R_W)
   ) u_r (
@@ -87,10 +89,10 @@ module cro_mem_rd_engine
       .rst_n    (rst_n),
       .in_valid (rvalid),
       .in_ready (rready),
-      .in_data  ({rid, rdata, rlast, rresp}),
+      .in_data  ({rid[READ_ID_W-1:0], rdata, rlast}),
       .out_valid(r_out_valid),
       .out_ready(r_out_ready),
-      .out_data ({r_id, r_data, r_last, r_resp})
+      .out_data ({r_id, r_data, r_last})
   );
 
   // beat stage, its client and tag come from the table one cycle after the load
@@ -100,18 +102,14 @@ module cro_mem_rd_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid <= 1'b0;
-      error      <= 1'b0;
-    end else begin
-      if (r_out_ready) begin
-        beat_valid <= r_out_valid;
-      end
-      error <= r_load && ((r_resp != 2'b00) || r_id[MEM_ID_W-1]);
+    end else if (r_out_ready) begin
+      beat_valid <= r_out_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_load) begin
-      beat_slot <= r_id[READ_ID_W-1:0];
+      beat_slot <= r_id;
       beat_data <= r_data;
       beat_last <= r_last;
     end
@@ -126,7 +124,7 @@ module cro_mem_rd_engine
       .alloc_client (issue_client),
       .alloc_tag    (issue_tag),
       .lookup       (r_load),
-      .lookup_id    (r_id[READ_ID_W-1:0]),
+      .lookup_id    (r_id),
       .lookup_client(beat_client),
       .lookup_tag   (beat_tag),
       .release_valid(beat_valid && beat_taken && beat_last),

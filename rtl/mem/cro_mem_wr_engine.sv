@@ -114,13 +114,13 @@ module cro_mem_wr_engine
     if (!rst_n) begin
       bready <= 1'b0;
       done   <= 1'b0;
-      error  <= 1'b0;
     end else begin
       bready <= 1'b1;
       done   <= bvalid && bready;
-      error  <= bvalid && bready && ((bresp != 2'b00) || !bid[MEM_ID_W-1]);
     end
   end
+
+  assign error = bvalid && bready && ((bresp != 2'b00) || !bid[MEM_ID_W-1]);
 
   always_ff @(posedge clk) begin
     done_wid <= bid[WID_W-1:0];

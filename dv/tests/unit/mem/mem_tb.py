@@ -299,7 +299,7 @@ class MemBench:
         if not self.rst_n:
             if rd_ready or wr_ready:
                 self.error(f"req_ready in reset (read {rd_ready:#x}, write {wr_ready:#x})")
-            if rsp_valid or ack_valid:
+            if (rsp_valid or ack_valid) and self.reset_edges:
                 self.error("response in reset")
             if self.reset_edges:
                 for port in range(2):
