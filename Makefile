@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint test elab mutants mutants-draw model coverage formal pnr synth clean
+.PHONY: all ci lint test elab mutants mutants-draw mutants-prove model coverage formal pnr synth clean
 
 all: ci
 
@@ -53,6 +53,11 @@ mutants-draw:
 	@[[ -n "$(UNIT)" && -n "$(COUNT)" ]] || { echo "usage: make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>] [TEST=<pytest node>]"; exit 1; }
 	@$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --count $(COUNT) \
 		$(if $(SEED),--seed $(SEED)) $(if $(TEST),--test $(TEST))
+
+# outside ci: a surviving mutant proved equivalent with eqy
+mutants-prove:
+	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id>"; exit 1; }
+	@$(PYTHON) dv/mutants/prove.py $(ID) --jobs $(JOBS)
 
 model:
 	@[[ -f dv/murphi/run.sh ]] || { echo "model: dv/murphi/run.sh is missing"; exit 1; }

@@ -11,6 +11,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+PROVED = "equivalent by eqy"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "ci", "waiver"]
 WAIVERS_MAX = 2
 
@@ -86,6 +87,8 @@ def run_row(row, output, timeout):
     seconds = time.monotonic() - start
 
     if status == 0:
+        if row["waiver"].startswith(PROVED):
+            return "equivalent", seconds
         return ("waived" if row["waiver"] != "-" else "survived"), seconds
     if status == 1 and build_failed(build):
         return "build error", seconds
@@ -105,7 +108,8 @@ def main():
     args = parser.parse_args()
 
     rows = read_rows(args.table)
-    waived = [row for row in rows if row["waiver"] != "-"]
+    # rows proved equivalent by eqy (make mutants-prove) are not waivers
+    waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(PROVED)]
     if args.only:
         enabled = [row for row in rows if row["id"] in args.only]
     else:
@@ -142,8 +146,10 @@ def main():
     killed = counts.pop("killed", 0)
     survived = counts.pop("survived", 0)
     waived_count = counts.pop("waived", 0)
+    equivalent = counts.pop("equivalent", 0)
     errors = sum(counts.values())
-    print(f"mutants: {killed} killed, {survived} survived, {waived_count} waived, "
+    print(f"mutants: {killed} killed, {survived} survived, {equivalent} proved equivalent, "
+          f"{waived_count} waived, "
           f"{errors} could not run, {len(rows) - len(enabled)} not in CI (logs in {args.output})")
     for problem in problems:
         print(f"mutants: {problem}")
