@@ -25,8 +25,8 @@ Findings
      - Data corruption
      - Choosing a free way claims the bucket until the new record's key and valid bit are in DRAM.
        Other free-way choices and displacements check the claims.
-     - planned: concurrent and back-to-back SYNs of flows sharing a bucket on a 2^10-bucket table;
-       Murphi model run
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (shared_bucket_syns at 2^10 buckets);
+       ``make model`` (flow_msg without claims)
    * - R2
      - A displacement reads a victim's record from DRAM while a newer dirty copy sits in the
        record cache. The cache writes the newer copy to the new slot, and the engine then writes
@@ -35,8 +35,8 @@ Findings
      - The rehome acknowledgement returns the cached copy and pins the line until the engine's
        writes are issued. Without a cached copy the engine reads the old slot again after the
        acknowledgement.
-     - planned: the Murphi counterexample replayed as a directed test, a dirty victim displaced
-       while its cache set evicts
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (dirty_victim_rehome); ``make model``
+       (flow_msg without the rehome record)
    * - R3
      - In context mode, one direction sending a packet every 19 cycles waits for the scanner's
        context of each burst before the next, so any return latency above about 9 cycles backs up
@@ -44,8 +44,8 @@ Findings
      - Throughput
      - Ready data of the same direction continues the open burst, and a burst whose context is
        still outstanding steps aside into a per-direction side queue so other directions pass.
-     - planned: single-direction trains of 65-byte and 600-byte frames at line rate with context
-       return latencies of 20 and 100 cycles
+     - test: ``unit/emit/test_emit.py::test_emit`` (single_direction_trains at return latencies of
+       20 and 100 cycles, open_burst_continuation, side_queue)
    * - R4
      - An in-order fragmented datagram is drained from DRAM while the next unfragmented packet of
        the direction is cut through and reaches the scanner first.
@@ -60,8 +60,8 @@ Findings
      - Latency target
      - Read-out follows verdict order. Pass-through keeps the order of each flow and of the
        packets that bypass the lookup, not the order of the port.
-     - planned: latency of a cached-flow packet measured behind a record miss and behind a
-       9,600-byte frame
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (hit_passes_miss),
+       ``unit/parse/test_parse.py::test_parse`` (order_test)
    * - R6
      - After a fill moves the in-order point by 60 KB, the TCP checks still use the old point:
        in-window packets are rejected, and a RST at the old point is accepted while the exact one
@@ -93,7 +93,8 @@ Findings
      - Wrong delivery
      - A picked-up direction's scale is unknown and it is checked against 65,535 x 2^14. PAWS
        starts from the first timestamp seen.
-     - planned: midstream pickup of a scale-7 connection with one lost packet
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (midstream pickup of a scale-7 connection
+       with a lost packet), ``top/test_top.py::test_midstream_pickup``
    * - R10
      - 4,096 datagrams in 1,024 fixed sets overflow sets with half the table free, and a
        9,216-byte datagram in 8-byte fragments exceeds any fixed fragment list.
@@ -129,14 +130,16 @@ Findings
      - SRAM overflow
      - The parser applies the IPv6 digest and the policy lookup so an entry is about 360 bits, and
        parking structures hold slot indices. The budget is about 5.8 Mbit.
-     - planned: the memory report of make synth
+     - test: ``cro_pkg_check`` at elaboration and ``model/test_model_layout.py`` (descriptor of 385
+       bits); planned: the memory report of make synth
    * - R15
      - With 1,024 flows and 256 context cache entries, most bursts miss their context slot and wait
        a DRAM round trip. Caching a context for every cached record would take 8.4 Mbit.
      - Latency target at risk
      - No change. A cached flow is defined as one whose record and context slot are both on chip,
        and the figure with a context miss is reported beside the target.
-     - planned: latency with the context slot cached and with it missing
+     - test: ``top/test_top.py::test_latency`` (context slot cached and missing),
+       ``unit/emit/test_emit.py::test_emit`` (directions_1024)
    * - R16
      - In context mode a fill packet steps aside into its direction's side queue to wait for a
        context return. The lane has already counted it, so the drain it created starts and its
@@ -178,8 +181,8 @@ Findings
      - Missed delivery
      - An initial SYN on a reset or fully closed flow deletes it and creates a new flow with a new
        handle and generation in the same pipeline operation.
-     - planned: RST followed at once by a SYN and data on the same 5-tuple, with and without the
-       old flow's drain still running
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (rst_handling),
+       ``unit/lookup/test_lookup.py::test_lookup`` (recreate_after_reset)
    * - R21
      - A reassembled datagram that overlaps buffered bytes is linked in without a copy, so its
        blocks cannot carry the buffered bytes that first-wins keeps, and the blocks it replaces

@@ -155,6 +155,7 @@ Context return (s0_ctx, s1_ctx)
 Port           Direction  Width  Description
 =============  =========  =====  ================================================================
 s*_ctx_tdata   in         512    The 64-byte scanner context after a burst
+s*_ctx_tkeep   in         64     Ignored, a context is always 64 bytes
 s*_ctx_tuser   in         33     ``ctx_user_t``
 s*_ctx_tlast   in         1      Always 1, one beat per context
 s*_ctx_tvalid  in         1      Context valid
@@ -1180,7 +1181,7 @@ Events
 
 Every event carries ``event_t``: kind, flow ID, direction, a sequence number and a 26-bit detail.
 Events of a packet that has no flow carry flow ID 0 and direction 0. The packet fields of the
-detail are payload length in bits 13:0 and TCP flags (``tcp_flags_t``) in bits 21:14. The fragment
+detail are the payload length in bits 13:0, and bits 25:14 are zero. The fragment
 fields are the offset in 8-byte units in bits 12:0, the fragment payload length in 8-byte units,
 rounded up, in bits 23:13, and the MF (or M) flag in bit 24. For fragment events seq holds the
 identification, zero-extended for IPv4.
@@ -1200,11 +1201,11 @@ identification, zero-extended for IPv4.
    * - 1
      - EVENT_RST_INEXACT
      - RST sequence number
-     - An in-window RST that is not exact. Bits 25:0 hold the low bits of the in-order point.
+     - An in-window RST that is not exact. Packet fields.
    * - 2
      - EVENT_RST_VALID
      - RST sequence number
-     - A valid RST. Bits 3:0 and 7:4 hold the segments buffered in direction 0 and 1.
+     - A valid RST. Packet fields.
    * - 3
      - EVENT_TABLE_FULL
      - Packet sequence number

@@ -553,6 +553,24 @@ package cro_pkg;
 
   localparam int CTX_USER_W = $bits(ctx_user_t);
 
+  // event sources of cro_csr
+  localparam int EVENT_SOURCE_COUNT = 8;
+  localparam int EVENT_PARSE0 = 0;
+  localparam int EVENT_PIPE = 2;
+  localparam int EVENT_SEG = 3;
+  localparam int EVENT_FRAG = 4;
+  localparam int EVENT_AGE = 5;
+  localparam int EVENT_EMIT = 6;
+  localparam int EVENT_BUF = 7;
+
+  // request slots of the lookup arbiter
+  localparam int REQUEST_SLOTS = 6;
+  localparam int REQUEST_FRAG = 0;
+  localparam int REQUEST_DRAIN0 = 1;
+  localparam int REQUEST_AGE_PROBE = 3;
+  localparam int REQUEST_AGE_FLUSH = 4;
+  localparam int REQUEST_SEG_FLUSH = 5;
+
   // csr bus
   localparam int CSR_ADDR_W = 16;
   localparam int CSR_DATA_W = 32;

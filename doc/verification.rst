@@ -1,0 +1,936 @@
+Verification
+============
+
+Cromer-TRE is verified in simulation against one transaction-level reference model. The model and
+the tests are written from the specification (:doc:`interface`, the unit chapters and
+:doc:`model`), and expected values come from the model or from an independent tool, not from the
+RTL. Separate testbenches exist only for the shared blocks and for the units whose behaviour is
+hard to reach from the ports. Everything else is checked at the top level, where the model receives
+the same frames as the design and predicts the pass-through streams, the scanner streams, the
+statistics counters and the event queue.
+
+Reference model
+---------------
+
+The model is the Python package ``dv/model/cro_model``. It has no simulator dependency, so the model
+tests (``dv/tests/model`` and the ``test_model_*`` functions beside each unit test) run in pytest
+without a build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Content
+   * - ``layout``
+     - Types, field widths, the flow-record layout, reason and event codes. The layout is compared
+       with ``cro_pkg`` by ``test_layout_against_package``.
+   * - ``toeplitz``
+     - Keyed Toeplitz hash and the 128-bit IPv6 address digest, checked against the standard RSS
+       key and its IPv4 verification vectors
+   * - ``parse_model``
+     - Frame parsing in the order of checks of the specification, reason codes and descriptor
+       fields
+   * - ``tcpst_model``
+     - Per-direction TCP state, packet classes, window and PAWS checks, RST validation, midstream
+       pickup and timeouts
+   * - ``lookup_model``
+     - Cuckoo table with stash, flow handles and generations, and the verdicts of the lookup
+       pipeline
+   * - ``flows``, ``streams``, ``fragments``
+     - Flows with their two directions and expected streams, the out-of-order store with the
+       eight-segment limit and the overlap policy, and fragment reassembly
+   * - ``top_model``
+     - The whole block, frame by frame: the outcome of each frame (reason, flow, direction), the
+       expected streams, events and counters
+   * - ``emit_model``, ``mem_model``, ``csr_model``
+     - Expected behaviour of cro_emit (context slots, beats), cro_mem (port mapping, write IDs,
+       per-block order, arbitration) and the register file
+   * - ``scanner_model``
+     - The scanner of one lane. It checks the scanner stream rules and returns contexts.
+   * - ``dram``
+     - AXI4 subordinate memory for the top level and a client-side memory for unit harnesses
+   * - ``invariants``
+     - The delivery check of the first invariant
+
+``TopModel`` takes a set of feature switches. ``FIRST_INTEGRATION`` gives the specified behaviour
+of a build without out-of-order buffering, fragment reassembly, the aging sweep and the pressure
+flush, and ``FULL_DESIGN`` gives the full behaviour. When traffic reaches behaviour the model does
+not cover, it raises ``NotModelled`` instead of guessing.
+
+The out-of-order store is modelled as a byte map over stream offsets. This predicts delivered
+bytes, gaps and overlap outcomes, but it does not model the segment array itself, so the array
+invariants and the five hole-filling cases must be checked in the RTL (see `Test plan`_).
+
+Simulation
+----------
+
+Unit tests call ``cro_sim.run()`` (``dv/cro_sim.py``), which builds the design with Verilator,
+runs a cocotb module against it and fails the pytest test when a cocotb test fails or none runs.
+The build always includes the checker file list of the unit (``dv/chk/<unit>_chk.f``), so the
+bound assertions are active whenever the unit is simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Option
+     - Effect
+   * - ``--assert``
+     - Concurrent and immediate assertions are checked
+   * - ``--x-assign unique``, ``--x-initial unique``
+     - X assignments and flops without a reset take random values instead of zero
+   * - ``+verilator+rand+reset+2``, ``+verilator+seed+<seed>``
+     - Those random values are drawn at run time from the seed
+   * - ``-Wno-lint``, ``-Wno-style``, ``-Wno-fatal``
+     - Lint warnings are left to ``make lint``
+   * - ``CRO_BUILD``
+     - Build and run folders are placed under ``$CRO_BUILD/sim/<name>``
+
+The top-level tests build ``cro_tre`` once with the same options from ``rtl/cro_tre.f`` and
+``dv/tests/top/tb.f``, which adds the checker lists of the units, and run each cocotb test in a
+folder of its own. Parallel pytest workers take turns on that build through a lock file. Without
+``rtl/cro_tre.f`` all top-level tests fail.
+
+Seeds
+~~~~~
+
+Random choices in the tests are made by ``random.Random`` objects with fixed seeds, so a run can
+be repeated. ``CRO_SEED`` (default 12345) sets the Verilator seed of the random initial state.
+The top-level tests also derive their stimulus from it (``CRO_SEED`` + n for test n of ``top_tb.py``,
+counted from zero), so a new value gives new top-level traffic as well as a new initial state. Unit
+testbenches seed their stimulus from constants or from the test name, so ``CRO_SEED`` changes only
+their initial state, and ``test_lookup`` passes seed 1 and ignores it. A failing seed is repeated
+with, for example:
+
+.. code-block:: sh
+
+    CRO_SEED=7 CRO_BUILD=$PWD/build/seed7 python3 -m pytest dv/tests/top -q
+
+``CRO_TOP_SCALE`` (default 1) scales the number of connections and frames in the larger top-level
+tests.
+
+Unit testbenches
+----------------
+
+Pytest nodes in this chapter are given relative to ``dv/tests``, and cocotb tests run by a node are
+named after it in parentheses. Where a unit has handshakes, its testbench drives random ready
+signals, resets the unit in mid-traffic and presents a transfer in the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 24 38
+
+   * - Unit
+     - Harness
+     - Pytest nodes
+     - cocotb tests
+   * - cro_fifo, cro_skid, cro_arb_rr, cro_arb_pri, cro_ram_1rw, cro_ram_1r1w, cro_rst_sync
+     - the module itself
+     - ``unit/common/test_common.py`` ``::test_fifo``, ``test_skid``, ``test_arb_rr``,
+       ``test_arb_pri``, ``test_ram_1rw``, ``test_ram_1r1w``, ``test_rst_sync``
+     - random_traffic, full_throughput, reset_mid_traffic, ordering, throughput,
+       fixed_priority, round_robin_random, round_robin_fairness, one_port_against_dict,
+       two_port_against_dict, release_timing, short_pulse
+   * - cro_free_stack
+     - ``tb_cro_free_stack``
+     - ``unit/common/test_common.py::test_free_stack`` (four parameter sets)
+     - bump_then_exhaust, sequential_frees_come_back_consecutive, random_traffic_with_spills,
+       churn_around_the_thresholds, init_with_spill_pending, init_with_reads_in_flight,
+       reset_mid_traffic, sustained_rate, generation_wraps
+   * - cro_parse
+     - ``tb_cro_parse``
+     - ``unit/parse/test_parse.py::test_parse``, ``::test_parse_port1``
+     - header_variants_test, random_readout_test, line_rate_test, ring_full_test, order_test,
+       reset_test, enable_test, spec_cases_test, send_fairness_test
+   * - cro_tcpst
+     - ``tb_cro_tcpst``
+     - ``unit/tcpst/test_tcpst.py::test_tcpst``
+     - directed_scenarios, reset_in_traffic, random_stream
+   * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
+     - ``tb_cro_lookup``
+     - ``unit/lookup/test_lookup.py::test_lookup``
+     - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
+       shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic
+   * - cro_mem
+     - ``tb_cro_mem``
+     - ``unit/mem/test_mem.py::test_mem``
+     - first_cycle_after_reset, priority_order, starvation_guard_writes,
+       starvation_guard_reads, read_after_write, random_traffic_with_reset, throughput
+   * - cro_emit
+     - ``tb_cro_emit``
+     - ``unit/emit/test_emit.py::test_emit``
+     - context_mode, replay_mode, mode_change, single_direction_trains,
+       open_burst_continuation, side_queue, directions_1024, reset_mid_traffic
+   * - cro_csr
+     - ``tb_cro_csr``
+     - ``unit/csr/test_csr.py::test_csr``
+     - reset_values_and_access_types, field_readback_and_cfg, locking,
+       range_checks_with_strobes, reserved_bits_on_ranged_registers, unmapped_addresses,
+       counters_cross_high_word, gauges_and_status, event_queue, event_threshold_interrupt,
+       interrupt_clear_races, bus_corner_cases, reset_in_mid_traffic, random_register_traffic,
+       random_raw_traffic
+
+cro_seg with cro_buf will get a testbench of its own for the fill cases, the overlap policies and
+the segment-array invariants. cro_frag and cro_age are tested at the top level only.
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/tests/top``) drives ``cro_tre`` through its flat ports and feeds each
+frame to ``TopModel`` as it is sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Component
+     - Function
+   * - MAC drivers
+     - A cocotbext-axi ``AxiStreamSource`` on ``s0_rx`` and ``s1_rx``. Frames are built with scapy
+       by ``top_traffic.Conversation``: handshakes, data, FIN, RST, segments at any sequence
+       offset and IP fragments, over IPv4 or IPv6, with zero to two VLAN tags, window scale and
+       timestamp options. Cycles with ``tvalid`` high and ``tready`` low are counted while a
+       target is measured.
+   * - Pass-through sinks
+     - Random ``tready`` on ``m0_pt`` and ``m1_pt``. Each frame is compared with the frame sent,
+       and its reason, flow_valid, flow ID and direction with the model. Order is checked per
+       order class: frames decided by the parser per port, and frames that enter the lookup per
+       flow key.
+   * - DRAM model
+     - ``AxiDram`` on ``m0_axi`` and ``m1_axi``, both backed by one memory. Read data is taken at
+       the AR handshake and returned 120 cycles later at the earliest. When several reads are due,
+       the next burst is picked at random among their IDs, so reads of different IDs return out of
+       order while one ID keeps its order. B responses follow after 8 to 60 cycles, also out of order across
+       IDs. Lines that were never written read as a hash of their address, so a read before the
+       first write returns visibly wrong data. All responses are OKAY.
+   * - Scanner model
+     - One ``ScannerLane`` per lane with random ``tready``. It checks the scanner rules of
+       :doc:`interface` beat by beat and returns a context a set number of cycles after each
+       context-mode burst. The returned context is a hash of the previous context and the bytes
+       delivered, so a lost, stale or reordered context is detected.
+   * - CSR master
+     - A cocotbext-axi ``AxiLiteMaster`` on ``s_csr``. ``Bench.bring_up()`` follows the bring-up
+       sequence of the specification: sizes, region bases and keys, then ``CTRL.ENABLE``, then
+       ``STATUS.READY``.
+
+At the end of each test ``Bench.finish()`` checks the following:
+
+1. Each scanner stream equals the model's stream run by run, with its gaps and its end kind.
+2. Every accepted byte was delivered once, in order, or lies under a gap marker (the first
+   invariant).
+3. Streams cut by a reset in mid-traffic match the model's streams as far as they got.
+4. The statistics counters that the model predicts have their predicted values, record cache hits
+   and misses add up to the lookups, and the AXI error and event overflow counters are zero.
+5. The event queue, popped through the registers, holds exactly the model's events.
+6. For the conversations without deliberate errors that the test names (at most 48), tshark's
+   follow-TCP output of the recorded frames equals the bytes delivered to the scanner. A missing
+   tshark is an error.
+
+The measured targets are written to ``$CRO_BUILD/results/line_rate.txt`` and ``latency.txt``.
+
+Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
+``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
+while a build error or an unexpected pass fails the suite. The mark is removed when the block
+lands.
+
+Assertions
+----------
+
+Each checker module in ``dv/chk`` is bound to one RTL module and compiled into each simulation
+that contains that module. Properties named ``m_*`` are assumptions on the testbench, which Verilator checks
+like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker (bound to)
+     - Properties
+   * - cro_ram_1rw_chk
+     - a_addr_range, a_no_x_control, a_rdata_held
+   * - cro_ram_1r1w_chk
+     - a_waddr_range, a_raddr_range, a_no_x_control, a_rdata_held
+   * - cro_fifo_chk
+     - a_ready_in_reset, a_valid_in_reset, a_count_range, a_no_push_full, a_no_pop_empty,
+       a_ready_when_space, a_count_step, a_out_stable
+   * - cro_skid_chk
+     - a_ready_in_reset, a_valid_in_reset, a_skid_needs_out, a_ready_registered, a_out_stable,
+       a_no_loss
+   * - cro_arb_rr_chk
+     - a_onehot, a_subset, a_work_conserving, a_index, a_rotates
+   * - cro_arb_pri_chk
+     - a_onehot, a_subset, a_work_conserving, a_lowest_wins, a_index
+   * - cro_rst_sync_chk
+     - a_release_timing
+   * - cro_free_stack_chk
+     - a_free_ready_reset, a_alloc_valid_reset, a_no_alloc_empty, a_empty_flag, a_alloc_range,
+       a_free_range, a_count_range, a_count_init, a_count_step, a_alloc_stable, a_rd_stable,
+       a_wr_stable, a_rd_one_beat, a_wr_aligned, a_spill_after_reads, a_reads_bounded
+   * - cro_parse_chk (cro_parse)
+     - a_ready_in_reset, a_valid_after_reset, a_pt_stable, a_cut_stable, a_store_stable,
+       a_desc_stable, a_frag_stable, a_rx_stable, a_verdict_stable, a_reread_latency,
+       a_reread_no_stray, a_frag_no_reread, a_slots_bound, a_verdict_for_sent_slot,
+       a_no_readout_before_verdict, a_readout_once, a_reread_sent_slot, a_desc_is_pipe,
+       a_frag_is_fragment, a_cut_empty_closes, a_store_empty_closes
+   * - cro_parse_rx_chk
+     - a_ring_bound, a_ring_no_overwrite, a_end_fifo_room
+   * - cro_parse_build_chk
+     - a_result_room
+   * - cro_parse_slots_chk
+     - a_pipe_queue_room, a_frag_queue_room, a_pipe_out_room, a_frag_out_room,
+       a_pipe_direct_alone, a_frag_direct_alone, a_one_read, a_read_needed
+   * - cro_parse_readout_chk
+     - a_bypass_room, a_ctx_room, a_beat_room, a_one_pick, a_pt_push_room, a_cut_push_room,
+       a_store_push_room, a_pop_pushes_pt, a_flush_single, a_flush_first
+   * - cro_tcpst_chk
+     - a_valid_in_reset, a_latency, a_request_passes, a_write_back_packet,
+       a_unchanged_without_write_back, a_no_write_back_without_record, a_recreate_deletes,
+       a_wscale_dir0, a_wscale_dir1, a_cut_advance, a_cut_from_next_seq, a_next_seq_held,
+       a_peer_next_seq_held, a_ctl_keeps_directions, a_cut_no_seg_op, a_store_seg_data,
+       a_kept_bytes, a_nothing_kept, a_rejected_not_kept, a_end_of_stream_cut,
+       a_abort_on_valid_rst
+   * - cro_flow_chk
+     - a_desc_reset, a_desc_before_sweep, a_quiet_after_reset, a_verdict_stable,
+       a_seg_op_stable
+   * - cro_flow_hazard_chk
+     - a_key_once, a_release_found, a_owner_found, a_park_once, a_park_free_range,
+       a_out_stable, a_out_reset
+   * - cro_flow_table_chk
+     - a_claim_released, a_lock_after_claim, a_fill_quiet_reset
+   * - cro_fcache_chk
+     - a_lookup_ready_reset, a_tcpst_quiet_reset, a_replay_stable, a_miss_stable,
+       a_stash_wb_stable, a_line_once, a_replay_hits, a_write_back_order, a_pinned_kept,
+       a_busy_kept
+   * - cro_mem_chk (cro_mem, cro_mem_wr_engine)
+     - a_quiet_in_reset, a_ar_stable, a_aw_stable, a_w_stable, a_ar_burst, a_aw_burst,
+       a_ar_id_range, a_aw_id_range, a_ar_id_free, a_reads_limit, a_r_id_known,
+       a_r_not_interleaved, a_w_after_aw, a_wlast, a_b_id_known, a_aw_whole_burst,
+       a_ready_in_reset, a_rsp_in_reset, a_rsp_issued, a_rsp_beats_owed, a_rsp_contiguous,
+       a_rsp_burst_length, a_ack_issued, a_no_overflow
+   * - cro_emit_chk (cro_emit_lane)
+     - a_cut_idle_in_reset, a_cut_ready_in_reset, a_ctx_ready_in_reset, a_scan_valid_in_reset,
+       a_scan_stable, m_ctx_stable, a_fifo_bound, a_outstanding_bound, a_notice_no_overflow,
+       a_notice_before_payload, a_outstanding_no_overflow, a_keep_contiguous, a_header_first,
+       a_header_not_last, a_context_full, a_end_is_last, a_return_has_burst,
+       m_return_expected, a_direction_order
+   * - cro_emit_cache_chk
+     - a_fill_expected, a_update_pinned, a_one_claim_read, a_victim_read_alone,
+       a_fill_not_delayed, a_no_read_without_use, a_slot_room
+   * - cro_csr_chk
+     - a_quiet_in_reset, a_b_stable, a_r_stable, a_aw_stable, a_w_stable, a_ar_stable,
+       a_aw_one, a_w_one, a_ar_one, a_b_after_aw_w, a_r_after_ar, a_resp_known,
+       a_event_count_range, a_event_no_overfill, a_event_pop_nonempty, a_event_count_step,
+       a_event_lost_when_full, a_event_level, a_irq_follows, a_irq_reset
+
+Verilator does not check the sequence operators ``or``, ``within`` and ``[->N]``, so no property
+uses them. No checker contains cover properties yet, and there is no checker for the ports of
+``cro_tre`` itself.
+
+Murphi models
+-------------
+
+The flow-record protocol and the lookup pipeline are model-checked with rumur. ``make model`` runs
+``dv/murphi/run.sh``, which translates each model with ``rumur --threads 2``, compiles it with
+``cc -O2 -mcx16`` and runs it under a 300-second limit. Besides the fixed models, it runs variants
+with one fix switched off (``FIX_CLAIM``, ``FIX_REHOME``, ``FIX_WINDOW``), and each variant must
+fail with the property named in the script, so the run also shows that the property can fail. The
+models, their sizes, their results and what they leave out are described in :doc:`model`. Each
+counterexample is kept in ``dv/tests/cases/murphi`` and mapped to a simulation test in the test
+plan. The models are not part of CI and need the rumur package.
+
+Mutants
+-------
+
+Mutation testing checks that the tests notice one-line faults. ``dv/mutants/mutants.tsv`` holds one
+row per mutant (location, old and new text, operator, class, the pytest node that must kill it, the
+``ci`` flag and a waiver). ``make mutants`` copies the tree for each row with ``ci`` set to yes
+under ``build/mutants/<id>``, applies the change to the copy, and runs the row's test with
+``pytest -x`` under a time limit (``MUTANT_TIMEOUT``, 300 s). ``make mutants-draw UNIT=<unit>
+COUNT=<n> [SEED=<n>] [TEST=<node>]`` adds rows for a unit. The operators, the line selection with
+``shuf`` and the table format are specified in ``dv/mutants/operators.md``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operator
+     - Change
+   * - cond-invert
+     - An ``if`` condition is negated
+   * - eq-ne
+     - ``==`` and ``!=`` are swapped
+   * - relational
+     - ``<`` and ``<=`` are swapped, likewise ``>`` and ``>=``
+   * - add-sub
+     - Binary ``+`` and ``-`` are swapped
+   * - and-or
+     - ``&&`` and ``||``, or ``&`` and ``|``, are swapped
+   * - const-flip
+     - A one-bit constant or fill literal is inverted
+   * - term-drop
+     - One operand of a top-level ``&&``, ``||``, ``&`` or ``|`` chain is removed
+   * - reset-stuck
+     - A register update is replaced by the register's reset value
+   * - off-by-one
+     - A numeric literal is incremented or decremented
+
+Half of each draw comes from control lines (inside ``always_ff`` and ``always_comb``) and half from
+data lines. A row counts as passed when its test fails (killed) or when it carries a waiver. A
+survivor, a build error, a timeout, a line that no longer matches and a test that cannot be found
+fail the run. At most two rows may carry a waiver, and both are in use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Location
+     - Reason
+   * - m004
+     - ``cro_parse_hdr.sv``
+     - ``<`` replaced by ``<=`` in a select whose two arms are equal when the operands are equal
+   * - m008
+     - ``cro_csr_regs.sv``
+     - Inverted constant in a ``default`` arm that the access-type decode cannot reach
+
+Both waivers rest on a written argument. No equivalence proof with eqy or mcy has been run, so any
+further survivor must be killed by a new test. The table holds rows for cro_parse, cro_tcpst and
+cro_csr so far, against the 30 that the release needs across the units.
+
+CI targets
+----------
+
+``make ci`` runs lint, test, elab and mutants in that order and stops at the first failure.
+``.ci/run`` installs the Debian packages and a Python environment from ``requirements-dv.txt``
+and then calls ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 70 16
+
+   * - Target
+     - Check
+     - In ``make ci``
+   * - lint
+     - For each build in ``rtl/builds.txt``, ``verilator --lint-only -Wall`` with
+       ``dv/lint/waivers.vlt`` and ``slang -Weverything -Werror``. Each Verilator waiver carries
+       its reason in the waiver file. slang waives only unused definitions and unused package
+       items, because a build reads whole file lists.
+     - yes
+   * - test
+     - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test
+       fails or when none is collected.
+     - yes
+   * - elab
+     - For each build, Yosys ``read_slang``, ``hierarchy -check``, ``proc``, no latch cells,
+       ``flatten`` and ``check -assert`` (no combinational loop, no undriven or multiply driven
+       net). Variables that are never assigned, which ``read_slang`` ties to x through a buffer,
+       are searched for in the netlist and fail the build.
+     - yes
+   * - mutants
+     - See `Mutants`_
+     - yes
+   * - model
+     - See `Murphi models`_
+     - no
+   * - coverage, formal, synth, pnr
+     - Not available. Each target prints the reason and fails.
+     - no
+
+Not yet in place
+~~~~~~~~~~~~~~~~
+
+The following parts of the verification flow do not exist yet:
+
+* Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
+  cover points below are planned unless marked as measured.
+* Formal. There is no ``dv/formal`` folder and no SymbiYosys proof. The ownership and
+  segment-array invariants are to be proved on cro_seg and cro_buf with four segments and 8-bit
+  sequence numbers, each property also written as SVA in the bound checkers.
+* Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
+  control output is known after reset from an all-X start has not been written.
+* Synthesis and layout. There is no configuration in ``syn/``, so ``make synth`` and
+  ``make pnr`` fail and the SRAM target has no figure.
+* Fragment reassembly is not yet checked against scapy's ``defragment``. The tshark follow-TCP
+  check is in place.
+
+Test plan
+---------
+
+The table maps each item that the requirements and the design review ask to be tested to its
+tests. "test" names a test that is in the tree. "planned" describes a test still to be written.
+An entry states what the test exercises, not whether it passes. Results are recorded in the
+README and its known-issues list. Item IDs are grouped as follows: F features, I invariants, C corner cases,
+T targets, R design-review findings, M Murphi counterexamples and X reset requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - ID
+     - Item
+     - Tests and status
+   * - F1
+     - cro_parse: 512-bit ingress with tkeep, one beat per cycle per port
+     - test: ``unit/parse/test_parse.py::test_parse`` (line_rate_test, ring_full_test,
+       send_fairness_test)
+   * - F2
+     - cro_parse: Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with hop-by-hop,
+       routing, destination and fragment headers
+     - test: ``unit/parse/test_parse.py::test_parse`` (header_variants_test, spec_cases_test),
+       ``::test_parse_port1``, ``::test_model_spec_cases``;
+       ``top/test_top.py::test_bypass_reasons``
+   * - F3
+     - cro_parse: window-scale and timestamp options
+     - test: ``unit/parse/test_parse.py::test_parse`` (header_variants_test);
+       ``top/test_top.py::test_flows_context_mode`` (random scale pairs and timestamps)
+   * - F4
+     - cro_parse: IPv4 header and TCP pseudo-header checksums folded over several stages
+     - test: ``unit/parse/test_parse.py::test_parse`` (spec_cases_test, random_readout_test)
+   * - F5
+     - cro_parse: non-TCP and bad-checksum packets bypass with a reason code
+     - test: ``unit/parse/test_parse.py::test_model_bypass_reasons``, ``::test_parse``;
+       ``top/test_top.py::test_bypass_reasons``
+   * - F6
+     - Pass-through: every frame unchanged on its port with flow ID, direction and reason, in the
+       specified order
+     - test: ``unit/parse/test_parse.py::test_parse`` (order_test); all top-level tests check
+       pass-through frame by frame
+   * - F7
+     - cro_flow: symmetric keyed hash, both directions meet one record, IPv6 digest
+     - test: ``model/test_model_toeplitz.py``; ``unit/lookup/test_lookup.py::test_lookup``
+       (handshakes_both_ports); ``top/test_top.py::test_flows_context_mode``
+   * - F8
+     - cro_flow: 4-way cuckoo buckets under two hashes, displacement bounded at eight
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (displacement_chain, one-step chains).
+       planned: chains of two to eight steps and an abandoned insertion at the bound
+   * - F9
+     - cro_flow: 64-entry stash, refusal when full
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (stash_fill_refused),
+       ``::test_model_stash_refusal``
+   * - F10
+     - cro_flow: same-flow hazard table, one flow in order while others pass
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (hit_passes_miss, miss_merging,
+       sustained_hits)
+   * - F11
+     - cro_flow: flow handles with generations, clear sweep at enable
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (bring_up, recreate_after_reset),
+       ``::test_model_handles``; ``unit/common/test_common.py::test_free_stack``
+       (generation_wraps)
+   * - F12
+     - cro_fcache: 8K-entry 4-way write-back cache
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (sustained_hits, shared_bucket_syns and
+       displacement_chain evict the sets they use and check the DRAM records)
+   * - F13
+     - cro_fcache: 64 merging miss entries, a miss never stalls hits
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (miss_merging, hit_passes_miss).
+       planned: all 64 miss entries busy with hits still served
+   * - F14
+     - cro_tcpst: handshake, FIN and RST states per direction, ISN and window-scale capture
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: handshake_variants,
+       fin_handling, rst_handling), ``::test_model_scenario``;
+       ``top/test_top.py::test_fin_without_payload``
+   * - F15
+     - cro_tcpst: 32-bit wrap-around sequence checks against scaled windows up to 1 GB, PAWS
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: data_classes,
+       wrap_at_scale_14, paws, paws_precedence; random_stream)
+   * - F16
+     - cro_tcpst: RST validation
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling);
+       ``top/test_top.py::test_bypass_reasons``, ``::test_registers_and_bring_up``
+   * - F17
+     - cro_tcpst: optional midstream pickup
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: midstream_pickup);
+       ``top/test_top.py::test_midstream_pickup``
+   * - F18
+     - cro_mem: two AXI4 managers, 8-bit IDs, 128 reads in flight per port
+     - test: ``unit/mem/test_mem.py::test_mem`` (throughput, priority_order,
+       starvation_guard_writes, starvation_guard_reads), ``::test_model_mapping``
+   * - F19
+     - cro_mem: read-after-write order per block
+     - test: ``unit/mem/test_mem.py::test_mem`` (read_after_write, random_traffic_with_reset)
+   * - F20
+     - cro_mem: coalesced block writes
+     - test: ``unit/mem/test_mem.py::test_mem`` (random_traffic_with_reset checks the memory
+       contents). planned: a directed sequence of partial writes to one block that counts the AW
+       bursts issued
+   * - F21
+     - cro_emit: scanner stream with flow ID, direction, offset and gap in tuser
+     - test: ``unit/emit/test_emit.py::test_emit`` (context_mode, replay_mode); all top-level
+       tests through the scanner model. planned: gap beats, which need the flush paths
+   * - F22
+     - cro_emit: context mode with the context saved in DRAM and restored with the next burst
+     - test: ``unit/emit/test_emit.py::test_emit`` (context_mode, open_burst_continuation,
+       directions_1024); ``top/test_top.py::test_flows_context_mode``
+   * - F23
+     - cro_emit: replay of the last 1 to 64 bytes, mode selected by a register
+     - test: ``unit/emit/test_emit.py::test_emit`` (replay_mode, mode_change);
+       ``top/test_top.py::test_replay_mode_and_mode_change``
+   * - F24
+     - cro_emit: rotation among ready flows (``EMIT_QUANTUM``)
+     - planned: one long drain and many short in-order directions on one lane, the latency of the
+       short ones bounded by the quantum
+   * - F25
+     - cro_emit: lane binding, payload on the other port
+     - test: ``top/test_top.py::test_lanes_and_other_port``, ``::test_other_port_delivery``
+       (expected to fail until cro_seg and cro_buf exist)
+   * - F26
+     - cro_seg: segment array fetched only for flows with holes, up to eight segments, ninth hole
+       refused
+     - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only),
+       ``top/test_top.py::test_out_of_order_delivery`` (expected to fail until cro_seg and
+       cro_buf exist). planned: cro_seg testbench
+   * - F27
+     - cro_seg: the five fill cases, including a merge while the head segment drains
+     - planned: cro_seg testbench with directed narrow, fill, prepend, append and merge cases and
+       random reordering of up to eight holes; see C2
+   * - F28
+     - cro_seg: first-wins or last-wins from the 16-entry prefix table, event on differing bytes
+     - test: ``top/test_top_model.py::test_full_design_reorders_and_resolves_overlaps`` (model
+       only, first-wins). planned: see C3
+   * - F29
+     - cro_buf: 256-byte blocks, 23-bit pointers, free stack in DRAM, 512-pointer cache with
+       hysteresis
+     - test: ``unit/common/test_common.py::test_free_stack`` (all cocotb tests, 512-entry cache
+       with thresholds 192 and 384); ``top/test_top.py::test_free_gauges`` (expected to fail
+       until cro_buf exists)
+   * - F30
+     - cro_buf: per-flow and global quotas
+     - planned: a direction filled past ``DIR_QUOTA`` (``EVENT_QUOTA_FLUSH``, gap-marked
+       delivery), and stores refused when the pool is empty
+   * - F31
+     - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
+     - test: ``top/test_top_model.py::test_fragments_in_full_design`` (model only),
+       ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag exists).
+       planned: see R10; reassembled bytes compared with scapy's ``defragment``
+   * - F32
+     - cro_frag: overlapping and tiny first fragments dropped with an event
+     - planned: exact duplicate, partial overlap, tiny first fragment and oversize datagram,
+       each with its event and the rest of the datagram kept
+   * - F33
+     - cro_age: idle, half-open and close timeouts checked on access
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: expiry_classes);
+       ``unit/lookup/test_lookup.py::test_lookup`` (expiry_and_age_probe);
+       ``top/test_top.py::test_lazy_expiry``, ``::test_expiry_aborts_open_streams``
+   * - F34
+     - cro_age: rate-limited background sweep
+     - test: ``top/test_top.py::test_aging_sweep`` (expected to fail until the sweep exists)
+   * - F35
+     - cro_age: pressure flush of the largest flows as gap-marked streams
+     - test: ``top/test_top.py::test_pressure_flush`` (expected to fail until the flush exists)
+   * - F36
+     - cro_csr: AXI4-Lite registers, access types, locking and range checks
+     - test: ``unit/csr/test_csr.py::test_csr`` (reset_values_and_access_types,
+       field_readback_and_cfg, locking, range_checks_with_strobes,
+       reserved_bits_on_ranged_registers, unmapped_addresses, bus_corner_cases,
+       random_register_traffic, random_raw_traffic), ``::test_model_registers``;
+       ``top/test_top.py::test_registers_and_bring_up``
+   * - F37
+     - cro_csr: 64-bit statistics counters
+     - test: ``unit/csr/test_csr.py::test_csr`` (counters_cross_high_word, gauges_and_status);
+       all top-level tests compare the counters with the model
+   * - F38
+     - cro_csr: event queue with interrupt
+     - test: ``unit/csr/test_csr.py::test_csr`` (event_queue, event_threshold_interrupt,
+       interrupt_clear_races); ``top/test_top.py::test_registers_and_bring_up``
+   * - F39
+     - Bring-up and pause: clear sweep, ``CTRL.ENABLE``, lock of the static registers, pause at a
+       frame boundary
+     - test: ``top/test_top.py::test_registers_and_bring_up``;
+       ``unit/parse/test_parse.py::test_parse`` (enable_test). planned: pause and resume of
+       ingress in mid-traffic at the top level
+   * - I1
+     - Every accepted byte is delivered once, in order, or covered by a gap marker
+     - test: all top-level tests (``Bench.finish()``, in-order path);
+       ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only). planned: the same
+       check on out-of-order traffic once cro_seg exists, and an SVA on each lane
+   * - I2
+     - Every block is free or owned by one segment, never both
+     - test: ``unit/common/test_common.py::test_free_stack`` (no number handed out twice, none
+       lost). planned: a checker in cro_buf, a SymbiYosys proof on cro_seg and cro_buf, and the
+       free block count back at ``POOL_BLOCKS`` after all flows are deleted
+   * - I3
+     - Each segment array stays sorted, disjoint and non-adjacent
+     - planned: an SVA on each segment-array write in cro_seg and a SymbiYosys proof with four
+       segments and 8-bit sequence numbers
+   * - C1
+     - A hole straddling the 2^32 wrap at window scale 14
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,
+       classes and offsets only). planned: top-level test that buffers a segment past the wrap,
+       fills the hole across it and checks the stream
+   * - C2
+     - A merge racing the head segment's drain
+     - planned: a hole between the head segment and the next one filled while the head segment's
+       drain is running, with DRAM latency chosen so the merge lands at each drain stage
+   * - C3
+     - A differing retransmission under each overlap policy
+     - test: ``top/test_top_model.py::test_full_design_reorders_and_resolves_overlaps`` (model
+       only, first-wins). planned: first-wins and last-wins prefixes in the policy table, overlaps
+       at the start, middle and end of a segment, event and delivered bytes checked
+   * - C4
+     - A valid RST with eight segments buffered
+     - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);
+       ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling, flush
+       request). planned: the same sequence at the top level
+   * - C5
+     - Pool exhaustion while an eviction races the flow's own in-order packet
+     - planned: a small pool nearly full, a pressure flush of a direction started while its next
+       in-order packet arrives, stream and free counts checked
+   * - T1
+     - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
+     - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
+       (line_rate_test); ``unit/lookup/test_lookup.py::test_lookup`` (sustained_hits)
+   * - T2
+     - Line rate at 5% and 10% out of order
+     - planned: ``test_line_rate`` with 5% and 10% of data packets sent out of sequence, once
+       cro_seg and cro_buf exist
+   * - T3
+     - At least 80% of allocated block bytes hold payload
+     - planned: segments uniform from 64 to 1,460 bytes with one to eight holes per flow, payload
+       bytes over allocated block bytes read from ``STAT_FREE_BLOCKS``
+   * - T4
+     - At most 6 Mbit of on-chip SRAM
+     - planned: the memory report of ``make synth``
+   * - T5
+     - First payload byte at the scanner within 48 cycles on a cached flow
+     - test: ``top/test_top.py::test_latency`` (also reports the figure with a context-slot miss)
+   * - T6
+     - One direction drains at the lane rate (design figure)
+     - planned: see R17
+   * - R1
+     - Two new flows given the same free way
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (shared_bucket_syns, 2^10 buckets);
+       ``make model`` (flow_msg_noclaim)
+   * - R2
+     - Displacement writes a stale copy of a dirty victim
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (dirty_victim_rehome); ``make model``
+       (flow_msg_norehome)
+   * - R3
+     - A context round trip per burst stalls a lane
+     - test: ``unit/emit/test_emit.py::test_emit`` (single_direction_trains at return latencies
+       of 20 and 100 cycles, side_queue, open_burst_continuation)
+   * - R4
+     - A reassembled datagram's drain overtaken by later cut-through data
+     - test: ``top/test_top.py::test_fragment_delivery`` (IPv4 and IPv6, expected to fail until
+       cro_frag exists)
+   * - R5
+     - A cached-flow packet waits behind another flow's miss
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (hit_passes_miss);
+       ``unit/parse/test_parse.py::test_parse`` (order_test). planned: top-level latency behind a
+       record miss and behind a 9,600-byte frame
+   * - R6
+     - TCP checks use a stale in-order point while a segment array exists
+     - planned: valid RST with eight segments after a fill, RST at the stale point rejected,
+       window checks after a large fill at scale 14
+   * - R7
+     - Deleting a flow frees a segment array still queued for draining
+     - planned: RST flush with every drain slot busy and a close timeout shorter than the drain,
+       then a new flow on the same 5-tuple
+   * - R8
+     - One direction drains at about 6.5 Gb/s
+     - planned: see R17, which supersedes the fix
+   * - R9
+     - Midstream pickup checks scaled connections against an unscaled window
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: midstream_pickup,
+       scale-7 connection with a lost packet); ``top/test_top.py::test_midstream_pickup``
+   * - R10
+     - The fragment table cannot hold what the requirements ask
+     - planned: 4,096 concurrent datagrams, and a 9,216-byte datagram in 8-byte fragments in
+       random order
+   * - R11
+     - Buffer utilization fails at one to four holes
+     - planned: see T3
+   * - R12
+     - In-order packets of a direction with a segment array go through DRAM
+     - planned: latency of hole-closing in-order packets at 5% and 10% out of order
+   * - R13
+     - Ready-list pops chase pointers through DRAM
+     - planned: see T2, with 65-byte frames at 10% out of order
+   * - R14
+     - Slot tables left out of the SRAM total
+     - planned: see T4
+   * - R15
+     - The context cache cannot hold every cached flow's context
+     - test: ``top/test_top.py::test_latency`` (context slot cached and missing);
+       ``unit/emit/test_emit.py::test_emit`` (directions_1024)
+   * - R16
+     - A drain overtakes the fill packet that stepped aside for a context
+     - planned: context mode with a 100-cycle context return, a hole filled while the previous
+       burst's context is outstanding, offsets checked in order
+   * - R17
+     - A scattered drain reads one block per round trip
+     - planned: single-direction drain on a pool fragmented by random frees, against the lane rate
+   * - R18
+     - A deep last-wins overlap is resolved first-wins without a compare
+     - planned: differing last-wins and first-wins retransmissions at the start, middle and end
+       of a 240 KB segment
+   * - R19
+     - An overlap compare reads bytes before an earlier store plan has written them
+     - planned: back-to-back overlapping out-of-order packets of one direction under AXI write
+       backpressure, both policies
+   * - R20
+     - A reconnect after a RST is passed as reset until the close timeout
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (recreate_after_reset),
+       ``::test_model_recreate_after_rst``; ``unit/tcpst/test_tcpst.py::test_tcpst``
+       (directed_scenarios: rst_handling). planned: top-level reconnect with the old flow's drain
+       still running
+   * - R21
+     - A reassembled datagram overlapping buffered bytes is linked without a copy
+     - planned: a fragmented datagram overlapping a buffered segment with differing bytes, both
+       policies, free block count checked after the flow is deleted
+   * - M1
+     - ``r1_shared_free_way``
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (shared_bucket_syns, concurrent and
+       back-to-back SYNs on shared buckets)
+   * - M2
+     - ``r2_stale_victim_copy``
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (dirty_victim_rehome)
+   * - M3
+     - ``write_through_order``
+     - planned: a SYN that creates a record, an update and an eviction of its set before the
+       write-through completes, DRAM record checked
+   * - M4
+     - ``rehome_waiting_fill``
+     - planned: a record created into the stash while its set is pinned, so its fill waits, and
+       re-inserted before the fill is installed, home and pin checked
+   * - M5
+     - ``hazard_window_tag``
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (miss_merging, requests of one flow
+       back to back behind its miss). planned: the exact alignment of the counterexample, a
+       replayed request with the next one a cycle behind
+   * - X1
+     - Block reset in mid-traffic
+     - test: ``top/test_top.py::test_reset_in_traffic`` (frames and AXI transactions cut off,
+       earlier streams checked as far as they got)
+   * - X2
+     - A register access and a frame in the first cycle after the block reset
+     - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``
+   * - X3
+     - No port accepts a transfer while in reset
+     - test: the ``*_in_reset`` and ``*_reset`` properties of the checkers in the unit
+       simulations. planned: a checker on the ports of ``cro_tre``
+   * - X4
+     - Reset of each unit alone in mid-traffic, and a transfer in the first cycle after it
+     - test: ``unit/common/test_common.py`` (fifo, skid and free-stack reset_mid_traffic,
+       free-stack init_with_spill_pending and init_with_reads_in_flight, rst_sync release_timing
+       and short_pulse); ``unit/parse/test_parse.py::test_parse`` (reset_test);
+       ``unit/tcpst/test_tcpst.py::test_tcpst`` (reset_in_traffic);
+       ``unit/lookup/test_lookup.py::test_lookup`` (reset_in_traffic);
+       ``unit/mem/test_mem.py::test_mem`` (first_cycle_after_reset, random_traffic_with_reset);
+       ``unit/emit/test_emit.py::test_emit`` (reset_mid_traffic);
+       ``unit/csr/test_csr.py::test_csr`` (reset_in_mid_traffic). planned: cro_seg, cro_buf,
+       cro_frag and cro_age
+   * - X5
+     - Reset during the clear sweep and during a drain
+     - planned: top-level reset while ``STATUS.CLEARING`` is set and while drains are running
+
+The specification defines one clock domain and one reset, so "each reset" of the requirements is
+the block reset at the top level and the reset of each unit in its unit test.
+
+Cover points
+------------
+
+The cover points below show that the tests reach the situations the plan depends on. Where a
+point is marked measured, a test fails when the point is not reached. The other points are planned
+and will be counted either by the top-level bench from the model's outcomes or by cover properties
+in the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Cover point
+     - Bins
+     - Where measured
+   * - Reason code
+     - 0 to 17 at pass-through
+     - measured: ``top/test_top.py::test_bypass_reasons`` fails unless its stimulus yields every
+       code, each compared with the design frame by frame. Per-code counters are compared with
+       the model in all top-level tests.
+   * - Event kind
+     - 0 to 17
+     - planned: counted from the model's events over the top-level suite. The events of each
+       test are compared with the model, but no test requires every kind.
+   * - TCP packet class
+     - control, in order, partly old, old, out of order, outside the window, PAWS failure
+     - planned: counted from the model's classes in the top-level bench. The unit scenarios
+       assert each class on directed packets.
+   * - Sequence wrap and window scale
+     - scale 0, 1 to 13, 14 and unknown, each with and without a packet crossing 2^32
+     - planned: counted in the top-level bench
+   * - Hole-filling case
+     - narrow, fill, prepend, append, merge, merge during the head segment's drain
+     - planned: cover properties in the cro_seg checker, and a classification in the model from
+       the segments before and after each store
+   * - Segments per direction
+     - 0 to 8, ninth refused
+     - planned: cro_seg checker
+   * - Overlap
+     - first-wins or last-wins, equal or differing, at the start, middle or end of a segment
+     - planned: cro_seg checker and model
+   * - Flush cause
+     - valid RST, deletion, quota, root node full, pool pressure
+     - planned: counted from the model's events
+   * - Scanner beat kind
+     - context, fresh context, replay of fewer than r bytes, replay of r bytes, data, data with
+       gap, empty end beat, end_of_stream, abort
+     - planned: counted in the scanner model, which checks each kind but does not count them
+   * - Side-queue use
+     - a packet of another direction passes a direction waiting for its context
+     - measured: ``unit/emit/test_emit.py::test_emit`` (side_queue) fails when no packet passes.
+       planned: the same count at the top level
+   * - Open-burst continuation
+     - a queued train of one direction in one burst
+     - measured: ``unit/emit/test_emit.py::test_emit`` (open_burst_continuation)
+   * - Context cache
+     - hit, miss, victim written back
+     - planned: checker cover properties. The emit testbench logs the miss count only.
+   * - Record cache
+     - hit, miss, miss merged, miss on a record in the write-back buffer, all 64 miss entries
+       busy
+     - measured: hits plus misses equal lookups in all top-level tests, and
+       ``unit/lookup/test_lookup.py::test_lookup`` (miss_merging) fails unless the requests of a
+       new flow merge into one bucket read each. planned: the last two bins
+   * - Stash use
+     - empty, in use, full with a refusal
+     - measured: ``unit/lookup/test_lookup.py::test_lookup`` (stash_fill_refused) requires 64
+       entries and refusals
+   * - Displacement
+     - chain of 1 to 8 steps, dirty victim, victim in the write-back buffer, abandoned attempt
+     - measured: displacement_chain requires the stash to empty by displacement. planned: chain
+       length and the other bins in the cro_flow_table checker
+   * - Claim conflict
+     - lookup made stale by a claim, by a lock
+     - planned: cro_flow_table checker. The Murphi models reach both, the simulation does not
+       count them.
+   * - Hazard parking
+     - request parked, re-presented, merged request replayed with more behind
+     - planned: cro_flow_hazard checker
+   * - AXI reads in flight
+     - 128 on each port
+     - measured: ``unit/mem/test_mem.py::test_mem`` (throughput) requires 128 on both ports
+   * - AXI return order
+     - read returned ahead of an older read, B ahead of an older write
+     - planned: counted in the DRAM model
+   * - Write coalescing
+     - beats merged into an open burst, burst closed by the wait limit
+     - planned: cro_mem checker
+   * - Free-stack cache
+     - spill, refill, empty
+     - measured: ``unit/common/test_common.py::test_free_stack`` fails when spill and refill are
+       not exercised, and bump_then_exhaust empties the stack
+   * - Resource exhaustion
+     - no block, no index node, no segment array, no handle, fragment table full
+     - planned: counted from the model's events. Handle exhaustion is reached by
+       ``test_bypass_reasons``.
+   * - Event queue
+     - full, event lost, interrupt by threshold
+     - planned: csr checker. The csr tests reach each bin in directed steps.
+   * - Ready signals
+     - scanner, pass-through, context return and DRAM ready held low
+     - planned: counted in the bench components, which drive random ready today
+   * - Lane
+     - lane 0, lane 1, payload on the other port
+     - planned: counted in the top-level bench. ``test_lanes_and_other_port`` reaches each bin.
