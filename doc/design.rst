@@ -9,8 +9,9 @@ contexts are held in DRAM behind two AXI4 manager ports. The block runs on one c
 384 MHz.
 
 The ports, registers, ordering rules and DRAM map are specified in :doc:`interface`. Each unit has
-a chapter of its own (:doc:`parse`, :doc:`tcpst`, :doc:`mem`), and the flow-record protocol is
-described with its model-checking results in :doc:`model`.
+a chapter of its own (:doc:`parse`, :doc:`flow`, :doc:`fcache`, :doc:`tcpst`, :doc:`emit`,
+:doc:`mem`, :doc:`csr`), and the flow-record protocol is described with its model-checking results
+in :doc:`model`.
 
 Data path
 ---------

@@ -707,3 +707,48 @@ interface cro_axi_if;
       input rready
   );
 endinterface
+
+// side band between cro_flow and cro_fcache that travels beside lookups and replays
+interface cro_pipe_if #(
+    parameter int CREDIT_BITS = 8,
+    parameter int SPACE_BITS  = 5
+);
+  import cro_pkg::*;
+
+  logic                          lookup_replay;
+  lookup_e                       lookup_status;
+  lookup_e                       replay_status;
+  logic        [CREDIT_BITS-1:0] lookup_credit;
+  fcache_set_t                   rehome_set;
+  lookup_e                       tcpst_lookup;
+  logic        [            1:0] tcpst_way;
+  logic                          tcpst_fresh;
+  logic                          handle_room;
+  logic        [ SPACE_BITS-1:0] dispatch_space;
+
+  modport flow (
+      output lookup_replay,
+      output lookup_status,
+      input replay_status,
+      input lookup_credit,
+      output rehome_set,
+      input tcpst_lookup,
+      input tcpst_way,
+      input tcpst_fresh,
+      output handle_room,
+      output dispatch_space
+  );
+
+  modport fcache(
+      input lookup_replay,
+      input lookup_status,
+      output replay_status,
+      output lookup_credit,
+      input rehome_set,
+      output tcpst_lookup,
+      output tcpst_way,
+      output tcpst_fresh,
+      input handle_room,
+      input dispatch_space
+  );
+endinterface

@@ -178,23 +178,24 @@ class Table:
         # the slot stays taken until the invalid record is written back
         self.ghosts[key] = home
 
-    def settle(self):
-        self.ghosts.clear()
-        for key in sorted(self.stash):
-            bucket1, bucket2, _ = self.hasher(key)
-            for bucket in (bucket1, bucket2):
-                if self.used(bucket) < BUCKET_WAYS:
-                    self.stash.discard(key)
-                    self.ways.setdefault(bucket, set()).add(key)
-                    self.home[key] = ("bucket", bucket)
-                    break
-
 
 class Flow:
     def __init__(self, key, ident):
         self.key = key
         self.ident = ident
         self.fields = None
+        self.history = []
+
+    def remember(self):
+        self.history.append(copy.deepcopy(self.fields))
+
+    def version_of(self, fields):
+        """Index of the newest state equal to fields (flow ID aside), or None."""
+        for version in range(len(self.history) - 1, -1, -1):
+            state = self.history[version]
+            if all(fields[name] == value for name, value in state.items() if name != "flow_id"):
+                return version
+        return None
 
 
 class Outcome:
@@ -213,6 +214,7 @@ class Outcome:
         self.free = set()
         self.notice = None
         self.seg_op = L.SEG_NONE
+        self.no_handle = False
         self.event = None
         self.ambiguous = ""
         self.pkt_class = None
@@ -226,11 +228,13 @@ class Outcome:
                 continue
             if seen[field] != value:
                 errors.append(f"{field}: expected {value}, seen {seen[field]}")
+        value = L.flow_id_t.pack(seen["flow_id"])
         if expected["flow_valid"] and seen["flow_valid"]:
-            value = L.flow_id_t.pack(seen["flow_id"])
             problem = handles.bind(self.ident, value)
             if problem:
                 errors.append(problem)
+        elif not expected["flow_valid"] and value:
+            errors.append(f"flow_id {value:#x} without a record")
         return errors
 
     def describe(self):
@@ -246,6 +250,7 @@ class LookupModel:
         self.convert_store = convert_store
         self.hasher = Hasher(cfg)
         self.flows = {}
+        self.past = {}
         self.handles = Handles(cfg["handle_count"])
         self.table = Table(cfg, self.hasher)
         self.reasons = {}
@@ -255,12 +260,6 @@ class LookupModel:
     # helpers for testbenches
     def flow_of(self, key):
         return self.flows.get(key_value(key))
-
-    def live_keys(self):
-        return list(self.flows)
-
-    def settle(self):
-        self.table.settle()
 
     def pipe_req(self, source, key, desc=None, ctl=None):
         bucket1, bucket2, index = self.hasher(key)
@@ -295,7 +294,7 @@ class LookupModel:
             lookup = L.LOOKUP_FOUND
             record["fields"] = copy.deepcopy(flow.fields)
         elif self.may_create(desc):
-            room = self.table.room(key) if self.handles.available() else "refused"
+            room = self.table.room(key) if self.handles.available() else "no handle"
             if room == "either":
                 outcome.ambiguous = "creation may be refused until a deleted slot is written back"
                 room = "created"
@@ -306,6 +305,7 @@ class LookupModel:
                 outcome.created = flow.ident
             else:
                 lookup = L.LOOKUP_REFUSED
+                outcome.no_handle = room == "no handle"
         else:
             lookup = L.LOOKUP_ABSENT
         outcome.lookup = lookup
@@ -345,17 +345,19 @@ class LookupModel:
         if has_record and "record" not in expected.free:
             flow.fields = copy.deepcopy(fields)
             flow.fields["flow_id"] = L.flow_id_t.zero()
+            flow.remember()
 
         # verdict as the ring sees it
         verdict = L.verdict_t.zero()
-        verdict.update(slot=desc["slot"], flow_valid=int(has_record), dir=out["dir"],
+        verdict.update(slot=desc["slot"], flow_valid=int(has_record),
+                       dir=out["dir"] if has_record else 0,
                        reason=out["reason"], action=action, lane=out["lane"],
                        offset=out["offset"], trim=out["trim"], length=out["length"],
                        end_of_stream=out["end_of_stream"], abort=out["abort"])
         free = {"plan", "flow_id"} | {name for name in ("lane", "offset", "trim")
                                       if name in expected.free}
-        if "dir" in expected.free:
-            verdict["dir"] = desc["dir"]
+        if "dir" in expected.free and has_record:
+            verdict["dir"] = desc["dir"] ^ record["fields"]["initiator"]
         if not has_record:
             free |= {"lane", "offset", "trim", "length"}
         seg_op = out["seg_op"]
@@ -381,7 +383,7 @@ class LookupModel:
                 "abort": out["abort"],
             }
 
-        if out["event_valid"]:
+        if out["event_valid"] and not outcome.no_handle:
             kind = out["event_data"]["kind"]
             outcome.event = (kind, None if kind == L.EVENT_TABLE_FULL else ident, desc["seq"])
 
@@ -419,6 +421,8 @@ class LookupModel:
         flow.fields = L.flow_fields_t.zero()
         flow.fields["valid"] = 1
         flow.fields["key"] = key_dict(key)
+        flow.remember()
+        self.past.setdefault(key, []).append(flow)
         self.handles.allocate(ident)
         if keep_home:
             home = self.table.ghosts.pop(key)

@@ -1,0 +1,268 @@
+Record cache (cro_fcache)
+=========================
+
+cro_fcache holds 8,192 flow records in 2,048 sets of four ways and writes them back to their
+homes only when they are replaced. A lookup that finds its record goes on to cro_tcpst with it. A
+lookup that misses leaves the pipeline into one of 64 miss entries, where later requests of the
+same record wait with it, and comes back through cro_flow once the table engine has answered. A
+miss therefore never holds up a hit. The rules of the miss, fill, rehome and pin protocol are
+those of :doc:`model`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cfg_t``
+     - ``midstream_pickup`` and ``base_flow_table`` are read
+   * - ``now``
+     - ``time_t``
+     - Current tick, passed to cro_tcpst with every request
+   * - ``lookup``
+     - ``cro_lookup_if.fcache``
+     - Requests from cro_flow, diverts and replays to it
+   * - ``pipe``
+     - ``cro_pipe_if.fcache``
+     - Side band to cro_flow: replay marking and credit, rehome set, the lookup outcome, way
+       and ``tcpst_fresh`` of each cro_tcpst request, dispatch space and handle room, see
+       :doc:`flow`
+   * - ``table_port``
+     - ``cro_table_if.fcache``
+     - Misses, fills, rehomes, pin releases and stash write-backs. ``claim_release`` is tied
+       low, because the engine writes created records through itself.
+   * - ``tcpst_in_valid``, ``tcpst_in_data``
+     - out
+     - Request to cro_tcpst
+   * - ``writeback``
+     - ``cro_wb_if.fcache``
+     - Record write-back after cro_tcpst
+   * - ``mem_wr``
+     - ``cro_mem_wr_if.client``
+     - ``CLIENT_FCACHE``: write-backs of replaced lines to the flow table
+   * - ``mem_rd``
+     - ``cro_mem_rd_if.client``
+     - Not used, tied off
+   * - ``stat``
+     - ``cro_stat_if.source``
+     - Index 0 counts hits, index 1 misses (a fetch started or joined)
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - Structure
+     - Size
+     - Held in
+   * - Record data
+     - 8,192 x 512 bits
+     - 8 single-port RAMs of 1,024 x 512 bits, one per way and set parity
+   * - Home of each line
+     - 8,192 x 29 bits
+     - 4 RAMs of 2,048 x 29 bits, one per way, written without a read
+   * - Valid, dirty, pin
+     - 3 x 8,192 bits
+     - Registers
+   * - Replacement pointers
+     - 2,048 x 2 bits
+     - Registers
+   * - Write queues
+     - 8 x 8 records
+     - Registers, one queue per data RAM
+   * - Miss entries
+     - 64
+     - Key, buckets, set, state and queue pointers in registers, the arrived fill in a RAM of
+       64 x 512 bits
+   * - Merged requests
+     - 128 x 274 bits
+     - RAM, linked per miss entry
+   * - Write-back buffer
+     - 8 records
+     - Registers
+   * - Lines in use
+     - 32 entries of set and way
+     - Registers
+   * - Pins
+     - 4 entries
+     - Registers
+
+The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
+candidates the valid ways whose home bucket is one of its two buckets, and every way whose home is
+a stash slot. It reads the data of all candidates in the same cycle, because each way has its own
+RAMs, and the key in the record decides the hit. The home therefore serves as a partial tag of
+about 20 bits without a tag field of its own.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Admission
+     - Takes one operation: a held rehome, then an install, then a lookup. Reads the home RAMs.
+   * - T
+     - Reads valid, dirty and pin. Searches the miss entries and the lines in use. Chooses the
+       candidates of a lookup, the line of a rehome or the victim of an install, and reads
+       their data.
+   * - C
+     - Forwards queued writes into the data read and compares the keys
+   * - D
+     - Decides and acts (tables below)
+   * - E
+     - Request to cro_tcpst, divert to cro_flow
+
+An operation is admitted only when no operation of the same set is in stages T, C or D, so
+changes to one set never overlap. It also needs more free write-back entries than operations in
+the pipeline plus one, no write queue at two or more entries, and, for a lookup, room in the
+dispatch queue for every lookup in the pipeline.
+
+Lookups
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case at stage D
+     - Action
+   * - Replay, outcome found or created
+     - To cro_tcpst with the line's record and the outcome it carries. The miss entry's head
+       is removed.
+   * - Replay, outcome absent or refused
+     - To cro_tcpst with an empty record. The head is removed. A refusal whose fill left
+       ``home.in_stash`` clear was made for want of a handle and is sent with ``tcpst_fresh``.
+   * - Active miss entry for the key
+     - The request joins the entry's queue and is diverted
+   * - Hit, record valid
+     - To cro_tcpst with ``LOOKUP_FOUND``
+   * - Hit, record deleted
+     - A request that may create is sent with ``LOOKUP_CREATED`` and a record of its key
+       only, created again in the line, which keeps its home. Its flow ID is taken at
+       dispatch. Without ``handle_room`` it gets ``LOOKUP_REFUSED`` with ``tcpst_fresh``. A
+       request that may not create gets ``LOOKUP_ABSENT``. A replay carrying ``LOOKUP_FOUND``
+       whose line was deleted by the request ahead of it is handled in the same way, because
+       cro_tcpst takes every found record as live.
+   * - Miss
+     - A miss entry is taken and the request diverted. If the write-back buffer holds the key,
+       the entry waits until that write-back has been issued, and then sends its miss.
+
+A request may create when it is a port or frag packet and either is a SYN without ACK or
+``midstream_pickup`` is set. An entry's miss carries this for the request at the head of its
+queue.
+
+Every request sent to cro_tcpst with a line is entered in the list of lines in use, and its
+write-back from dispatch removes it in the same order. The write-back marks the line dirty and
+queues its data.
+
+Miss entries
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - WBWAIT
+     - The key's record waits in the write-back buffer. The entry sends its miss when that
+       entry leaves the buffer.
+   * - LOOKUP
+     - The miss is sent or waits to be sent. The engine's fill is written into the fill RAM.
+   * - FILLED
+     - A found or created record waits for a line
+   * - REPLAY
+     - The line is installed, the requests are replayed
+   * - NOREC
+     - The record is absent or refused. Requests are replayed with that outcome until one
+       that may create reaches the head, which sends a new miss.
+
+Merged requests are replayed one every three cycles, oldest first. The first after a fill carries
+the fill's outcome, later ones ``LOOKUP_FOUND`` (REPLAY) or ``LOOKUP_ABSENT`` (NOREC). An entry
+is freed when its queue is empty, at the decision stage of its last replay. While an entry is in
+REPLAY its line cannot be replaced.
+
+A port request waits as its source, port and slot, and cro_flow reads its descriptor again when
+it is replayed. A control request keeps its ``ctl_req_t``.
+
+Install and write-back
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each set fills and replaces its ways in turn. It keeps a 2-bit pointer past its last installed
+way, which starts at bits 2:1 of the set number so that the sets spread over the RAMs. An install
+takes the first way from the pointer on that is empty, or that is not pinned, not in use and not
+held by a replaying miss entry. A dirty victim goes to the
+write-back buffer with its home. If no way can be taken the install is tried again 16 cycles
+later. The installed line is clean and is pinned if a rehome reached the fill before the install.
+
+The write-back buffer sends one entry at a time: a DRAM home as a 64-byte write to
+``base_flow_table`` + 256 x bucket + 64 x way, a stash home through ``stash_wb``. An entry that is
+offered stays offered until it is taken.
+
+Data RAM conflicts
+~~~~~~~~~~~~~~~~~~
+
+A data RAM is single-ported. Writes (record write-backs and installs, up to two a cycle) wait in
+the RAM's queue and are written in cycles in which the RAM is not read. A read returns the newest
+queued write of its line instead of the RAM contents. When a queue reaches two entries no
+operation is admitted, which frees the RAM within two cycles. Splitting each way by set parity
+makes a read and a write meet in one RAM in about one cycle in eight, and hits are then served at
+one per cycle.
+
+Rehome and pins
+~~~~~~~~~~~~~~~
+
+A rehome is held in a register and admitted as an operation once the write-back buffer offers
+nothing. While it is in the pipeline the buffer starts no new write-back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Record held in
+     - Action
+     - Acknowledgement
+   * - A line, record valid
+     - Home set to the new slot, line pinned
+     - Cached, with the record
+   * - A line, record deleted
+     - None
+     - Cached, with the invalid record (refused)
+   * - Write-back buffer, record valid
+     - Entry removed
+     - Cached, with the record
+   * - Write-back buffer, record deleted
+     - None
+     - Cached, with the invalid record (refused)
+   * - Miss entry with an arrived fill
+     - Home set to the new slot, pin passed to the line at install
+     - Cached, with the fill record
+   * - Nowhere
+     - None
+     - Not cached
+
+A pinned line still serves requests and may become dirty, but it is not replaced. ``unpin`` names
+a key, and the pin of its line or miss entry is cleared.
+
+Checks
+------
+
+``cro_fcache_chk`` asserts that no lookup is taken in reset, that replays, misses and stash
+write-backs hold until taken, that a replay with a record finds its line, that every record sent
+to cro_tcpst as found is valid, and that an install
+never picks a pinned victim or a line in use. ``cro_fcache_inflight_chk`` asserts that a line is
+never in use by two requests, that every write-back finds a line in use, and that the list of
+lines in use never overflows.

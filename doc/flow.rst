@@ -1,0 +1,422 @@
+Lookup pipeline (cro_flow)
+==========================
+
+cro_flow takes one request per cycle from the two ports and the six request slots, computes the
+bucket and cache-set hashes of its flow key, keeps the requests of one flow in arrival order, and
+hands them to cro_fcache. Behind cro_tcpst it dispatches the result: the record write-back, the
+verdict, the cut-through notice, the segment-store operation and the event. Its table engine
+finds, creates and moves flow records in the DRAM flow table and the on-chip stash, and its handle
+allocator hands out flow IDs.
+
+The protocol between the hazard table, the miss entries of cro_fcache and the table engine
+follows the rules of :doc:`model`. Where this chapter describes a different but equivalent
+mechanism, the difference is stated in `Protocol as built`_.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cfg_t``
+     - Configuration. Hash keys, ``bucket_log2``, ``handle_count``, the flow-table and
+       handle-stack bases, ``enable``, ``midstream_pickup`` and ``replay_mode`` are read.
+   * - ``desc[2]``
+     - ``cro_desc_if.pipe``
+     - Descriptors of ports 0 and 1, and the descriptor re-read of parked requests
+   * - ``request[6]``
+     - ``cro_req_if.pipe``
+     - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush
+   * - ``lookup``
+     - ``cro_lookup_if.flow``
+     - Requests to cro_fcache, diverts and replays from it
+   * - ``table_port``
+     - ``cro_table_if.table_engine``
+     - Misses, fills, rehomes, pin releases and stash write-backs
+   * - ``writeback``
+     - ``cro_wb_if.pipe``
+     - Record write-back into the cache line
+   * - ``verdict[2]``, ``notice[2]``
+     - ``cro_verdict_if.pipe``, ``cro_notice_if.pipe``
+     - Verdicts to the ports, cut-through notices to the lanes
+   * - ``seg``
+     - ``cro_seg_if.pipe``
+     - Segment-store operations and their results
+   * - ``table_rd``, ``table_wr``
+     - ``cro_mem_*_if.client``
+     - ``CLIENT_TABLE``: bucket reads, write-throughs, displacement writes, clear sweep
+   * - ``handle_rd``, ``handle_wr``
+     - ``cro_mem_*_if.client``
+     - ``CLIENT_HANDLE_STACK``: spill and refill of the handle stack
+   * - ``event_out``, ``stat``
+     - ``cro_event_if.source``, ``cro_stat_if.source``
+     - Events, and 20 counter increments (`Statistics`_)
+   * - ``table_ready``, ``stash_used``, ``free_handles``
+     - out
+     - Clear sweep done, stash records in use, handles not in use
+
+The side band between cro_flow and cro_fcache is carried by ``pipe`` (``cro_pipe_if``, modport
+``flow`` here and ``fcache`` in cro_fcache). cro_fcache drives the input of cro_tcpst and cro_flow
+receives its output, so the two halves of ``cro_tcpst_if`` are split between the units and
+``tcpst_in_valid`` is a flat input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``pipe.lookup_replay``, ``pipe.lookup_status``
+     - out
+     - With a lookup request: the request is a replay, and the lookup outcome it carries
+   * - ``pipe.replay_status``
+     - in
+     - With a replay from cro_fcache: the lookup outcome of the replayed request
+   * - ``pipe.lookup_credit``
+     - in
+     - Free miss entries or free queue slots of cro_fcache, whichever is fewer, less the misses
+       in its pipeline
+   * - ``pipe.rehome_set``
+     - out
+     - With a rehome: the cache set of the key, so that cro_fcache needs no hash of its own
+   * - ``tcpst_in_valid``
+     - in
+     - A request enters cro_tcpst
+   * - ``pipe.tcpst_lookup``, ``pipe.tcpst_way``, ``pipe.tcpst_fresh``
+     - in
+     - Lookup outcome of that request and the way of its line. ``tcpst_fresh`` marks a record
+       created again in its line that needs a flow ID (``LOOKUP_CREATED``), or a refusal for
+       want of a handle (``LOOKUP_REFUSED``).
+   * - ``tcpst_out_valid``, ``tcpst_out_data``
+     - in
+     - Result of cro_tcpst
+   * - ``pipe.dispatch_space``
+     - out
+     - Free places in the dispatch queue, counting the requests inside cro_tcpst
+   * - ``pipe.handle_room``
+     - out
+     - More handles are free than the in-place creations still waiting for one, plus
+       ``HANDLE_MARGIN`` (3)
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Stage
+     - Cycles
+     - Work
+   * - Arbiter
+     - 1
+     - Picks one request and registers it
+   * - Hash
+     - 2
+     - Keyed Toeplitz hashes of the flow key: partial sums over four quarters of the key, then
+       their fold, the bucket masks and the separation of the buckets
+   * - Hazard check
+     - 1
+     - Compares the key with the hazard table, passes the request to cro_fcache or parks it
+   * - cro_fcache
+     - 4
+     - Tag read, data read, decision, request to cro_tcpst (:doc:`fcache`)
+   * - cro_tcpst
+     - 5
+     - :doc:`tcpst`
+   * - Dispatch
+     - 2 or more
+     - Queue, then write-back, hazard release, verdict register, notice and event
+
+A hit with the verdict port ready takes 17 cycles from the descriptor handshake to the verdict.
+Every stage takes a new request every cycle. A request that misses leaves the pipeline at the
+decision stage of cro_fcache, and requests of other flows pass it.
+
+Arbiter and hashes
+------------------
+
+The arbiter takes, in this order: a re-presented request (a replay from cro_fcache or a parked
+request whose turn has come), then a descriptor of port 0 or 1 (round robin), then a request slot
+(round robin). A port request is built from its descriptor. A request slot has a fixed source,
+whatever its ``ctl.source``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 55
+
+   * - Slot
+     - Source
+     - Request
+   * - 0
+     - ``SOURCE_FRAG``
+     - A reassembled datagram. ``desc.key``, ``desc.dir`` and ``desc.seq`` come from ``ctl``,
+       the other descriptor fields are zero.
+   * - 1, 2
+     - ``SOURCE_DRAIN``
+     - Drain-done of lane 0 and lane 1
+   * - 3
+     - ``SOURCE_AGE_PROBE``
+     - Age probe
+   * - 4
+     - ``SOURCE_AGE_FLUSH``
+     - Age flush
+   * - 5
+     - ``SOURCE_SEG_FLUSH``
+     - Quota flush
+
+Ports and slots are taken only while ``table_ready`` is set, while the miss credit exceeds the
+requests on their way to cro_fcache by more than two, and while the free parking slots exceed the
+requests that may still park by more than two. A request may park from its admission (or, for a
+replay from cro_fcache, from its re-read) until it passes or parks at the hazard check, and
+re-presented owners never park. The hazard check therefore never waits for a parking slot while
+the requests that would free one queue behind it, and a request that reaches cro_fcache can
+always take a miss entry and a queue slot. Replays are not held back by the miss credit.
+
+Bucket 1 and bucket 2 are hash 1 and hash 2 of the key masked to ``bucket_log2`` bits. When they
+are equal, bucket 2 is bucket 1 with bit 0 inverted. The cache set is bits 10:0 of the index hash.
+Replays are hashed again, with the same result.
+
+Hazard table
+------------
+
+The hazard table holds the key of every flow with a request between the hazard check and the
+record write-back, or the divert at the cache decision stage for a request that misses or joins a
+miss entry. It has 32 entries and 32 parking slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request at the check
+     - Outcome
+   * - Key not in the table
+     - A free entry is taken and the request passes. With no free entry the check waits.
+   * - Key in the table
+     - The request is parked at the tail of the entry's queue. A port request keeps its port
+       and slot, a control request its whole ``ctl_req_t``.
+   * - Owner of the entry
+     - The request passes. It owns the entry because the release of the request ahead of it
+       handed it the entry.
+
+A release comes from a divert of cro_fcache or from dispatch, at most one a cycle, the divert
+first. If the entry's queue is empty the entry is freed. Otherwise the head of its queue becomes
+the entry's owner and is re-presented, so later requests of the flow keep parking behind it. A
+request parked in the same cycle as the release of its entry is handled as if it had been parked
+first.
+
+A re-presented port request reads its descriptor again through ``reread_*`` of its port.
+Re-reads are pipelined, up to four in flight, and the answers of each port are taken in order.
+Parked replays and replays from cro_fcache go ahead of other parked requests, and a parked
+request that is not a replay starts its re-read only while the miss credit allows it.
+
+Table engine
+------------
+
+Lookups
+~~~~~~~
+
+A miss from cro_fcache takes one of 8 lookup slots. The slot reads both candidate buckets with
+one 4-beat read each (address ``base_flow_table`` + 256 x bucket) once neither bucket is locked
+by a displacement or claimed by a creation. The beats are compared with the key as they arrive,
+and invalid records mark free ways. When a claim or a lock is taken on a bucket, every slot that
+has read, or is reading, that bucket is marked stale and reads both buckets again.
+
+One resolver settles the slots whose reads are complete, one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Condition
+     - Fill
+   * - Stale
+     - none, the buckets are read again
+   * - Key found in a bucket
+     - ``LOOKUP_FOUND`` with the record and its home
+   * - Key found in the stash
+     - ``LOOKUP_FOUND`` with the stash record and the stash slot as home
+   * - Absent, request may not create
+     - ``LOOKUP_ABSENT``
+   * - Absent, no handle left
+     - ``LOOKUP_REFUSED``
+   * - Absent, free way in bucket 1, else bucket 2
+     - Claim on that bucket, write-through of the new record, then ``LOOKUP_CREATED`` with that
+       home and the release of the claim
+   * - Absent, both buckets full, free stash slot
+     - Record written into the stash, ``LOOKUP_CREATED`` with the stash slot
+   * - Absent, stash full
+     - ``LOOKUP_REFUSED`` with ``home.in_stash`` set
+
+A created record has ``valid``, ``key`` and a new flow ID, and every other field zero. The
+resolver waits while the handle stack is refilling and refuses only when it is empty. A refusal
+for want of a handle leaves ``home`` zero, which cro_fcache passes on to dispatch as
+``tcpst_fresh``. The
+write-through is issued to cro_mem before the fill is sent, so a later write-back of the record
+is ordered behind it.
+
+Stash
+~~~~~
+
+The stash holds 64 records in a RAM and their keys in registers, which every lookup compares in
+one cycle. An evicted or deleted line whose home is a stash slot is written back through
+``stash_wb``. An invalid record frees its slot, unless a displacement is moving that slot's
+record, in which case the displacement decides.
+
+Displacement
+~~~~~~~~~~~~
+
+A background re-insertion takes the stash records in turn, one at a time:
+
+1. It locks both candidate buckets of the record (once neither is claimed) and reads them.
+2. If either has a free way, that way is the target and there is no victim.
+3. Otherwise it tries up to 8 victims, one record of the two buckets after another. For each it
+   computes the victim's other candidate bucket, locks it and reads it. The first victim whose
+   other bucket has a free way is taken. If none has, the attempt ends and the next one starts
+   256 cycles later.
+4. The victim's rehome goes out first. Data in the acknowledgement is the record to move. A
+   refused rehome (a deleted record) ends the attempt with nothing changed. No data makes the
+   engine re-read the victim's slot, and an invalid record there means the slot is free.
+5. The mover's rehome follows. Data is the record to move, a refusal means the mover was
+   deleted, and no data makes the engine read the stash slot.
+6. The engine writes the victim to its new slot, then the mover, or an invalid record when the
+   mover was deleted, to the target slot. A moved mover frees its stash slot.
+7. It sends ``unpin`` for each key the cache pinned and releases the locks.
+
+A move is one displacement deep. Longer chains are not built.
+
+Clear sweep
+~~~~~~~~~~~
+
+After reset, the first cycle with ``cfg.enable`` set starts the sweep. It resets the stash and
+the handle stack and writes a zero record to every way of the configured table, one 64-byte
+write a cycle, 4 x 2^``bucket_log2`` writes in all. ``table_ready`` then rises and stays set
+until reset. Misses are not accepted before.
+
+Dispatch
+--------
+
+The results of cro_tcpst enter a 16-entry queue in cro_tcpst order. cro_fcache sends a request to
+cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so the queue
+never overflows. The head of the queue is completed in one cycle once it has what it needs:
+
+* the result of its segment operation, if it has one;
+* a new flow ID, if it was created again by cro_tcpst (``recreate``) or in its line by
+  cro_fcache;
+* a free verdict register on its port, if it is a port packet;
+* room in the 4-entry queue of returned handles, if it deletes its flow;
+* the hazard release, which waits for a divert in the same cycle.
+
+It then writes the record back to the line (when the lookup found or created one), releases the
+flow's hazard entry, loads the verdict register of its port, sends the notice and the event, and
+counts. Every request is released, whether or not it had a record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Output
+     - Rule
+   * - Record
+     - The record of cro_tcpst, with the flow ID and segment result applied. When the packet
+       carried payload that was cut through or had to be stored and it has a record, the
+       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``.
+   * - Verdict
+     - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
+       Without a record ``flow_id`` and ``dir`` are zero. ``plan`` is zero.
+   * - Event
+     - The event of cro_tcpst. A packet refused for want of a handle raises
+       ``EVENT_HANDLES_EMPTY`` in place of ``EVENT_TABLE_FULL``, once until a deleted flow
+       returns a handle. Later refusals in that time raise no event.
+   * - Notice
+     - Packets with ``ACTION_CUT``, on the lane of the direction, one cycle after dispatch.
+       ``ctx_valid`` comes from the record as cro_tcpst received it.
+   * - Segment operation
+     - Every ``seg_op`` except ``SEG_NONE`` and ``SEG_DATA``, one at a time. The result's
+       ``seg_ptr``, ``seg_valid`` and ``next_seq`` replace those of the sender's direction, except
+       after ``SEG_DELETE``.
+   * - Returned handle
+     - A deleted flow returns its handle with the generation incremented
+
+Until cro_seg exists, payload that cro_tcpst would store is not stored. The action becomes
+``ACTION_NONE`` with ``REASON_OTHER_LANE`` for an in-order or partly old packet that arrived on the
+other port, and ``REASON_NO_BUFFER`` otherwise. No ``SEG_DATA`` operation is sent, and the reason
+is counted like any other.
+
+Flow IDs
+--------
+
+Flow IDs come from a ``cro_free_stack`` whose numbers are whole flow IDs {generation, handle}. The
+bump pointer hands out {0, h} for h below ``handle_count``, and a deleted flow pushes {generation + 1,
+handle}. The dispatch stage has priority over the table engine. A recreated flow whose stack is
+empty takes the next generation of its own handle. A flow created again in its cache line takes
+a handle at dispatch, so cro_fcache does this only while ``handle_room`` is set, and otherwise
+refuses the packet. Within three handles of exhaustion such a packet is refused although a handle
+is still free.
+
+Statistics
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Index
+     - Increment
+   * - 0 to 17
+     - A packet (port or frag source) left dispatch with that reason code
+   * - 18
+     - A packet created a flow (in the table, in its line, or by ``recreate``)
+   * - 19
+     - A flow was deleted
+
+The harness ``tb_cro_lookup`` exposes 22 counters: indices 0 to 17 as above, 18 cache hits, 19
+cache misses (a started or joined record fetch), 20 flows created and 21 flows deleted.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Checker
+     - Properties
+   * - ``cro_flow_chk``
+     - No descriptor or request slot is taken in reset or before the sweep. Verdicts and
+       segment operations hold until taken. A verdict with ``flow_valid`` 0 has ``flow_id`` and
+       ``dir`` 0.
+   * - ``cro_flow_hazard_chk``
+     - A key is never in two entries. A release finds exactly one entry, an owner finds its
+       own. The lookup request holds until taken.
+   * - ``cro_flow_table_chk``
+     - A claim is released within 1,024 cycles, and a bucket is never claimed and locked at
+       once.
+
+Protocol as built
+-----------------
+
+The RTL differs from the pipeline model of :doc:`model` in three places, with the same ordering:
+
+* A filled miss entry sends all its merged requests back to back instead of one at a time. The
+  second and later ones park behind the first at the hazard check. A parked request that is not
+  a replay and finds the miss entry still active joins it, so it stays behind the merged
+  requests.
+* A replay parks at the tail of its flow's queue, not at the head. Requests ahead of it in the
+  queue join the miss entry, as above.
+* The engine ends a move with one ``unpin`` per pinned key instead of one report for all pins.
+
+Known limitations
+-----------------
+
+* One segment operation is in flight at a time.
+* A displacement moves one victim at most.
+* ``now`` is an input of cro_fcache, which builds the cro_tcpst request.

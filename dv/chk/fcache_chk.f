@@ -1,0 +1,2 @@
+dv/chk/cro_fcache_chk.sv
+dv/chk/cro_fcache_inflight_chk.sv

@@ -1,0 +1,3 @@
+dv/chk/cro_flow_chk.sv
+dv/chk/cro_flow_hazard_chk.sv
+dv/chk/cro_flow_table_chk.sv

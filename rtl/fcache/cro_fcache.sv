@@ -1,0 +1,784 @@
+module cro_fcache
+  import cro_pkg::*;
+  import cro_fcache_pkg::*;
+#(
+    parameter int SPACE_W = 5
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    // only the pickup bit and the table base are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  time_t               now,
+           cro_lookup_if.fcache lookup,
+           cro_pipe_if.fcache   pipe,
+           cro_table_if.fcache  table_port,
+    output logic                tcpst_in_valid,
+    output tcpst_in_t           tcpst_in_data,
+           cro_wb_if.fcache     writeback,
+           cro_mem_rd_if.client mem_rd,
+           cro_mem_wr_if.client mem_wr,
+           cro_stat_if.source   stat
+);
+
+  // side band with the lookup front end
+  logic                           lookup_replay;
+  lookup_e                        lookup_status;
+  lookup_e                        replay_status;
+  logic        [CREDIT_OUT_W-1:0] lookup_credit;
+  fcache_set_t                    rehome_set;
+  lookup_e                        tcpst_in_lookup;
+  logic        [             1:0] tcpst_in_way;
+  logic                           tcpst_in_fresh;
+  logic                           handle_room;
+  logic        [     SPACE_W-1:0] dispatch_space;
+
+  assign lookup_replay = pipe.lookup_replay;
+  assign lookup_status = pipe.lookup_status;
+  assign pipe.replay_status = replay_status;
+  assign pipe.lookup_credit = lookup_credit;
+  assign rehome_set = pipe.rehome_set;
+  assign pipe.tcpst_lookup = tcpst_in_lookup;
+  assign pipe.tcpst_way = tcpst_in_way;
+  assign pipe.tcpst_fresh = tcpst_in_fresh;
+  assign handle_room = pipe.handle_room;
+  assign dispatch_space = pipe.dispatch_space;
+
+  localparam int PIPE_W = 3;
+
+
+  // stage registers: tag read, data read, decision, tcpst
+  logic                       t_valid;
+  op_t                        t_op;
+  pipe_req_t                  t_req;
+  logic                       c_valid;
+  op_t                        c_op;
+  pipe_req_t                  c_req;
+  way_mask_t                  c_read;
+  home_t                      c_home            [FCACHE_WAYS];
+  way_mask_t                  c_line_valid;
+  way_mask_t                  c_dirty;
+  way_t                       tag_turn;
+  logic                       t_victim_found;
+  way_t                       t_victim;
+  logic                       c_victim_found;
+  way_t                       c_victim;
+  logic                       c_miss_hit;
+  logic         [ MISS_W-1:0] c_miss_index;
+  miss_state_e                c_miss_state;
+  logic                       d_valid;
+  // bucket and home fields are read by the earlier stages only
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                        d_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pipe_req_t                  d_req;
+  logic                       d_hit;
+  way_t                       d_way;
+  flow_record_t               d_record;
+  home_t                      d_home;
+  logic                       d_line_valid;
+  logic                       d_dirty;
+  logic                       d_victim_found;
+  logic                       d_miss_hit;
+  logic         [ MISS_W-1:0] d_miss_index;
+  miss_state_e                d_miss_state;
+  logic                       e_valid;
+
+  // admission
+  op_t                        op_in;
+  pipe_req_t                  req_in;
+  logic                       take_rehome;
+  logic                       take_maint;
+  logic                       take_lookup;
+  logic                       admit;
+  logic                       common_ok;
+
+  logic         [   PIPE_W:0] ops_in_pipe;
+  logic         [   PIPE_W:0] lookups_to_tcpst;
+  logic         [   PIPE_W:0] misses_in_pipe;
+  logic                       rehome_held;
+  flow_key_t                  rehome_key_q;
+  home_t                      rehome_from_q;
+  home_t                      rehome_to_q;
+  fcache_set_t                rehome_set_q;
+
+  // tags
+  home_t                      tag_home          [FCACHE_WAYS];
+  way_mask_t                  tag_valid;
+  way_mask_t                  tag_dirty;
+  way_mask_t                  tag_pin;
+  logic                       home_write;
+  way_t                       home_write_way;
+  home_t                      home_write_value;
+  logic                       line_update;
+  logic                       line_valid_new;
+  logic                       line_dirty_new;
+  logic                       line_pin_update;
+  logic                       line_pin_new;
+  logic                       tag_unpin;
+  fcache_set_t                tag_unpin_set;
+  way_t                       tag_unpin_way;
+
+  // data
+  way_mask_t                  read_mask;
+  flow_record_t               bank_record       [FCACHE_WAYS];
+  logic                       pressure;
+  logic                       install_write;
+  way_mask_t                  key_match;
+  logic                       c_hit;
+  way_t                       c_hit_way;
+  way_t                       c_sel_way;
+
+  way_mask_t                  busy;
+
+  // miss entries
+  logic                       find_hit;
+  logic         [ MISS_W-1:0] find_index;
+  miss_state_e                find_state;
+  way_mask_t                  held;
+  flow_key_t                  info_key;
+  fcache_set_t                info_set;
+  home_t                      info_home;
+  logic                       info_pin;
+  logic                       alloc;
+  miss_state_e                alloc_state;
+  logic                       launch_fresh;
+  logic                       refusal_no_handle;
+  logic                       join_valid;
+  logic                       pop;
+  logic                       installed;
+  logic                       install_failed;
+  logic                       rehomed;
+  queued_t                    token;
+  logic                       fill_read;
+  logic         [ MISS_W-1:0] fill_read_index;
+  flow_record_t               fill_read_record;
+  logic                       install_valid;
+  logic         [ MISS_W-1:0] install_index;
+  logic         [   MISS_W:0] entries_free;
+  logic         [QUEUE_W+1:0] slots_free;
+  logic         [QUEUE_W+1:0] credit_raw;
+
+  // write-back buffer
+  logic                       wb_hit;
+  logic         [   WB_W-1:0] wb_index;
+  flow_record_t               wb_record;
+  logic                       wb_push;
+  flow_key_t                  wb_push_key;
+  home_t                      wb_push_home;
+  flow_record_t               wb_push_record;
+  logic                       wb_drop;
+  logic         [     WB_W:0] wb_free;
+  logic                       wb_left;
+  logic         [   WB_W-1:0] wb_left_index;
+  logic                       wb_hold;
+  logic                       wb_offering;
+
+  // pins
+  logic                       pin_add;
+  logic                       pin_on_line;
+  logic                       unpin_entry;
+  logic         [ MISS_W-1:0] unpin_index;
+  logic                       unpin_now;
+
+  // decision outputs
+  logic                       launch;
+  flow_record_t               launch_record;
+  lookup_e                    launch_status;
+  logic                       launch_line;
+  logic                       divert;
+  logic                       ack_valid;
+  logic                       ack_cached;
+  flow_record_t               ack_record;
+  logic                       count_hit;
+  logic                       count_miss;
+
+  function automatic logic same_set(fcache_set_t set, logic tv, fcache_set_t ts, logic cv,
+                                    fcache_set_t cs, logic dv, fcache_set_t ds);
+    return (tv && ts == set) || (cv && cs == set) || (dv && ds == set);
+  endfunction
+
+  // admission: rehome, then install, then lookups
+  assign ops_in_pipe = (PIPE_W + 1)'(t_valid) + (PIPE_W + 1)'(c_valid) + (PIPE_W + 1)'(d_valid);
+  assign lookups_to_tcpst = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP) +
+      (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP) +
+      (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP) + (PIPE_W + 1)'(e_valid);
+  assign misses_in_pipe = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP && !t_op.replay) +
+      (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP && !c_op.replay) +
+      (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP && !d_op.replay);
+  assign common_ok = rst_n && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
+
+  assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
+      rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+  );
+  assign take_maint = common_ok && !take_rehome && install_valid && !same_set(
+      info_set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+  );
+  assign take_lookup = common_ok && !take_rehome && !take_maint && lookup.valid &&
+      ({1'b0, lookups_to_tcpst} + 1'b1 < dispatch_space) && !same_set(
+      lookup.req.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+  );
+  assign admit = take_rehome || take_maint || take_lookup;
+  assign lookup.ready = take_lookup;
+
+  always_comb begin
+    op_in  = '0;
+    req_in = lookup.req;
+    if (take_rehome) begin
+      op_in.kind      = OP_REHOME;
+      op_in.set       = rehome_set_q;
+      op_in.key       = rehome_key_q;
+      op_in.home_from = rehome_from_q;
+      op_in.home_to   = rehome_to_q;
+    end else if (take_maint) begin
+      op_in.kind    = OP_INSTALL;
+      op_in.set     = info_set;
+      op_in.key     = info_key;
+      op_in.entry   = install_index;
+      op_in.home_to = info_home;
+      op_in.pin     = info_pin;
+    end else begin
+      op_in.kind    = OP_LOOKUP;
+      op_in.set     = lookup.req.set;
+      op_in.key     = lookup.req.key;
+      op_in.bucket1 = lookup.req.bucket1;
+      op_in.bucket2 = lookup.req.bucket2;
+      op_in.replay  = lookup_replay;
+      op_in.status  = lookup_status;
+    end
+  end
+
+  // one rehome held at a time
+  assign table_port.rehome_ready = rst_n && !rehome_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rehome_held <= 1'b0;
+    end else if (table_port.rehome_valid && table_port.rehome_ready) begin
+      rehome_held <= 1'b1;
+    end else if (take_rehome) begin
+      rehome_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_port.rehome_valid && table_port.rehome_ready) begin
+      rehome_key_q  <= table_port.rehome_key;
+      rehome_from_q <= table_port.rehome_from;
+      rehome_to_q   <= table_port.rehome_to;
+      rehome_set_q  <= rehome_set;
+    end
+  end
+
+  // tag stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid <= 1'b0;
+      c_valid <= 1'b0;
+      d_valid <= 1'b0;
+    end else begin
+      t_valid <= admit;
+      c_valid <= t_valid;
+      d_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    t_op  <= op_in;
+    t_req <= req_in;
+  end
+
+  cro_fcache_tags u_tags (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read           (admit),
+      .read_set       (op_in.set),
+      .state_set      (t_op.set),
+      .home           (tag_home),
+      .valid          (tag_valid),
+      .dirty          (tag_dirty),
+      .pin            (tag_pin),
+      .turn           (tag_turn),
+      .installed      (installed),
+      .home_write     (home_write),
+      .write_set      (d_op.set),
+      .write_way      (home_write_way),
+      .write_home     (home_write_value),
+      .line_update    (line_update),
+      .line_valid     (line_valid_new),
+      .line_dirty     (line_dirty_new),
+      .line_pin_update(line_pin_update),
+      .line_pin       (line_pin_new),
+      .dirty_set      (writeback.valid),
+      .dirty_set_index(writeback.set),
+      .dirty_way      (writeback.way),
+      .unpin          (tag_unpin),
+      .unpin_set      (tag_unpin_set),
+      .unpin_way      (tag_unpin_way)
+  );
+
+  // lines in use by a request in flight, written back in launch order
+  cro_fcache_inflight u_inflight (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (launch && launch_line),
+      .push_set(d_op.set),
+      .push_way(d_way),
+      .pop     (writeback.valid),
+      .busy_set(t_op.set),
+      .busy    (busy)
+  );
+
+  // candidates to read, and the victim of an install
+  always_comb begin
+    read_mask      = '0;
+    t_victim_found = 1'b0;
+    t_victim       = '0;
+    for (int w = 0; w < FCACHE_WAYS; w++) begin
+      case (t_op.kind)
+        OP_LOOKUP: begin
+          read_mask[w] = tag_valid[w] && (tag_home[w].in_stash ||
+              tag_home[w].bucket == t_op.bucket1 || tag_home[w].bucket == t_op.bucket2);
+        end
+        OP_REHOME: begin
+          read_mask[w] = tag_valid[w] && tag_home[w] == t_op.home_from;
+        end
+        OP_INSTALL: ;
+        default: ;
+      endcase
+    end
+    if (t_op.kind == OP_INSTALL) begin
+      // ways are filled and replaced in turn within the set
+      for (int i = FCACHE_WAYS - 1; i >= 0; i--) begin
+        if (!tag_valid[way_t'(unsigned'(i))+tag_turn] ||
+            (!tag_pin[way_t'(unsigned'(i))+tag_turn] && !busy[way_t'(unsigned'(i))+tag_turn] &&
+             !held[way_t'(unsigned'(i))+tag_turn])) begin
+          t_victim_found = 1'b1;
+          t_victim       = way_t'(unsigned'(i)) + tag_turn;
+        end
+      end
+      read_mask[t_victim] = t_victim_found && tag_valid[t_victim];
+    end
+    if (!t_valid) begin
+      read_mask = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_op           <= t_op;
+    c_req          <= t_req;
+    c_read         <= read_mask;
+    c_line_valid   <= tag_valid;
+    c_dirty        <= tag_dirty;
+    c_miss_hit     <= find_hit;
+    c_miss_index   <= find_index;
+    c_miss_state   <= find_state;
+    c_victim_found <= t_victim_found;
+    c_victim       <= t_victim;
+    for (int w = 0; w < FCACHE_WAYS; w++) begin
+      c_home[w] <= tag_home[w];
+    end
+  end
+
+  cro_fcache_data u_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read          (read_mask),
+      .read_set      (t_op.set),
+      .record        (bank_record),
+      .write_a       (writeback.valid),
+      .write_a_set   (writeback.set),
+      .write_a_way   (writeback.way),
+      .write_a_record(writeback.record),
+      .write_b       (install_write),
+      .write_b_set   (d_op.set),
+      .write_b_way   (home_write_way),
+      .write_b_record(fill_read_record),
+      .pressure      (pressure)
+  );
+
+  // data stage: the key decides, the tags only pick what to read
+  always_comb begin
+    key_match = '0;
+    c_hit     = 1'b0;
+    c_hit_way = '0;
+    for (int w = FCACHE_WAYS - 1; w >= 0; w--) begin
+      key_match[w] = c_read[w] && bank_record[w].fields.key == c_op.key;
+      if (key_match[w]) begin
+        c_hit     = 1'b1;
+        c_hit_way = way_t'(unsigned'(w));
+      end
+    end
+    c_sel_way = (c_op.kind == OP_INSTALL) ? c_victim : c_hit_way;
+  end
+
+  assign fill_read = c_valid && (c_op.kind == OP_INSTALL || (c_op.kind == OP_REHOME && c_miss_hit));
+  assign fill_read_index = (c_op.kind == OP_INSTALL) ? c_op.entry : c_miss_index;
+
+  always_ff @(posedge clk) begin
+    d_op           <= c_op;
+    d_victim_found <= c_victim_found;
+    d_req          <= c_req;
+    d_hit          <= c_hit;
+    d_way          <= c_sel_way;
+    d_record       <= bank_record[c_sel_way];
+    d_home         <= c_home[c_sel_way];
+    d_line_valid   <= c_line_valid[c_sel_way];
+    d_dirty        <= c_dirty[c_sel_way];
+    d_miss_hit     <= c_miss_hit;
+    d_miss_index   <= c_miss_index;
+    d_miss_state   <= c_miss_state;
+  end
+
+  // decision stage
+  assign unpin_now = table_port.unpin_valid && table_port.unpin_key == d_op.key;
+
+  always_comb begin
+    token = '0;
+    token.source = d_req.source;
+    token.port = d_req.port;
+    token.slot = d_req.slot;
+    token.create =
+        may_create(d_req.source, d_req.desc.flags.syn, d_req.desc.flags.ack, cfg.midstream_pickup);
+    token.ctl = d_req.ctl;
+  end
+
+  always_comb begin
+    launch = 1'b0;
+    launch_record = d_record;
+    launch_status = LOOKUP_FOUND;
+    launch_line = 1'b0;
+    divert = 1'b0;
+    alloc = 1'b0;
+    alloc_state = M_LOOKUP;
+    launch_fresh = 1'b0;
+    join_valid = 1'b0;
+    pop = 1'b0;
+    installed = 1'b0;
+    install_failed = 1'b0;
+    install_write = 1'b0;
+    rehomed = 1'b0;
+    wb_push = 1'b0;
+    wb_push_key = d_record.fields.key;
+    wb_push_home = d_home;
+    wb_push_record = d_record;
+    wb_drop = 1'b0;
+    home_write = 1'b0;
+    home_write_way = d_way;
+    home_write_value = d_op.home_to;
+    line_update = 1'b0;
+    line_valid_new = 1'b0;
+    line_dirty_new = 1'b0;
+    line_pin_update = 1'b0;
+    line_pin_new = 1'b0;
+    ack_valid = 1'b0;
+    ack_cached = 1'b0;
+    ack_record = d_record;
+    pin_add = 1'b0;
+    pin_on_line = 1'b1;
+    count_hit = 1'b0;
+    count_miss = 1'b0;
+    if (d_valid) begin
+      case (d_op.kind)
+        OP_LOOKUP: begin
+          if (d_op.replay) begin
+            pop    = 1'b1;
+            launch = 1'b1;
+            launch_status = d_op.status;
+            if ((d_op.status == LOOKUP_FOUND || d_op.status == LOOKUP_CREATED) &&
+                !d_record.fields.valid) begin
+              // the request ahead deleted the flow, so this one finds it absent
+              if (token.create && handle_room) begin
+                launch_status              = LOOKUP_CREATED;
+                launch_line                = 1'b1;
+                launch_fresh               = 1'b1;
+                launch_record              = '0;
+                launch_record.fields.valid = 1'b1;
+                launch_record.fields.key   = d_op.key;
+              end else begin
+                launch_status = token.create ? LOOKUP_REFUSED : LOOKUP_ABSENT;
+                launch_fresh  = token.create;
+                launch_record = '0;
+              end
+            end else if (d_op.status == LOOKUP_FOUND || d_op.status == LOOKUP_CREATED) begin
+              launch_line = 1'b1;
+            end else begin
+              launch_record = '0;
+              launch_fresh  = d_op.status == LOOKUP_REFUSED && d_miss_hit && refusal_no_handle;
+            end
+          end else if (d_miss_hit) begin
+            join_valid = 1'b1;
+            divert     = 1'b1;
+            count_miss = 1'b1;
+          end else if (d_hit && d_record.fields.valid) begin
+            launch      = 1'b1;
+            launch_line = 1'b1;
+            count_hit   = 1'b1;
+          end else if (d_hit) begin
+            // a deleted record is created again in its line, which keeps the home
+            launch    = 1'b1;
+            count_hit = 1'b1;
+            if (token.create && handle_room) begin
+              launch_status              = LOOKUP_CREATED;
+              launch_line                = 1'b1;
+              launch_fresh               = 1'b1;
+              launch_record              = '0;
+              launch_record.fields.valid = 1'b1;
+              launch_record.fields.key   = d_op.key;
+            end else begin
+              launch_status = token.create ? LOOKUP_REFUSED : LOOKUP_ABSENT;
+              launch_fresh  = token.create;
+              launch_record = '0;
+            end
+          end else begin
+            divert     = 1'b1;
+            count_miss = 1'b1;
+            alloc      = 1'b1;
+            if (wb_hit && !(wb_left && wb_left_index == wb_index)) begin
+              alloc_state = M_WBWAIT;
+            end
+          end
+        end
+        OP_INSTALL: begin
+          if (!d_victim_found) begin
+            install_failed = 1'b1;
+          end else begin
+            installed       = 1'b1;
+            install_write   = 1'b1;
+            wb_push         = d_line_valid && d_dirty;
+            home_write      = 1'b1;
+            line_update     = 1'b1;
+            line_valid_new  = 1'b1;
+            line_pin_update = 1'b1;
+            line_pin_new    = d_op.pin && !unpin_now;
+          end
+        end
+        OP_REHOME: begin
+          ack_valid = 1'b1;
+          // a deleted record is refused and its slot freed by its own write-back
+          if (d_hit) begin
+            ack_cached = 1'b1;
+            if (d_record.fields.valid) begin
+              home_write      = 1'b1;
+              line_pin_update = 1'b1;
+              line_pin_new    = 1'b1;
+              pin_add         = 1'b1;
+            end
+          end else if (wb_hit) begin
+            ack_cached = 1'b1;
+            ack_record = wb_record;
+            wb_drop    = wb_record.fields.valid;
+          end else if (d_miss_hit && d_miss_state == M_FILLED) begin
+            ack_cached  = 1'b1;
+            ack_record  = fill_read_record;
+            rehomed     = 1'b1;
+            pin_add     = 1'b1;
+            pin_on_line = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // tcpst and divert registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid             <= 1'b0;
+      lookup.divert_valid <= 1'b0;
+    end else begin
+      e_valid             <= launch;
+      lookup.divert_valid <= divert;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      tcpst_in_data.req    <= d_req;
+      tcpst_in_data.record <= launch_record;
+      tcpst_in_data.lookup <= launch_status;
+      tcpst_in_data.now    <= now;
+      tcpst_in_way         <= d_way;
+      tcpst_in_fresh       <= launch_fresh;
+    end
+    lookup.divert_key <= d_op.key;
+  end
+
+  assign tcpst_in_valid  = e_valid;
+  assign tcpst_in_lookup = tcpst_in_data.lookup;
+
+  // miss entries
+  cro_fcache_miss u_miss (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .find_key         (t_op.key),
+      .find_hit         (find_hit),
+      .find_index       (find_index),
+      .find_state       (find_state),
+      .held_set         (t_op.set),
+      .held             (held),
+      .info_index       (install_index),
+      .info_key         (info_key),
+      .info_set         (info_set),
+      .info_home        (info_home),
+      .info_pin         (info_pin),
+      .alloc            (alloc),
+      .alloc_state      (alloc_state),
+      .alloc_key        (d_op.key),
+      .alloc_bucket1    (d_op.bucket1),
+      .alloc_bucket2    (d_op.bucket2),
+      .alloc_set        (d_op.set),
+      .alloc_wait       (wb_index),
+      .join_valid       (join_valid),
+      .join_index       (d_miss_index),
+      .token            (token),
+      .pop              (pop),
+      .pop_index        (d_miss_index),
+      .installed        (installed),
+      .install_failed   (install_failed),
+      .install_index    (d_op.entry),
+      .install_way      (d_way),
+      .rehomed          (rehomed),
+      .rehome_index     (d_miss_index),
+      .rehome_home      (d_op.home_to),
+      .fill_valid       (table_port.fill_valid),
+      .fill_entry       (table_port.fill_entry),
+      .fill_status      (table_port.fill_status),
+      .fill_record      (table_port.fill_record),
+      .fill_home        (table_port.fill_home),
+      .fill_read        (fill_read),
+      .fill_read_index  (fill_read_index),
+      .fill_read_record (fill_read_record),
+      .refusal_index    (d_miss_index),
+      .refusal_no_handle(refusal_no_handle),
+      .wb_left          (wb_left),
+      .wb_left_index    (wb_left_index),
+      .unpin_entry      (unpin_entry),
+      .unpin_index      (unpin_index),
+      .miss_valid       (table_port.miss_valid),
+      .miss_ready       (table_port.miss_ready),
+      .miss_entry       (table_port.miss_entry),
+      .miss_key         (table_port.miss_key),
+      .miss_bucket1     (table_port.miss_bucket1),
+      .miss_bucket2     (table_port.miss_bucket2),
+      .miss_create      (table_port.miss_may_create),
+      .install_valid    (install_valid),
+      .install_index_out(install_index),
+      .install_taken    (take_maint),
+      .replay_valid     (lookup.replay_valid),
+      .replay_ready     (lookup.replay_ready),
+      .replay_req       (lookup.replay_req),
+      .replay_status    (replay_status),
+      .entries_free     (entries_free),
+      .slots_free       (slots_free)
+  );
+
+  // credit left for requests not yet at the decision stage
+  assign credit_raw = ((QUEUE_W + 2)'(entries_free) < slots_free) ?
+      (QUEUE_W + 2)'(entries_free) : slots_free;
+  assign lookup_credit = (credit_raw > (QUEUE_W + 2)'(misses_in_pipe)) ?
+      CREDIT_OUT_W'(credit_raw - (QUEUE_W + 2)'(misses_in_pipe)) : '0;
+
+  // write-back buffer, searched at the decision stage
+  assign wb_hold = (t_valid && t_op.kind == OP_REHOME) || (c_valid && c_op.kind == OP_REHOME) ||
+      (d_valid && d_op.kind == OP_REHOME);
+
+  cro_fcache_wb u_wb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .base           (cfg.base_flow_table),
+      .find_key       (d_op.key),
+      .find_hit       (wb_hit),
+      .find_index     (wb_index),
+      .find_record    (wb_record),
+      .push           (wb_push),
+      .push_key       (wb_push_key),
+      .push_home      (wb_push_home),
+      .push_record    (wb_push_record),
+      .drop           (wb_drop),
+      .drop_index     (wb_index),
+      .free_count     (wb_free),
+      .hold           (wb_hold),
+      .mem_wr         (mem_wr),
+      .stash_wb_valid (table_port.stash_wb_valid),
+      .stash_wb_ready (table_port.stash_wb_ready),
+      .stash_wb_slot  (table_port.stash_wb_slot),
+      .stash_wb_record(table_port.stash_wb_record),
+      .offering       (wb_offering),
+      .left           (wb_left),
+      .left_index     (wb_left_index)
+  );
+
+  // pinned lines and filled entries
+  cro_fcache_pins u_pins (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .add              (pin_add),
+      .add_key          (d_op.key),
+      .add_on_line      (pin_on_line),
+      .add_set          (d_op.set),
+      .add_way          (d_way),
+      .add_entry        (d_miss_index),
+      .installed        (installed),
+      .install_entry    (d_op.entry),
+      .install_set      (d_op.set),
+      .install_way      (d_way),
+      .unpin            (table_port.unpin_valid),
+      .unpin_key        (table_port.unpin_key),
+      .line_unpin       (tag_unpin),
+      .line_unpin_set   (tag_unpin_set),
+      .line_unpin_way   (tag_unpin_way),
+      .entry_unpin      (unpin_entry),
+      .entry_unpin_index(unpin_index)
+  );
+
+  // rehome acknowledgement
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_port.rehome_ack_valid <= 1'b0;
+    end else begin
+      table_port.rehome_ack_valid <= ack_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_valid) begin
+      table_port.rehome_ack_cached <= ack_cached;
+      table_port.rehome_ack_record <= ack_record;
+    end
+  end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the line is found by its set and way, and writes ask for no completion
+  logic unused;
+  assign unused = writeback.delete_flow ^ (^writeback.key) ^ mem_wr.rsp_valid ^ (^mem_wr.rsp_tag) ^
+      mem_rd.req_ready ^ mem_rd.rsp_valid ^ (^mem_rd.rsp_data) ^ (^mem_rd.rsp_tag) ^
+      mem_rd.rsp_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  // the engine writes created records through itself
+  assign table_port.claim_release_valid = 1'b0;
+  assign table_port.claim_release_bucket = '0;
+
+  assign mem_rd.req_valid = 1'b0;
+  assign mem_rd.req_addr = '0;
+  assign mem_rd.req_beats = '0;
+  assign mem_rd.req_tag = '0;
+
+  // statistics
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.inc <= '0;
+    end else begin
+      stat.inc <= {count_miss, count_hit};
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_stat
+    assign stat.amount[i] = 16'd1;
+  end
+
+endmodule
