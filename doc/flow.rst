@@ -342,7 +342,8 @@ counts. Every request is released, whether or not it had a record.
    * - Segment operation
      - Every ``seg_op`` except ``SEG_NONE`` and ``SEG_DATA``, one at a time. The result's
        ``seg_ptr``, ``seg_valid`` and ``next_seq`` replace those of the sender's direction, except
-       after ``SEG_DELETE``.
+       after ``SEG_DELETE``. ``port`` and ``slot`` name the packet in its ring, and are zero for
+       an operation of a control request (``SEG_DRAIN_END``, ``SEG_FLUSH``).
    * - Returned handle
      - A deleted flow returns its handle with the generation incremented
 

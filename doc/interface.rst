@@ -1256,7 +1256,8 @@ identification, zero-extended for IPv4.
    * - 14
      - EVENT_HANDLES_EMPTY
      - Packet sequence number
-     - A new flow found no free handle. Packet fields.
+     - A new flow found no free handle, once each time they run out (again only after a deleted
+       flow has returned a handle). Packet fields.
    * - 15
      - EVENT_FRAG_TABLE_FULL
      - Identification

@@ -423,6 +423,12 @@ module cro_flow_dispatch
       if ((need_alloc || reuse) && head.out.event_data.kind != EVENT_TABLE_FULL) begin
         event_data.flow_id <= new_flow_id;
       end
+
+      // an event of a packet without a flow names neither flow nor direction
+      if (!record.fields.valid) begin
+        event_data.flow_id <= '0;
+        event_data.dir     <= 1'b0;
+      end
     end
   end
 

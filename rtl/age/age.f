@@ -1,0 +1,1 @@
+rtl/age/cro_age.sv

@@ -1,0 +1,562 @@
+module cro_tre
+  import cro_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    output logic                   irq,
+    input  logic [     DATA_W-1:0] s0_rx_tdata,
+    input  logic [     KEEP_W-1:0] s0_rx_tkeep,
+    input  logic                   s0_rx_tlast,
+    input  logic [            0:0] s0_rx_tuser,
+    input  logic                   s0_rx_tvalid,
+    output logic                   s0_rx_tready,
+    input  logic [     DATA_W-1:0] s1_rx_tdata,
+    input  logic [     KEEP_W-1:0] s1_rx_tkeep,
+    input  logic                   s1_rx_tlast,
+    input  logic [            0:0] s1_rx_tuser,
+    input  logic                   s1_rx_tvalid,
+    output logic                   s1_rx_tready,
+    output logic [     DATA_W-1:0] m0_pt_tdata,
+    output logic [     KEEP_W-1:0] m0_pt_tkeep,
+    output logic                   m0_pt_tlast,
+    output logic [  PT_USER_W-1:0] m0_pt_tuser,
+    output logic                   m0_pt_tvalid,
+    input  logic                   m0_pt_tready,
+    output logic [     DATA_W-1:0] m1_pt_tdata,
+    output logic [     KEEP_W-1:0] m1_pt_tkeep,
+    output logic                   m1_pt_tlast,
+    output logic [  PT_USER_W-1:0] m1_pt_tuser,
+    output logic                   m1_pt_tvalid,
+    input  logic                   m1_pt_tready,
+    output logic [     DATA_W-1:0] m0_scan_tdata,
+    output logic [     KEEP_W-1:0] m0_scan_tkeep,
+    output logic                   m0_scan_tlast,
+    output logic [SCAN_USER_W-1:0] m0_scan_tuser,
+    output logic                   m0_scan_tvalid,
+    input  logic                   m0_scan_tready,
+    output logic [     DATA_W-1:0] m1_scan_tdata,
+    output logic [     KEEP_W-1:0] m1_scan_tkeep,
+    output logic                   m1_scan_tlast,
+    output logic [SCAN_USER_W-1:0] m1_scan_tuser,
+    output logic                   m1_scan_tvalid,
+    input  logic                   m1_scan_tready,
+    input  logic [     DATA_W-1:0] s0_ctx_tdata,
+    input  logic [     KEEP_W-1:0] s0_ctx_tkeep,
+    input  logic                   s0_ctx_tlast,
+    input  logic [ CTX_USER_W-1:0] s0_ctx_tuser,
+    input  logic                   s0_ctx_tvalid,
+    output logic                   s0_ctx_tready,
+    input  logic [     DATA_W-1:0] s1_ctx_tdata,
+    input  logic [     KEEP_W-1:0] s1_ctx_tkeep,
+    input  logic                   s1_ctx_tlast,
+    input  logic [ CTX_USER_W-1:0] s1_ctx_tuser,
+    input  logic                   s1_ctx_tvalid,
+    output logic                   s1_ctx_tready,
+    output logic [   MEM_ID_W-1:0] m0_axi_awid,
+    output logic [ MEM_ADDR_W-1:0] m0_axi_awaddr,
+    output logic [            7:0] m0_axi_awlen,
+    output logic [            2:0] m0_axi_awsize,
+    output logic [            1:0] m0_axi_awburst,
+    output logic                   m0_axi_awvalid,
+    input  logic                   m0_axi_awready,
+    output logic [     DATA_W-1:0] m0_axi_wdata,
+    output logic [     KEEP_W-1:0] m0_axi_wstrb,
+    output logic                   m0_axi_wlast,
+    output logic                   m0_axi_wvalid,
+    input  logic                   m0_axi_wready,
+    input  logic [   MEM_ID_W-1:0] m0_axi_bid,
+    input  logic [            1:0] m0_axi_bresp,
+    input  logic                   m0_axi_bvalid,
+    output logic                   m0_axi_bready,
+    output logic [   MEM_ID_W-1:0] m0_axi_arid,
+    output logic [ MEM_ADDR_W-1:0] m0_axi_araddr,
+    output logic [            7:0] m0_axi_arlen,
+    output logic [            2:0] m0_axi_arsize,
+    output logic [            1:0] m0_axi_arburst,
+    output logic                   m0_axi_arvalid,
+    input  logic                   m0_axi_arready,
+    input  logic [   MEM_ID_W-1:0] m0_axi_rid,
+    input  logic [     DATA_W-1:0] m0_axi_rdata,
+    input  logic [            1:0] m0_axi_rresp,
+    input  logic                   m0_axi_rlast,
+    input  logic                   m0_axi_rvalid,
+    output logic                   m0_axi_rready,
+    output logic [   MEM_ID_W-1:0] m1_axi_awid,
+    output logic [ MEM_ADDR_W-1:0] m1_axi_awaddr,
+    output logic [            7:0] m1_axi_awlen,
+    output logic [            2:0] m1_axi_awsize,
+    output logic [            1:0] m1_axi_awburst,
+    output logic                   m1_axi_awvalid,
+    input  logic                   m1_axi_awready,
+    output logic [     DATA_W-1:0] m1_axi_wdata,
+    output logic [     KEEP_W-1:0] m1_axi_wstrb,
+    output logic                   m1_axi_wlast,
+    output logic                   m1_axi_wvalid,
+    input  logic                   m1_axi_wready,
+    input  logic [   MEM_ID_W-1:0] m1_axi_bid,
+    input  logic [            1:0] m1_axi_bresp,
+    input  logic                   m1_axi_bvalid,
+    output logic                   m1_axi_bready,
+    output logic [   MEM_ID_W-1:0] m1_axi_arid,
+    output logic [ MEM_ADDR_W-1:0] m1_axi_araddr,
+    output logic [            7:0] m1_axi_arlen,
+    output logic [            2:0] m1_axi_arsize,
+    output logic [            1:0] m1_axi_arburst,
+    output logic                   m1_axi_arvalid,
+    input  logic                   m1_axi_arready,
+    input  logic [   MEM_ID_W-1:0] m1_axi_rid,
+    input  logic [     DATA_W-1:0] m1_axi_rdata,
+    input  logic [            1:0] m1_axi_rresp,
+    input  logic                   m1_axi_rlast,
+    input  logic                   m1_axi_rvalid,
+    output logic                   m1_axi_rready,
+    input  logic [ CSR_ADDR_W-1:0] s_csr_awaddr,
+    input  logic [            2:0] s_csr_awprot,
+    input  logic                   s_csr_awvalid,
+    output logic                   s_csr_awready,
+    input  logic [ CSR_DATA_W-1:0] s_csr_wdata,
+    input  logic [            3:0] s_csr_wstrb,
+    input  logic                   s_csr_wvalid,
+    output logic                   s_csr_wready,
+    output logic [            1:0] s_csr_bresp,
+    output logic                   s_csr_bvalid,
+    input  logic                   s_csr_bready,
+    input  logic [ CSR_ADDR_W-1:0] s_csr_araddr,
+    input  logic [            2:0] s_csr_arprot,
+    input  logic                   s_csr_arvalid,
+    output logic                   s_csr_arready,
+    output logic [ CSR_DATA_W-1:0] s_csr_rdata,
+    output logic [            1:0] s_csr_rresp,
+    output logic                   s_csr_rvalid,
+    input  logic                   s_csr_rready
+);
+
+  localparam int PARSE_STATS = 3 + REASONS;
+  localparam int FLOW_STATS = 2 + REASONS;
+  localparam int FCACHE_STATS = 2;
+  localparam int EMIT_STATS = 8;
+
+  logic                    rst_sync_n;
+  time_t                   now;
+  logic                    table_ready;
+  logic  [ STASH_W:0]      stash_used;
+  logic  [HANDLE_W:0]      free_handles;
+  logic  [ PORTS-1:0][1:0] mem_error;
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // dram activity is observed by the testbench only
+  logic  [ PORTS-1:0]      mem_read_issued;
+  logic  [ PORTS-1:0]      mem_write_issued;
+  logic  [ PORTS-1:0]      mem_read_stall;
+  logic  [ PORTS-1:0]      mem_write_stall;
+  logic  [ PORTS-1:0][7:0] mem_reads_in_flight;
+  logic  [ PORTS-1:0][7:0] mem_writes_in_flight;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  // reset
+  cro_rst_sync u_rst_sync (
+      .clk     (clk),
+      .rst_n_in(rst_n),
+      .rst_n   (rst_sync_n)
+  );
+
+  // interfaces
+  cro_cfg_if cfg_bus ();
+  cro_cfg_if port_cfg_bus ();
+  cro_axis_if #(.USER_BITS(1)) rx[PORTS] ();
+  cro_axis_if #(.USER_BITS(PT_USER_W)) pt[PORTS] ();
+  cro_axis_if #(.USER_BITS(SCAN_USER_W)) scan[LANES] ();
+  cro_axis_if #(.USER_BITS(CTX_USER_W)) ctx[LANES] ();
+  cro_desc_if desc_bus[PORTS] ();
+  cro_desc_if frag_bus[PORTS] ();
+  cro_verdict_if verdict_bus[PORTS] ();
+  cro_pay_if cut_bus[PORTS] ();
+  cro_pay_if store_bus[PORTS] ();
+  cro_notice_if notice_bus[LANES] ();
+  cro_drain_if drain_bus[LANES] ();
+  cro_req_if request_bus[REQUEST_SLOTS] ();
+  cro_req_if done_bus[LANES] ();
+  cro_lookup_if lookup_bus ();
+  cro_pipe_if #(
+      .CREDIT_BITS(cro_flow_pkg::CREDIT_W),
+      .SPACE_BITS (cro_flow_pkg::SPACE_W)
+  ) pipe_bus ();
+  cro_table_if table_bus ();
+  cro_tcpst_if tcpst_bus ();
+  cro_wb_if wb_bus ();
+  cro_seg_if seg_bus ();
+  cro_mem_rd_if rd[MEM_CLIENTS] ();
+  cro_mem_wr_if wr[MEM_CLIENTS] ();
+  cro_axi_if axi[PORTS] ();
+  cro_event_if event_bus[EVENT_SOURCE_COUNT] ();
+  cro_stat_if #(.COUNT(PARSE_STATS)) parse_stat[PORTS] ();
+  cro_stat_if #(.COUNT(FLOW_STATS)) flow_stat ();
+  cro_stat_if #(.COUNT(FCACHE_STATS)) fcache_stat ();
+  cro_stat_if #(.COUNT(EMIT_STATS)) emit_stat ();
+  cro_stat_if #(.COUNT(cro_csr_pkg::STATS)) stat_bus ();
+
+  // ingress waits for the table clear sweep
+  always_comb begin
+    port_cfg_bus.cfg        = cfg_bus.cfg;
+    port_cfg_bus.cfg.enable = cfg_bus.cfg.enable && table_ready;
+    port_cfg_bus.status     = cfg_bus.status;
+  end
+
+  // ingress and pass-through
+  assign rx[0].tdata = s0_rx_tdata;
+  assign rx[0].tkeep = s0_rx_tkeep;
+  assign rx[0].tlast = s0_rx_tlast;
+  assign rx[0].tuser = s0_rx_tuser;
+  assign rx[0].tvalid = s0_rx_tvalid;
+  assign s0_rx_tready = rx[0].tready;
+  assign rx[1].tdata = s1_rx_tdata;
+  assign rx[1].tkeep = s1_rx_tkeep;
+  assign rx[1].tlast = s1_rx_tlast;
+  assign rx[1].tuser = s1_rx_tuser;
+  assign rx[1].tvalid = s1_rx_tvalid;
+  assign s1_rx_tready = rx[1].tready;
+
+  assign m0_pt_tdata = pt[0].tdata;
+  assign m0_pt_tkeep = pt[0].tkeep;
+  assign m0_pt_tlast = pt[0].tlast;
+  assign m0_pt_tuser = pt[0].tuser;
+  assign m0_pt_tvalid = pt[0].tvalid;
+  assign pt[0].tready = m0_pt_tready;
+  assign m1_pt_tdata = pt[1].tdata;
+  assign m1_pt_tkeep = pt[1].tkeep;
+  assign m1_pt_tlast = pt[1].tlast;
+  assign m1_pt_tuser = pt[1].tuser;
+  assign m1_pt_tvalid = pt[1].tvalid;
+  assign pt[1].tready = m1_pt_tready;
+
+  // scanner lanes and context returns
+  assign m0_scan_tdata = scan[0].tdata;
+  assign m0_scan_tkeep = scan[0].tkeep;
+  assign m0_scan_tlast = scan[0].tlast;
+  assign m0_scan_tuser = scan[0].tuser;
+  assign m0_scan_tvalid = scan[0].tvalid;
+  assign scan[0].tready = m0_scan_tready;
+  assign m1_scan_tdata = scan[1].tdata;
+  assign m1_scan_tkeep = scan[1].tkeep;
+  assign m1_scan_tlast = scan[1].tlast;
+  assign m1_scan_tuser = scan[1].tuser;
+  assign m1_scan_tvalid = scan[1].tvalid;
+  assign scan[1].tready = m1_scan_tready;
+
+  assign ctx[0].tdata = s0_ctx_tdata;
+  assign ctx[0].tkeep = s0_ctx_tkeep;
+  assign ctx[0].tlast = s0_ctx_tlast;
+  assign ctx[0].tuser = s0_ctx_tuser;
+  assign ctx[0].tvalid = s0_ctx_tvalid;
+  assign s0_ctx_tready = ctx[0].tready;
+  assign ctx[1].tdata = s1_ctx_tdata;
+  assign ctx[1].tkeep = s1_ctx_tkeep;
+  assign ctx[1].tlast = s1_ctx_tlast;
+  assign ctx[1].tuser = s1_ctx_tuser;
+  assign ctx[1].tvalid = s1_ctx_tvalid;
+  assign s1_ctx_tready = ctx[1].tready;
+
+  // dram ports
+  cro_axi_flat u_axi0 (
+      .axi    (axi[0]),
+      .awid   (m0_axi_awid),
+      .awaddr (m0_axi_awaddr),
+      .awlen  (m0_axi_awlen),
+      .awsize (m0_axi_awsize),
+      .awburst(m0_axi_awburst),
+      .awvalid(m0_axi_awvalid),
+      .awready(m0_axi_awready),
+      .wdata  (m0_axi_wdata),
+      .wstrb  (m0_axi_wstrb),
+      .wlast  (m0_axi_wlast),
+      .wvalid (m0_axi_wvalid),
+      .wready (m0_axi_wready),
+      .bid    (m0_axi_bid),
+      .bresp  (m0_axi_bresp),
+      .bvalid (m0_axi_bvalid),
+      .bready (m0_axi_bready),
+      .arid   (m0_axi_arid),
+      .araddr (m0_axi_araddr),
+      .arlen  (m0_axi_arlen),
+      .arsize (m0_axi_arsize),
+      .arburst(m0_axi_arburst),
+      .arvalid(m0_axi_arvalid),
+      .arready(m0_axi_arready),
+      .rid    (m0_axi_rid),
+      .rdata  (m0_axi_rdata),
+      .rresp  (m0_axi_rresp),
+      .rlast  (m0_axi_rlast),
+      .rvalid (m0_axi_rvalid),
+      .rready (m0_axi_rready)
+  );
+
+  cro_axi_flat u_axi1 (
+      .axi    (axi[1]),
+      .awid   (m1_axi_awid),
+      .awaddr (m1_axi_awaddr),
+      .awlen  (m1_axi_awlen),
+      .awsize (m1_axi_awsize),
+      .awburst(m1_axi_awburst),
+      .awvalid(m1_axi_awvalid),
+      .awready(m1_axi_awready),
+      .wdata  (m1_axi_wdata),
+      .wstrb  (m1_axi_wstrb),
+      .wlast  (m1_axi_wlast),
+      .wvalid (m1_axi_wvalid),
+      .wready (m1_axi_wready),
+      .bid    (m1_axi_bid),
+      .bresp  (m1_axi_bresp),
+      .bvalid (m1_axi_bvalid),
+      .bready (m1_axi_bready),
+      .arid   (m1_axi_arid),
+      .araddr (m1_axi_araddr),
+      .arlen  (m1_axi_arlen),
+      .arsize (m1_axi_arsize),
+      .arburst(m1_axi_arburst),
+      .arvalid(m1_axi_arvalid),
+      .arready(m1_axi_arready),
+      .rid    (m1_axi_rid),
+      .rdata  (m1_axi_rdata),
+      .rresp  (m1_axi_rresp),
+      .rlast  (m1_axi_rlast),
+      .rvalid (m1_axi_rvalid),
+      .rready (m1_axi_rready)
+  );
+
+  // ports
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    cro_parse #(
+        .PORT(p)
+    ) u_parse (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .cfg      (port_cfg_bus),
+        .rx       (rx[p]),
+        .pt       (pt[p]),
+        .desc     (desc_bus[p]),
+        .frag     (frag_bus[p]),
+        .verdict  (verdict_bus[p]),
+        .cut      (cut_bus[p]),
+        .store    (store_bus[p]),
+        .event_out(event_bus[EVENT_PARSE0+p]),
+        .stat     (parse_stat[p])
+    );
+  end
+
+  // time base
+  cro_age u_age (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .cfg  (cfg_bus.cfg),
+      .now  (now)
+  );
+
+  // lookup pipeline
+  cro_flow u_flow (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfg            (cfg_bus.cfg),
+      .desc           (desc_bus),
+      .request        (request_bus),
+      .lookup         (lookup_bus),
+      .pipe           (pipe_bus),
+      .table_port     (table_bus),
+      .tcpst_in_valid (tcpst_bus.in_valid),
+      .tcpst_out_valid(tcpst_bus.out_valid),
+      .tcpst_out_data (tcpst_bus.out_data),
+      .writeback      (wb_bus),
+      .verdict        (verdict_bus),
+      .notice         (notice_bus),
+      .seg            (seg_bus),
+      .table_rd       (rd[CLIENT_TABLE]),
+      .table_wr       (wr[CLIENT_TABLE]),
+      .handle_rd      (rd[CLIENT_HANDLE_STACK]),
+      .handle_wr      (wr[CLIENT_HANDLE_STACK]),
+      .event_out      (event_bus[EVENT_PIPE]),
+      .stat           (flow_stat),
+      .table_ready    (table_ready),
+      .stash_used     (stash_used),
+      .free_handles   (free_handles)
+  );
+
+  cro_fcache #(
+      .SPACE_W(cro_flow_pkg::SPACE_W)
+  ) u_fcache (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg           (cfg_bus.cfg),
+      .now           (now),
+      .lookup        (lookup_bus),
+      .pipe          (pipe_bus),
+      .table_port    (table_bus),
+      .tcpst_in_valid(tcpst_bus.in_valid),
+      .tcpst_in_data (tcpst_bus.in_data),
+      .writeback     (wb_bus),
+      .mem_rd        (rd[CLIENT_FCACHE]),
+      .mem_wr        (wr[CLIENT_FCACHE]),
+      .stat          (fcache_stat)
+  );
+
+  cro_tcpst u_tcpst (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .cfg  (cfg_bus.cfg),
+      .port (tcpst_bus)
+  );
+
+  // scanner delivery
+  cro_emit u_emit (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .cfg      (cfg_bus.cfg),
+      .cut      (cut_bus),
+      .notice   (notice_bus),
+      .drain    (drain_bus),
+      .scan     (scan),
+      .ctx      (ctx),
+      .done     (done_bus),
+      .mem_rd   (rd[CLIENT_CONTEXT]),
+      .mem_wr   (wr[CLIENT_CONTEXT]),
+      .event_out(event_bus[EVENT_EMIT]),
+      .stat     (emit_stat)
+  );
+
+  // dram access
+  cro_mem u_mem (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .rd               (rd),
+      .wr               (wr),
+      .axi              (axi),
+      .stat_read_issued (mem_read_issued),
+      .stat_write_issued(mem_write_issued),
+      .stat_read_stall  (mem_read_stall),
+      .stat_write_stall (mem_write_stall),
+      .stat_error       (mem_error),
+      .reads_in_flight  (mem_reads_in_flight),
+      .writes_in_flight (mem_writes_in_flight)
+  );
+
+  // registers
+  cro_csr #(
+      .EVENT_SOURCES(EVENT_SOURCE_COUNT)
+  ) u_csr (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .s_csr_awaddr (s_csr_awaddr),
+      .s_csr_awprot (s_csr_awprot),
+      .s_csr_awvalid(s_csr_awvalid),
+      .s_csr_awready(s_csr_awready),
+      .s_csr_wdata  (s_csr_wdata),
+      .s_csr_wstrb  (s_csr_wstrb),
+      .s_csr_wvalid (s_csr_wvalid),
+      .s_csr_wready (s_csr_wready),
+      .s_csr_bresp  (s_csr_bresp),
+      .s_csr_bvalid (s_csr_bvalid),
+      .s_csr_bready (s_csr_bready),
+      .s_csr_araddr (s_csr_araddr),
+      .s_csr_arprot (s_csr_arprot),
+      .s_csr_arvalid(s_csr_arvalid),
+      .s_csr_arready(s_csr_arready),
+      .s_csr_rdata  (s_csr_rdata),
+      .s_csr_rresp  (s_csr_rresp),
+      .s_csr_rvalid (s_csr_rvalid),
+      .s_csr_rready (s_csr_rready),
+      .irq          (irq),
+      .cfg          (cfg_bus),
+      .events       (event_bus),
+      .stat         (stat_bus)
+  );
+
+  // statistics onto the register indices
+  cro_tre_stat u_stat (
+      .parse    (parse_stat),
+      .flow     (flow_stat),
+      .fcache   (fcache_stat),
+      .emit     (emit_stat),
+      .axi_error(mem_error),
+      .csr      (stat_bus)
+  );
+
+  // drain-done reports enter the lookup arbiter
+  for (genvar l = 0; l < LANES; l++) begin : g_done
+    assign request_bus[REQUEST_DRAIN0+l].valid = done_bus[l].valid;
+    assign request_bus[REQUEST_DRAIN0+l].req   = done_bus[l].req;
+    assign done_bus[l].ready                   = request_bus[REQUEST_DRAIN0+l].ready;
+  end
+
+  // unit status
+  always_comb begin
+    cfg_bus.status              = '0;
+    cfg_bus.status.table_ready  = table_ready;
+    cfg_bus.status.stash_used   = stash_used;
+    cfg_bus.status.free_handles = free_handles;
+  end
+
+  // fragments, segment store, block pool and sweep are not built: their ports are held idle
+  for (genvar p = 0; p < PORTS; p++) begin : g_idle_port
+    assign frag_bus[p].ready        = 1'b1;
+    assign frag_bus[p].reread_valid = 1'b0;
+    assign frag_bus[p].reread_slot  = '0;
+    assign store_bus[p].ready       = 1'b1;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_idle_lane
+    assign drain_bus[l].pop_valid      = 1'b0;
+    assign drain_bus[l].pop            = '0;
+    assign drain_bus[l].extend_valid   = 1'b0;
+    assign drain_bus[l].extend_dir     = 1'b0;
+    assign drain_bus[l].extend_flow_id = '0;
+    assign drain_bus[l].extend_stop    = '0;
+  end
+
+  assign request_bus[REQUEST_FRAG].valid      = 1'b0;
+  assign request_bus[REQUEST_FRAG].req        = '0;
+  assign request_bus[REQUEST_AGE_PROBE].valid = 1'b0;
+  assign request_bus[REQUEST_AGE_PROBE].req   = '0;
+  assign request_bus[REQUEST_AGE_FLUSH].valid = 1'b0;
+  assign request_bus[REQUEST_AGE_FLUSH].req   = '0;
+  assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
+  assign request_bus[REQUEST_SEG_FLUSH].req   = '0;
+
+  assign seg_bus.op_ready                     = 1'b1;
+  assign seg_bus.res_valid                    = 1'b0;
+  assign seg_bus.res                          = '0;
+
+  for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_idle_client
+    if (c != CLIENT_FCACHE && c != CLIENT_TABLE && c != CLIENT_CONTEXT &&
+        c != CLIENT_HANDLE_STACK) begin : g_idle
+      assign rd[c].req_valid = 1'b0;
+      assign rd[c].req_addr  = '0;
+      assign rd[c].req_beats = '0;
+      assign rd[c].req_tag   = '0;
+      assign wr[c].req_valid = 1'b0;
+      assign wr[c].req_addr  = '0;
+      assign wr[c].req_data  = '0;
+      assign wr[c].req_strb  = '0;
+      assign wr[c].req_ack   = 1'b0;
+      assign wr[c].req_tag   = '0;
+    end
+  end
+
+  assign event_bus[EVENT_SEG].valid       = 1'b0;
+  assign event_bus[EVENT_SEG].event_data  = '0;
+  assign event_bus[EVENT_FRAG].valid      = 1'b0;
+  assign event_bus[EVENT_FRAG].event_data = '0;
+  assign event_bus[EVENT_AGE].valid       = 1'b0;
+  assign event_bus[EVENT_AGE].event_data  = '0;
+  assign event_bus[EVENT_BUF].valid       = 1'b0;
+  assign event_bus[EVENT_BUF].event_data  = '0;
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // requests towards the units that are not built
+  logic idle_sink;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  assign idle_sink = ^{seg_bus.op_valid, seg_bus.op, drain_bus[0].pop_ready, drain_bus[1].pop_ready};
+
+endmodule
