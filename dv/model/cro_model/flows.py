@@ -1,7 +1,7 @@
 import copy
 
 from . import layout as L
-from .streams import ABORT, END_OF_STREAM, Stream
+from .streams import ABORT, Stream
 
 MASK32 = 0xFFFFFFFF
 SEGMENT_LIMIT = 8
@@ -9,10 +9,6 @@ SEGMENT_LIMIT = 8
 
 class NotModelled(Exception):
     """Raised when traffic reaches behaviour that the model does not cover."""
-
-
-def serial_before(a, b):
-    return a != b and ((b - a) & MASK32) < 0x80000000
 
 
 class Side:
@@ -129,11 +125,11 @@ def flush_side(flow, index):
     return 1
 
 
-def end_streams(flow, kind=ABORT):
+def end_streams(flow, kind=ABORT, cause=None):
     for index in (0, 1):
         stream = flow.sides[index].stream
         if stream is not None and not stream.ended:
-            stream.finish(kind)
+            stream.finish(kind, cause=cause)
 
 
 def fresh_fields(key, number):
@@ -143,6 +139,3 @@ def fresh_fields(key, number):
     fields["flow_id"] = {"gen": 0, "handle": number & ((1 << L.HANDLE_W) - 1)}
     return fields
 
-
-__all__ = ["ABORT", "END_OF_STREAM", "Flow", "NotModelled", "SegmentStore", "Side",
-           "end_streams", "flush_side", "fresh_fields", "serial_before"]

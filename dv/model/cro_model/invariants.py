@@ -27,11 +27,7 @@ def check_delivery(accepted, runs, ended, allow_pending):
             errors.append(f"offset {run.offset} delivered again or out of order (end {end})")
         end = max(end, run.end)
 
-    covered = []
-    position = 0
-    for run in runs:
-        covered.append((position, run.end))
-        position = run.end
+    position = runs[-1].end if runs else 0
     for offset, length in accepted:
         stop = offset + length
         if stop <= position:

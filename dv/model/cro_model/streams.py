@@ -26,6 +26,7 @@ class Stream:
         self.runs = []
         self.end = None
         self.end_offset = None
+        self.cause = None
         self.gap_bytes = 0
 
     @property
@@ -56,10 +57,11 @@ class Stream:
         else:
             self.runs.append(Run(offset, data, False))
 
-    def finish(self, kind, offset=None):
+    def finish(self, kind, offset=None, cause=None):
         if self.ended:
             return
         self.end = kind
+        self.cause = cause
         self.end_offset = self.delivered_end if offset is None else offset
 
     def byte_at(self, offset):

@@ -1,4 +1,3 @@
-import copy
 from collections import Counter, namedtuple
 from dataclasses import dataclass
 
@@ -10,12 +9,6 @@ from .parse_model import parse_frame
 from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE}
-FLOW_REASONS = frozenset({
-    L.REASON_NONE, L.REASON_OUT_OF_WINDOW, L.REASON_PAWS, L.REASON_FLOW_RESET,
-    L.REASON_OLD_DATA, L.REASON_NO_BUFFER, L.REASON_OTHER_LANE, L.REASON_RST_INEXACT,
-})
-MAX_DATAGRAM = 9216
-FRAGMENT_UNIT = 8
 
 
 @dataclass(frozen=True)
@@ -78,7 +71,11 @@ def is_jumbogram(data):
 
 
 def packet_detail(desc):
-    return (desc["payload_len"] & 0x3FFF) | (L.tcp_flags_t.pack(desc["flags"]) << 14)
+    return desc["payload_len"] & 0x3FFF
+
+
+def oversize_detail(port, length):
+    return (port << 25) | min(length, 0x3FFF)
 
 
 def default_config():
@@ -105,6 +102,7 @@ class TopModel:
 
     def reset(self):
         self.flows = {}
+        self.handles_empty_raised = False
         self.all_flows = []
         self.events = []
         self.counters = Counter()
@@ -132,7 +130,7 @@ class TopModel:
         outcome.reason = result.reason
         if result.kind == "drop":
             outcome.dropped = True
-            self._event(outcome, L.EVENT_OVERSIZE, None, 0, 0, port)
+            self._event(outcome, L.EVENT_OVERSIZE, None, 0, 0, oversize_detail(port, len(data)))
         elif result.kind == "frag":
             if self.features.fragment_reassembly:
                 self._fragment(port, data, result, now, outcome)
@@ -163,14 +161,15 @@ class TopModel:
         self.counters["flows_created"] += 1
         return flow
 
-    def _delete(self, flow):
+    def _delete(self, flow, cause="delete"):
         for index in (0, 1):
             self._account_flush(flow, index)
-        end_streams(flow, ABORT)
+        end_streams(flow, ABORT, cause)
         flow.alive = False
         if self.flows.get(flow.key) is flow:
             del self.flows[flow.key]
         self.counters["flows_deleted"] += 1
+        self.handles_empty_raised = False
 
     # lookup pipeline
 
@@ -195,11 +194,8 @@ class TopModel:
             lookup = L.LOOKUP_ABSENT
             fields = fresh_fields(desc["key"], 0)
 
-        request = L.pipe_req_t.zero()
-        request["source"] = L.SOURCE_FRAG if datagram else port
-        request["port"] = port
-        request["key"] = copy.deepcopy(desc["key"])
-        request["desc"] = desc
+        # only the fields the tcp checks read, to keep the per-frame copy small
+        request = {"source": L.SOURCE_FRAG if datagram else port, "port": port, "desc": desc}
         tcpst_in = {"req": request, "record": {"spare": 0, "fields": fields},
                     "lookup": lookup, "now": now & 0xFFFFFF}
         expected = tcpst_model.tcpst(tcpst_in, self.cfg)
@@ -210,14 +206,19 @@ class TopModel:
         outcome.pkt_class = out["pkt_class"]
 
         if lookup == L.LOOKUP_REFUSED:
-            # the model refuses only for want of a handle, the stash never fills here
-            self._event(outcome, L.EVENT_HANDLES_EMPTY, None, 0, desc["seq"], packet_detail(desc))
+            # the model refuses only for want of a handle, the stash never fills here, and the
+            # event is raised once until a deleted flow returns a handle
+            if not self.handles_empty_raised:
+                self._event(outcome, L.EVENT_HANDLES_EMPTY, None, 0, desc["seq"],
+                            packet_detail(desc))
+                self.handles_empty_raised = True
             return
         if lookup == L.LOOKUP_ABSENT:
             return
 
         if out["delete_flow"]:
-            self._delete(flow)
+            expired = tcpst_model.is_expired(flow.fields, now & 0xFFFFFF, self.cfg)
+            self._delete(flow, "expiry" if expired else "delete")
             flow = None
             if not out["recreate"]:
                 return
@@ -239,19 +240,13 @@ class TopModel:
         # events raised by the tcp checks
         if out["event_valid"]:
             kind = out["event_data"]["kind"]
-            if kind == L.EVENT_RST_INEXACT:
-                detail = flow.direction(d)["next_seq"] & ((1 << L.EVENT_DETAIL_W) - 1)
-            elif kind == L.EVENT_RST_VALID:
-                detail = (flow.sides[0].segment_count() & 0xF) | (
-                    (flow.sides[1].segment_count() & 0xF) << 4)
-            else:
-                detail = packet_detail(desc)
+            detail = packet_detail(desc)
             self._event(outcome, kind, flow, d, desc["seq"], detail)
 
         if out["abort"]:
             for index in (0, 1):
                 self._account_flush(flow, index)
-            end_streams(flow, ABORT)
+            end_streams(flow, ABORT, "rst")
             return
 
         kept = result.payload[out["trim"]:out["trim"] + out["length"]]
@@ -345,7 +340,7 @@ class TopModel:
         deleted = []
         for flow in list(self.flows.values()):
             if tcpst_model.is_expired(flow.fields, now & 0xFFFFFF, self.cfg):
-                self._delete(flow)
+                self._delete(flow, "sweep")
                 deleted.append(flow)
         return deleted
 

@@ -1,0 +1,8 @@
+-f dv/chk/common_chk.f
+-f dv/chk/parse_chk.f
+-f dv/chk/flow_chk.f
+-f dv/chk/fcache_chk.f
+-f dv/chk/tcpst_chk.f
+-f dv/chk/emit_chk.f
+-f dv/chk/mem_chk.f
+-f dv/chk/csr_chk.f

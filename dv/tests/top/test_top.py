@@ -1,0 +1,257 @@
+import fcntl
+import os
+import uuid
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
+import cro_sim
+
+HERE = Path(__file__).resolve().parent
+FILELIST = "rtl/cro_tre.f"
+SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
+NEEDS = {
+    "out_of_order_buffer": "out-of-order buffering (cro_seg, cro_buf) is not built yet",
+    "fragment_reassembly": "fragment reassembly (cro_frag) is not built yet",
+    "aging_sweep": "the background aging sweep is not built yet",
+    "pressure_flush": "the pool pressure flush is not built yet",
+}
+
+
+def missing(feature):
+    # only a failed check counts as the expected failure, a build that breaks does not
+    return pytest.mark.xfail(reason=NEEDS[feature], strict=True, raises=AssertionError)
+
+
+def known(reason):
+    return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
+
+
+KNOWN_CHECKS = {
+    "bypass_reasons": "bypass_reasons_rst_abort",
+    "flows_context_mode": "flows_context_mode_rst_abort",
+    "expiry_aborts_open_streams": "expiry_aborts_open_streams_abort",
+    "line_rate": "line_rate_target",
+}
+RST_ABORT = "a valid RST does not end the open streams of its flow with an abort beat"
+
+
+def filelists():
+    lists = [FILELIST, "dv/tests/top/tb.f"]
+    return [entry for entry in lists if (cro_sim.REPO / entry).exists()]
+
+
+def build():
+    build_dir = cro_sim.BUILD / "sim" / "top"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    if not (cro_sim.REPO / FILELIST).exists():
+        pytest.fail(f"{FILELIST} is missing, the top level cannot be built")
+    sources = []
+    for filelist in filelists():
+        for entry in cro_sim.read_filelist(filelist):
+            if entry not in sources:
+                sources.append(entry)
+    runner = cro_sim.get_runner("verilator")
+    # every case shares one build, so builds from parallel workers take turns
+    with open(build_dir.parent / "top.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        binary = build_dir / "Vtop"
+        newest = max(path.stat().st_mtime for path in sources)
+        # relinking under a running simulation of another worker kills it
+        if binary.exists() and binary.stat().st_mtime > newest:
+            return runner, build_dir
+        runner.build(
+            sources=sources,
+            hdl_toplevel="cro_tre",
+            build_dir=build_dir,
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME", "-O2",
+                        "-j", "2"],
+            includes=[cro_sim.REPO / "rtl" / "pkg"],
+            timescale=("1ns", "1ps"),
+            log_file=build_dir / "build.log",
+        )
+    return runner, build_dir
+
+
+def simulate(case, testcases, seed=None, extra_env=None):
+    runner, build_dir = build()
+    if seed is None:
+        seed = int(os.environ.get("CRO_SEED", "12345"))
+    test_dir = cro_sim.BUILD / "sim" / f"top_{case}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    cro_sim._python_path(HERE)
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    # a failing case ends the run with SystemExit, and its results file tells why
+    try:
+        runner.test(
+            test_module="top_tb",
+            hdl_toplevel="cro_tre",
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            testcase=list(testcases),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed & 0x7fffffff or 1}"],
+            extra_env=dict(extra_env or {}, CRO_BUILD=str(cro_sim.BUILD)),
+            results_xml=str(results),
+            log_file=test_dir / "test.log",
+        )
+    except SystemExit:
+        pass
+    return results
+
+
+def run_case(case, seed=None, extra_env=None):
+    cro_sim.check_results(simulate(case, [case], seed, extra_env))
+
+
+def verdicts(results):
+    found = {}
+    for testcase in ElementTree.parse(results).iter("testcase"):
+        failure = testcase.find("failure")
+        if failure is None:
+            failure = testcase.find("error")
+        found[testcase.get("name")] = None if failure is None else (
+            failure.get("type", ""), failure.get("message", ""))
+    return found
+
+
+def run_shared(case):
+    """Runs a case and its known-issue check in one simulation, once per pytest session.
+
+    Both pytest tests of the pair call this, possibly from different workers, and the second
+    one reads the results of the first."""
+    test_dir = cro_sim.BUILD / "sim" / f"top_{case}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    stamp = test_dir / "session"
+    with open(test_dir / "shared.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        results = test_dir / "results.xml"
+        if not (stamp.exists() and stamp.read_text() == SESSION and results.exists()):
+            if stamp.exists():
+                stamp.unlink()
+            results = simulate(case, [case, KNOWN_CHECKS[case]])
+            stamp.write_text(SESSION)
+        return verdicts(results) if results.exists() else {}
+
+
+def expect_pass(case):
+    found = run_shared(case)
+    if case not in found:
+        raise AssertionError(f"cocotb test {case} did not run")
+    if found[case] is not None:
+        raise AssertionError(f"cocotb test {case} failed: {found[case][1]}")
+
+
+def expect_known_failure(case):
+    # only a check that ran and failed is the known failure, anything else fails the test
+    name = KNOWN_CHECKS[case]
+    found = run_shared(case)
+    if name not in found:
+        raise RuntimeError(f"cocotb test {name} did not run")
+    if found[name] is not None:
+        kind, message = found[name]
+        if kind != "AssertionError" or "did not run" in message:
+            raise RuntimeError(f"cocotb test {name} could not check: {message}")
+        raise AssertionError(message)
+
+
+def test_registers_and_bring_up():
+    run_case("registers_and_bring_up")
+
+
+def test_bypass_reasons():
+    expect_pass("bypass_reasons")
+
+
+@known(RST_ABORT)
+def test_bypass_reasons_rst_abort():
+    expect_known_failure("bypass_reasons")
+
+
+def test_flows_context_mode():
+    expect_pass("flows_context_mode")
+
+
+@known(RST_ABORT)
+def test_flows_context_mode_rst_abort():
+    expect_known_failure("flows_context_mode")
+
+
+def test_replay_mode_and_mode_change():
+    run_case("replay_mode_and_mode_change")
+
+
+def test_midstream_pickup():
+    run_case("midstream_pickup")
+
+
+def test_lanes_and_other_port():
+    run_case("lanes_and_other_port")
+
+
+def test_reset_in_traffic():
+    run_case("reset_in_traffic")
+
+
+def test_lazy_expiry():
+    run_case("lazy_expiry")
+
+
+def test_expiry_aborts_open_streams():
+    expect_pass("expiry_aborts_open_streams")
+
+
+@known("expiry on access does not end the open streams of the flow with an abort beat")
+def test_expiry_aborts_open_streams_abort():
+    expect_known_failure("expiry_aborts_open_streams")
+
+
+def test_fin_without_payload():
+    run_case("fin_without_payload")
+
+
+def test_line_rate():
+    expect_pass("line_rate")
+
+
+@known("line rate is missed, ingress sees backpressure on both ports")
+def test_line_rate_target():
+    expect_known_failure("line_rate")
+
+
+def test_latency():
+    run_case("latency")
+
+
+@missing("out_of_order_buffer")
+def test_out_of_order_delivery():
+    run_case("out_of_order_delivery")
+
+
+@missing("out_of_order_buffer")
+def test_other_port_delivery():
+    run_case("other_port_delivery")
+
+
+@missing("out_of_order_buffer")
+def test_free_gauges():
+    run_case("free_gauges")
+
+
+@missing("fragment_reassembly")
+def test_fragment_delivery():
+    run_case("fragment_delivery")
+
+
+@missing("aging_sweep")
+def test_aging_sweep():
+    run_case("aging_sweep")
+
+
+@missing("pressure_flush")
+def test_pressure_flush():
+    run_case("pressure_flush")
