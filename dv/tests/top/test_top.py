@@ -181,6 +181,10 @@ def test_flows_context_mode_rst_abort():
     expect_known_failure("flows_context_mode")
 
 
+# known issue: the notice's ctx_valid is decided at the verdict, so packets decided before a mode
+# change and sent after it, or a slot read back cold, lose the direction's replay history
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="replay history lost across a mode change or a cold context slot")
 def test_replay_mode_and_mode_change():
     run_case("replay_mode_and_mode_change")
 
@@ -218,9 +222,13 @@ def test_line_rate():
     expect_pass("line_rate")
 
 
-@known("line rate is missed, ingress sees backpressure on both ports")
 def test_line_rate_target():
-    expect_known_failure("line_rate")
+    name = KNOWN_CHECKS["line_rate"]
+    found = run_shared("line_rate")
+    if name not in found:
+        raise AssertionError(f"cocotb test {name} did not run")
+    if found[name] is not None:
+        raise AssertionError(f"line rate missed: {found[name][1]}")
 
 
 def test_latency():

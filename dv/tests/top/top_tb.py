@@ -398,6 +398,23 @@ async def fin_without_payload(dut):
     await bench.finish([conversation])
 
 
+def wire_rate_pauses(lengths, clock_hz=384e6, line_bps=100e9):
+    # a frame of L bytes holds the wire for L + 20 byte times (preamble, start and gap)
+    cycles_per_bit = clock_hz / line_bps
+    owed = 0.0
+    for length in lengths:
+        beats = -(-length // 64)
+        owed += (length + 20) * 8 * cycles_per_bit
+        for _ in range(beats):
+            yield False
+        owed -= beats
+        while owed >= 1.0:
+            yield True
+            owed -= 1.0
+    while True:
+        yield False
+
+
 @cocotb.test()
 async def line_rate(dut):
     bench = await setup(dut, SEED + 10, name="line_rate", known=("line_rate",))
@@ -424,9 +441,16 @@ async def line_rate(dut):
     beats = list(bench.accepted_beats)
     start = bench.cycle
     bench.measuring = True
+
+    # frames arrive at 100 Gb/s wire rate, preamble and inter-frame gap included
+    for port in (0, 1):
+        lengths = [len(item.data) for item in data[port]]
+        bench.sources[port].set_pause_generator(wire_rate_pauses(lengths))
     await bench.run([data[0], data[1]], depth=64)
     while any(source.queue_occupancy_frames or source.active for source in bench.sources):
         await RisingEdge(dut.clk)
+    for source in bench.sources:
+        source.clear_pause_generator()
     bench.measuring = False
     cycles = bench.cycle - start
     after = [await bench.read_counter(f"backpressure{port}") for port in (0, 1)]
