@@ -60,12 +60,15 @@ class LookupBench:
         # stimulus and back-pressure
         self.gap_rate = 0.0
         self.verdict_ready_rate = 1.0
+        # the slot table may refuse a re-read while the ring read-out uses its port
+        self.reread_ready_rate = 1.0
         self.seg_ready_rate = 1.0
         self.queues = [deque() for _ in range(PORTS)]
         self.req_queues = [deque() for _ in range(REQ_SLOTS)]
         self.holding = [None] * PORTS
         self.req_holding = [None] * REQ_SLOTS
         self.verdict_ready = [0] * PORTS
+        self.reread_ready = [0] * PORTS
         self.seg_ready = 0
 
         self.clear_tracking()
@@ -276,7 +279,9 @@ class LookupBench:
                 getattr(dut, f"desc{port}").value = L.desc_t.pack(desc)
             self.verdict_ready[port] = int(rng.random() < self.verdict_ready_rate)
             getattr(dut, f"verdict{port}_ready").value = self.verdict_ready[port]
-            getattr(dut, f"reread{port}_ready").value = 1
+            self.reread_ready[port] = (1 if self.reread_ready_rate >= 1.0
+                                       else int(rng.random() < self.reread_ready_rate))
+            getattr(dut, f"reread{port}_ready").value = self.reread_ready[port]
 
         # slot table answers
         answers = [None] * PORTS
@@ -321,7 +326,7 @@ class LookupBench:
                 seen["desc"].append(port)
             if self.verdict_ready[port] and int(getattr(dut, f"verdict{port}_valid").value):
                 seen["verdict"].append((port, int(getattr(dut, f"verdict{port}").value)))
-            if int(getattr(dut, f"reread{port}_valid").value):
+            if self.reread_ready[port] and int(getattr(dut, f"reread{port}_valid").value):
                 seen["reread"].append((port, int(getattr(dut, f"reread{port}_slot").value)))
             if int(getattr(dut, f"notice{port}_valid").value):
                 seen["notice"].append((port, {
@@ -430,6 +435,10 @@ class LookupBench:
 
     def take_seg_op(self, op):
         self.seg_ops.append(op)
+        # operations of control requests name no packet of a ring
+        if op["op"] in (L.SEG_DRAIN_END, L.SEG_FLUSH) and (op["port"] or op["slot"]):
+            self.failures.add(f"cycle {self.cycle}: control segment operation names port "
+                              f"{op['port']} slot {op['slot']}")
         result = seg_res_t.zero()
         result.update(seg_ptr=op["seg_ptr"], seg_valid=op["seg_valid"], next_seq=op["next_seq"],
                       action=L.ACTION_NONE)

@@ -141,6 +141,8 @@ async def bring_up(dut):
 async def handshakes_both_ports(dut):
     bench = await fresh_bench(dut, 21)
     rng = bench.rng
+    # the slot tables refuse re-reads now and then, as a busy ring read-out does
+    bench.reread_ready_rate = 0.7
     scripts = []
     for index in range(90):
         ports = rng.choice(((0, 1), (1, 0), (0, 0), (1, 1)))
