@@ -264,7 +264,7 @@ module cro_flow_table
         rd_addr  <= disp_rd_addr;
         rd_beats <= disp_rd_beats;
         rd_tag   <= disp_rd_tag;
-      end else begin
+      end else if (lookup_rd_found) begin
         rd_addr <= record_addr(
             cfg.base_flow_table,
             lookup_issued[lookup_rd_slot] ? lookup_bucket2[lookup_rd_slot] :
