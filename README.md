@@ -110,4 +110,4 @@ an unexpected pass.
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
 | The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
 | No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
-| `make ci` takes about 25 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
+| `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
