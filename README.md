@@ -69,8 +69,8 @@ message saying so.
 
 ## Measured results
 
-The figures below were measured by `make test` on this tree with seed 12345. The testbench writes
-the top-level figures to `build/results/`.
+The figures below were read from the logs of one `make test` run of this tree under `.ci/run`,
+with seed 12345. The top-level testbench writes its figures to `build/results/`.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -105,6 +105,7 @@ an unexpected pass.
 | A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
+| Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
 | `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
