@@ -149,14 +149,19 @@ module tb_cro_emit
   // slang lint_on unused-but-set-variable
 
   for (genvar l = 0; l < LANES; l++) begin : g_tie
-    assign unused[l]               = drain[l].pop_ready ^ done[l].valid ^ (^done[l].req);
-    assign drain[l].pop_valid      = 1'b0;
-    assign drain[l].pop            = '0;
-    assign drain[l].extend_valid   = 1'b0;
-    assign drain[l].extend_dir     = 1'b0;
-    assign drain[l].extend_flow_id = '0;
-    assign drain[l].extend_stop    = '0;
-    assign done[l].ready           = 1'b1;
+    assign unused[l]                     = drain[l].pop_ready ^ done[l].valid ^ (^done[l].req);
+    assign drain[l].pop_valid            = 1'b0;
+    assign drain[l].pop                  = '0;
+    assign drain[l].extend_valid         = 1'b0;
+    assign drain[l].extend_dir           = 1'b0;
+    assign drain[l].extend_flow_id       = '0;
+    assign drain[l].extend_stop          = '0;
+    assign drain[l].extend_end_of_stream = 1'b0;
+    assign drain[l].extend_abort         = 1'b0;
+    assign drain[l].finish_valid         = 1'b0;
+    assign drain[l].finish_flow_id       = '0;
+    assign drain[l].finish_dir           = 1'b0;
+    assign done[l].ready                 = 1'b1;
   end
 
   // dram client

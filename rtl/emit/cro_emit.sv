@@ -261,7 +261,8 @@ module cro_emit
   for (genvar l = 0; l < LANES; l++) begin : g_unused
     assign unused[l] = (^delivered_packets[l]) ^ drain[l].pop_valid ^ (^drain[l].pop)
         ^ drain[l].extend_valid ^ drain[l].extend_dir ^ (^drain[l].extend_flow_id)
-        ^ (^drain[l].extend_stop) ^ done[l].ready ^ notice[l].end_of_stream ^ notice[l].abort
+        ^ (^drain[l].extend_stop) ^ drain[l].extend_end_of_stream ^ drain[l].extend_abort
+        ^ drain[l].finish_valid ^ drain[l].finish_dir ^ (^drain[l].finish_flow_id) ^ done[l].ready ^ notice[l].end_of_stream ^ notice[l].abort
         ^ (^ctx[l].tkeep) ^ ctx[l].tlast ^ (^ctx[l].tuser);
   end
   /* verilator lint_on UNUSEDSIGNAL */

@@ -456,78 +456,114 @@ interface cro_seg_if;
   modport seg(input op_valid, input op, output op_ready, output res_valid, output res);
 endinterface
 
-// block and segment-array allocation from cro_buf
+// all-or-nothing reservation, then one pointer pop per cycle and resource
 interface cro_buf_if;
   import cro_pkg::*;
 
-  logic       block_alloc_valid;
-  logic       block_alloc_ready;
-  block_ptr_t block_alloc_ptr;
-  logic       block_free_valid;
-  logic       block_free_ready;
-  block_ptr_t block_free_ptr;
-  logic       array_alloc_valid;
-  logic       array_alloc_ready;
-  seg_ptr_t   array_alloc_ptr;
-  logic       array_free_valid;
-  logic       array_free_ready;
-  seg_ptr_t   array_free_ptr;
-  logic       pressure;
+  logic                              reserve_valid;
+  logic                              reserve_ready;
+  logic       [RESERVE_BLOCKS_W-1:0] reserve_blocks;
+  logic       [ RESERVE_NODES_W-1:0] reserve_nodes;
+  logic                              reserve_array;
+  logic                              reserve_quota;
+  logic       [       BLOCK_PTR_W:0] reserve_dir_blocks;
+  logic                              grant_valid;
+  reserve_e                          grant;
+  logic                              block_pop;
+  block_ptr_t                        block_ptr;
+  logic                              node_pop;
+  node_ptr_t                         node_ptr;
+  logic                              array_pop;
+  seg_ptr_t                          array_ptr;
+  logic                              pressure;
 
   modport client(
-      input block_alloc_valid,
-      output block_alloc_ready,
-      input block_alloc_ptr,
-      output block_free_valid,
-      input block_free_ready,
-      output block_free_ptr,
-      input array_alloc_valid,
-      output array_alloc_ready,
-      input array_alloc_ptr,
-      output array_free_valid,
-      input array_free_ready,
-      output array_free_ptr,
+      output reserve_valid,
+      input reserve_ready,
+      output reserve_blocks,
+      output reserve_nodes,
+      output reserve_array,
+      output reserve_quota,
+      output reserve_dir_blocks,
+      input grant_valid,
+      input grant,
+      output block_pop,
+      input block_ptr,
+      output node_pop,
+      input node_ptr,
+      output array_pop,
+      input array_ptr,
       input pressure
   );
 
   modport pool(
-      output block_alloc_valid,
-      input block_alloc_ready,
-      output block_alloc_ptr,
-      input block_free_valid,
-      output block_free_ready,
-      input block_free_ptr,
-      output array_alloc_valid,
-      input array_alloc_ready,
-      output array_alloc_ptr,
-      input array_free_valid,
-      output array_free_ready,
-      input array_free_ptr,
+      input reserve_valid,
+      output reserve_ready,
+      input reserve_blocks,
+      input reserve_nodes,
+      input reserve_array,
+      input reserve_quota,
+      input reserve_dir_blocks,
+      output grant_valid,
+      output grant,
+      input block_pop,
+      output block_ptr,
+      input node_pop,
+      output node_ptr,
+      input array_pop,
+      output array_ptr,
       output pressure
   );
 endinterface
 
-// ready-list pops and slot extensions between cro_seg and a lane's drain slots
+// blocks, index nodes and segment arrays returned to cro_buf
+interface cro_free_if;
+  import cro_pkg::*;
+
+  logic       valid;
+  logic       ready;
+  free_kind_e kind;
+  block_ptr_t ptr;
+
+  modport source(output valid, output kind, output ptr, input ready);
+
+  modport pool(input valid, input kind, input ptr, output ready);
+
+  modport monitor(input valid, input ready, input kind, input ptr);
+endinterface
+
+// ready-list pops, extensions and finishes between cro_seg and a lane's drain slots
 interface cro_drain_if;
   import cro_pkg::*;
 
-  logic pop_valid;
-  logic pop_ready;
-  drain_t pop;
+  logic     pop_valid;
+  logic     pop_ready;
+  drain_t   pop;
 
-  logic extend_valid;
-  logic extend_dir;
+  logic     extend_valid;
   flow_id_t extend_flow_id;
-  seq_t extend_stop;
+  logic     extend_dir;
+  seq_t     extend_stop;
+  logic     extend_end_of_stream;
+  logic     extend_abort;
+
+  logic     finish_valid;
+  flow_id_t finish_flow_id;
+  logic     finish_dir;
 
   modport seg(
       output pop_valid,
       output pop,
       input pop_ready,
       output extend_valid,
-      output extend_dir,
       output extend_flow_id,
-      output extend_stop
+      output extend_dir,
+      output extend_stop,
+      output extend_end_of_stream,
+      output extend_abort,
+      output finish_valid,
+      output finish_flow_id,
+      output finish_dir
   );
 
   modport lane(
@@ -535,10 +571,29 @@ interface cro_drain_if;
       input pop,
       output pop_ready,
       input extend_valid,
-      input extend_dir,
       input extend_flow_id,
-      input extend_stop
+      input extend_dir,
+      input extend_stop,
+      input extend_end_of_stream,
+      input extend_abort,
+      input finish_valid,
+      input finish_flow_id,
+      input finish_dir
   );
+endinterface
+
+// buffered-block count of a direction after each segment operation
+interface cro_track_if;
+  import cro_pkg::*;
+
+  logic                     valid;
+  flow_id_t                 flow_id;
+  logic                     dir;
+  logic     [BLOCK_PTR_W:0] blocks;
+
+  modport seg(output valid, output flow_id, output dir, output blocks);
+
+  modport age(input valid, input flow_id, input dir, input blocks);
 endinterface
 
 // configuration down, status up

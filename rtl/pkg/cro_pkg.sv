@@ -453,21 +453,80 @@ package cro_pkg;
     event_t   event_data;
   } seg_res_t;
 
+  // index nodes: 256-byte leaf and root nodes in the link-table region
+  localparam int NODE_PTR_W = 21;
+  localparam int NODE_WORDS = 32;
+  localparam int LEAF_ENTRIES = NODE_WORDS - 1;
+  localparam int ROOT_ENTRIES = NODE_WORDS - 1;
+  localparam int LEAF_ENTRY_W = $clog2(NODE_WORDS);
+  localparam int SEG_BLOCKS_MAX = LEAF_ENTRIES * ROOT_ENTRIES;
+  localparam int LEAF_SPAN_W = 13;
+  localparam int NODE_WORD_W = 64;
+
+  typedef logic [NODE_PTR_W-1:0] node_ptr_t;
+  typedef logic [LEAF_ENTRY_W-1:0] leaf_entry_index_t;
+
+  // word 0 of a leaf node
+  typedef struct packed {
+    logic [NODE_WORD_W-NODE_PTR_W-LEAF_ENTRY_W-2:0] spare;
+    logic                                           next_valid;
+    node_ptr_t                                      next;
+    leaf_entry_index_t                              count;
+  } leaf_header_t;
+
+  // words 1 to 31 of a leaf node, one block each in stream order
+  typedef struct packed {
+    logic [NODE_WORD_W-BLOCK_PTR_W-8-9-LEAF_SPAN_W-1:0] spare;
+    logic [LEAF_SPAN_W-1:0]                             span_offset;
+    logic [8:0]                                         bytes;
+    logic [7:0]                                         first;
+    block_ptr_t                                         block;
+  } leaf_entry_t;
+
+  // words 1 to 31 of a root node, one leaf each in sequence order
+  typedef struct packed {
+    logic [NODE_WORD_W-NODE_PTR_W-SEQ_W-LEAF_ENTRY_W-1:0] spare;
+    leaf_entry_index_t                                    count;
+    seq_t                                                 start;
+    node_ptr_t                                            leaf;
+  } root_entry_t;
+
   // drain handed from a ready list to an emit slot
   typedef struct packed {
-    flow_id_t    flow_id;
-    logic        dir;
-    seg_ptr_t    seg_ptr;
-    block_ptr_t  head_block;
-    logic [7:0]  head_offset;
-    seq_t        start;
-    seq_t        stop;
-    seq_t        offset;
-    logic [31:0] cut_count;
-    logic        gap;
-    logic        end_of_stream;
-    logic        dying;
+    flow_id_t          flow_id;
+    logic              dir;
+    seg_ptr_t          seg_ptr;
+    node_ptr_t         leaf;
+    leaf_entry_index_t entry;
+    logic [7:0]        skip;
+    seq_t              start;
+    seq_t              stop;
+    seq_t              offset;
+    logic [31:0]       cut_count;
+    logic              gap;
+    logic              end_of_stream;
+    logic              abort;
+    logic              dying;
   } drain_t;
+
+  // buffer resources returned to cro_buf
+  typedef enum logic [1:0] {
+    FREE_BLOCK = 2'd0,
+    FREE_NODE  = 2'd1,
+    FREE_ARRAY = 2'd2
+  } free_kind_e;
+
+  // all-or-nothing reservation outcome of cro_buf
+  typedef enum logic [2:0] {
+    RESERVE_OK           = 3'd0,
+    RESERVE_POOL_EMPTY   = 3'd1,
+    RESERVE_QUOTA        = 3'd2,
+    RESERVE_NODES_EMPTY  = 3'd3,
+    RESERVE_ARRAYS_EMPTY = 3'd4
+  } reserve_e;
+
+  localparam int RESERVE_BLOCKS_W = 6;
+  localparam int RESERVE_NODES_W = 3;
 
   // per-beat metadata on the ring read-out payload streams
   typedef struct packed {

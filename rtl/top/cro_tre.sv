@@ -504,12 +504,17 @@ module cro_tre
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_idle_lane
-    assign drain_bus[l].pop_valid      = 1'b0;
-    assign drain_bus[l].pop            = '0;
-    assign drain_bus[l].extend_valid   = 1'b0;
-    assign drain_bus[l].extend_dir     = 1'b0;
-    assign drain_bus[l].extend_flow_id = '0;
-    assign drain_bus[l].extend_stop    = '0;
+    assign drain_bus[l].pop_valid            = 1'b0;
+    assign drain_bus[l].pop                  = '0;
+    assign drain_bus[l].extend_valid         = 1'b0;
+    assign drain_bus[l].extend_dir           = 1'b0;
+    assign drain_bus[l].extend_flow_id       = '0;
+    assign drain_bus[l].extend_stop          = '0;
+    assign drain_bus[l].extend_end_of_stream = 1'b0;
+    assign drain_bus[l].extend_abort         = 1'b0;
+    assign drain_bus[l].finish_valid         = 1'b0;
+    assign drain_bus[l].finish_flow_id       = '0;
+    assign drain_bus[l].finish_dir           = 1'b0;
   end
 
   assign request_bus[REQUEST_FRAG].valid      = 1'b0;
