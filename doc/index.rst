@@ -15,6 +15,7 @@ pass-through stream with its flow ID.
    fcache
    tcpst
    mem
+   buf
    emit
    csr
    model

@@ -1060,7 +1060,8 @@ packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave 
 later flush marks as a gap. In-order bytes lost this way are skipped, so the in-order point moves
 past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY`` and
 ``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
-store.
+store. The pool, the index nodes and the segment arrays count separately, and a resource runs out
+again only after a store has obtained some of it since its last event.
 
 Fragments
 ~~~~~~~~~

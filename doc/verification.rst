@@ -40,6 +40,10 @@ without a build.
    * - ``flows``, ``streams``, ``fragments``
      - Flows with their two directions and expected streams, the out-of-order store with the
        eight-segment limit and the overlap policy, and fragment reassembly
+   * - ``buf_model``
+     - The block pool seen from its ports: reservation outcomes, the numbers each client holds
+       (a number handed out twice, a free of a number never handed out and a double free fail),
+       arming of the empty events, refusal counts, gauges and pressure
    * - ``top_model``
      - The whole block, frame by frame: the outcome of each frame (reason, flow, direction), the
        expected streams, events and counters
@@ -158,6 +162,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``unit/mem/test_mem.py::test_mem``
      - first_cycle_after_reset, priority_order, starvation_guard_writes,
        starvation_guard_reads, read_after_write, random_traffic_with_reset, throughput
+   * - cro_buf
+     - ``tb_cro_buf``
+     - ``unit/buf/test_buf.py::test_buf``, ``::test_buf_small`` (proof configuration)
+     - first_cycle_and_bump, exhaust_and_recover, quota_refusals, random_traffic,
+       sustained_rate, alternating_without_thrash, pressure_hysteresis, reset_mid_traffic
    * - cro_emit
      - ``tb_cro_emit``
      - ``unit/emit/test_emit.py::test_emit``
@@ -318,6 +327,18 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
    * - cro_emit_cache_chk
      - a_fill_expected, a_update_pinned, a_one_claim_read, a_victim_read_alone,
        a_fill_not_delayed, a_no_read_without_use, a_slot_room
+   * - cro_buf_chk
+     - a_init_once, a_blocks_balance, a_nodes_balance, a_arrays_balance, a_stack_rd_stable,
+       a_stack_wr_stable
+   * - cro_buf_reserve_chk
+     - m_block_pop_granted, m_node_pop_granted, m_array_pop_granted, m_reserve_stable,
+       m_reserve_size, a_ready_closed, a_grant_answer, a_decide_held, a_quota_first,
+       a_one_decision, a_blocks_bound, a_nodes_bound, a_arrays_bound, a_pressure_rise,
+       a_pressure_fall, a_event_refusal, a_stat_refusal
+   * - cro_buf_stage_chk
+     - a_pop_staged, a_push_owed, a_push_room, a_held_bound, a_one_push, a_alloc_taken
+   * - cro_buf_free_chk
+     - a_ready_closed, m_free_stable, m_free_kind, a_block_open, a_node_open, a_array_open
    * - cro_csr_chk
      - a_quiet_in_reset, a_b_stable, a_r_stable, a_aw_stable, a_w_stable, a_ar_stable,
        a_aw_one, a_w_one, a_ar_one, a_b_after_aw_w, a_r_after_ar, a_resp_known,

@@ -467,6 +467,10 @@ interface cro_buf_if;
   logic                              reserve_array;
   logic                              reserve_quota;
   logic       [       BLOCK_PTR_W:0] reserve_dir_blocks;
+  flow_id_t                          reserve_flow_id;
+  logic                              reserve_dir;
+  seq_t                              reserve_seq;
+  frame_len_t                        reserve_length;
   logic                              grant_valid;
   reserve_e                          grant;
   logic                              block_pop;
@@ -485,6 +489,10 @@ interface cro_buf_if;
       output reserve_array,
       output reserve_quota,
       output reserve_dir_blocks,
+      output reserve_flow_id,
+      output reserve_dir,
+      output reserve_seq,
+      output reserve_length,
       input grant_valid,
       input grant,
       output block_pop,
@@ -504,6 +512,10 @@ interface cro_buf_if;
       input reserve_array,
       input reserve_quota,
       input reserve_dir_blocks,
+      input reserve_flow_id,
+      input reserve_dir,
+      input reserve_seq,
+      input reserve_length,
       output grant_valid,
       output grant,
       input block_pop,

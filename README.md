@@ -40,7 +40,8 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | DRAM access: two AXI4 ports, per-block read-after-write order, write coalescing, 128 reads in flight (cro_mem) | built, unit tests |
 | Scanner lanes: cut-through delivery, context mode with open-burst continuation and side queues, replay mode, context slots behind a 256-entry cache (cro_emit) | built, unit and top-level tests |
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
-| Out-of-order buffering, segment arrays, block pool, drains (cro_seg, cro_buf) | not built |
+| Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built, unit tests; not yet connected at the top level |
+| Out-of-order buffering, segment arrays, drains (cro_seg) | not built |
 | IP fragment reassembly (cro_frag) | not built; fragments pass through with `REASON_FRAGMENT` |
 | Aging sweep and pressure flush (cro_age) | only the time base is built |
 
@@ -78,8 +79,10 @@ with seed 12345. The top-level testbench writes its figures to `build/results/`.
 | The same with the context slot missing | reported only | 159 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.508 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | Line rate at 5% and 10% out of order | no backpressure | not measured, cro_seg is not built | |
-| Allocated block bytes holding payload | at least 80% | not measured, cro_buf is not built | |
+| Allocated block bytes holding payload | at least 80% | not measured, cro_seg is not built | |
 | On-chip SRAM by `make synth` | at most 6 Mbit | not measured, `make synth` is not set up | |
+| Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
+| Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
 | Ingress stall cycles for back-to-back 65-byte frames on one port | 0 | 0 | `dv/tests/unit/parse/test_parse.py::test_parse` (line_rate_test) |
@@ -95,7 +98,7 @@ an unexpected pass.
 
 | Issue | Reason |
 |---|---|
-| Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg and cro_buf are not built |
+| Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg is not built and cro_buf is not connected at the top level |
 | Fragments are passed through and never reassembled, and the parser does not yet store fragment payload (`test_fragment_delivery`) | cro_frag is not built |
 | No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | only the time base of cro_age is built |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
@@ -105,6 +108,8 @@ an unexpected pass.
 | A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
+| A reservation is granted only once every reserved pointer is staged for its client, so a 39-block store that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be present in every cycle it is popped; cro_seg sees the delay only on an isolated large store |
+| cro_buf's four refusal counts have no statistics counter in the register map | not yet assigned |
 | Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
 | `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
