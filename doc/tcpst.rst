@@ -171,22 +171,35 @@ When ``d.ts_enabled`` is set and the packet carries a timestamp, a TSval that is
 or partly old sets ``d.ts_recent`` to its TSval. A direction that was opened or picked up by this
 packet has just copied the TSval and never fails.
 
+Lane binding
+~~~~~~~~~~~~
+
+A direction is bound to a lane by the first packet with payload (L > 0) that reaches the
+sequence class, whatever class it gets: in order, partly old, old, future, outside the window or
+dropped by PAWS. ``d.lane`` becomes the port of arrival (``desc.port``) and ``d.lane_valid`` is
+set, and the binding holds for the life of the flow. Packets refused before the class (lookup,
+expiry, reset or closed flow, handshake refusal, a direction without state, and every RST) bind
+nothing, and neither do packets without payload.
+
 Payload action
 ~~~~~~~~~~~~~~
 
-In-order and partly old payload binds the direction to a lane when it has none: ``d.lane``
-becomes the port of arrival (``desc.port``) and ``d.lane_valid`` is set. The payload is cut
-through (``ACTION_CUT``) when the direction has no segment array (``d.seg_valid`` clear) and the
-packet arrived on the lane's port. The stage then moves ``d.next_seq`` to s + L + F. Otherwise
-the payload is stored (``ACTION_STORE``, ``SEG_DATA``), and ``d.next_seq`` is left for cro_seg,
-whose result carries the new in-order point into the write-back.
+In-order and partly old payload is cut through (``ACTION_CUT``) when the direction has no segment
+array (``d.seg_valid`` clear) and the packet arrived on the lane's port. The stage then moves
+``d.next_seq`` to s + L + F. Otherwise the payload is stored (``ACTION_STORE``, ``SEG_DATA``), and
+``d.next_seq`` is left for cro_seg, whose result carries the new in-order point into the
+write-back.
 
-Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``) and does not bind a lane. A FIN
-on future payload sets ``d.fin_seen``.
+Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``). A FIN on future payload sets
+``d.fin_seen``.
 
 A FIN that is cut through reaches its direction's in-order point. The direction enters
 ``TCP_CLOSED`` and ``end_of_stream`` is set. A FIN without payload at s = n is in order, so it is
-cut through with length 0.
+cut through with length 0 when the direction has a lane. A direction without a lane has never
+carried payload and has no bursts, so its in-order FIN without payload gets action none and no
+``end_of_stream``, while ``d.next_seq`` moves past the FIN and the direction enters
+``TCP_CLOSED`` as for a cut. When such a direction holds a segment array the FIN is stored
+instead.
 
 Last seen
 ~~~~~~~~~
@@ -357,8 +370,12 @@ the result.
    * - ``a_wscale_dir0``, ``a_wscale_dir1``
      - A scale written by the stage is at most 14, or unknown in a picked-up flow
    * - ``a_cut_advance``, ``a_cut_from_next_seq``, ``a_next_seq_held``, ``a_peer_next_seq_held``
-     - ``next_seq`` moves only on a cut, from the first kept byte by the kept bytes plus an
-       in-order FIN, and the peer's ``next_seq`` never moves
+     - ``next_seq`` moves only on a cut or a FIN without a lane, from the first kept byte by the
+       kept bytes plus an in-order FIN, and the peer's ``next_seq`` never moves
+   * - ``a_payload_binds_lane``, ``a_lane_kept``, ``a_action_has_lane``, ``a_lane_less_fin``
+     - A classed packet with payload leaves its direction bound, a bound lane never changes, a
+       cut goes to the bound lane, and a FIN without a lane closes its direction by one sequence
+       number without a burst
    * - ``a_kept_bytes``, ``a_nothing_kept``, ``a_rejected_not_kept``
      - ``trim`` + ``length`` is the payload length for a kept packet, and a refused packet keeps
        nothing

@@ -31,6 +31,11 @@ module cro_tcpst_chk
   seq_t                     send_new_next;
   seq_t                     recv_old_next;
   seq_t                     recv_new_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  dir_state_t               send_old;
+  dir_state_t               send_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     lane_less_fin;
 
   // request delayed by the pipeline depth
   always_ff @(posedge clk) begin
@@ -56,12 +61,16 @@ module cro_tcpst_chk
       !out_data.delete_flow;
   always_comb begin
     if (out_data.dir) begin
+      send_old       = in_seen.record.fields.dir1;
+      send_new       = out_data.record.fields.dir1;
       send_old_state = in_seen.record.fields.dir1.state;
       send_old_next  = in_seen.record.fields.dir1.next_seq;
       send_new_next  = out_data.record.fields.dir1.next_seq;
       recv_old_next  = in_seen.record.fields.dir0.next_seq;
       recv_new_next  = out_data.record.fields.dir0.next_seq;
     end else begin
+      send_old       = in_seen.record.fields.dir0;
+      send_new       = out_data.record.fields.dir0;
       send_old_state = in_seen.record.fields.dir0.state;
       send_old_next  = in_seen.record.fields.dir0.next_seq;
       send_new_next  = out_data.record.fields.dir0.next_seq;
@@ -69,6 +78,11 @@ module cro_tcpst_chk
       recv_new_next  = out_data.record.fields.dir1.next_seq;
     end
   end
+
+  // an in-order fin that closed a direction without a lane, so without a burst
+  assign lane_less_fin = kept_record && out_data.action == ACTION_NONE &&
+      out_data.pkt_class == CLASS_IN_ORDER && out_data.reason == REASON_NONE && !out_data.abort &&
+      !send_new.lane_valid && send_old_state != TCP_NONE;
 
   // fixed latency, one result per request
   a_valid_in_reset :
@@ -117,8 +131,8 @@ module cro_tcpst_chk
       |-> out_data.seq == send_old_next);
   a_next_seq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && kept_record && out_data.action != ACTION_CUT && send_old_state != TCP_NONE
-      |-> send_new_next == send_old_next);
+      out_valid && kept_record && out_data.action != ACTION_CUT && send_old_state != TCP_NONE &&
+      !lane_less_fin |-> send_new_next == send_old_next);
   a_peer_next_seq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && kept_record |-> recv_new_next == recv_old_next);
@@ -149,6 +163,26 @@ module cro_tcpst_chk
   a_end_of_stream_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.end_of_stream |-> out_data.action == ACTION_CUT);
+
+  // lanes: payload binds one, a bound lane never moves, and only a bound lane gets data
+  a_payload_binds_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && kept_record && out_data.reason inside {REASON_NONE, REASON_OLD_DATA,
+      REASON_OUT_OF_WINDOW, REASON_PAWS} && !out_data.req.desc.flags.rst &&
+      out_data.req.desc.payload_len != '0 |-> send_new.lane_valid);
+  a_lane_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && kept_record && send_old.lane_valid
+      |-> send_new.lane_valid && send_new.lane == send_old.lane);
+  a_action_has_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && packet && out_data.action == ACTION_CUT
+      |-> send_new.lane_valid && out_data.lane == send_new.lane);
+  a_lane_less_fin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && lane_less_fin
+      |-> out_data.req.desc.flags.fin && out_data.req.desc.payload_len == '0 &&
+          send_new.state == TCP_CLOSED && send_new_next == send_old_next + SEQ_W'(1));
   a_abort_on_valid_rst :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.abort

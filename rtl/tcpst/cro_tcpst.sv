@@ -93,6 +93,7 @@ module cro_tcpst (
     logic         window_update;
     logic         ts_update;
     logic         refresh;
+    logic         classed;
     class_e       pkt_class;
     reason_e      reason;
     logic         event_valid;
@@ -297,6 +298,7 @@ module cro_tcpst (
     s3_next.window_update = 1'b0;
     s3_next.ts_update     = 1'b0;
     s3_next.refresh       = 1'b0;
+    s3_next.classed       = 1'b0;
     s3_next.pkt_class     = CLASS_CONTROL;
     s3_next.reason        = REASON_NONE;
     s3_next.event_valid   = 1'b0;
@@ -407,6 +409,7 @@ module cro_tcpst (
 
     // sequence class and paws
     accepted = has_record && !syn_reject && !none_reject && !rst_seen;
+    s3_next.classed = accepted;
     if (accepted) begin
       if (s2.no_data) begin
         s3_next.pkt_class = CLASS_CONTROL;
@@ -459,6 +462,7 @@ module cro_tcpst (
     logic         old_segments;
     logic         data_class;
     logic         cut;
+    logic         quiet_fin;
 
     desc                  = s3.req.desc;
     fields                = s3.record.fields;
@@ -544,21 +548,27 @@ module cro_tcpst (
       send.ts_recent = desc.ts_value;
     end
 
-    // payload action
-    data_class = s3.pkt_class inside {CLASS_IN_ORDER, CLASS_PARTLY_OLD};
-    if (data_class && !send.lane_valid) begin
+    // lane binding by the first classed packet with payload, whatever its class
+    if (s3.classed && desc.payload_len != '0 && !send.lane_valid) begin
       send.lane       = desc.port;
       send.lane_valid = 1'b1;
     end
-    cut = data_class && !send.seg_valid && desc.port == send.lane;
-    if (cut) begin
-      s4_next.action = ACTION_CUT;
-      send.next_seq  = s3.end_seq;
+
+    // payload action, where a direction still without a lane can only be at an in-order fin
+    // with no payload, which closes it without an end-of-stream notice because it has no burst
+    data_class = s3.pkt_class inside {CLASS_IN_ORDER, CLASS_PARTLY_OLD};
+    cut = data_class && send.lane_valid && !send.seg_valid && desc.port == send.lane;
+    quiet_fin = data_class && !send.lane_valid && !send.seg_valid;
+    if (cut || quiet_fin) begin
+      send.next_seq = s3.end_seq;
       if (desc.flags.fin) begin
-        send.state            = TCP_CLOSED;
-        s4_next.end_of_stream = 1'b1;
+        send.state = TCP_CLOSED;
       end
-    end else if (data_class || s3.pkt_class == CLASS_FUTURE) begin
+    end
+    if (cut) begin
+      s4_next.action        = ACTION_CUT;
+      s4_next.end_of_stream = desc.flags.fin;
+    end else if ((data_class && !quiet_fin) || s3.pkt_class == CLASS_FUTURE) begin
       s4_next.action = ACTION_STORE;
       s4_next.seg_op = SEG_DATA;
     end

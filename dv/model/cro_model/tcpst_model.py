@@ -346,21 +346,23 @@ def packet_request(tcpst_in, cfg):
         expected.set(reason=L.REASON_PAWS)
         expected.event(L.EVENT_PAWS, fields)
 
-    # payload action
+    # the first classed packet with payload binds the lane, whatever its class
     kept = length - trim
     port = desc["port"]
+    if length and not d["lane_valid"]:
+        d["lane"] = port
+        d["lane_valid"] = 1
+
+    # payload action; a direction without a lane that reaches its fin has no burst to end
     if pkt_class in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD):
-        if not d["lane_valid"]:
-            d["lane"] = port
-            d["lane_valid"] = 1
-        if d["seg_valid"] or port != d["lane"]:
+        if d["seg_valid"] or (d["lane_valid"] and port != d["lane"]):
             expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
         else:
-            expected.set(action=L.ACTION_CUT)
             d["next_seq"] = (d["next_seq"] + kept + fin) & MASK32
             if fin:
                 d["state"] = L.TCP_CLOSED
-                expected.set(end_of_stream=1)
+            if d["lane_valid"]:
+                expected.set(action=L.ACTION_CUT, end_of_stream=fin)
     elif pkt_class == L.CLASS_FUTURE:
         expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
         if fin:

@@ -2,7 +2,7 @@ import copy
 import random
 
 from cro_model import layout as L
-from cro_model.tcpst_model import MASK24, MASK32, fresh_record, tcpst
+from cro_model.tcpst_model import MASK24, MASK32, PACKET_SOURCES, fresh_record, tcpst
 
 FLAG_BITS = {"F": "fin", "S": "syn", "R": "rst", "P": "psh", "A": "ack", "U": "urg"}
 
@@ -277,13 +277,17 @@ def fin_handling():
     assert record_dir(conn.flow, 0)["next_seq"] == (conn.next[0] + 51) & MASK32
     conn.next[0] = (conn.next[0] + 51) & MASK32
 
-    # fin retransmit is old, fin-only in order closes the other side
+    # fin retransmit is old, and a fin-only from the side that never sent payload closes it
+    # without an end-of-stream notice
     result = conn.send(0, "FA", offset=-1)
     assert result.out["pkt_class"] == L.CLASS_OLD
     result = conn.send(1, "FA")
-    assert result.out["pkt_class"] == L.CLASS_IN_ORDER and result.out["end_of_stream"] == 1
-    assert result.out["length"] == 0
+    assert result.out["pkt_class"] == L.CLASS_IN_ORDER and result.out["reason"] == L.REASON_NONE
+    assert result.out["action"] == L.ACTION_NONE and result.out["end_of_stream"] == 0
+    assert result.out["length"] == 0 and result.write_back == 1
     assert record_dir(conn.flow, 1)["state"] == L.TCP_CLOSED
+    assert record_dir(conn.flow, 1)["lane_valid"] == 0
+    assert record_dir(conn.flow, 1)["next_seq"] == (conn.next[1] + 1) & MASK32
 
     # a closed flow refuses data and takes a new syn
     result = conn.send(1, "PA", offset=1, length=10)
@@ -291,6 +295,26 @@ def fin_handling():
     result = stream.send(conn.flow, 1, "S", seq=123456)
     assert result.out["delete_flow"] == 1 and result.out["recreate"] == 1
     assert conn.flow.fields()["initiator"] == conn.flow.client_dir ^ 1
+
+    # fin-only on a side with a lane, on its lane's port and on the other one
+    for port in (1, 0):
+        third = open_connection(stream, client_isn=0x1000 * port)
+        third.data(1, 20, port=1)
+        result = third.send(1, "FA", port=port)
+        if port == 1:
+            assert result.out["action"] == L.ACTION_CUT and result.out["end_of_stream"] == 1
+            assert result.out["lane"] == 1 and result.out["length"] == 0
+            assert record_dir(third.flow, 1)["state"] == L.TCP_CLOSED
+        else:
+            assert result.out["action"] == L.ACTION_STORE and result.out["end_of_stream"] == 0
+            assert record_dir(third.flow, 1)["state"] == L.TCP_OPEN
+
+    # a lane-less fin-only while a segment array is held goes to cro_seg
+    fourth = open_connection(stream)
+    record_dir(fourth.flow, 0)["seg_valid"] = 1
+    result = fourth.send(0, "FA")
+    assert result.out["action"] == L.ACTION_STORE and result.out["seg_op"] == L.SEG_DATA
+    assert record_dir(fourth.flow, 0)["state"] == L.TCP_OPEN
 
     # fin carried on data whose bytes are all old
     other = open_connection(stream, client_isn=0xFFFFFF00)
@@ -473,12 +497,32 @@ def lane_binding():
     result = conn.data(1, 100, port=0)
     assert result.out["action"] == L.ACTION_CUT and result.out["lane"] == 0
 
-    # future data does not bind a lane
+    # future data binds the lane, so later in-order data on the other port is stored
     conn = open_connection(stream)
     result = conn.data(0, 100, offset=100, port=1, advance_counter=False)
-    assert record_dir(conn.flow, 0)["lane_valid"] == 0
+    assert result.out["action"] == L.ACTION_STORE and result.out["lane"] == 1
+    assert record_dir(conn.flow, 0)["lane_valid"] == 1 and record_dir(conn.flow, 0)["lane"] == 1
     result = conn.data(0, 100, port=0)
-    assert result.out["lane"] == 0 and result.out["action"] == L.ACTION_CUT
+    assert result.out["lane"] == 1 and result.out["action"] == L.ACTION_STORE
+
+    # old and out-of-window payload bind as well, a pure ack or a refused packet does not
+    for port in (0, 1):
+        conn = open_connection(stream)
+        result = conn.send(1, "A", port=port ^ 1)
+        result = conn.send(1, "PA", offset=1, length=10, port=port ^ 1, lookup=L.LOOKUP_ABSENT)
+        assert record_dir(conn.flow, 1)["lane_valid"] == 0
+        result = conn.data(1, 30, offset=-40, port=port, advance_counter=False)
+        assert result.out["pkt_class"] == L.CLASS_OLD and result.out["action"] == L.ACTION_NONE
+        assert record_dir(conn.flow, 1)["lane_valid"] == 1
+        assert record_dir(conn.flow, 1)["lane"] == port and result.write_back == 1
+        result = conn.data(0, 50, offset=5000, port=port, advance_counter=False)
+        assert result.out["pkt_class"] == L.CLASS_OUTSIDE
+        assert record_dir(conn.flow, 0)["lane_valid"] == 1
+        assert record_dir(conn.flow, 0)["lane"] == port
+        result = conn.data(0, 50, port=port ^ 1)
+        assert result.out["action"] == L.ACTION_STORE and result.out["lane"] == port
+        result = conn.send(1, "FA", port=port)
+        assert result.out["action"] == L.ACTION_CUT and result.out["end_of_stream"] == 1
 
     # source frag binds like a port
     result = conn.data(0, 100, port=1, source=L.SOURCE_FRAG, advance_counter=False)
@@ -634,12 +678,13 @@ def paws_precedence():
     result = conn.send(0, "A", timestamp=10, window=5555)
     assert dropped(result) and client()["window"] == 5555
 
-    # a future fin and a first payload, neither taking effect
+    # a future fin that takes no effect, and a first payload that binds only the lane
     result = conn.send(0, "FPA", offset=200, length=50, timestamp=11)
     assert dropped(result) and client()["fin_seen"] == 0
     other = open_connection(stream, ts=True)
     result = other.data(0, 100, port=1, timestamp=50, advance_counter=False)
-    assert dropped(result) and record_dir(other.flow, 0)["lane_valid"] == 0
+    assert dropped(result) and record_dir(other.flow, 0)["lane_valid"] == 1
+    assert record_dir(other.flow, 0)["lane"] == 1
 
     # a rst is judged by its sequence number only
     result = conn.send(0, "R", offset=10, timestamp=1)
@@ -660,6 +705,31 @@ def paws_precedence():
 SCENARIOS = [handshake_variants, data_classes, fin_handling, rst_handling, expiry_classes, paws,
              midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes,
              records_without_flow, paws_precedence]
+
+
+# steps of a stream that exercise the lane rules: a fin closing a direction without a lane,
+# and a lane bound by a packet that is neither in order nor partly old
+def lane_rule_counts(stream):
+    quiet_fins = 0
+    other_binds = 0
+    for step in stream.steps:
+        out = step.expected.out
+        desc = step.tcpst_in["req"]["desc"]
+        if step.expected.ambiguous or step.tcpst_in["req"]["source"] not in PACKET_SOURCES:
+            continue
+        if (desc["flags"]["fin"] and out["pkt_class"] == L.CLASS_IN_ORDER
+                and out["action"] == L.ACTION_NONE and out["reason"] == L.REASON_NONE
+                and not out["abort"]):
+            quiet_fins += 1
+        if "record" in step.expected.free or out["pkt_class"] in (L.CLASS_IN_ORDER,
+                                                                  L.CLASS_PARTLY_OLD):
+            continue
+        index = out["dir"]
+        before = step.tcpst_in["record"]["fields"][f"dir{index}"]["lane_valid"]
+        after = out["record"]["fields"][f"dir{index}"]["lane_valid"]
+        if after and not before and not out["recreate"]:
+            other_binds += 1
+    return quiet_fins, other_binds
 
 
 # random request stream over a few connections

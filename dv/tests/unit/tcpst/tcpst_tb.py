@@ -178,6 +178,11 @@ async def reset_in_traffic(dut):
 @cocotb.test()
 async def random_stream(dut):
     bench = await start(dut, "random")
-    await bench.run(tcpst_cases.random_stream(6000, seed=31).steps, gap_rate=0.05)
+    stream = tcpst_cases.random_stream(6000, seed=31)
+    quiet_fins, other_binds = tcpst_cases.lane_rule_counts(stream)
+    dut._log.info("lane-less fins %d, lanes bound outside in-order data %d", quiet_fins,
+                  other_binds)
+    assert quiet_fins > 0 and other_binds > 0
+    await bench.run(stream.steps, gap_rate=0.05)
     assert bench.checked > 5000
     bench.finish()

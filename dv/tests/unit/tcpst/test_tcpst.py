@@ -28,6 +28,8 @@ def test_model_random_stream():
     stream = cases().random_stream(3000, seed=5)
     ambiguous = sum(1 for step in stream.steps if step.expected.ambiguous)
     assert ambiguous < len(stream.steps) // 10
+    quiet_fins, other_binds = cases().lane_rule_counts(stream)
+    assert quiet_fins > 0 and other_binds > 0
 
 
 def test_tcpst():
