@@ -713,7 +713,7 @@ Counter i has its low word at 0x1000 + 8i and its high word at 0x1004 + 8i. A re
 returns bits 31:0 and copies bits 63:32 of the same counter into one shadow register. A read of any
 high word returns the shadow register, so software reads the low word first. A read includes
 the increments presented up to two cycles before the cycle in which the read is performed. Counters
-wrap at 2^64 and are cleared only by reset. Indices 18 to 31 and 55 to 63 are unmapped. The gauges
+wrap at 2^64 and are cleared only by reset. Indices 19 to 31 and 55 to 63 are unmapped. The gauges
 (marked G) read a current level instead of a count, and a read of a gauge's low word loads zero
 into the shadow register.
 
@@ -724,7 +724,7 @@ into the shadow register.
    * - Index
      - Name
      - Counts
-   * - 0 to 17
+   * - 0 to 18
      - STAT_REASON_<reason>
      - Frames leaving on either pass-through port with that reason code (index equals the code),
        oversize frames under ``REASON_OVERSIZE``, and reassembled datagrams by the reason the lookup
@@ -856,10 +856,16 @@ frame that passes every check is a TCP segment and enters the lookup, unless it 
    whose length is below 2 or runs past the header is ``REASON_MALFORMED``. The whole header
    chain, TCP options included, must end within the first 256 bytes of the frame (the parse
    window), and a chain that runs past it is ``REASON_MALFORMED``.
-10. The TCP checksum over the pseudo-header and segment (``REASON_TCP_CHECKSUM``). The
-    pseudo-header always takes the destination address of the IPv6 fixed header, also when a
-    routing header still has segments left, so such a packet checksummed over its final
-    destination is refused with ``REASON_TCP_CHECKSUM``.
+10. An IPv6 routing header with segments left whose final destination is unknown
+    (``REASON_SEGMENTS_LEFT``). The final destination is known for type 0 and for the segment
+    routing header (type 4) when the header holds at least one address, and unknown for every
+    other type. When a chain holds more than one routing header, the last one decides.
+11. The TCP checksum over the pseudo-header and segment (``REASON_TCP_CHECKSUM``). When a routing
+    header has segments left, the pseudo-header takes its final destination (RFC 8200, section
+    8.1). That is the last complete address of a type 0 header, taken from the header length
+    (byte 16n - 8 of the header for a header length of 2n or 2n + 1), and Segment List[0] of a
+    segment routing header (byte 8, RFC 8754). Otherwise it takes the destination address of
+    the fixed header.
 
 The payload is the bytes between the end of the TCP header and the end of the IP packet, so
 Ethernet padding is never payload. The parser reads the window-scale option (kind 3) and the
@@ -868,7 +874,7 @@ timestamp option (kind 8). A window scale above 14 is taken as 14.
 Reason codes
 ~~~~~~~~~~~~
 
-Codes 1 to 7 and 12 are decided by the parser and the frame does not enter the lookup. Every other
+Codes 1 to 7, 12 and 18 are decided by the parser and the frame does not enter the lookup. Every other
 code is decided by the lookup.
 
 .. list-table::
@@ -960,6 +966,11 @@ code is decided by the lookup.
      - 1
      - An in-window RST whose sequence number is not exactly the next expected one. Nothing
        changes.
+   * - 18
+     - REASON_SEGMENTS_LEFT
+     - 0
+     - An IPv6 routing header of a type other than 0 and 4, or without an address, has segments
+       left, so the final destination for the TCP checksum is unknown
 
 A packet that qualifies for several lookup codes gets the first one that applies in this order:
 TABLE_FULL, NO_FLOW (unknown key), FLOW_RESET, NO_FLOW (direction without state), RST_INEXACT or
@@ -1162,7 +1173,7 @@ Ordering
 The following orders hold at the ports. Every order not listed is free.
 
 * Pass-through keeps the arrival order of the frames of each port that the parser decides (codes
-  1 to 7), and the arrival order of the frames of each port that enter the lookup and have the same
+  1 to 7 and 18), and the arrival order of the frames of each port that enter the lookup and have the same
   flow key. Frames of different flow keys, and frames of one key that were decided by the parser
   and by the lookup, may leave in another order.
 * Packets of one flow that arrive on one port are processed in arrival order. Packets of one flow

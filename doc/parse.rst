@@ -57,7 +57,7 @@ Ports
    * - ``stat``
      - ``cro_stat_if.source``
      - Counter increments. The interface must be instantiated with ``COUNT`` equal to
-       ``cro_parse_pkg::STAT_COUNT`` (21).
+       ``cro_parse_pkg::STAT_COUNT`` (22).
 
 The testbench harness ``tb_cro_parse`` exposes the same signals as flat ports
 (``s_rx_*``, ``m_pt_*``, ``desc``, ``reread_*``, ``frag_*``, ``verdict*``, ``cut_*``,
@@ -118,6 +118,8 @@ descriptor goes to the lookup pipeline.
 #. The TCP header (``REASON_MALFORMED``): the data offset must be at least 5, the header and its
    options must end within the IP packet and within the first 256 bytes of the frame, and every
    option must be well formed.
+#. A routing header with segments left must be of a type whose final destination is known
+   (``REASON_SEGMENTS_LEFT``), see `Routing headers`_.
 #. The TCP checksum over the pseudo-header and the segment must fold to 0xFFFF
    (``REASON_TCP_CHECKSUM``). The pseudo-header holds the source and destination addresses, the
    protocol 6 and the segment length (16 bits for IPv4, 32 bits for IPv6). A stored checksum of
@@ -150,6 +152,31 @@ headers after eight is ``REASON_UNSUPPORTED``. A fragment header with a nonzero 
 walk, because the bytes behind it are not headers, and its next-header field is the protocol. A
 fragment header with offset 0 lets the walk continue. When a chain holds more than one fragment
 header, the last one walked gives the fragment fields.
+
+Routing headers
+~~~~~~~~~~~~~~~
+
+The walk keeps the routing type, the segments-left field and the header length of the last
+routing header it passes. When segments left is zero, the pseudo-header takes the fixed header's
+destination. Otherwise it takes the final destination, which is read from the header as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Routing type
+     - Final destination with segments left
+   * - 0
+     - The last complete address, at byte 16n - 8 of the header for a header length of 2n or
+       2n + 1
+   * - 4 (segment routing)
+     - Segment List[0], at byte 8 of the header
+   * - Any other, or type 0 or 4 with a header length below 2
+     - Unknown. The frame gets ``REASON_SEGMENTS_LEFT`` unless an earlier check decided it.
+
+The address position is computed during the walk in 8-byte units, and the extract stage reads
+the address out of the header window with its own shifter beside the TCP header shifter. The
+flow key and the policy lookup keep the fixed header's destination address.
 
 TCP options
 ~~~~~~~~~~~
@@ -387,7 +414,7 @@ Each index of ``stat.inc`` pulses for one cycle per event, with the amount in th
    * - 2
      - Cycles with ``rx.tvalid`` high and ``rx.tready`` low, amount 1
    * - 3 + r
-     - Frames given reason r by the parser (r from 1 to 17, only the parser's codes occur), amount
+     - Frames given reason r by the parser (r from 1 to 18, only the parser's codes occur), amount
        1. Index 3 is unused.
 
 Reset and configuration

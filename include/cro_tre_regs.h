@@ -253,7 +253,8 @@ enum cro_tre_reason {
   CRO_TRE_REASON_OLD_DATA = 14,
   CRO_TRE_REASON_NO_BUFFER = 15,
   CRO_TRE_REASON_OTHER_LANE = 16,
-  CRO_TRE_REASON_RST_INEXACT = 17
+  CRO_TRE_REASON_RST_INEXACT = 17,
+  CRO_TRE_REASON_SEGMENTS_LEFT = 18
 };
 
 /* statistics, reading the low word latches the high word */

@@ -124,6 +124,8 @@ module cro_parse_build
       reason = REASON_NON_TCP;
     end else if (c1_ctx.tcp_bad || c1_opt.bad) begin
       reason = REASON_MALFORMED;
+    end else if (c1_ctx.route_unknown) begin
+      reason = REASON_SEGMENTS_LEFT;
     end else if (!c1_tcp_sum_ok) begin
       reason = REASON_TCP_CHECKSUM;
     end

@@ -113,6 +113,9 @@ module cro_parse_hdr
       s2_table[u].length <= l3w[IPV6_HDR_BYTES+8*u+1];
       s2_table[u].offset_nonzero <= {l3w[IPV6_HDR_BYTES+8*u+2], l3w[IPV6_HDR_BYTES+8*u+3][7:3]} != '0;
       s2_table[u].more <= l3w[IPV6_HDR_BYTES+8*u+3][0];
+      s2_table[u].route_type0 <= l3w[IPV6_HDR_BYTES+8*u+2] == ROUTE_TYPE0;
+      s2_table[u].route_segment <= l3w[IPV6_HDR_BYTES+8*u+2] == ROUTE_SEGMENT;
+      s2_table[u].segments_left <= l3w[IPV6_HDR_BYTES+8*u+3] != '0;
       s2_table[u].in_window <= l3_start + POS_W'(unsigned'(IPV6_HDR_BYTES + 8 * u + 8)) <= HDR_BYTES[POS_W-1:0];
     end
   end
@@ -127,9 +130,13 @@ module cro_parse_hdr
     walk_t n;
     ext_unit_t e;
     logic [8:0] reach;
+    unit_t last_address;
     n = w;
     e = table_in[w.unit];
     reach = 9'(w.unit) + 9'(e.length) + 9'd1;
+
+    // a header that reaches past unit 31 fails the window check, so the address unit can wrap
+    last_address = w.unit + {e.length[UNIT_W-1:1], 1'b0} - 1'b1;
     if (!w.done) begin
       if (!is_ext(w.next_header, w.hbh_allowed)) begin
         n.done = 1'b1;
@@ -149,6 +156,13 @@ module cro_parse_hdr
           n.done = e.offset_nonzero;
         end else begin
           n.unit = (reach > 9'(UNIT_BEYOND)) ? UNIT_BEYOND : UNIT_W'(reach);
+        end
+
+        // final destination of a routing header, the last of the chain counting
+        if (w.next_header == NH_ROUTING) begin
+          n.route_pending = e.segments_left;
+          n.route_final = (e.route_type0 || e.route_segment) && e.length >= 8'd2;
+          n.route_addr_unit = e.route_segment ? w.unit + 1'b1 : last_address;
         end
       end
     end
@@ -217,6 +231,9 @@ module cro_parse_hdr
   logic tcp_bad;
   logic [15:0] tcp_len;
   logic [7:0] final_nh;
+  pos_t route_pos;
+  logic [127:0] route_bytes;
+  logic use_route_dst;
 
   assign walk = w2_state;
   assign x_buf = w2_buf;
@@ -230,6 +247,11 @@ module cro_parse_hdr
   assign shifted = HDR_W'(x_buf) >> {l4_start, 3'b000};
   assign frag_pos = w2_info.l3_start + IPV6_HDR_BYTES[POS_W-1:0] + {1'b0, walk.frag_unit, 3'b000};
   assign frag_unit = 64'(HDR_W'(x_buf) >> {frag_pos, 3'b000});
+
+  // routing header address that replaces the destination in the pseudo-header
+  assign route_pos = w2_info.l3_start + IPV6_HDR_BYTES[POS_W-1:0] + {1'b0, walk.route_addr_unit, 3'b000};
+  assign route_bytes = 128'(HDR_W'(x_buf) >> {route_pos, 3'b000});
+  assign use_route_dst = is_v6 && walk.route_pending && walk.route_final;
 
   always_comb begin
     for (int i = 0; i < TCP_BYTES; i++) begin
@@ -290,6 +312,7 @@ module cro_parse_hdr
     end
     out_ctx.l4_start <= l4_start;
     out_ctx.tcp_bad <= tcp_bad;
+    out_ctx.route_unknown <= is_v6 && walk.route_pending && !walk.route_final;
     out_ctx.data_offset <= data_offset;
     out_ctx.src_port <= be16(tcp[0], tcp[1]);
     out_ctx.dst_port <= be16(tcp[2], tcp[3]);
@@ -310,7 +333,7 @@ module cro_parse_hdr
     if (is_v6) begin
       for (int i = 0; i < 16; i++) begin
         out_pseudo[i] <= w2_info.src[8*(15-i)+:8];
-        out_pseudo[16+i] <= w2_info.dst[8*(15-i)+:8];
+        out_pseudo[16+i] <= use_route_dst ? route_bytes[8*i+:8] : w2_info.dst[8*(15-i)+:8];
       end
     end else begin
       for (int i = 0; i < 4; i++) begin

@@ -28,6 +28,8 @@ package cro_parse_pkg;
   localparam int VLAN_BYTES = 4;
   localparam int IPV6_HDR_BYTES = 40;
   localparam int TCP_MIN_BYTES = 20;
+  localparam logic [7:0] ROUTE_TYPE0 = 8'd0;
+  localparam logic [7:0] ROUTE_SEGMENT = 8'd4;
 
   // ipv6 extension header walk, in 8-byte units behind the fixed header
   localparam int EXT_UNITS = 25;
@@ -45,6 +47,9 @@ package cro_parse_pkg;
     logic       offset_nonzero;
     logic       more;
     logic       in_window;
+    logic       route_type0;
+    logic       route_segment;
+    logic       segments_left;
   } ext_unit_t;
 
   typedef ext_unit_t [UNIT_SLOTS-1:0] ext_table_t;
@@ -60,6 +65,9 @@ package cro_parse_pkg;
     unit_t      frag_unit;
     logic       frag_nonzero;
     logic       frag_more;
+    logic       route_pending;
+    logic       route_final;
+    unit_t      route_addr_unit;
   } walk_t;
 
   typedef enum logic [1:0] {
@@ -133,6 +141,7 @@ package cro_parse_pkg;
     logic        more;
     pos_t        l4_start;
     logic        tcp_bad;
+    logic        route_unknown;
     logic [3:0]  data_offset;
     logic [15:0] src_port;
     logic [15:0] dst_port;

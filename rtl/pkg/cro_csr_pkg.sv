@@ -219,6 +219,7 @@ package cro_csr_pkg;
     STAT_REASON_NO_BUFFER     = 6'd15,
     STAT_REASON_OTHER_LANE    = 6'd16,
     STAT_REASON_RST_INEXACT   = 6'd17,
+    STAT_REASON_SEGMENTS_LEFT = 6'd18,
     STAT_RX_PACKETS0          = 6'd32,
     STAT_RX_PACKETS1          = 6'd33,
     STAT_RX_BYTES0            = 6'd34,
@@ -246,6 +247,6 @@ package cro_csr_pkg;
 
   localparam int STAT_REASON_BASE = 0;
   localparam int STAT_REASON_SLOTS = 32;
-  localparam int STATS_USED = 41;
+  localparam int STATS_USED = 42;
 
 endpackage

@@ -195,10 +195,11 @@ package cro_pkg;
     REASON_OLD_DATA      = 6'd14,
     REASON_NO_BUFFER     = 6'd15,
     REASON_OTHER_LANE    = 6'd16,
-    REASON_RST_INEXACT   = 6'd17
+    REASON_RST_INEXACT   = 6'd17,
+    REASON_SEGMENTS_LEFT = 6'd18
   } reason_e;
 
-  localparam int REASONS = 18;
+  localparam int REASONS = 19;
 
   // event queue entries
   localparam int EVENT_TYPE_W = 5;

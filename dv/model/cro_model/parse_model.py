@@ -8,6 +8,8 @@ ETHERTYPE_IPV6 = 0x86DD
 IPV6_WALKED = (0, 43, 60, 44)
 IPV6_UNSUPPORTED = (50, 51, 135, 139, 140, 253, 254)
 IPV6_MAX_EXTENSIONS = 8
+ROUTING_TYPE0 = 0
+ROUTING_SEGMENT = 4
 
 
 class Reject(Exception):
@@ -159,6 +161,20 @@ def fragment_tcp_fields(frame, l4, ip_end, desc):
     return frame.u16(l4), frame.u16(l4 + 2)
 
 
+# (segments left, final destination or None) of a routing header; the pseudo-header takes the
+# final destination (RFC 8200, 8.1), which is the last address of a type 0 header and segment
+# list entry 0 of a segment routing header (RFC 8754)
+def routing_destination(frame, start):
+    length = frame.u8(start + 1)
+    kind = frame.u8(start + 2)
+    segments_left = frame.u8(start + 3)
+    if length < 2 or kind not in (ROUTING_TYPE0, ROUTING_SEGMENT):
+        return segments_left, None
+    if kind == ROUTING_SEGMENT:
+        return segments_left, frame.number(start + 8, 16)
+    return segments_left, frame.number(start + 16 * (length // 2) - 8, 16)
+
+
 def parse_frame(data, mac_error, cfg, port=0):
     if len(data) > L.MAX_FRAME_BYTES:
         return ParseResult("drop", L.REASON_OVERSIZE)
@@ -227,6 +243,7 @@ def _parse(frame, cfg, port):
         l4 = l3 + 40
         first = True
         extensions = 0
+        routing = None
         while protocol in IPV6_WALKED:
             extensions += 1
             if extensions > IPV6_MAX_EXTENSIONS:
@@ -246,6 +263,8 @@ def _parse(frame, cfg, port):
                 length = 8 * (frame.u8(l4 + 1) + 1)
             if l4 + length > ip_end or l4 + length > PARSE_WINDOW:
                 raise Reject(L.REASON_MALFORMED)
+            if protocol == 43:
+                routing = routing_destination(frame, l4)
             l4 += length
             protocol = following
             first = False
@@ -277,11 +296,16 @@ def _parse(frame, cfg, port):
         result.desc = desc
         return result
 
-    # tcp header, checksum and payload
+    # tcp header, routing header, checksum and payload
     source_port, destination_port, header_end = parse_tcp_header(frame, l4, ip_end, desc)
     segment = frame.data[l4:ip_end]
+    final = destination
+    if is_ipv6 and routing is not None and routing[0]:
+        if routing[1] is None:
+            raise Reject(L.REASON_SEGMENTS_LEFT)
+        final = routing[1]
     if is_ipv6:
-        pseudo = (source.to_bytes(16, "big") + destination.to_bytes(16, "big")
+        pseudo = (source.to_bytes(16, "big") + final.to_bytes(16, "big")
                   + len(segment).to_bytes(4, "big") + b"\x00\x00\x00\x06")
     else:
         pseudo = (source.to_bytes(4, "big") + destination.to_bytes(4, "big")
@@ -356,7 +380,7 @@ STAT_FRAMES = 0
 STAT_BYTES = 1
 STAT_BACKPRESSURE = 2
 STAT_REASON_BASE = 3
-STAT_COUNT = 21
+STAT_COUNT = STAT_REASON_BASE + L.REASON_SEGMENTS_LEFT + 1
 OVERSIZE_LENGTH_MAX = 16383
 
 

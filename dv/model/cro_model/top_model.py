@@ -8,7 +8,7 @@ from .flows import (MASK32, Flow, NotModelled, SegmentStore, end_streams, flush_
 from .parse_model import parse_frame
 from .streams import ABORT, END_OF_STREAM
 
-PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE}
+PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE, L.REASON_SEGMENTS_LEFT}
 
 
 @dataclass(frozen=True)

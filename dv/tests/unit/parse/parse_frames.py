@@ -6,7 +6,8 @@ logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
 
 from scapy.layers.inet import ICMP, IP, TCP, UDP, IPOption  # noqa: E402
 from scapy.layers.inet6 import (IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment,  # noqa: E402
-                                IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN)
+                                IPv6ExtHdrHopByHop, IPv6ExtHdrRouting,
+                                IPv6ExtHdrSegmentRouting, PadN)
 from scapy.layers.l2 import ARP, Dot1AD, Dot1Q, Ether  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
 from scapy.utils import checksum  # noqa: E402
@@ -257,16 +258,124 @@ def chain(count, kind=IPv6ExtHdrDestOpt):
     return [kind() for _ in range(count)]
 
 
-def routing_frame(segments_left, final_destination_sum=False):
-    addresses = ["2001:db8::99", "2001:db8::98"]
-    if final_destination_sum:
-        route = IPv6ExtHdrRouting(addresses=addresses, segleft=segments_left)
-        return frame(ipv6=True, ext=[route], payload=b"r" * 20)
+ROUTE_ADDRESSES = ["2001:db8::99", "2001:db8::98", "2001:db8::97"]
 
-    # built with no segments left so the checksum covers the fixed header's destination
-    route = IPv6ExtHdrRouting(addresses=addresses, segleft=0)
-    data = frame(ipv6=True, ext=[route], payload=b"r" * 20)
-    return patch(data, 14 + 40 + 3, bytes([segments_left]))
+
+# routing header at byte 54 whose checksum scapy takes over its own choice of destination
+def routed(route, payload=b"r" * 20, before=(), after=(), **tcp):
+    return frame(ipv6=True, ext=list(before) + [route] + list(after), payload=payload, **tcp)
+
+
+# built with no segments left, so the checksum covers the fixed header's destination
+def routed_fixed_sum(route, segments_left):
+    route.segleft = 0
+    return patch(routed(route), 14 + 40 + 3, bytes([segments_left]))
+
+
+# any routing header bytes, with the tcp checksum taken over a chosen destination
+def routed_raw(header, checksum_dst, payload=b"r" * 20, segment=None):
+    if segment is None:
+        segment = bytes(IPv6(src=IPV6_HOSTS[0], dst=checksum_dst)
+                        / TCP(sport=1234, dport=80, flags="PA") / Raw(payload))[40:]
+    network = IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1], nh=43, plen=len(header) + len(segment))
+    return bytes(ethernet(()) / network / Raw(header + segment))
+
+
+def routing_header(kind, segments_left, addresses, length=None, next_header=6):
+    body = b"".join(ipaddress.ip_address(address).packed for address in addresses)
+    body = b"\x00" * 4 + body
+    body += b"\x00" * (-(len(body) + 4) % 8)
+    if length is None:
+        length = (len(body) + 4) // 8 - 1
+    body += b"\xa5" * (8 * (length + 1) - 4 - len(body))
+    return bytes([next_header, length, kind, segments_left]) + body
+
+
+def routing_frames():
+    final0 = ROUTE_ADDRESSES[-1]
+    type0 = IPv6ExtHdrRouting
+    segment = IPv6ExtHdrSegmentRouting
+    frames = [
+        ("routing type 0 segments left 0", routed(type0(addresses=ROUTE_ADDRESSES[:2],
+                                                        segleft=0))),
+        ("routing type 0 segments left 1", routed(type0(addresses=ROUTE_ADDRESSES[:2],
+                                                        segleft=1))),
+        ("routing type 0 segments left 3 of 3", routed(type0(addresses=ROUTE_ADDRESSES,
+                                                             segleft=3))),
+        ("routing type 0 segments left 255", routed(type0(addresses=ROUTE_ADDRESSES,
+                                                          segleft=255))),
+        ("routing type 0 segments left 1, fixed destination sum",
+         routed_fixed_sum(type0(addresses=ROUTE_ADDRESSES[:2]), 1)),
+        ("routing type 0 segments left 1, no address", routed(type0(addresses=[], segleft=1))),
+        ("routing type 0 segments left 2, odd length",
+         routed_raw(routing_header(0, 2, ROUTE_ADDRESSES[:1], length=3), ROUTE_ADDRESSES[0])),
+        ("routing type 0 segments left 2, odd length, padding sum",
+         routed_raw(routing_header(0, 2, ROUTE_ADDRESSES[:1], length=3), "::")),
+        ("segment routing segments left 0", routed(segment(addresses=ROUTE_ADDRESSES[:2],
+                                                          segleft=0, lastentry=1))),
+        ("segment routing segments left 1", routed(segment(addresses=ROUTE_ADDRESSES[:2],
+                                                          segleft=1, lastentry=1))),
+        ("segment routing segments left 2 of 3", routed(segment(addresses=ROUTE_ADDRESSES,
+                                                               segleft=2, lastentry=2))),
+        ("segment routing segments left 1, fixed destination sum",
+         routed_fixed_sum(segment(addresses=ROUTE_ADDRESSES[:2], lastentry=1), 1)),
+        ("segment routing segments left 1, last entry sum",
+         routed_raw(routing_header(4, 1, ROUTE_ADDRESSES[:2]), ROUTE_ADDRESSES[1])),
+        ("segment routing segments left 1, entry 0 sum",
+         routed_raw(routing_header(4, 1, ROUTE_ADDRESSES[:2]), ROUTE_ADDRESSES[0])),
+        ("routing type 2 segments left 0", routed(type0(type=2, addresses=[final0],
+                                                        segleft=0))),
+        ("routing type 2 segments left 1", routed(type0(type=2, addresses=[final0],
+                                                        segleft=1))),
+        ("routing type 3 segments left 1",
+         routed_raw(routing_header(3, 1, ROUTE_ADDRESSES[:2]), ROUTE_ADDRESSES[1])),
+        ("routing type 253 segments left 4",
+         routed_raw(routing_header(253, 4, ROUTE_ADDRESSES), IPV6_HOSTS[1])),
+        ("routing type 2 segments left 1, tcp data offset 4",
+         routed_raw(routing_header(2, 1, [final0]), IPV6_HOSTS[1],
+                    segment=tcp_header_bytes(4) + b"r" * 20)),
+        ("routing type 2 segments left 1 on udp",
+         bytes(ethernet(()) / IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1])
+               / type0(type=2, addresses=[final0], segleft=1) / UDP(sport=5, dport=53)
+               / Raw(b"u" * 8))),
+        ("routing type 2 segments left 1, first fragment",
+         bytes(ethernet(()) / IPv6(src=IPV6_HOSTS[0], dst=IPV6_HOSTS[1])
+               / type0(type=2, addresses=[final0], segleft=1)
+               / IPv6ExtHdrFragment(nh=6, offset=0, m=1, id=9) / Raw(tcp_header_bytes()))),
+        ("hop, routing type 0 segments left 1, dest",
+         routed(type0(addresses=ROUTE_ADDRESSES[:2], segleft=1), before=[IPv6ExtHdrHopByHop()],
+                after=[IPv6ExtHdrDestOpt()])),
+        ("hop, routing type 0 segments left 0, dest",
+         routed(type0(segleft=0), before=[IPv6ExtHdrHopByHop()], after=[IPv6ExtHdrDestOpt()])),
+    ]
+    return frames
+
+
+ROUTING_OUTCOMES = {
+    "routing type 0 segments left 0": L.REASON_NONE,
+    "routing type 0 segments left 1": L.REASON_NONE,
+    "routing type 0 segments left 3 of 3": L.REASON_NONE,
+    "routing type 0 segments left 255": L.REASON_NONE,
+    "routing type 0 segments left 1, fixed destination sum": L.REASON_TCP_CHECKSUM,
+    "routing type 0 segments left 1, no address": L.REASON_SEGMENTS_LEFT,
+    "routing type 0 segments left 2, odd length": L.REASON_NONE,
+    "routing type 0 segments left 2, odd length, padding sum": L.REASON_TCP_CHECKSUM,
+    "segment routing segments left 0": L.REASON_NONE,
+    "segment routing segments left 1": L.REASON_NONE,
+    "segment routing segments left 2 of 3": L.REASON_NONE,
+    "segment routing segments left 1, fixed destination sum": L.REASON_TCP_CHECKSUM,
+    "segment routing segments left 1, last entry sum": L.REASON_TCP_CHECKSUM,
+    "segment routing segments left 1, entry 0 sum": L.REASON_NONE,
+    "routing type 2 segments left 0": L.REASON_NONE,
+    "routing type 2 segments left 1": L.REASON_SEGMENTS_LEFT,
+    "routing type 3 segments left 1": L.REASON_SEGMENTS_LEFT,
+    "routing type 253 segments left 4": L.REASON_SEGMENTS_LEFT,
+    "routing type 2 segments left 1, tcp data offset 4": L.REASON_MALFORMED,
+    "routing type 2 segments left 1 on udp": L.REASON_NON_TCP,
+    "routing type 2 segments left 1, first fragment": L.REASON_FRAGMENT,
+    "hop, routing type 0 segments left 1, dest": L.REASON_NONE,
+    "hop, routing type 0 segments left 0, dest": L.REASON_NONE,
+}
 
 
 def tcp_header_bytes(data_offset=5, options=b"", sport=4100, dport=443, seq=0x01020304,
@@ -328,15 +437,8 @@ def spec_frames():
                          / IPv6ExtHdrDestOpt() / IPv6ExtHdrDestOpt()
                          / UDP(sport=5, dport=53) / Raw(b"u" * 8))))
 
-    # routing with segments left
-    for segments in (1, 2, 255):
-        frames.append((f"ipv6 routing segments left {segments}", routing_frame(segments)))
-    frames.append(("ipv6 routing segments left 1, final destination sum",
-                   routing_frame(1, final_destination_sum=True)))
-    frames.append(("ipv6 hop routing(1) dest",
-                   frame(ipv6=True, payload=b"x" * 9,
-                         ext=[IPv6ExtHdrHopByHop(), IPv6ExtHdrRouting(segleft=0),
-                              IPv6ExtHdrDestOpt()])))
+    # routing headers of each type, with and without segments left
+    frames += routing_frames()
 
     # hop-by-hop anywhere but first
     for label, headers in (("after dest", [IPv6ExtHdrDestOpt(), IPv6ExtHdrHopByHop()]),

@@ -99,12 +99,11 @@ def test_model_spec_cases():
         assert reason(f"ipv6 next header {value} after routing") == L.REASON_UNSUPPORTED
     assert reason("ipv6 next header 200") == L.REASON_NON_TCP
     assert reason("ipv6 eight headers then udp") == L.REASON_NON_TCP
-    for label in ("ipv6 eight extension headers", "ipv6 hop and seven more",
-                  "ipv6 routing segments left 1", "ipv6 routing segments left 255",
-                  "ipv6 hop routing(1) dest"):
+    for label in ("ipv6 eight extension headers", "ipv6 hop and seven more"):
         assert outcomes[label].kind == "tcp", label
-    assert reason("ipv6 routing segments left 1, final destination sum") == \
-        L.REASON_TCP_CHECKSUM
+    for label, expected in source.ROUTING_OUTCOMES.items():
+        assert reason(label) == expected, label
+    assert len(source.ROUTING_OUTCOMES) == len(source.routing_frames())
     for label in outcomes:
         if label.startswith("ipv6 hop-by-hop"):
             assert reason(label) == L.REASON_UNSUPPORTED, label

@@ -102,13 +102,11 @@ an unexpected pass.
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
 | Lane throughput with 1,024 directions and frames of 65 to 200 bytes is about 31% of line rate (`directions_1024_short_frames`) | every context-cache miss waits about 120 cycles in one of four side queues per lane; two attempts were made |
 | A replay beat after a change back to replay mode, or after the direction's context slot was evicted, can be short or missing (`test_replay_mode_and_mode_change`) | the notice's slot flag is decided at the verdict, so packets decided before a mode change and sent after it, and slots read back from DRAM, lose the replay count; a fix in cro_emit alone conflicts with the unit model's reading of the flag |
-| A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
 | Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
 | `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
-| The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
 | No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
