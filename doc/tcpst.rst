@@ -324,7 +324,9 @@ Pipeline
 --------
 
 Each stage is limited to about two 32-bit add or compare levels. Only the first stage reads
-``port.in_data`` and ``cfg``, and the result leaves from the output register.
+``port.in_data`` and ``cfg``, and the result leaves from the output register. Stages 1 and 2, the
+sequence and window arithmetic, are placed in their own module ``cro_tcpst_seq``, which hands its
+register (``cro_tcpst_pkg::stage2_t``) to the decision stages in ``cro_tcpst``.
 
 .. list-table::
    :header-rows: 1
