@@ -217,8 +217,8 @@ Lookup outcome and expiry
 ``LOOKUP_REFUSED`` gives ``REASON_TABLE_FULL`` and ``EVENT_TABLE_FULL``, and ``LOOKUP_ABSENT``
 gives ``REASON_NO_FLOW``. Neither writes back.
 
-A found record is expired when (``now`` - ``last_seen``) mod 2^24 is greater than its timeout. The
-timeout is ``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
+A found record is expired when its timeout is not zero and (``now`` - ``last_seen``) mod 2^24 is
+greater than the timeout, so a timeout of zero never expires a record. The timeout is ``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
 ``half_open_timeout`` when no direction is ``TCP_OPEN`` or ``TCP_PICKED``, and ``idle_timeout``
 otherwise. An expired record is deleted (``delete_flow``, and ``SEG_DELETE`` when either direction
 has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then
@@ -292,7 +292,10 @@ trim and length.
      - An expired record (same rule as for packets) is deleted, with ``SEG_DELETE`` when either
        direction has ``seg_valid``. Otherwise nothing changes.
    * - ``SOURCE_AGE_FLUSH``, ``SOURCE_SEG_FLUSH``
-     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found
+     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found. A ``SOURCE_AGE_FLUSH`` request
+       whose direction has ``seg_valid`` also raises ``EVENT_PRESSURE_FLUSH`` with ``seq`` set to
+       that direction's ``next_seq`` (the in-order point before the flush) and ``detail`` set to
+       ``ctl.detail[23:0]``, the block count that cro_age tracked for the direction.
    * - ``SOURCE_DRAIN``
      - ``SEG_DRAIN_END`` for ``ctl.dir``, whether or not the record was found, so that cro_seg can
        free the segment array of a deleted flow
@@ -316,9 +319,9 @@ A deleted record that is not recreated is returned with ``valid`` cleared. ``wri
 for a packet exactly when the returned record differs from the one received, ``last_seen``
 included, and never for ``LOOKUP_ABSENT`` or ``LOOKUP_REFUSED``.
 
-Events carry ``kind``, the record's ``flow_id`` (0 for ``EVENT_TABLE_FULL``), ``dir`` as in the
-verdict, the packet's sequence number and the payload length in ``detail``. A request raises at
-most one event.
+Events of packets carry ``kind``, the record's ``flow_id`` (0 for ``EVENT_TABLE_FULL``),
+``dir`` as in the verdict, the packet's sequence number and the payload length in ``detail``. A
+request raises at most one event.
 
 Pipeline
 --------

@@ -180,6 +180,13 @@ module cro_tcpst (
       end
     end else begin
       s3_next.delete_flow = s3_next.found && s2.req.source == SOURCE_AGE_PROBE && s2.expired;
+
+      // a pressure flush is reported once it finds buffered data to flush
+      if (s3_next.found && s2.req.source == SOURCE_AGE_FLUSH &&
+          dir_of(fields.dir0, fields.dir1, s2.req.ctl.dir).seg_valid) begin
+        s3_next.event_valid = 1'b1;
+        s3_next.event_kind  = EVENT_PRESSURE_FLUSH;
+      end
     end
 
     // a created or recreated record starts with both directions empty
@@ -478,8 +485,13 @@ module cro_tcpst (
     s4_next.event_data.kind    = s3.event_kind;
     s4_next.event_data.flow_id = s3.reason == REASON_TABLE_FULL ? '0 : s3.record.fields.flow_id;
     s4_next.event_data.dir     = s4_next.dir;
-    s4_next.event_data.seq     = desc.seq;
-    s4_next.event_data.detail  = EVENT_DETAIL_W'(desc.payload_len);
+    if (s3.packet) begin
+      s4_next.event_data.seq    = desc.seq;
+      s4_next.event_data.detail = EVENT_DETAIL_W'(desc.payload_len);
+    end else begin
+      s4_next.event_data.seq    = dir_of(fields.dir0, fields.dir1, s3.req.ctl.dir).next_seq;
+      s4_next.event_data.detail = EVENT_DETAIL_W'(s3.req.ctl.detail[BLOCK_PTR_W:0]);
+    end
   end
 
   /* verilator lint_on UNUSEDSIGNAL */

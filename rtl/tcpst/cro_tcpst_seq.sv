@@ -131,7 +131,8 @@ module cro_tcpst_seq
     s2_next.closed = s1.closed;
     s2_next.midstream = s1.midstream;
 
-    s2_next.expired = s1.age > s1.timeout;
+    // a timeout of zero never expires
+    s2_next.expired = s1.timeout != '0 && s1.age > s1.timeout;
 
     rel = s1.data_seq - s1.send_next;
     end_rel = s1.end_seq - s1.send_next;

@@ -29,8 +29,10 @@ def timeout_of(fields, cfg):
     return cfg["idle_timeout"]
 
 
+# a timeout of zero never expires
 def is_expired(fields, now, cfg):
-    return ((now - fields["last_seen"]) & MASK24) > timeout_of(fields, cfg)
+    timeout = timeout_of(fields, cfg)
+    return timeout != 0 and ((now - fields["last_seen"]) & MASK24) > timeout
 
 
 def has_segments(fields):
@@ -55,6 +57,7 @@ class Expected:
         self.free = set()
         self.write_back = None
         self.ambiguous = ""
+        self.event_fields = False
 
     def set(self, **values):
         self.out.update(values)
@@ -83,6 +86,11 @@ class Expected:
             if ("event_flow_id" not in self.free
                     and seen["event_data"]["flow_id"] != out["event_data"]["flow_id"]):
                 errors.append("event flow_id differs")
+            if self.event_fields:
+                for name in ("dir", "seq", "detail"):
+                    if seen["event_data"][name] != out["event_data"][name]:
+                        errors.append(f"event {name}: expected {out['event_data'][name]:#x}, "
+                                      f"seen {seen['event_data'][name]:#x}")
         if self.write_back is not None and seen["write_back"] != self.write_back:
             errors.append(f"write_back: expected {self.write_back}, seen {seen['write_back']}")
         if seen["req"] != out["req"]:
@@ -132,6 +140,13 @@ def control_request(tcpst_in, cfg):
             fields["valid"] = 0
     elif found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
         expected.set(seg_op=L.SEG_FLUSH)
+        direction = fields[f"dir{ctl['dir']}"]
+        if source == L.SOURCE_AGE_FLUSH and direction["seg_valid"]:
+            expected.event(L.EVENT_PRESSURE_FLUSH, fields)
+            expected.out["event_data"].update(
+                dir=ctl["dir"], seq=direction["next_seq"],
+                detail=ctl["detail"] & ((1 << (L.BLOCK_PTR_W + 1)) - 1))
+            expected.event_fields = True
     return expected
 
 

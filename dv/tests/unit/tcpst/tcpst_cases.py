@@ -113,7 +113,7 @@ class Stream:
         req["key"] = copy.deepcopy(flow.key)
         req["ctl"].update(source=source, key=copy.deepcopy(flow.key),
                           flow_id=copy.deepcopy(flow.flow_id), dir=direction,
-                          seq=self.rng.getrandbits(32))
+                          seq=self.rng.getrandbits(32), detail=self.rng.getrandbits(32))
         return self.request(flow, req, lookup, label or f"control {source}")
 
 
@@ -406,6 +406,34 @@ def expiry_classes():
         for direction in (0, 1):
             result = stream.control(conn.flow, source, direction)
             assert result.out["seg_op"] == op and result.write_back == 1
+            flushed = source == L.SOURCE_AGE_FLUSH and direction == 1
+            assert result.out["event_valid"] == int(flushed)
+            if flushed:
+                event = result.out["event_data"]
+                assert event["kind"] == L.EVENT_PRESSURE_FLUSH and event["dir"] == 1
+                assert event["seq"] == record_dir(conn.flow, 1)["next_seq"]
+                ctl = stream.steps[-1].tcpst_in["req"]["ctl"]
+                assert event["detail"] == ctl["detail"] & 0xFFFFFF
+
+    # a pressure flush of a flow that is gone raises nothing
+    result = stream.control(conn.flow, L.SOURCE_AGE_FLUSH, 1, lookup=L.LOOKUP_ABSENT)
+    assert result.out["event_valid"] == 0 and result.out["seg_op"] == L.SEG_NONE
+
+    # a timeout of zero never expires, in any class
+    stream.cfg = make_cfg(idle=0, half_open=0, close=0)
+    for closing in ("", "R", "S"):
+        conn = Connection(stream)
+        if closing == "S":
+            stream.send(conn.flow, 0, "S", seq=conn.isn[0])
+        else:
+            conn.handshake()
+            if closing:
+                conn.send(1, closing)
+        result = stream.control(conn.flow, L.SOURCE_AGE_PROBE, 0, advance=0xFFFFFF)
+        assert result.out["delete_flow"] == 0
+        result = conn.send(0, "A", advance=0x800000)
+        assert result.out["delete_flow"] == 0
+    stream.cfg = make_cfg(idle=5000, half_open=300, close=100)
 
     # expired with pickup recreates on any packet
     stream.cfg = make_cfg(midstream_pickup=1, idle=5000, half_open=300, close=100)
