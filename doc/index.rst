@@ -14,6 +14,7 @@ pass-through stream with its flow ID.
    flow
    fcache
    tcpst
+   age
    mem
    emit
    csr

@@ -631,8 +631,9 @@ made after the write, including checks of flows that were last seen before it. T
 timeouts is given in `Aging`_.
 
 ``SWEEP_INTERVAL`` sets the cycles between two reads of the background sweep. The sweep reads one
-flow-table bucket and one fragment-table set per read, in ascending order, and wraps. A value of 0
-stops it. The new interval applies from the next read.
+flow-table bucket per read, in ascending order, and wraps. A value of 0 stops it. The new interval
+applies from the next read. The fragment table is not part of this sweep, because fragment
+reassembly times out its own datagrams against ``FRAG_TIMEOUT``.
 
 ``EMIT_QUANTUM`` is the number of data bytes a lane grants a direction per turn of its rotation.
 It takes effect at the next grant.
@@ -713,7 +714,7 @@ Counter i has its low word at 0x1000 + 8i and its high word at 0x1004 + 8i. A re
 returns bits 31:0 and copies bits 63:32 of the same counter into one shadow register. A read of any
 high word returns the shadow register, so software reads the low word first. A read includes
 the increments presented up to two cycles before the cycle in which the read is performed. Counters
-wrap at 2^64 and are cleared only by reset. Indices 19 to 31 and 55 to 63 are unmapped. The gauges
+wrap at 2^64 and are cleared only by reset. Indices 19 to 31 and 55 to 60 are unmapped. The gauges
 (marked G) read a current level instead of a count, and a read of a gauge's low word loads zero
 into the shadow register.
 
@@ -777,6 +778,15 @@ into the shadow register.
    * - 53, 54
      - STAT_AXI_ERRORS0, 1
      - SLVERR or DECERR responses on AXI port 0, 1
+   * - 61
+     - STAT_SWEEP_BUCKETS
+     - Flow-table buckets read by the background sweep
+   * - 62
+     - STAT_AGE_PROBES
+     - Probes sent by the background sweep for records that looked expired in DRAM
+   * - 63
+     - STAT_PRESSURE_FLUSHES
+     - Directions sent to be flushed under pool pressure
 
 At every point where no traffic is in flight, the free gauges equal their size registers minus the
 blocks, nodes and arrays held by buffered data and incomplete datagrams. After all flows have been
@@ -1107,6 +1117,14 @@ flow is deleted when it is next accessed or when the background sweep reaches it
 happens no earlier than the timeout and, with the sweep running, no later than the timeout plus one
 tick plus one sweep of the table (2^TABLE_SIZE x SWEEP_INTERVAL cycles) plus 1,000 cycles.
 
+The sweep reads each bucket from DRAM and, for every valid record that is expired by this rule in
+its DRAM copy, sends a probe with the record's key and flow ID through the lookup pipeline. The
+pipeline deletes the flow only when the record it holds, which may be newer than the DRAM copy,
+is expired. A sweep of the table takes 2^TABLE_SIZE x SWEEP_INTERVAL cycles only while the sweep
+can keep up (eight bucket reads in flight, so about 15 cycles per bucket at a 120-cycle DRAM
+latency) and while the probe slot takes its probes. Records in the stash are not in DRAM, so the
+deadline does not hold for them and they are deleted on access.
+
 Deleting a flow flushes each direction's buffered data with gap markers and ends each stream that
 has not ended with abort. It frees the flow's blocks, nodes and segment arrays once any drain has
 finished, and then returns the handle.
@@ -1258,7 +1276,8 @@ identification, zero-extended for IPv4.
    * - 12
      - EVENT_PRESSURE_FLUSH
      - In-order point before the flush
-     - A direction was flushed under pool pressure. Bits 23:0 hold its blocks.
+     - A direction was flushed under pool pressure. Bits 23:0 hold its blocks as last reported to
+       the largest-flow tracker.
    * - 13
      - EVENT_POOL_EMPTY
      - Packet sequence number

@@ -147,6 +147,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``tb_cro_tcpst``
      - ``unit/tcpst/test_tcpst.py::test_tcpst``
      - directed_scenarios, reset_in_traffic, random_stream
+   * - cro_age, cro_age_sweep, cro_age_track
+     - ``tb_cro_age``
+     - ``unit/age/test_age.py::test_age``
+     - sweep_rate_and_coverage, expiry_classes_across_wrap, probe_backpressure, tracker_choice,
+       tracker_random, reset_mid_sweep
    * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
      - ``tb_cro_lookup``
      - ``unit/lookup/test_lookup.py::test_lookup``
@@ -173,7 +178,7 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        random_raw_traffic
 
 cro_seg with cro_buf will get a testbench of its own for the fill cases, the overlap policies and
-the segment-array invariants. cro_frag and cro_age are tested at the top level only.
+the segment-array invariants. cro_frag is tested at the top level only.
 
 Top-level testbench
 -------------------
@@ -290,7 +295,14 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
        a_wscale_dir0, a_wscale_dir1, a_cut_advance, a_cut_from_next_seq, a_next_seq_held,
        a_peer_next_seq_held, a_ctl_keeps_directions, a_cut_no_seg_op, a_store_seg_data,
        a_kept_bytes, a_nothing_kept, a_rejected_not_kept, a_end_of_stream_cut,
+       a_payload_binds_lane, a_lane_kept, a_action_has_lane, a_lane_less_fin,
        a_abort_on_valid_rst
+   * - cro_age_sweep_chk
+     - a_rd_valid_in_reset, a_rd_stable, a_rd_whole_bucket, a_rd_in_table, a_rd_tag_free,
+       a_rsp_in_flight, a_probe_valid_in_reset, a_probe_stable, a_probe_source, a_credit_range
+   * - cro_age_track_chk
+     - a_flush_valid_in_reset, a_flush_stable, a_flush_source, a_select_under_pressure,
+       a_selected_leaves, a_select_spaced, a_blocks_held, a_unique
    * - cro_flow_chk
      - a_desc_reset, a_desc_before_sweep, a_quiet_after_reset, a_verdict_stable,
        a_seg_op_stable
@@ -616,10 +628,14 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``top/test_top.py::test_lazy_expiry``, ``::test_expiry_aborts_open_streams``
    * - F34
      - cro_age: rate-limited background sweep
-     - test: ``top/test_top.py::test_aging_sweep`` (expected to fail until the sweep exists)
+     - test: ``unit/age/test_age.py::test_age`` (sweep_rate_and_coverage,
+       expiry_classes_across_wrap, probe_backpressure); ``top/test_top.py::test_aging_sweep``
+       (expected to fail until the sweep is wired in at the top)
    * - F35
      - cro_age: pressure flush of the largest flows as gap-marked streams
-     - test: ``top/test_top.py::test_pressure_flush`` (expected to fail until the flush exists)
+     - test: ``unit/age/test_age.py::test_age`` (tracker_choice, tracker_random);
+       ``top/test_top.py::test_pressure_flush`` (expected to fail until the flush is wired in
+       and cro_seg exists)
    * - F36
      - cro_csr: AXI4-Lite registers, access types, locking and range checks
      - test: ``unit/csr/test_csr.py::test_csr`` (reset_values_and_access_types,
@@ -820,8 +836,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``unit/lookup/test_lookup.py::test_lookup`` (reset_in_traffic);
        ``unit/mem/test_mem.py::test_mem`` (first_cycle_after_reset, random_traffic_with_reset);
        ``unit/emit/test_emit.py::test_emit`` (reset_mid_traffic);
-       ``unit/csr/test_csr.py::test_csr`` (reset_in_mid_traffic). planned: cro_seg, cro_buf,
-       cro_frag and cro_age
+       ``unit/csr/test_csr.py::test_csr`` (reset_in_mid_traffic);
+       ``unit/age/test_age.py::test_age`` (reset_mid_sweep). planned: cro_seg, cro_buf and
+       cro_frag
    * - X5
      - Reset during the clear sweep and during a drain
      - planned: top-level reset while ``STATUS.CLEARING`` is set and while drains are running

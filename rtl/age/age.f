@@ -1,1 +1,3 @@
 rtl/age/cro_age.sv
+rtl/age/cro_age_sweep.sv
+rtl/age/cro_age_track.sv

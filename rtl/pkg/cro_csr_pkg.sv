@@ -242,11 +242,14 @@ package cro_csr_pkg;
     STAT_GAP_BYTES0           = 6'd51,
     STAT_GAP_BYTES1           = 6'd52,
     STAT_AXI_ERRORS0          = 6'd53,
-    STAT_AXI_ERRORS1          = 6'd54
+    STAT_AXI_ERRORS1          = 6'd54,
+    STAT_SWEEP_BUCKETS        = 6'd61,
+    STAT_AGE_PROBES           = 6'd62,
+    STAT_PRESSURE_FLUSHES     = 6'd63
   } stat_e;
 
   localparam int STAT_REASON_BASE = 0;
   localparam int STAT_REASON_SLOTS = 32;
-  localparam int STATS_USED = 42;
+  localparam int STATS_USED = 45;
 
 endpackage

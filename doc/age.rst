@@ -1,0 +1,258 @@
+Aging and pressure flush
+========================
+
+The aging unit keeps the time base, sweeps the flow table in DRAM for records that look expired,
+and picks directions to flush when the block pool runs low. It is built as three modules that the
+top instantiates side by side: ``cro_age`` (time base), ``cro_age_sweep`` (background sweep) and
+``cro_age_track`` (largest-flow tracker and pressure flush). Neither the sweep nor the tracker
+deletes or flushes anything itself. Each sends a control request through its own request slot of
+the lookup arbiter, and cro_tcpst decides on the record as the pipeline holds it. The lazy
+timeout check on access is part of cro_tcpst (see :doc:`tcpst`).
+
+Incomplete IP datagrams are timed out by fragment reassembly (cro_frag), which sweeps its own
+table against ``FRAG_TIMEOUT``. cro_age does not read the fragment table.
+
+Ports
+-----
+
+.. list-table:: cro_age
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cfg_t``
+     - ``enable`` and ``tick_cycles``
+   * - ``now``
+     - ``time_t``, out
+     - Current tick, 24 bits, wrapping
+
+.. list-table:: cro_age_sweep
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cfg_t``
+     - ``enable``, ``sweep_interval``, ``bucket_log2``, ``base_flow_table``,
+       ``idle_timeout``, ``half_open_timeout``, ``close_timeout``
+   * - ``table_ready``
+     - logic, in
+     - The clear sweep has finished (``status_t.table_ready``). The sweep reads nothing before.
+   * - ``now``
+     - ``time_t``, in
+     - From ``cro_age``
+   * - ``rd``
+     - ``cro_mem_rd_if.client``
+     - Bucket reads, client ``CLIENT_SWEEP``, four beats per read
+   * - ``probe``
+     - ``cro_req_if.source``
+     - Request slot ``REQUEST_AGE_PROBE``, ``SOURCE_AGE_PROBE`` requests
+   * - ``bucket_read``
+     - logic, out
+     - One-cycle pulse per bucket read issued (``STAT_SWEEP_BUCKETS``)
+   * - ``probe_sent``
+     - logic, out
+     - One-cycle pulse per probe accepted by the slot (``STAT_AGE_PROBES``)
+
+.. list-table:: cro_age_track
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``track``
+     - ``cro_track_if.age``
+     - Block counts reported by cro_seg, one report accepted every cycle
+   * - ``pressure``
+     - logic, in
+     - From cro_buf, high while free blocks are below ``LOW_WATERMARK`` and until they rise
+       above ``HIGH_WATERMARK``
+   * - ``flush``
+     - ``cro_req_if.source``
+     - Request slot ``REQUEST_AGE_FLUSH``, ``SOURCE_AGE_FLUSH`` requests
+   * - ``flush_sent``
+     - logic, out
+     - One-cycle pulse per flush request accepted by the slot (``STAT_PRESSURE_FLUSHES``)
+
+Every valid output is low while ``rst_n`` is low, and every request is held with its payload
+stable until its handshake.
+
+Time base
+---------
+
+A prescaler counts cycles and raises a tick every ``TICK_CYCLES`` cycles (0 and 1 both give a tick
+every cycle). ``now`` counts ticks modulo 2^24 while ``CTRL.ENABLE`` is set. A new prescaler value
+takes effect from the next tick. Reset clears ``now`` to zero.
+
+Background sweep
+----------------
+
+The sweep reads the flow table one bucket at a time in ascending order, from bucket 0 after reset,
+and wraps after bucket 2^TABLE_SIZE - 1. A read is a single four-beat request for the 256-byte
+bucket at ``FLOW_TABLE_BASE`` + 256b. The first read goes out as soon as the sweep may run
+(``CTRL.ENABLE`` set, ``table_ready`` high and ``SWEEP_INTERVAL`` not zero), and each further read
+``SWEEP_INTERVAL`` cycles after the previous one was accepted, or later when it has to wait. A
+read waits for the memory handshake, for a free read tag and for probe credit, as described
+below. Setting ``SWEEP_INTERVAL`` to zero stops the sweep at the next read, and a new value
+applies from the next read.
+
+Each returned beat is one record. The record looks expired when it is valid, its timeout is not
+zero and (``now`` - ``last_seen``) mod 2^24 is greater than its timeout, with the timeout chosen
+as for the lazy check:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Timeout
+     - Records
+   * - ``CLOSE_TIMEOUT``
+     - ``reset_seen`` set, or both directions ``TCP_CLOSED``
+   * - ``HALF_OPEN_TIMEOUT``
+     - Otherwise, when neither direction is ``TCP_OPEN`` or ``TCP_PICKED``
+   * - ``IDLE_TIMEOUT``
+     - All other records
+
+For every record that looks expired the sweep queues a probe (``SOURCE_AGE_PROBE``, the record's
+``key`` and ``flow_id``, all other fields zero) and presents the probes in the order of the beats.
+The DRAM copy can be older than the cached one, because the record cache writes back. A stale
+copy only ever looks older, so the probe errs towards asking, and cro_tcpst deletes the flow only
+when the record it holds is expired.
+
+Probes wait in a 32-entry FIFO. A read is issued only when 4 entries of credit are free, so a read
+in flight can always queue a probe for each of its records, and a record that does not look
+expired returns its entry at once. With the probe slot held, the sweep stops after at most eight
+reads and resumes when probes leave. Reads carry tags 0 to 7, the lowest free tag is used, and a
+tag is freed by the last beat of its read, so responses may return in any order. At most eight
+reads are in flight, which at a DRAM latency of 120 cycles limits the sweep to about one bucket
+every 15 cycles whatever ``SWEEP_INTERVAL`` is set to.
+
+Records held in the 64-entry stash are not in the DRAM buckets and are not swept. They expire
+only when accessed.
+
+Pressure flush
+--------------
+
+The tracker holds up to 16 directions with their block counts, taken from the reports that cro_seg
+sends after every segment operation that changes a direction's count. A report passes one
+register stage and is then applied as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Report
+     - Effect
+   * - Tracked direction, count not zero
+     - The count is replaced
+   * - Tracked direction, count zero
+     - The entry is freed
+   * - New direction, count zero
+     - Ignored
+   * - New direction, a free entry
+     - Written into the lowest free entry
+   * - New direction, table full
+     - Replaces the smallest entry (the lowest index on a tie) when its count is larger than
+       that entry's current count, and is dropped otherwise
+
+The smallest and the largest entries are found by two compare trees of 16 entries, two compare
+levels per cycle, so both are two cycles old when used. A replacement compares the report with
+the current count of the entry the minimum names, so a stale minimum can replace an entry that is
+not the smallest, but never a larger one than the report.
+
+While ``pressure`` is high and the request slot is free or being freed, the largest tracked entry
+(the lowest index on a tie) is taken out of the table and presented as a flush request
+(``SOURCE_AGE_FLUSH``, ``flow_id``, ``dir``, and the tracked count in ``detail[23:0]``). The next
+choice waits two cycles, until the maximum has been recomputed without the removed entry. A
+report for the chosen direction that reaches the table in the cycle of the choice is covered by
+the flush and dropped, so a direction is flushed once per report. A later report tracks it again,
+and it can then be chosen again. A request already presented when ``pressure`` falls stays until
+its handshake. Which directions are chosen is otherwise free.
+
+cro_tcpst turns each flush request into ``SEG_FLUSH`` for the direction, and raises
+``EVENT_PRESSURE_FLUSH`` when the direction holds a segment array, with the in-order point before
+the flush in ``seq`` and the tracked count in the detail (see :doc:`tcpst`). The event is raised
+in the pipeline because only the record holds the in-order point.
+
+Statistics
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts
+   * - ``STAT_SWEEP_BUCKETS`` (61)
+     - ``bucket_read`` pulses, one per bucket read issued
+   * - ``STAT_AGE_PROBES`` (62)
+     - ``probe_sent`` pulses, one per probe accepted by the request slot
+   * - ``STAT_PRESSURE_FLUSHES`` (63)
+     - ``flush_sent`` pulses, one per flush request accepted by the request slot
+
+Reset
+-----
+
+Reset clears the time base, the bucket counter, the read tags, the probe credit and FIFO, the
+tracker table and the flush request. Reads in flight at the reset are abandoned with cro_mem. The
+first read after reset is bucket 0 in the first cycle that the sweep may run, and a report in the
+first cycle after reset is tracked.
+
+Verification
+------------
+
+The testbench ``tb_cro_age`` instantiates the three modules and exposes their ports flat. The
+tests are in ``dv/tests/unit/age`` and compare with ``dv/model/cro_model/age_model.py``, which
+reuses the expiry rule of the tcpst model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cocotb test
+     - Checks
+   * - sweep_rate_and_coverage
+     - No read before ``table_ready``, two passes over 1,024 buckets in order with the wrap,
+       reads exactly 5 and then 37 cycles apart, never sooner under read backpressure, none at
+       interval 0, and the bucket counter
+   * - expiry_classes_across_wrap
+     - Every timeout class at ages 0, the timeout - 1, the timeout and the timeout + 1, and up
+       to 2^24 - 1, with ``last_seen`` on both sides of the 2^24 wrap. The probes equal the
+       model's probes of the returned beats, in order, also with the idle and close timeouts set
+       to zero.
+   * - probe_backpressure
+     - Probe slot ready 0% to 100% of cycles, read backpressure and responses out of order, no
+       probe lost or repeated, bucket and probe counters
+   * - tracker_choice
+     - 300 spaced reports of 40 directions (updates, removals, replacement in a full table),
+       then the flush order under pressure equals the model's, and a report made without
+       pressure is flushed once pressure rises
+   * - tracker_random
+     - A report nearly every cycle and pressure toggled, every flush carries the count of the
+       direction's last report that could reach the table, and no direction is flushed twice
+       without a report in between
+   * - reset_mid_sweep
+     - Reset with reads in flight and probes queued, then bucket 0 read in the first cycle after
+       reset, and a report and pressure in that cycle flushed
+
+The bound checkers ``cro_age_sweep_chk`` and ``cro_age_track_chk`` assert that the read, probe and
+flush slots are idle in reset and stable until their handshake, that every read covers one
+bucket of the table with a free tag and every response has a tag in flight, that the probe credit
+stays in range, that a flush is chosen only under pressure from a valid entry that then leaves the
+table, that choices are at least two cycles apart, and that no two entries track the same
+direction and none holds a zero count.

@@ -1,0 +1,84 @@
+module cro_age_track_chk
+  import cro_pkg::*;
+#(
+    parameter int ENTRIES = 16,
+    parameter int INDEX_W = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  flush_valid,
+    input logic                                  flush_ready,
+    input ctl_req_t                              flush_req,
+    input logic     [ENTRIES-1:0]                entry_valid,
+    input flow_id_t [ENTRIES-1:0]                entry_flow,
+    input logic     [ENTRIES-1:0]                entry_dir,
+    input logic     [ENTRIES-1:0][BLOCK_PTR_W:0] entry_blocks,
+    input logic                                  select,
+    input logic     [INDEX_W-1:0]                max_index,
+    input logic                                  replace,
+    input logic     [INDEX_W-1:0]                target,
+    input logic                                  pressure
+);
+
+  // $past has no history until two edges have been simulated
+  logic [1:0] history = 2'b00;
+
+  always_ff @(posedge clk) history <= {history[0], 1'b1};
+
+  // flush slot
+  a_flush_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !flush_valid);
+  a_flush_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      flush_valid && !flush_ready && rst_n
+  ) |-> flush_valid && $stable(
+      flush_req
+  ));
+  a_flush_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> flush_req.source == SOURCE_AGE_FLUSH && flush_req.detail != '0);
+  a_select_under_pressure :
+  assert property (@(posedge clk) disable iff (!rst_n) select |-> pressure && entry_valid[max_index]);
+
+  // a selected direction leaves the table unless a new report takes its slot
+  a_selected_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select && !(replace && target == max_index) |=> !entry_valid[$past(
+      max_index
+  )]);
+  a_select_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) select |=> !select);
+
+  // tracker contents: one entry per direction, each holding blocks
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    a_blocks_held :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_valid[i] |-> entry_blocks[i] != '0);
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
+      a_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(entry_valid[i] && entry_valid[j] && entry_flow[i] == entry_flow[j] &&
+            entry_dir[i] == entry_dir[j]));
+    end
+  end
+
+endmodule
+
+bind cro_age_track cro_age_track_chk #(
+    .ENTRIES(ENTRIES),
+    .INDEX_W(INDEX_W)
+) u_cro_age_track_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush_valid (flush.valid),
+    .flush_ready (flush.ready),
+    .flush_req   (flush.req),
+    .entry_valid (entry_valid),
+    .entry_flow  (entry_flow),
+    .entry_dir   (entry_dir),
+    .entry_blocks(entry_blocks),
+    .select      (select),
+    .max_index   (max_index),
+    .replace     (replace),
+    .target      (target),
+    .pressure    (pressure)
+);

@@ -42,7 +42,7 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
 | Out-of-order buffering, segment arrays, block pool, drains (cro_seg, cro_buf) | not built |
 | IP fragment reassembly (cro_frag) | not built; fragments pass through with `REASON_FRAGMENT` |
-| Aging sweep and pressure flush (cro_age) | only the time base is built |
+| Aging sweep and pressure flush (cro_age, cro_age_sweep, cro_age_track) | built, unit tests; the sweep and the tracker are not yet connected in cro_tre |
 
 Until cro_seg exists, out-of-order payload is passed through with `REASON_NO_BUFFER` and in-order
 payload that arrives on the port that is not its direction's lane with `REASON_OTHER_LANE`, and
@@ -97,7 +97,7 @@ an unexpected pass.
 |---|---|
 | Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg and cro_buf are not built |
 | Fragments are passed through and never reassembled, and the parser does not yet store fragment payload (`test_fragment_delivery`) | cro_frag is not built |
-| No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | only the time base of cro_age is built |
+| No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | cro_age_sweep and cro_age_track are built and unit-tested but not yet connected in cro_tre |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
 | Lane throughput with 1,024 directions and frames of 65 to 200 bytes is about 31% of line rate (`directions_1024_short_frames`) | every context-cache miss waits about 120 cycles in one of four side queues per lane; two attempts were made |
