@@ -109,7 +109,8 @@ bucket at ``FLOW_TABLE_BASE`` + 256b. The first read goes out as soon as the swe
 ``SWEEP_INTERVAL`` cycles after the previous one was accepted, or later when it has to wait. A
 read waits for the memory handshake, for a free read tag and for probe credit, as described
 below. Setting ``SWEEP_INTERVAL`` to zero stops the sweep at the next read, and a new value
-applies from the next read.
+applies from the next read. A read already presented to cro_mem stays until its handshake, also
+when the sweep is stopped or ``table_ready`` falls.
 
 Each returned beat is one record. The record looks expired when it is valid, its timeout is not
 zero and (``now`` - ``last_seen``) mod 2^24 is greater than its timeout, with the timeout chosen
@@ -228,8 +229,8 @@ reuses the expiry rule of the tcpst model.
      - Checks
    * - sweep_rate_and_coverage
      - No read before ``table_ready``, two passes over 1,024 buckets in order with the wrap,
-       reads exactly 5 and then 37 cycles apart, never sooner under read backpressure, none at
-       interval 0, and the bucket counter
+       reads exactly 5 and then 37 cycles apart, never sooner under read backpressure, a held
+       read completed after the sweep is stopped and none after it, and the bucket counter
    * - expiry_classes_across_wrap
      - Every timeout class at ages 0, the timeout - 1, the timeout and the timeout + 1, and up
        to 2^24 - 1, with ``last_seen`` on both sides of the 2^24 wrap. The probes equal the

@@ -39,6 +39,8 @@ module cro_age_sweep
   logic [READS-1:0] in_flight_next;
   logic [READ_W-1:0] next_tag;
   logic running;
+  logic start;
+  logic held;
   logic issue;
 
   logic check_valid;
@@ -56,11 +58,20 @@ module cro_age_sweep
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
-  // read pacing
+  // read pacing; a read once presented waits for its handshake even if the sweep is stopped
   assign running = cfg.enable && table_ready && cfg.sweep_interval != '0;
-  assign rd.req_valid = rst_n && running && wait_cycles >= cfg.sweep_interval &&
-      credit >= BUCKET_CREDIT && !in_flight[tag];
+  assign start = running && wait_cycles >= cfg.sweep_interval && credit >= BUCKET_CREDIT &&
+      !in_flight[tag];
+  assign rd.req_valid = rst_n && (held || start);
   assign issue = rd.req_valid && rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else begin
+      held <= rd.req_valid && !rd.req_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     bucket_mask <= bucket_t'((1 << cfg.bucket_log2) - 1);

@@ -334,11 +334,19 @@ async def sweep_rate_and_coverage(dut):
     if not later or min(gaps) < 37:
         bench.fail(f"read sooner than the interval under backpressure: {min(gaps)}")
     check_order(bench)
-    await stop_sweep(bench)
+
+    # a read held by the memory still goes out after the sweep is stopped, and nothing after it
+    bench.rd_ready_rate = 0.0
+    await bench.run(60)
     count = len(bench.reads)
+    cfg = dict(cfg)
+    cfg["sweep_interval"] = 0
+    bench.set_cfg(cfg)
+    await bench.run(20)
+    bench.rd_ready_rate = 1.0
     await bench.run(300)
-    if len(bench.reads) != count:
-        bench.fail("read with a zero interval")
+    if len(bench.reads) != count + 1:
+        bench.fail(f"{len(bench.reads) - count} reads after the stop, expected the held one")
     if bench.stats["buckets"] != len(bench.reads) or bench.probes:
         bench.fail(f"bucket counter {bench.stats['buckets']} for {len(bench.reads)} reads")
     bench.finish()
