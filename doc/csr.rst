@@ -180,8 +180,8 @@ before. The value of the counter is therefore ``{high + carry, low}`` at every c
 Every counter can take an increment in every cycle, and each has its own input register for
 ``inc`` and ``amount``.
 
-Only the mapped, non-gauge indices have counters (0 to 17 and 32 to 54 without 42, 48, 49 and 50),
-37 in all. Increments on the other indices are ignored. ``STAT_EVENT_OVERFLOWS`` (47) counts the
+Only the mapped, non-gauge indices have counters (0 to 18, 32 to 54 without 42, 48, 49 and 50,
+and 61 to 63), 41 in all. Increments on the other indices are ignored. ``STAT_EVENT_OVERFLOWS`` (47) counts the
 losses of the event queue inside cro_csr, so the top leaves ``stat.inc[47]`` low and its value is
 ignored.
 

@@ -372,15 +372,15 @@ Statistics
 
    * - Index
      - Increment
-   * - 0 to 17
+   * - 0 to 18
      - A packet (port or frag source) left dispatch with that reason code
-   * - 18
-     - A packet created a flow (in the table, in its line, or by ``recreate``)
    * - 19
+     - A packet created a flow (in the table, in its line, or by ``recreate``)
+   * - 20
      - A flow was deleted
 
-The harness ``tb_cro_lookup`` exposes 22 counters: indices 0 to 17 as above, 18 cache hits, 19
-cache misses (a started or joined record fetch), 20 flows created and 21 flows deleted.
+The harness ``tb_cro_lookup`` exposes 23 counters: indices 0 to 18 as above, 19 cache hits, 20
+cache misses (a started or joined record fetch), 21 flows created and 22 flows deleted.
 
 Checks
 ------
