@@ -236,6 +236,10 @@ reuses the expiry rule of the tcpst model.
        to 2^24 - 1, with ``last_seen`` on both sides of the 2^24 wrap. The probes equal the
        model's probes of the returned beats, in order, also with the idle and close timeouts set
        to zero.
+   * - time_base_wrap
+     - The time base runs free to 2^24 - 48 ticks (about 16.8 million cycles, the longest test
+       at about 70 seconds). Records last seen shortly before the wrap are swept once before it
+       and once after ``now`` has wrapped, and the probes equal the model's both times.
    * - probe_backpressure
      - Probe slot ready 0% to 100% of cycles, read backpressure and responses out of order, no
        probe lost or repeated, bucket and probe counters

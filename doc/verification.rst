@@ -150,8 +150,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
    * - cro_age, cro_age_sweep, cro_age_track
      - ``tb_cro_age``
      - ``unit/age/test_age.py::test_age``
-     - sweep_rate_and_coverage, expiry_classes_across_wrap, probe_backpressure, tracker_choice,
-       tracker_random, reset_mid_sweep
+     - sweep_rate_and_coverage, expiry_classes_across_wrap, time_base_wrap, probe_backpressure,
+       tracker_choice, tracker_random, reset_mid_sweep
    * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
      - ``tb_cro_lookup``
      - ``unit/lookup/test_lookup.py::test_lookup``

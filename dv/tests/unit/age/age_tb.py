@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from cro_model import layout as L
 from cro_model.age_model import (BUCKET_BYTES, Tracker, bucket_address, flush_for, probe_for,
@@ -405,6 +405,76 @@ async def expiry_classes_across_wrap(dut):
     if not probed or any(fields["reset_seen"] for fields in probed) or any(
             pair == (L.TCP_CLOSED, L.TCP_CLOSED) or set(pair) & set(live) for pair in states):
         bench.fail("a record outside the half-open class was probed")
+    bench.finish()
+
+
+@cocotb.test()
+async def time_base_wrap(dut):
+    cfg = make_cfg(bucket_log2=10, interval=2, idle=5000, half_open=300, close=100)
+    bench = await start(dut, "wrap", cfg, seed=17)
+    bench.table_ready = 0
+    await bench.run(4)
+
+    # the time base runs free to just below 2^24 without the bench stepping each cycle
+    start_now = bench.now()
+    target = (1 << 24) - 0x30
+    await Timer((target - start_now) * CLOCK_PS, unit="ps")
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    reached = bench.now()
+    if not target - 2 <= reached <= target + 2:
+        bench.fail(f"time base at {reached:#x} after {target - start_now} cycles, "
+                   f"expected about {target:#x}")
+    await RisingEdge(dut.clk)
+    frozen = dict(bench.cfg)
+    frozen["tick_cycles"] = FROZEN_TICK
+    bench.set_cfg(frozen)
+    await bench.run(3)
+    before = bench.now()
+
+    # records last seen shortly before the wrap, swept once before it and once after it
+    rng = random.Random(10)
+    after = (before + 0x40) & MASK24
+    records = {}
+    for bucket in range(16):
+        records[bucket] = []
+        for way in range(4):
+            kind = CLASSES[(bucket + way) % 4]
+            timeout = timeout_of_class(frozen, kind)
+            age_after = rng.choice([timeout - 1, timeout, timeout + 1, rng.randrange(timeout)])
+            fields = make_record(rng, after, frozen, kind, age_after, valid=1)
+            records[bucket].append(fields)
+    bench.record_source = lambda bucket: records.get(bucket) or [
+        make_record(rng, 0, frozen, valid=0) for _ in range(4)]
+    bench.table_ready = 1
+    await bench.run(1024 * 4 + 200)
+    await stop_sweep(bench)
+    bench.check_probes(bench.predict_probes(before), "before the wrap")
+
+    # let the time base pass 2^24 - 1 and sweep again
+    bench.probes.clear()
+    bench.beats.clear()
+    ticking = dict(frozen)
+    ticking["tick_cycles"] = 1
+    bench.set_cfg(ticking)
+    for _ in range(0x100):
+        if bench.now() == after:
+            break
+        await bench.step()
+    resumed = dict(frozen)
+    resumed["sweep_interval"] = 2
+    bench.set_cfg(resumed)
+    await bench.run(2)
+    now = bench.now()
+    if now >= before:
+        bench.fail(f"time base at {now:#x} did not wrap")
+    await bench.run(1024 * 4 + 200)
+    await stop_sweep(bench)
+    expected = bench.predict_probes(now)
+    bench.check_probes(expected, "after the wrap")
+    swept = [fields for fields in bench.beats if fields["valid"]]
+    if not swept or not any(fields["last_seen"] > now for fields in swept) or not expected:
+        bench.fail("no record last seen before the wrap was swept after it")
     bench.finish()
 
 
