@@ -884,8 +884,8 @@ timestamp option (kind 8). A window scale above 14 is taken as 14.
 Reason codes
 ~~~~~~~~~~~~
 
-Codes 1 to 7, 12 and 18 are decided by the parser and the frame does not enter the lookup. Every other
-code is decided by the lookup.
+Codes 1 to 7, 12 and 18 are decided by the parser and the frame does not enter the lookup. Every
+other code is decided by the lookup.
 
 .. list-table::
    :header-rows: 1
@@ -1191,9 +1191,9 @@ Ordering
 The following orders hold at the ports. Every order not listed is free.
 
 * Pass-through keeps the arrival order of the frames of each port that the parser decides (codes
-  1 to 7 and 18), and the arrival order of the frames of each port that enter the lookup and have the same
-  flow key. Frames of different flow keys, and frames of one key that were decided by the parser
-  and by the lookup, may leave in another order.
+  1 to 7 and 18), and the arrival order of the frames of each port that enter the lookup and
+  have the same flow key. Frames of different flow keys, and frames of one key that were decided
+  by the parser and by the lookup, may leave in another order.
 * Packets of one flow that arrive on one port are processed in arrival order. Packets of one flow
   that arrive on different ports are processed in an order that is free, and so is the order of a
   reassembled datagram relative to packets of its flow that arrive after its completing fragment.

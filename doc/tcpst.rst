@@ -218,12 +218,13 @@ Lookup outcome and expiry
 gives ``REASON_NO_FLOW``. Neither writes back.
 
 A found record is expired when its timeout is not zero and (``now`` - ``last_seen``) mod 2^24 is
-greater than the timeout, so a timeout of zero never expires a record. The timeout is ``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
+greater than the timeout, so a timeout of zero never expires a record. The timeout is
+``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
 ``half_open_timeout`` when no direction is ``TCP_OPEN`` or ``TCP_PICKED``, and ``idle_timeout``
 otherwise. An expired record is deleted (``delete_flow``, and ``SEG_DELETE`` when either direction
-has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then
-creates a new connection in its place (``recreate``) and is processed as for a created record.
-Any other packet gets ``REASON_NO_FLOW``.
+has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then creates
+a new connection in its place (``recreate``) and is processed as for a created record. Any other
+packet gets ``REASON_NO_FLOW``.
 
 A created or recreated record keeps ``valid``, ``key``, ``flow_id`` and ``spare``, and starts with
 both directions, ``reset_seen`` and ``picked_up`` cleared. ``initiator`` becomes ``desc.dir``, so
