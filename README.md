@@ -105,6 +105,8 @@ an unexpected pass.
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
 | Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
+| Flows whose record sits in the 64-entry stash are not reached by the background sweep | the sweep reads the DRAM buckets only, so such flows are deleted on access |
+| A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
 | `cro_flow_table.sv` and `cro_fcache.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
