@@ -171,22 +171,35 @@ When ``d.ts_enabled`` is set and the packet carries a timestamp, a TSval that is
 or partly old sets ``d.ts_recent`` to its TSval. A direction that was opened or picked up by this
 packet has just copied the TSval and never fails.
 
+Lane binding
+~~~~~~~~~~~~
+
+A direction is bound to a lane by the first packet with payload (L > 0) that reaches the
+sequence class, whatever class it gets: in order, partly old, old, future, outside the window or
+dropped by PAWS. ``d.lane`` becomes the port of arrival (``desc.port``) and ``d.lane_valid`` is
+set, and the binding holds for the life of the flow. Packets refused before the class (lookup,
+expiry, reset or closed flow, handshake refusal, a direction without state, and every RST) bind
+nothing, and neither do packets without payload.
+
 Payload action
 ~~~~~~~~~~~~~~
 
-In-order and partly old payload binds the direction to a lane when it has none: ``d.lane``
-becomes the port of arrival (``desc.port``) and ``d.lane_valid`` is set. The payload is cut
-through (``ACTION_CUT``) when the direction has no segment array (``d.seg_valid`` clear) and the
-packet arrived on the lane's port. The stage then moves ``d.next_seq`` to s + L + F. Otherwise
-the payload is stored (``ACTION_STORE``, ``SEG_DATA``), and ``d.next_seq`` is left for cro_seg,
-whose result carries the new in-order point into the write-back.
+In-order and partly old payload is cut through (``ACTION_CUT``) when the direction has no segment
+array (``d.seg_valid`` clear) and the packet arrived on the lane's port. The stage then moves
+``d.next_seq`` to s + L + F. Otherwise the payload is stored (``ACTION_STORE``, ``SEG_DATA``), and
+``d.next_seq`` is left for cro_seg, whose result carries the new in-order point into the
+write-back.
 
-Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``) and does not bind a lane. A FIN
-on future payload sets ``d.fin_seen``.
+Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``). A FIN on future payload sets
+``d.fin_seen``.
 
 A FIN that is cut through reaches its direction's in-order point. The direction enters
 ``TCP_CLOSED`` and ``end_of_stream`` is set. A FIN without payload at s = n is in order, so it is
-cut through with length 0.
+cut through with length 0 when the direction has a lane. A direction without a lane has never
+carried payload and has no bursts, so its in-order FIN without payload gets action none and no
+``end_of_stream``, while ``d.next_seq`` moves past the FIN and the direction enters
+``TCP_CLOSED`` as for a cut. When such a direction holds a segment array the FIN is stored
+instead.
 
 Last seen
 ~~~~~~~~~
@@ -204,13 +217,14 @@ Lookup outcome and expiry
 ``LOOKUP_REFUSED`` gives ``REASON_TABLE_FULL`` and ``EVENT_TABLE_FULL``, and ``LOOKUP_ABSENT``
 gives ``REASON_NO_FLOW``. Neither writes back.
 
-A found record is expired when (``now`` - ``last_seen``) mod 2^24 is greater than its timeout. The
-timeout is ``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
+A found record is expired when its timeout is not zero and (``now`` - ``last_seen``) mod 2^24 is
+greater than the timeout, so a timeout of zero never expires a record. The timeout is
+``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
 ``half_open_timeout`` when no direction is ``TCP_OPEN`` or ``TCP_PICKED``, and ``idle_timeout``
 otherwise. An expired record is deleted (``delete_flow``, and ``SEG_DELETE`` when either direction
-has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then
-creates a new connection in its place (``recreate``) and is processed as for a created record.
-Any other packet gets ``REASON_NO_FLOW``.
+has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then creates
+a new connection in its place (``recreate``) and is processed as for a created record. Any other
+packet gets ``REASON_NO_FLOW``.
 
 A created or recreated record keeps ``valid``, ``key``, ``flow_id`` and ``spare``, and starts with
 both directions, ``reset_seen`` and ``picked_up`` cleared. ``initiator`` becomes ``desc.dir``, so
@@ -279,7 +293,10 @@ trim and length.
      - An expired record (same rule as for packets) is deleted, with ``SEG_DELETE`` when either
        direction has ``seg_valid``. Otherwise nothing changes.
    * - ``SOURCE_AGE_FLUSH``, ``SOURCE_SEG_FLUSH``
-     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found
+     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found. A ``SOURCE_AGE_FLUSH`` request
+       whose direction has ``seg_valid`` also raises ``EVENT_PRESSURE_FLUSH`` with ``seq`` set to
+       that direction's ``next_seq`` (the in-order point before the flush) and ``detail`` set to
+       ``ctl.detail[23:0]``, the block count that cro_age tracked for the direction.
    * - ``SOURCE_DRAIN``
      - ``SEG_DRAIN_END`` for ``ctl.dir``, whether or not the record was found, so that cro_seg can
        free the segment array of a deleted flow
@@ -303,15 +320,17 @@ A deleted record that is not recreated is returned with ``valid`` cleared. ``wri
 for a packet exactly when the returned record differs from the one received, ``last_seen``
 included, and never for ``LOOKUP_ABSENT`` or ``LOOKUP_REFUSED``.
 
-Events carry ``kind``, the record's ``flow_id`` (0 for ``EVENT_TABLE_FULL``), ``dir`` as in the
-verdict, the packet's sequence number and the payload length in ``detail``. A request raises at
-most one event.
+Events of packets carry ``kind``, the record's ``flow_id`` (0 for ``EVENT_TABLE_FULL``),
+``dir`` as in the verdict, the packet's sequence number and the payload length in ``detail``. A
+request raises at most one event.
 
 Pipeline
 --------
 
 Each stage is limited to about two 32-bit add or compare levels. Only the first stage reads
-``port.in_data`` and ``cfg``, and the result leaves from the output register.
+``port.in_data`` and ``cfg``, and the result leaves from the output register. Stages 1 and 2, the
+sequence and window arithmetic, are placed in their own module ``cro_tcpst_seq``, which hands its
+register (``cro_tcpst_pkg::stage2_t``) to the decision stages in ``cro_tcpst``.
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +376,12 @@ the result.
    * - ``a_wscale_dir0``, ``a_wscale_dir1``
      - A scale written by the stage is at most 14, or unknown in a picked-up flow
    * - ``a_cut_advance``, ``a_cut_from_next_seq``, ``a_next_seq_held``, ``a_peer_next_seq_held``
-     - ``next_seq`` moves only on a cut, from the first kept byte by the kept bytes plus an
-       in-order FIN, and the peer's ``next_seq`` never moves
+     - ``next_seq`` moves only on a cut or a FIN without a lane, from the first kept byte by the
+       kept bytes plus an in-order FIN, and the peer's ``next_seq`` never moves
+   * - ``a_payload_binds_lane``, ``a_lane_kept``, ``a_action_has_lane``, ``a_lane_less_fin``
+     - A classed packet with payload leaves its direction bound, a bound lane never changes, a
+       cut goes to the bound lane, and a FIN without a lane closes its direction by one sequence
+       number without a burst
    * - ``a_kept_bytes``, ``a_nothing_kept``, ``a_rejected_not_kept``
      - ``trim`` + ``length`` is the payload length for a kept packet, and a refused packet keeps
        nothing

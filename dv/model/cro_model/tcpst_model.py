@@ -29,8 +29,10 @@ def timeout_of(fields, cfg):
     return cfg["idle_timeout"]
 
 
+# a timeout of zero never expires
 def is_expired(fields, now, cfg):
-    return ((now - fields["last_seen"]) & MASK24) > timeout_of(fields, cfg)
+    timeout = timeout_of(fields, cfg)
+    return timeout != 0 and ((now - fields["last_seen"]) & MASK24) > timeout
 
 
 def has_segments(fields):
@@ -55,6 +57,7 @@ class Expected:
         self.free = set()
         self.write_back = None
         self.ambiguous = ""
+        self.event_fields = False
 
     def set(self, **values):
         self.out.update(values)
@@ -83,6 +86,11 @@ class Expected:
             if ("event_flow_id" not in self.free
                     and seen["event_data"]["flow_id"] != out["event_data"]["flow_id"]):
                 errors.append("event flow_id differs")
+            if self.event_fields:
+                for name in ("dir", "seq", "detail"):
+                    if seen["event_data"][name] != out["event_data"][name]:
+                        errors.append(f"event {name}: expected {out['event_data'][name]:#x}, "
+                                      f"seen {seen['event_data'][name]:#x}")
         if self.write_back is not None and seen["write_back"] != self.write_back:
             errors.append(f"write_back: expected {self.write_back}, seen {seen['write_back']}")
         if seen["req"] != out["req"]:
@@ -132,6 +140,13 @@ def control_request(tcpst_in, cfg):
             fields["valid"] = 0
     elif found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
         expected.set(seg_op=L.SEG_FLUSH)
+        direction = fields[f"dir{ctl['dir']}"]
+        if source == L.SOURCE_AGE_FLUSH and direction["seg_valid"]:
+            expected.event(L.EVENT_PRESSURE_FLUSH, fields)
+            expected.out["event_data"].update(
+                dir=ctl["dir"], seq=direction["next_seq"],
+                detail=ctl["detail"] & ((1 << (L.BLOCK_PTR_W + 1)) - 1))
+            expected.event_fields = True
     return expected
 
 
@@ -346,21 +361,23 @@ def packet_request(tcpst_in, cfg):
         expected.set(reason=L.REASON_PAWS)
         expected.event(L.EVENT_PAWS, fields)
 
-    # payload action
+    # the first classed packet with payload binds the lane, whatever its class
     kept = length - trim
     port = desc["port"]
+    if length and not d["lane_valid"]:
+        d["lane"] = port
+        d["lane_valid"] = 1
+
+    # payload action; a direction without a lane that reaches its fin has no burst to end
     if pkt_class in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD):
-        if not d["lane_valid"]:
-            d["lane"] = port
-            d["lane_valid"] = 1
-        if d["seg_valid"] or port != d["lane"]:
+        if d["seg_valid"] or (d["lane_valid"] and port != d["lane"]):
             expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
         else:
-            expected.set(action=L.ACTION_CUT)
             d["next_seq"] = (d["next_seq"] + kept + fin) & MASK32
             if fin:
                 d["state"] = L.TCP_CLOSED
-                expected.set(end_of_stream=1)
+            if d["lane_valid"]:
+                expected.set(action=L.ACTION_CUT, end_of_stream=fin)
     elif pkt_class == L.CLASS_FUTURE:
         expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
         if fin:

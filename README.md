@@ -43,7 +43,7 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built, unit tests; not yet connected at the top level |
 | Out-of-order buffering, segment arrays, drains (cro_seg) | not built |
 | IP fragment reassembly (cro_frag) | not built; fragments pass through with `REASON_FRAGMENT` |
-| Aging sweep and pressure flush (cro_age) | only the time base is built |
+| Aging sweep and pressure flush (cro_age, cro_age_sweep, cro_age_track) | built, unit tests; the sweep and the tracker are not yet connected in cro_tre |
 
 Until cro_seg exists, out-of-order payload is passed through with `REASON_NO_BUFFER` and in-order
 payload that arrives on the port that is not its direction's lane with `REASON_OTHER_LANE`, and
@@ -100,20 +100,20 @@ an unexpected pass.
 |---|---|
 | Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg is not built and cro_buf is not connected at the top level |
 | Fragments are passed through and never reassembled, and the parser does not yet store fragment payload (`test_fragment_delivery`) | cro_frag is not built |
-| No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | only the time base of cro_age is built |
+| No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | cro_age_sweep and cro_age_track are built and unit-tested but not yet connected in cro_tre |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
 | Lane throughput with 1,024 directions and frames of 65 to 200 bytes is about 31% of line rate (`directions_1024_short_frames`) | every context-cache miss waits about 120 cycles in one of four side queues per lane; two attempts were made |
 | A replay beat after a change back to replay mode, or after the direction's context slot was evicted, can be short or missing (`test_replay_mode_and_mode_change`) | the notice's slot flag is decided at the verdict, so packets decided before a mode change and sent after it, and slots read back from DRAM, lose the replay count; a fix in cro_emit alone conflicts with the unit model's reading of the flag |
-| A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
 | A reservation is granted only once every reserved pointer is staged for its client, so a 39-block store that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be present in every cycle it is popped; cro_seg sees the delay only on an isolated large store |
 | cro_buf's four refusal counts have no statistics counter in the register map | not yet assigned |
 | Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
+| Flows whose record sits in the 64-entry stash are not reached by the background sweep | the sweep reads the DRAM buckets only, so such flows are deleted on access |
+| A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
-| `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
+| `cro_flow_table.sv` and `cro_fcache.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
-| The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
 | No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
