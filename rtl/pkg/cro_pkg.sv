@@ -623,6 +623,12 @@ package cro_pkg;
   localparam int EVENT_EMIT = 6;
   localparam int EVENT_BUF = 7;
 
+  // cro_age pulses counted in statistics
+  localparam int AGE_PULSES = 3;
+  localparam int AGE_BUCKET_READ = 0;
+  localparam int AGE_PROBE_SENT = 1;
+  localparam int AGE_FLUSH_SENT = 2;
+
   // request slots of the lookup arbiter
   localparam int REQUEST_SLOTS = 6;
   localparam int REQUEST_FRAG = 0;

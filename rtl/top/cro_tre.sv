@@ -136,22 +136,23 @@ module cro_tre
   localparam int FCACHE_STATS = 2;
   localparam int EMIT_STATS = 8;
 
-  logic                    rst_sync_n;
-  time_t                   now;
-  logic                    table_ready;
-  logic  [ STASH_W:0]      stash_used;
-  logic  [HANDLE_W:0]      free_handles;
-  logic  [ PORTS-1:0][1:0] mem_error;
+  logic                        rst_sync_n;
+  time_t                       now;
+  logic  [AGE_PULSES-1:0]      age_pulse;
+  logic                        table_ready;
+  logic  [     STASH_W:0]      stash_used;
+  logic  [    HANDLE_W:0]      free_handles;
+  logic  [     PORTS-1:0][1:0] mem_error;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   // dram activity is observed by the testbench only
-  logic  [ PORTS-1:0]      mem_read_issued;
-  logic  [ PORTS-1:0]      mem_write_issued;
-  logic  [ PORTS-1:0]      mem_read_stall;
-  logic  [ PORTS-1:0]      mem_write_stall;
-  logic  [ PORTS-1:0][7:0] mem_reads_in_flight;
-  logic  [ PORTS-1:0][7:0] mem_writes_in_flight;
+  logic  [     PORTS-1:0]      mem_read_issued;
+  logic  [     PORTS-1:0]      mem_write_issued;
+  logic  [     PORTS-1:0]      mem_read_stall;
+  logic  [     PORTS-1:0]      mem_write_stall;
+  logic  [     PORTS-1:0][7:0] mem_reads_in_flight;
+  logic  [     PORTS-1:0][7:0] mem_writes_in_flight;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -186,6 +187,7 @@ module cro_tre
   cro_table_if table_bus ();
   cro_tcpst_if tcpst_bus ();
   cro_wb_if wb_bus ();
+  cro_track_if track_bus ();
   cro_seg_if seg_bus ();
   cro_mem_rd_if rd[MEM_CLIENTS] ();
   cro_mem_wr_if wr[MEM_CLIENTS] ();
@@ -353,6 +355,28 @@ module cro_tre
       .now  (now)
   );
 
+  // background sweep and pressure flush
+  cro_age_sweep u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .cfg        (cfg_bus.cfg),
+      .table_ready(table_ready),
+      .now        (now),
+      .rd         (rd[CLIENT_SWEEP]),
+      .probe      (request_bus[REQUEST_AGE_PROBE]),
+      .bucket_read(age_pulse[AGE_BUCKET_READ]),
+      .probe_sent (age_pulse[AGE_PROBE_SENT])
+  );
+
+  cro_age_track u_track (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .track     (track_bus),
+      .pressure  (cfg_bus.status.pressure),
+      .flush     (request_bus[REQUEST_AGE_FLUSH]),
+      .flush_sent(age_pulse[AGE_FLUSH_SENT])
+  );
+
   // lookup pipeline
   cro_flow u_flow (
       .clk            (clk),
@@ -477,6 +501,7 @@ module cro_tre
       .fcache   (fcache_stat),
       .emit     (emit_stat),
       .axi_error(mem_error),
+      .age      (age_pulse),
       .csr      (stat_bus)
   );
 
@@ -519,10 +544,6 @@ module cro_tre
 
   assign request_bus[REQUEST_FRAG].valid      = 1'b0;
   assign request_bus[REQUEST_FRAG].req        = '0;
-  assign request_bus[REQUEST_AGE_PROBE].valid = 1'b0;
-  assign request_bus[REQUEST_AGE_PROBE].req   = '0;
-  assign request_bus[REQUEST_AGE_FLUSH].valid = 1'b0;
-  assign request_bus[REQUEST_AGE_FLUSH].req   = '0;
   assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
   assign request_bus[REQUEST_SEG_FLUSH].req   = '0;
 
@@ -532,7 +553,7 @@ module cro_tre
 
   for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_idle_client
     if (c != CLIENT_FCACHE && c != CLIENT_TABLE && c != CLIENT_CONTEXT &&
-        c != CLIENT_HANDLE_STACK) begin : g_idle
+        c != CLIENT_HANDLE_STACK && c != CLIENT_SWEEP) begin : g_idle
       assign rd[c].req_valid = 1'b0;
       assign rd[c].req_addr  = '0;
       assign rd[c].req_beats = '0;
@@ -545,6 +566,20 @@ module cro_tre
       assign wr[c].req_tag   = '0;
     end
   end
+
+  // the sweep only reads
+  assign wr[CLIENT_SWEEP].req_valid       = 1'b0;
+  assign wr[CLIENT_SWEEP].req_addr        = '0;
+  assign wr[CLIENT_SWEEP].req_data        = '0;
+  assign wr[CLIENT_SWEEP].req_strb        = '0;
+  assign wr[CLIENT_SWEEP].req_ack         = 1'b0;
+  assign wr[CLIENT_SWEEP].req_tag         = '0;
+
+  // no block counts until cro_seg is connected
+  assign track_bus.valid                  = 1'b0;
+  assign track_bus.flow_id                = '0;
+  assign track_bus.dir                    = 1'b0;
+  assign track_bus.blocks                 = '0;
 
   assign event_bus[EVENT_SEG].valid       = 1'b0;
   assign event_bus[EVENT_SEG].event_data  = '0;

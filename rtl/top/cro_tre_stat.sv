@@ -7,6 +7,7 @@ module cro_tre_stat
     cro_stat_if.sink fcache,
     cro_stat_if.sink emit,
     input logic [PORTS-1:0][1:0] axi_error,
+    input logic [AGE_PULSES-1:0] age,
     cro_stat_if.source csr
 );
 
@@ -62,14 +63,22 @@ module cro_tre_stat
     end
 
     // lookup
-    csr.inc[STAT_FCACHE_HITS]      = fcache.inc[FCACHE_HIT];
-    csr.amount[STAT_FCACHE_HITS]   = fcache.amount[FCACHE_HIT];
-    csr.inc[STAT_FCACHE_MISSES]    = fcache.inc[FCACHE_MISS];
-    csr.amount[STAT_FCACHE_MISSES] = fcache.amount[FCACHE_MISS];
-    csr.inc[STAT_FLOWS_CREATED]    = flow.inc[FLOW_CREATED];
-    csr.amount[STAT_FLOWS_CREATED] = flow.amount[FLOW_CREATED];
-    csr.inc[STAT_FLOWS_DELETED]    = flow.inc[FLOW_DELETED];
-    csr.amount[STAT_FLOWS_DELETED] = flow.amount[FLOW_DELETED];
+    csr.inc[STAT_FCACHE_HITS]         = fcache.inc[FCACHE_HIT];
+    csr.amount[STAT_FCACHE_HITS]      = fcache.amount[FCACHE_HIT];
+    csr.inc[STAT_FCACHE_MISSES]       = fcache.inc[FCACHE_MISS];
+    csr.amount[STAT_FCACHE_MISSES]    = fcache.amount[FCACHE_MISS];
+    csr.inc[STAT_FLOWS_CREATED]       = flow.inc[FLOW_CREATED];
+    csr.amount[STAT_FLOWS_CREATED]    = flow.amount[FLOW_CREATED];
+    csr.inc[STAT_FLOWS_DELETED]       = flow.inc[FLOW_DELETED];
+    csr.amount[STAT_FLOWS_DELETED]    = flow.amount[FLOW_DELETED];
+
+    // sweep and pressure flush
+    csr.inc[STAT_SWEEP_BUCKETS]       = age[AGE_BUCKET_READ];
+    csr.amount[STAT_SWEEP_BUCKETS]    = 16'(age[AGE_BUCKET_READ]);
+    csr.inc[STAT_AGE_PROBES]          = age[AGE_PROBE_SENT];
+    csr.amount[STAT_AGE_PROBES]       = 16'(age[AGE_PROBE_SENT]);
+    csr.inc[STAT_PRESSURE_FLUSHES]    = age[AGE_FLUSH_SENT];
+    csr.amount[STAT_PRESSURE_FLUSHES] = 16'(age[AGE_FLUSH_SENT]);
   end
 
 endmodule

@@ -44,6 +44,7 @@ TICK_CYCLES = 0x0200
 IDLE_TIMEOUT = 0x0204
 HALF_OPEN_TIMEOUT = 0x0208
 CLOSE_TIMEOUT = 0x020C
+SWEEP_INTERVAL = 0x0214
 EMIT_QUANTUM = 0x0218
 EVENT_POP = 0x0600
 EVENT_SEQ = 0x0604
@@ -416,7 +417,7 @@ class Bench:
 
     async def bring_up(self, table_log2=10, handles=4096, pool=4096, nodes=4096, seg_log2=10,
                        midstream=0, replay=0, replay_length=64, tick_cycles=384000,
-                       timeouts=None, wait=True):
+                       timeouts=None, sweep_interval=0, wait=True):
         rng = self.rng
         await self.write(TABLE_SIZE, table_log2)
         await self.write(SEG_ARRAYS, seg_log2)
@@ -441,6 +442,8 @@ class Bench:
                              (CLOSE_TIMEOUT, "close_timeout")):
             if name in timeouts:
                 await self.write(offset, timeouts[name])
+        # the sweep's own reads would keep quiesce() from ever seeing the memory idle
+        await self.write(SWEEP_INTERVAL, sweep_interval)
         await self.set_scan(replay, replay_length)
         self.model.configure(digest_key=digest_key, handle_count=handles,
                              midstream_pickup=midstream, **timeouts)

@@ -188,13 +188,16 @@ async def bypass_reasons(dut):
     await bench.run(scripts)
     await bench.quiesce()
 
-    # fill the handle space, then ask for two more
+    # fill the handle space, then ask for two more once it is full, because the order in
+    # which new flows of the two ports take the last handles is free
     fillers = []
     alive = len(bench.model.flows)
     for index in range(64 - alive + 2):
         filler = conversation(f"filler{index}", client_port=index & 1, server_port=index & 1)
         fillers.append([filler.syn()])
-    await bench.run(fillers)
+    await bench.run(fillers[:-2])
+    await bench.quiesce()
+    await bench.run(fillers[-2:])
     await bench.finish()
 
     seen = {outcome.reason for outcome in (item.outcome for item in bench.items)}
