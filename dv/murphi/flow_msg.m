@@ -2,9 +2,11 @@ const
   -- false gives the protocol before the review fixes
   FIX_CLAIM : true;
   FIX_REHOME : true;
+  FIX_CLEAR : true;
 
-  FLOWS : 3;
-  BUCKETS : 3;
+  FLOWS : 4;
+  BUCKETS : 4;
+  CHAIN : 2;
   STASH : 2;
   LINES : 2;
   MISSES : 2;
@@ -16,6 +18,7 @@ const
   LIMIT_A : 1;
   LIMIT_B : 2;
   LIMIT_C : 1;
+  LIMIT_F : 0;
   MAXVER : 4;
 
 type
@@ -94,19 +97,18 @@ type
   end;
 
   disp_state_t : enum { D_IDLE, D_READ, D_ALTREAD, D_VICTIM_ACK, D_VICTIM_READ,
-                        D_MOVER_ACK, D_WRITE };
+                        D_MOVER_ACK };
 
+  -- victim i sits in target (i = 0) or in dest[i-1] and moves to dest[i]
   disp_t : record
     state : disp_state_t;
     from : stash_t;
     mover : flow_t;
-    mover_alive : boolean;
-    mover_data : record_t;
     target : bucket_t;
-    has_victim : boolean;
-    victim : flow_t;
-    victim_data : record_t;
-    dest : bucket_t;
+    depth : 0..CHAIN;
+    cur : 0..CHAIN-1;
+    vic : array[0..CHAIN-1] of flow_t;
+    dest : array[0..CHAIN-1] of bucket_t;
   end;
 
   -- engine to fcache, in order
@@ -154,18 +156,17 @@ var
   processed : array[flow_t] of 0..REQUESTS;
   newest : array[flow_t] of version_t;
   live : array[flow_t] of boolean;
-  moving : array[flow_t] of boolean;
 
 -- helpers
 
--- A in b0 b1, B in b1 b2, C in b0 b1
+-- A in b0 b1, B in b1 b2, C in b0 b1, F in b2 b3
 function candidate(f : flow_t; i : 0..1) : bucket_t;
 begin
-  if i = 0 then
-    if f = 1 then return 1; else return 0; endif;
-  else
-    if f = 1 then return 2; else return 1; endif;
-  endif;
+  switch f
+  case 1: return 1 + i;
+  case 3: return 2 + i;
+  else return i;
+  endswitch;
 end;
 
 function limit(f : flow_t) : 0..REQUESTS;
@@ -173,7 +174,8 @@ begin
   switch f
   case 0: return LIMIT_A;
   case 1: return LIMIT_B;
-  else return LIMIT_C;
+  case 2: return LIMIT_C;
+  else return LIMIT_F;
   endswitch;
 end;
 
@@ -584,8 +586,7 @@ begin
     endif;
   endfor;
   for f : flow_t do
-    if moving[f] then
-    elsif moved[f] then
+    if moved[f] then
       if n[f] > 0 then return true; endif;
     else
       if n[f] > 1 | (live[f] & n[f] = 0) then return true; endif;
@@ -619,7 +620,7 @@ begin
   endfor;
   for s : slot_t do
     if v[s].valid & settled(s) then
-      if live[v[s].key] & !moving[v[s].key] & !cached(v[s].key)
+      if live[v[s].key] & !cached(v[s].key)
          & v[s].version != newest[v[s].key] then
         return true;
       endif;
@@ -650,8 +651,10 @@ begin
     processed[f] := 0;
     newest[f] := 0;
     live[f] := false;
-    moving[f] := false;
   endfor;
+  -- F never has a request and starts in b2
+  make_record(store[2], 3, 0);
+  live[3] := true;
 end;
 
 function all_done() : boolean;
@@ -1091,7 +1094,7 @@ ruleset i : 0..1 do
   ==>
   begin
     disp.target := candidate(disp.mover, i);
-    disp.has_victim := false;
+    disp.depth := 0;
     send_rehome(disp.mover, disp.target);
     disp.state := D_MOVER_ACK;
   end;
@@ -1107,118 +1110,144 @@ ruleset i : 0..1 do
   begin
     disp.target := candidate(disp.mover, i);
     v := seen[disp.target].key;
-    disp.has_victim := true;
-    disp.victim := v;
-    disp.dest := other_candidate(v, disp.target);
-    lock[disp.dest] := true;
-    mark_stale(disp.dest, 0, false);
-    mem_read(disp.dest, true, 0);
+    disp.depth := 1;
+    disp.vic[0] := v;
+    disp.dest[0] := other_candidate(v, disp.target);
+    lock[disp.dest[0]] := true;
+    mark_stale(disp.dest[0], 0, false);
+    mem_read(disp.dest[0], true, 0);
     disp.state := D_ALTREAD;
   end;
+end;
+
+function victim_slot(i : 0..CHAIN-1) : bucket_t;
+begin
+  if i = 0 then return disp.target; else return disp.dest[i-1]; endif;
+end;
+
+function last_dest() : bucket_t;
+begin
+  return disp.dest[disp.depth-1];
+end;
+
+-- a move that finds no record ends the chain and frees the slot the last move vacated
+procedure end_chain();
+var d : record_t;
+begin
+  if FIX_CLEAR & disp.cur + 1 < disp.depth then
+    clear_record(d);
+    mem_write(disp.dest[disp.cur], d);
+  endif;
+  send_report();
+  clear_disp();
+end;
+
+procedure next_move();
+begin
+  if disp.cur > 0 then
+    disp.cur := disp.cur - 1;
+    send_rehome(disp.vic[disp.cur], disp.dest[disp.cur]);
+    disp.state := D_VICTIM_ACK;
+  else
+    send_rehome(disp.mover, disp.target);
+    disp.state := D_MOVER_ACK;
+  endif;
+end;
+
+rule "chain extends"
+  disp.state = D_ALTREAD & disp.depth < CHAIN & got[last_dest()] & seen[last_dest()].valid
+  & !lock[other_candidate(seen[last_dest()].key, last_dest())]
+  & !claimed(other_candidate(seen[last_dest()].key, last_dest()))
+  & memcount < MEMOPS
+==>
+var b : bucket_t;
+begin
+  b := other_candidate(seen[last_dest()].key, last_dest());
+  disp.vic[disp.depth] := seen[last_dest()].key;
+  disp.dest[disp.depth] := b;
+  disp.depth := disp.depth + 1;
+  lock[b] := true;
+  mark_stale(b, 0, false);
+  mem_read(b, true, 0);
 end;
 
 rule "re-insertion gives up"
   (disp.state = D_READ & got[candidate(disp.mover, 0)] & got[candidate(disp.mover, 1)]
    & seen[candidate(disp.mover, 0)].valid & seen[candidate(disp.mover, 1)].valid)
-  | (disp.state = D_ALTREAD & got[disp.dest] & seen[disp.dest].valid)
+  | (disp.state = D_ALTREAD & got[last_dest()] & seen[last_dest()].valid)
 ==>
 begin
   clear_disp();
 end;
 
-rule "victim rehome sent"
-  disp.state = D_ALTREAD & got[disp.dest] & !seen[disp.dest].valid & chancount < CHANNEL
+-- moves are made from the free slot back to the mover
+rule "chain reaches a free way"
+  disp.state = D_ALTREAD & got[last_dest()] & !seen[last_dest()].valid & chancount < CHANNEL
 ==>
 begin
-  if !FIX_REHOME then
-    disp.victim_data := seen[disp.target];
-    moving[disp.victim] := true;
-  endif;
-  send_rehome(disp.victim, disp.dest);
+  disp.cur := disp.depth - 1;
+  send_rehome(disp.vic[disp.cur], disp.dest[disp.cur]);
   disp.state := D_VICTIM_ACK;
 end;
 
 rule "engine takes victim acknowledgement"
-  disp.state = D_VICTIM_ACK & ack_full
-  & (ack_kind != ACK_NONE | !FIX_REHOME | memcount < MEMOPS)
-  & (ack_kind != ACK_DATA | chancount < CHANNEL)
+  disp.state = D_VICTIM_ACK & ack_full & memcount < MEMOPS & chancount < CHANNEL
 ==>
 begin
-  assert ack_flow = disp.victim "acknowledgement for the wrong flow";
+  assert ack_flow = disp.vic[disp.cur] "acknowledgement for the wrong flow";
   if !FIX_REHOME then
     take_ack();
-    send_rehome(disp.mover, disp.target);
-    disp.state := D_MOVER_ACK;
+    mem_write(disp.dest[disp.cur], seen[victim_slot(disp.cur)]);
+    next_move();
   elsif ack_kind = ACK_REFUSED then
     take_ack();
-    clear_disp();
+    end_chain();
   elsif ack_kind = ACK_DATA then
-    disp.victim_data := ack_data;
-    moving[disp.victim] := true;
+    mem_write(disp.dest[disp.cur], ack_data);
     take_ack();
-    send_rehome(disp.mover, disp.target);
-    disp.state := D_MOVER_ACK;
+    next_move();
   else
     take_ack();
-    got[disp.target] := false;
-    undefine seen[disp.target];
-    mem_read(disp.target, true, 0);
+    got[victim_slot(disp.cur)] := false;
+    undefine seen[victim_slot(disp.cur)];
+    mem_read(victim_slot(disp.cur), true, 0);
     disp.state := D_VICTIM_READ;
   endif;
 end;
 
 rule "victim re-read returns"
-  disp.state = D_VICTIM_READ & got[disp.target] & chancount < CHANNEL
+  disp.state = D_VICTIM_READ & got[victim_slot(disp.cur)]
+  & memcount < MEMOPS & chancount < CHANNEL
 ==>
 begin
-  if seen[disp.target].valid then
-    assert seen[disp.target].key = disp.victim "victim slot taken by another record";
-    disp.victim_data := seen[disp.target];
-    moving[disp.victim] := true;
+  if seen[victim_slot(disp.cur)].valid then
+    assert seen[victim_slot(disp.cur)].key = disp.vic[disp.cur]
+           "victim slot taken by another record";
+    mem_write(disp.dest[disp.cur], seen[victim_slot(disp.cur)]);
+    next_move();
   else
-    disp.has_victim := false;
-    undefine disp.victim;
-    undefine disp.dest;
+    end_chain();
   endif;
-  send_rehome(disp.mover, disp.target);
-  disp.state := D_MOVER_ACK;
 end;
 
 rule "engine takes mover acknowledgement"
-  disp.state = D_MOVER_ACK & ack_full
-==>
-begin
-  assert ack_flow = disp.mover "acknowledgement for the wrong flow";
-  if FIX_REHOME & ack_kind = ACK_DATA then
-    disp.mover_data := ack_data;
-    disp.mover_alive := true;
-    moving[disp.mover] := true;
-  elsif FIX_REHOME & ack_kind = ACK_REFUSED then
-    disp.mover_alive := false;
-  else
-    disp.mover_data := store[disp.from];
-    disp.mover_alive := store[disp.from].valid;
-    if disp.mover_alive then moving[disp.mover] := true; endif;
-  endif;
-  take_ack();
-  disp.state := D_WRITE;
-end;
-
-rule "re-insertion writes"
-  disp.state = D_WRITE & memcount + 2 <= MEMOPS & (!FIX_REHOME | chancount < CHANNEL)
+  disp.state = D_MOVER_ACK & ack_full & memcount < MEMOPS & chancount < CHANNEL
 ==>
 var d : record_t;
 begin
-  if disp.has_victim then
-    mem_write(disp.dest, disp.victim_data);
-    moving[disp.victim] := false;
-  endif;
-  if disp.mover_alive then
-    mem_write(disp.target, disp.mover_data);
-    clear_record(store[disp.from]);
-    moving[disp.mover] := false;
-  elsif disp.has_victim then
+  assert ack_flow = disp.mover "acknowledgement for the wrong flow";
+  if FIX_REHOME & ack_kind = ACK_DATA then
+    d := ack_data;
+  elsif FIX_REHOME & ack_kind = ACK_REFUSED then
     clear_record(d);
+  else
+    d := store[disp.from];
+  endif;
+  take_ack();
+  if d.valid then
+    mem_write(disp.target, d);
+    clear_record(store[disp.from]);
+  elsif disp.depth > 0 then
     mem_write(disp.target, d);
   endif;
   if FIX_REHOME then send_report(); endif;
@@ -1254,8 +1283,14 @@ cover "rehome refused for a deleted record"
 cover "victim slot read again"
   disp.state = D_VICTIM_READ;
 
-cover "displacement writes a victim"
-  disp.state = D_WRITE & disp.has_victim;
+cover "displacement moves a victim"
+  disp.state = D_MOVER_ACK & disp.depth > 0;
+
+cover "chain of two victims reaches the mover"
+  disp.state = D_MOVER_ACK & disp.depth = 2;
+
+cover "second victim refused after the first moved"
+  disp.state = D_VICTIM_ACK & disp.cur = 0 & disp.depth = 2 & ack_full & ack_kind = ACK_REFUSED;
 
 cover "dirty line pinned"
   exists l : line_t do line[l].used & line[l].pin & line[l].dirty endexists;

@@ -69,6 +69,9 @@ for model in $models; do
         verify flow_msg_norehome "$(variant flow_msg norehome \
             's/^  FIX_REHOME : true;/  FIX_REHOME : false;/')" \
             "memory and cache hold the newest version"
+        verify flow_msg_noclear "$(variant flow_msg noclear \
+            's/^  FIX_CLEAR : true;/  FIX_CLEAR : false;/')" \
+            "every live record has exactly one home"
         ;;
     flow_pipe)
         verify flow_pipe "$src/flow_pipe.m" pass
