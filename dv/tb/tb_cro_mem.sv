@@ -120,67 +120,72 @@ module tb_cro_mem
     assign wr_rsp_tag[c]   = wr[c].rsp_tag;
   end
 
-  // axi port 0
-  assign m0_axi_awid = axi[0].awid;
-  assign m0_axi_awaddr = axi[0].awaddr;
-  assign m0_axi_awlen = axi[0].awlen;
-  assign m0_axi_awsize = axi[0].awsize;
-  assign m0_axi_awburst = axi[0].awburst;
-  assign m0_axi_awvalid = axi[0].awvalid;
-  assign axi[0].awready = m0_axi_awready;
-  assign m0_axi_wdata = axi[0].wdata;
-  assign m0_axi_wstrb = axi[0].wstrb;
-  assign m0_axi_wlast = axi[0].wlast;
-  assign m0_axi_wvalid = axi[0].wvalid;
-  assign axi[0].wready = m0_axi_wready;
-  assign axi[0].bid = m0_axi_bid;
-  assign axi[0].bresp = m0_axi_bresp;
-  assign axi[0].bvalid = m0_axi_bvalid;
-  assign m0_axi_bready = axi[0].bready;
-  assign m0_axi_arid = axi[0].arid;
-  assign m0_axi_araddr = axi[0].araddr;
-  assign m0_axi_arlen = axi[0].arlen;
-  assign m0_axi_arsize = axi[0].arsize;
-  assign m0_axi_arburst = axi[0].arburst;
-  assign m0_axi_arvalid = axi[0].arvalid;
-  assign axi[0].arready = m0_axi_arready;
-  assign axi[0].rid = m0_axi_rid;
-  assign axi[0].rdata = m0_axi_rdata;
-  assign axi[0].rresp = m0_axi_rresp;
-  assign axi[0].rlast = m0_axi_rlast;
-  assign axi[0].rvalid = m0_axi_rvalid;
-  assign m0_axi_rready = axi[0].rready;
+  // flat axi ports
+  cro_axi_flat u_axi0 (
+      .axi    (axi[0]),
+      .awid   (m0_axi_awid),
+      .awaddr (m0_axi_awaddr),
+      .awlen  (m0_axi_awlen),
+      .awsize (m0_axi_awsize),
+      .awburst(m0_axi_awburst),
+      .awvalid(m0_axi_awvalid),
+      .awready(m0_axi_awready),
+      .wdata  (m0_axi_wdata),
+      .wstrb  (m0_axi_wstrb),
+      .wlast  (m0_axi_wlast),
+      .wvalid (m0_axi_wvalid),
+      .wready (m0_axi_wready),
+      .bid    (m0_axi_bid),
+      .bresp  (m0_axi_bresp),
+      .bvalid (m0_axi_bvalid),
+      .bready (m0_axi_bready),
+      .arid   (m0_axi_arid),
+      .araddr (m0_axi_araddr),
+      .arlen  (m0_axi_arlen),
+      .arsize (m0_axi_arsize),
+      .arburst(m0_axi_arburst),
+      .arvalid(m0_axi_arvalid),
+      .arready(m0_axi_arready),
+      .rid    (m0_axi_rid),
+      .rdata  (m0_axi_rdata),
+      .rresp  (m0_axi_rresp),
+      .rlast  (m0_axi_rlast),
+      .rvalid (m0_axi_rvalid),
+      .rready (m0_axi_rready)
+  );
 
-  // axi port 1
-  assign m1_axi_awid = axi[1].awid;
-  assign m1_axi_awaddr = axi[1].awaddr;
-  assign m1_axi_awlen = axi[1].awlen;
-  assign m1_axi_awsize = axi[1].awsize;
-  assign m1_axi_awburst = axi[1].awburst;
-  assign m1_axi_awvalid = axi[1].awvalid;
-  assign axi[1].awready = m1_axi_awready;
-  assign m1_axi_wdata = axi[1].wdata;
-  assign m1_axi_wstrb = axi[1].wstrb;
-  assign m1_axi_wlast = axi[1].wlast;
-  assign m1_axi_wvalid = axi[1].wvalid;
-  assign axi[1].wready = m1_axi_wready;
-  assign axi[1].bid = m1_axi_bid;
-  assign axi[1].bresp = m1_axi_bresp;
-  assign axi[1].bvalid = m1_axi_bvalid;
-  assign m1_axi_bready = axi[1].bready;
-  assign m1_axi_arid = axi[1].arid;
-  assign m1_axi_araddr = axi[1].araddr;
-  assign m1_axi_arlen = axi[1].arlen;
-  assign m1_axi_arsize = axi[1].arsize;
-  assign m1_axi_arburst = axi[1].arburst;
-  assign m1_axi_arvalid = axi[1].arvalid;
-  assign axi[1].arready = m1_axi_arready;
-  assign axi[1].rid = m1_axi_rid;
-  assign axi[1].rdata = m1_axi_rdata;
-  assign axi[1].rresp = m1_axi_rresp;
-  assign axi[1].rlast = m1_axi_rlast;
-  assign axi[1].rvalid = m1_axi_rvalid;
-  assign m1_axi_rready = axi[1].rready;
+  cro_axi_flat u_axi1 (
+      .axi    (axi[1]),
+      .awid   (m1_axi_awid),
+      .awaddr (m1_axi_awaddr),
+      .awlen  (m1_axi_awlen),
+      .awsize (m1_axi_awsize),
+      .awburst(m1_axi_awburst),
+      .awvalid(m1_axi_awvalid),
+      .awready(m1_axi_awready),
+      .wdata  (m1_axi_wdata),
+      .wstrb  (m1_axi_wstrb),
+      .wlast  (m1_axi_wlast),
+      .wvalid (m1_axi_wvalid),
+      .wready (m1_axi_wready),
+      .bid    (m1_axi_bid),
+      .bresp  (m1_axi_bresp),
+      .bvalid (m1_axi_bvalid),
+      .bready (m1_axi_bready),
+      .arid   (m1_axi_arid),
+      .araddr (m1_axi_araddr),
+      .arlen  (m1_axi_arlen),
+      .arsize (m1_axi_arsize),
+      .arburst(m1_axi_arburst),
+      .arvalid(m1_axi_arvalid),
+      .arready(m1_axi_arready),
+      .rid    (m1_axi_rid),
+      .rdata  (m1_axi_rdata),
+      .rresp  (m1_axi_rresp),
+      .rlast  (m1_axi_rlast),
+      .rvalid (m1_axi_rvalid),
+      .rready (m1_axi_rready)
+  );
 
   cro_mem u_mem (
       .clk              (clk),

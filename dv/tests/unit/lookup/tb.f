@@ -1,1 +1,2 @@
+rtl/top/cro_axi_flat.sv
 dv/tb/tb_cro_lookup.sv
