@@ -106,7 +106,7 @@ bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
     .t_victim_found(t_victim_found),
     .t_victim      (t_victim),
     .tag_valid     (tag_valid),
-    .tag_pin       (tag_pin),
+    .tag_pin       (u_tags.pin),
     .launch_line   (launch_line),
     .busy          (busy)
 );

@@ -45,7 +45,6 @@ module cro_fcache
   assign handle_room = pipe.handle_room;
   assign dispatch_space = pipe.dispatch_space;
 
-  localparam int PIPE_W = 3;
 
 
   // stage registers: tag read, data read, decision, tcpst
@@ -59,7 +58,6 @@ module cro_fcache
   home_t                      c_home            [FCACHE_WAYS];
   way_mask_t                  c_line_valid;
   way_mask_t                  c_dirty;
-  way_t                       tag_turn;
   logic                       t_victim_found;
   way_t                       t_victim;
   logic                       c_victim_found;
@@ -68,10 +66,7 @@ module cro_fcache
   logic         [ MISS_W-1:0] c_miss_index;
   miss_state_e                c_miss_state;
   logic                       d_valid;
-  // bucket and home fields are read by the earlier stages only
-  /* verilator lint_off UNUSEDSIGNAL */
   op_t                        d_op;
-  /* verilator lint_on UNUSEDSIGNAL */
   pipe_req_t                  d_req;
   logic                       d_hit;
   way_t                       d_way;
@@ -88,26 +83,15 @@ module cro_fcache
   // admission
   op_t                        op_in;
   pipe_req_t                  req_in;
-  logic                       take_rehome;
   logic                       take_maint;
-  logic                       take_lookup;
   logic                       admit;
-  logic                       common_ok;
 
-  logic         [   PIPE_W:0] ops_in_pipe;
-  logic         [   PIPE_W:0] lookups_to_tcpst;
   logic         [   PIPE_W:0] misses_in_pipe;
-  logic                       rehome_held;
-  flow_key_t                  rehome_key_q;
-  home_t                      rehome_from_q;
-  home_t                      rehome_to_q;
-  fcache_set_t                rehome_set_q;
 
   // tags
   home_t                      tag_home          [FCACHE_WAYS];
   way_mask_t                  tag_valid;
   way_mask_t                  tag_dirty;
-  way_mask_t                  tag_pin;
   logic                       home_write;
   way_t                       home_write_way;
   home_t                      home_write_value;
@@ -188,88 +172,48 @@ module cro_fcache
   lookup_e                    launch_status;
   logic                       launch_line;
   logic                       divert;
-  logic                       ack_valid;
-  logic                       ack_cached;
-  flow_record_t               ack_record;
-  logic                       count_hit;
-  logic                       count_miss;
 
-  function automatic logic same_set(fcache_set_t set, logic tv, fcache_set_t ts, logic cv,
-                                    fcache_set_t cs, logic dv, fcache_set_t ds);
-    return (tv && ts == set) || (cv && cs == set) || (dv && ds == set);
-  endfunction
 
   // admission: rehome, then install, then lookups
-  assign ops_in_pipe = (PIPE_W + 1)'(t_valid) + (PIPE_W + 1)'(c_valid) + (PIPE_W + 1)'(d_valid);
-  assign lookups_to_tcpst = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP) +
-      (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP) +
-      (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP) + (PIPE_W + 1)'(e_valid);
-  assign misses_in_pipe = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP && !t_op.replay) +
-      (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP && !c_op.replay) +
-      (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP && !d_op.replay);
-  assign common_ok = rst_n && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
-
-  assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
-      rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+  cro_fcache_admit #(
+      .SPACE_W(SPACE_W)
+  ) u_admit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pressure      (pressure),
+      .wb_free       (wb_free),
+      .wb_offering   (wb_offering),
+      .dispatch_space(dispatch_space),
+      .t_valid       (t_valid),
+      .t_op          (t_op),
+      .c_valid       (c_valid),
+      .c_op          (c_op),
+      .d_valid       (d_valid),
+      .d_op          (d_op),
+      .e_valid       (e_valid),
+      .rehome_valid  (table_port.rehome_valid),
+      .rehome_ready  (table_port.rehome_ready),
+      .rehome_key    (table_port.rehome_key),
+      .rehome_from   (table_port.rehome_from),
+      .rehome_to     (table_port.rehome_to),
+      .rehome_set    (rehome_set),
+      .install_valid (install_valid),
+      .install_index (install_index),
+      .info_key      (info_key),
+      .info_set      (info_set),
+      .info_home     (info_home),
+      .info_pin      (info_pin),
+      .take_maint    (take_maint),
+      .lookup_valid  (lookup.valid),
+      .lookup_req    (lookup.req),
+      .lookup_replay (lookup_replay),
+      .lookup_status (lookup_status),
+      .take_lookup   (lookup.ready),
+      .admit         (admit),
+      .op_in         (op_in),
+      .req_in        (req_in),
+      .misses_in_pipe(misses_in_pipe)
   );
-  assign take_maint = common_ok && !take_rehome && install_valid && !same_set(
-      info_set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
-  );
-  assign take_lookup = common_ok && !take_rehome && !take_maint && lookup.valid &&
-      ({1'b0, lookups_to_tcpst} + 1'b1 < dispatch_space) && !same_set(
-      lookup.req.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
-  );
-  assign admit = take_rehome || take_maint || take_lookup;
-  assign lookup.ready = take_lookup;
-
-  always_comb begin
-    op_in  = '0;
-    req_in = lookup.req;
-    if (take_rehome) begin
-      op_in.kind      = OP_REHOME;
-      op_in.set       = rehome_set_q;
-      op_in.key       = rehome_key_q;
-      op_in.home_from = rehome_from_q;
-      op_in.home_to   = rehome_to_q;
-    end else if (take_maint) begin
-      op_in.kind    = OP_INSTALL;
-      op_in.set     = info_set;
-      op_in.key     = info_key;
-      op_in.entry   = install_index;
-      op_in.home_to = info_home;
-      op_in.pin     = info_pin;
-    end else begin
-      op_in.kind    = OP_LOOKUP;
-      op_in.set     = lookup.req.set;
-      op_in.key     = lookup.req.key;
-      op_in.bucket1 = lookup.req.bucket1;
-      op_in.bucket2 = lookup.req.bucket2;
-      op_in.replay  = lookup_replay;
-      op_in.status  = lookup_status;
-    end
-  end
-
-  // one rehome held at a time
-  assign table_port.rehome_ready = rst_n && !rehome_held;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rehome_held <= 1'b0;
-    end else if (table_port.rehome_valid && table_port.rehome_ready) begin
-      rehome_held <= 1'b1;
-    end else if (take_rehome) begin
-      rehome_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (table_port.rehome_valid && table_port.rehome_ready) begin
-      rehome_key_q  <= table_port.rehome_key;
-      rehome_from_q <= table_port.rehome_from;
-      rehome_to_q   <= table_port.rehome_to;
-      rehome_set_q  <= rehome_set;
-    end
-  end
 
   // tag stage
   always_ff @(posedge clk) begin
@@ -298,8 +242,13 @@ module cro_fcache
       .home           (tag_home),
       .valid          (tag_valid),
       .dirty          (tag_dirty),
-      .pin            (tag_pin),
-      .turn           (tag_turn),
+      .pick_valid     (t_valid),
+      .pick_op        (t_op),
+      .busy           (busy),
+      .held           (held),
+      .read_mask      (read_mask),
+      .victim_found   (t_victim_found),
+      .victim         (t_victim),
       .installed      (installed),
       .home_write     (home_write),
       .write_set      (d_op.set),
@@ -329,41 +278,6 @@ module cro_fcache
       .busy_set(t_op.set),
       .busy    (busy)
   );
-
-  // candidates to read, and the victim of an install
-  always_comb begin
-    read_mask      = '0;
-    t_victim_found = 1'b0;
-    t_victim       = '0;
-    for (int w = 0; w < FCACHE_WAYS; w++) begin
-      case (t_op.kind)
-        OP_LOOKUP: begin
-          read_mask[w] = tag_valid[w] && (tag_home[w].in_stash ||
-              tag_home[w].bucket == t_op.bucket1 || tag_home[w].bucket == t_op.bucket2);
-        end
-        OP_REHOME: begin
-          read_mask[w] = tag_valid[w] && tag_home[w] == t_op.home_from;
-        end
-        OP_INSTALL: ;
-        default: ;
-      endcase
-    end
-    if (t_op.kind == OP_INSTALL) begin
-      // ways are filled and replaced in turn within the set
-      for (int i = FCACHE_WAYS - 1; i >= 0; i--) begin
-        if (!tag_valid[way_t'(unsigned'(i))+tag_turn] ||
-            (!tag_pin[way_t'(unsigned'(i))+tag_turn] && !busy[way_t'(unsigned'(i))+tag_turn] &&
-             !held[way_t'(unsigned'(i))+tag_turn])) begin
-          t_victim_found = 1'b1;
-          t_victim       = way_t'(unsigned'(i)) + tag_turn;
-        end
-      end
-      read_mask[t_victim] = t_victim_found && tag_valid[t_victim];
-    end
-    if (!t_valid) begin
-      read_mask = '0;
-    end
-  end
 
   always_ff @(posedge clk) begin
     c_op           <= t_op;
@@ -444,143 +358,64 @@ module cro_fcache
     token.ctl = d_req.ctl;
   end
 
-  always_comb begin
-    launch = 1'b0;
-    launch_record = d_record;
-    launch_status = LOOKUP_FOUND;
-    launch_line = 1'b0;
-    divert = 1'b0;
-    alloc = 1'b0;
-    alloc_state = M_LOOKUP;
-    launch_fresh = 1'b0;
-    join_valid = 1'b0;
-    pop = 1'b0;
-    installed = 1'b0;
-    install_failed = 1'b0;
-    install_write = 1'b0;
-    rehomed = 1'b0;
-    wb_push = 1'b0;
-    wb_push_key = d_record.fields.key;
-    wb_push_home = d_home;
-    wb_push_record = d_record;
-    wb_drop = 1'b0;
-    home_write = 1'b0;
-    home_write_way = d_way;
-    home_write_value = d_op.home_to;
-    line_update = 1'b0;
-    line_valid_new = 1'b0;
-    line_dirty_new = 1'b0;
-    line_pin_update = 1'b0;
-    line_pin_new = 1'b0;
-    ack_valid = 1'b0;
-    ack_cached = 1'b0;
-    ack_record = d_record;
-    pin_add = 1'b0;
-    pin_on_line = 1'b1;
-    count_hit = 1'b0;
-    count_miss = 1'b0;
-    if (d_valid) begin
-      case (d_op.kind)
-        OP_LOOKUP: begin
-          if (d_op.replay) begin
-            pop    = 1'b1;
-            launch = 1'b1;
-            launch_status = d_op.status;
-            if ((d_op.status == LOOKUP_FOUND || d_op.status == LOOKUP_CREATED) &&
-                !d_record.fields.valid) begin
-              // the request ahead deleted the flow, so this one finds it absent
-              if (token.create && handle_room) begin
-                launch_status              = LOOKUP_CREATED;
-                launch_line                = 1'b1;
-                launch_fresh               = 1'b1;
-                launch_record              = '0;
-                launch_record.fields.valid = 1'b1;
-                launch_record.fields.key   = d_op.key;
-              end else begin
-                launch_status = token.create ? LOOKUP_REFUSED : LOOKUP_ABSENT;
-                launch_fresh  = token.create;
-                launch_record = '0;
-              end
-            end else if (d_op.status == LOOKUP_FOUND || d_op.status == LOOKUP_CREATED) begin
-              launch_line = 1'b1;
-            end else begin
-              launch_record = '0;
-              launch_fresh  = d_op.status == LOOKUP_REFUSED && d_miss_hit && refusal_no_handle;
-            end
-          end else if (d_miss_hit) begin
-            join_valid = 1'b1;
-            divert     = 1'b1;
-            count_miss = 1'b1;
-          end else if (d_hit && d_record.fields.valid) begin
-            launch      = 1'b1;
-            launch_line = 1'b1;
-            count_hit   = 1'b1;
-          end else if (d_hit) begin
-            // a deleted record is created again in its line, which keeps the home
-            launch    = 1'b1;
-            count_hit = 1'b1;
-            if (token.create && handle_room) begin
-              launch_status              = LOOKUP_CREATED;
-              launch_line                = 1'b1;
-              launch_fresh               = 1'b1;
-              launch_record              = '0;
-              launch_record.fields.valid = 1'b1;
-              launch_record.fields.key   = d_op.key;
-            end else begin
-              launch_status = token.create ? LOOKUP_REFUSED : LOOKUP_ABSENT;
-              launch_fresh  = token.create;
-              launch_record = '0;
-            end
-          end else begin
-            divert     = 1'b1;
-            count_miss = 1'b1;
-            alloc      = 1'b1;
-            if (wb_hit && !(wb_left && wb_left_index == wb_index)) begin
-              alloc_state = M_WBWAIT;
-            end
-          end
-        end
-        OP_INSTALL: begin
-          if (!d_victim_found) begin
-            install_failed = 1'b1;
-          end else begin
-            installed       = 1'b1;
-            install_write   = 1'b1;
-            wb_push         = d_line_valid && d_dirty;
-            home_write      = 1'b1;
-            line_update     = 1'b1;
-            line_valid_new  = 1'b1;
-            line_pin_update = 1'b1;
-            line_pin_new    = d_op.pin && !unpin_now;
-          end
-        end
-        OP_REHOME: begin
-          ack_valid = 1'b1;
-          // a deleted record is refused and its slot freed by its own write-back
-          if (d_hit) begin
-            ack_cached = 1'b1;
-            if (d_record.fields.valid) begin
-              home_write      = 1'b1;
-              line_pin_update = 1'b1;
-              line_pin_new    = 1'b1;
-              pin_add         = 1'b1;
-            end
-          end else if (wb_hit) begin
-            ack_cached = 1'b1;
-            ack_record = wb_record;
-            wb_drop    = wb_record.fields.valid;
-          end else if (d_miss_hit && d_miss_state == M_FILLED) begin
-            ack_cached  = 1'b1;
-            ack_record  = fill_read_record;
-            rehomed     = 1'b1;
-            pin_add     = 1'b1;
-            pin_on_line = 1'b0;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
+  cro_fcache_decide u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .valid            (d_valid),
+      .op               (d_op),
+      .create           (token.create),
+      .handle_room      (handle_room),
+      .hit              (d_hit),
+      .way              (d_way),
+      .record           (d_record),
+      .home             (d_home),
+      .line_valid       (d_line_valid),
+      .dirty            (d_dirty),
+      .victim_found     (d_victim_found),
+      .miss_hit         (d_miss_hit),
+      .miss_state       (d_miss_state),
+      .refusal_no_handle(refusal_no_handle),
+      .wb_hit           (wb_hit),
+      .wb_index         (wb_index),
+      .wb_record        (wb_record),
+      .wb_left          (wb_left),
+      .wb_left_index    (wb_left_index),
+      .fill_record      (fill_read_record),
+      .unpin_now        (unpin_now),
+      .launch           (launch),
+      .launch_record    (launch_record),
+      .launch_status    (launch_status),
+      .launch_line      (launch_line),
+      .launch_fresh     (launch_fresh),
+      .divert           (divert),
+      .alloc            (alloc),
+      .alloc_state      (alloc_state),
+      .join_valid       (join_valid),
+      .pop              (pop),
+      .installed        (installed),
+      .install_failed   (install_failed),
+      .install_write    (install_write),
+      .rehomed          (rehomed),
+      .wb_push          (wb_push),
+      .wb_push_key      (wb_push_key),
+      .wb_push_home     (wb_push_home),
+      .wb_push_record   (wb_push_record),
+      .wb_drop          (wb_drop),
+      .home_write       (home_write),
+      .home_write_way   (home_write_way),
+      .home_write_value (home_write_value),
+      .line_update      (line_update),
+      .line_valid_new   (line_valid_new),
+      .line_dirty_new   (line_dirty_new),
+      .line_pin_update  (line_pin_update),
+      .line_pin_new     (line_pin_new),
+      .ack_valid        (table_port.rehome_ack_valid),
+      .ack_cached       (table_port.rehome_ack_cached),
+      .ack_record       (table_port.rehome_ack_record),
+      .pin_add          (pin_add),
+      .pin_on_line      (pin_on_line),
+      .stat_inc         (stat.inc)
+  );
 
   // tcpst and divert registers
   always_ff @(posedge clk) begin
@@ -733,22 +568,6 @@ module cro_fcache
       .entry_unpin_index(unpin_index)
   );
 
-  // rehome acknowledgement
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_port.rehome_ack_valid <= 1'b0;
-    end else begin
-      table_port.rehome_ack_valid <= ack_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ack_valid) begin
-      table_port.rehome_ack_cached <= ack_cached;
-      table_port.rehome_ack_record <= ack_record;
-    end
-  end
-
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   // the line is found by its set and way, and writes ask for no completion
@@ -767,15 +586,6 @@ module cro_fcache
   assign mem_rd.req_addr = '0;
   assign mem_rd.req_beats = '0;
   assign mem_rd.req_tag = '0;
-
-  // statistics
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stat.inc <= '0;
-    end else begin
-      stat.inc <= {count_miss, count_hit};
-    end
-  end
 
   for (genvar i = 0; i < 2; i++) begin : g_stat
     assign stat.amount[i] = 16'd1;

@@ -4,6 +4,7 @@ package cro_fcache_pkg;
   localparam int QUEUE_SLOTS = 128;
   localparam int QUEUE_W = $clog2(QUEUE_SLOTS);
   localparam int CREDIT_OUT_W = 8;
+  localparam int PIPE_W = 3;
   localparam int WB_ENTRIES = 8;
   localparam int WB_W = $clog2(WB_ENTRIES);
   localparam int WRITE_QUEUE = 8;

@@ -11,9 +11,17 @@ module cro_fcache_tags
     output home_t       home           [FCACHE_WAYS],
     output way_mask_t   valid,
     output way_mask_t   dirty,
-    output way_mask_t   pin,
-    // replacement turn of the set, moved past each installed line
-    output way_t        turn,
+    // ways a lookup or rehome reads, or the victim of an install
+    input  logic        pick_valid,
+    // the set, buckets and homes of the operation are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t         pick_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  way_mask_t   busy,
+    input  way_mask_t   held,
+    output way_mask_t   read_mask,
+    output logic        victim_found,
+    output way_t        victim,
     input  logic        installed,
     // pipeline update of one line
     input  logic        home_write,
@@ -38,6 +46,8 @@ module cro_fcache_tags
   way_mask_t dirty_bits[FCACHE_SETS];
   way_mask_t pin_bits  [FCACHE_SETS];
   way_t      turn_bits [FCACHE_SETS];
+  way_mask_t pin;
+  way_t      turn;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -90,6 +100,41 @@ module cro_fcache_tags
     end
     if (dirty_set) begin
       dirty_bits[dirty_set_index][dirty_way] <= 1'b1;
+    end
+  end
+
+  // candidates to read, and the victim of an install
+  always_comb begin
+    read_mask    = '0;
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int w = 0; w < FCACHE_WAYS; w++) begin
+      case (pick_op.kind)
+        OP_LOOKUP: begin
+          read_mask[w] = valid[w] && (home[w].in_stash ||
+              home[w].bucket == pick_op.bucket1 || home[w].bucket == pick_op.bucket2);
+        end
+        OP_REHOME: begin
+          read_mask[w] = valid[w] && home[w] == pick_op.home_from;
+        end
+        OP_INSTALL: ;
+        default: ;
+      endcase
+    end
+    if (pick_op.kind == OP_INSTALL) begin
+      // ways are filled and replaced in turn within the set
+      for (int i = FCACHE_WAYS - 1; i >= 0; i--) begin
+        if (!valid[way_t'(unsigned'(i))+turn] ||
+            (!pin[way_t'(unsigned'(i))+turn] && !busy[way_t'(unsigned'(i))+turn] &&
+             !held[way_t'(unsigned'(i))+turn])) begin
+          victim_found = 1'b1;
+          victim       = way_t'(unsigned'(i)) + turn;
+        end
+      end
+      read_mask[victim] = victim_found && valid[victim];
+    end
+    if (!pick_valid) begin
+      read_mask = '0;
     end
   end
 
