@@ -7,8 +7,8 @@ module cro_flow_table_chk
     input logic rst_n,
     input logic claim_valid,
     input bucket_t claim_bucket,
-    input logic [2:0] lock_valid,
-    input bucket_t [2:0] lock_bucket,
+    input logic [cro_flow_pkg::LOCKS-1:0] lock_valid,
+    input bucket_t [cro_flow_pkg::LOCKS-1:0] lock_bucket,
     input logic fill_valid
 );
 
@@ -33,7 +33,7 @@ module cro_flow_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) claim_age != COUNT_W'(CLAIM_LIMIT));
 
   // a bucket is never claimed and locked at once
-  for (genvar i = 0; i < 3; i++) begin : g_lock
+  for (genvar i = 0; i < cro_flow_pkg::LOCKS; i++) begin : g_lock
     a_claim_not_locked :
     assert property (@(posedge clk) disable iff (!rst_n)
         claim_valid && lock_valid[i] |-> claim_bucket != lock_bucket[i]);

@@ -23,6 +23,13 @@ package cro_flow_pkg;
   localparam int LOOKUPS = 8;
   localparam int LOOKUP_W = $clog2(LOOKUPS);
 
+  // displacement chains: the mover's two buckets, one bucket per victim and the buckets
+  // probed for the next victim are locked
+  localparam int CHAIN_MAX = 8;
+  localparam int CHAIN_W = $clog2(CHAIN_MAX + 1);
+  localparam int PROBES = 2 * BUCKET_WAYS;
+  localparam int LOCKS = 2 + CHAIN_MAX + PROBES;
+
   // what travels beside a pipe_req_t between the arbiter and the cache
   typedef struct packed {
     logic                replay;

@@ -22,12 +22,6 @@ module cro_flow_table
 
   localparam int SWEEP_W = BUCKET_W + WAY_W + 1;
 
-  typedef enum logic [1:0] {
-    L_FREE,
-    L_WAIT,
-    L_READ
-  } lookup_state_e;
-
   typedef enum logic [2:0] {
     R_IDLE,
     R_SEARCH,
@@ -42,21 +36,18 @@ module cro_flow_table
     S_DONE
   } sweep_state_e;
 
-  // lookup slots
-  lookup_state_e                      lookup_state         [LOOKUPS];
-  logic           [       MISS_W-1:0] lookup_entry         [LOOKUPS];
-  flow_key_t                          lookup_key           [LOOKUPS];
-  bucket_t                            lookup_bucket1       [LOOKUPS];
-  bucket_t                            lookup_bucket2       [LOOKUPS];
-  logic                               lookup_create        [LOOKUPS];
-  logic           [      LOOKUPS-1:0] lookup_stale;
-  logic           [      LOOKUPS-1:0] lookup_issued;
-  logic           [              1:0] lookup_got           [LOOKUPS];
-  logic                               lookup_found         [LOOKUPS];
-  flow_record_t                       found_record         [LOOKUPS];
-  home_t                              found_home           [LOOKUPS];
-  logic           [  BUCKET_WAYS-1:0] lookup_free1         [LOOKUPS];
-  logic           [  BUCKET_WAYS-1:0] lookup_free2         [LOOKUPS];
+  // lookup slot of the resolver
+  logic           [       MISS_W-1:0] slot_entry;
+  flow_key_t                          slot_key;
+  bucket_t                            slot_bucket1;
+  bucket_t                            slot_bucket2;
+  logic                               slot_create;
+  logic                               slot_stale;
+  logic                               slot_found;
+  flow_record_t                       slot_record;
+  home_t                              slot_home;
+  logic           [  BUCKET_WAYS-1:0] slot_free1;
+  logic           [  BUCKET_WAYS-1:0] slot_free2;
 
   // resolver and its claim
   resolve_state_e                     resolve_state;
@@ -74,9 +65,10 @@ module cro_flow_table
   logic           [      SWEEP_W-1:0] sweep_last;
 
   // displacement
-  logic           [              2:0] lock_valid;
-  bucket_t        [              2:0] lock_bucket;
-  logic                               lock_taken;
+  logic           [        LOCKS-1:0] lock_valid;
+  bucket_t        [        LOCKS-1:0] lock_bucket;
+  logic           [       PROBES-1:0] take_valid;
+  bucket_t        [       PROBES-1:0] take_bucket;
   logic                               from_valid;
   logic           [      STASH_W-1:0] from_slot;
   logic                               disp_rd_valid;
@@ -118,8 +110,9 @@ module cro_flow_table
   logic                               rd_load;
   logic                               disp_rd_ready;
   logic                               lookup_rd_take;
-  logic           [     LOOKUP_W-1:0] lookup_rd_slot;
   logic                               lookup_rd_found;
+  mem_addr_t                          lookup_rd_addr;
+  mem_tag_t                           lookup_rd_tag;
   logic                               disp_wr_ready;
   logic                               resolver_wr_ready;
   logic                               sweep_wr;
@@ -131,7 +124,6 @@ module cro_flow_table
 
   // miss intake
   logic                               intake_found;
-  logic           [     LOOKUP_W-1:0] intake_slot;
   logic                               intake;
 
   // fill and pick
@@ -150,16 +142,7 @@ module cro_flow_table
   logic           [        WAY_W-1:0] free2_way;
   logic                               alloc_ok;
   logic                               claim_take;
-
-  function automatic logic locked(bucket_t bucket, logic [2:0] lock, bucket_t [2:0] lock_at);
-    return (lock[0] && bucket == lock_at[0]) || (lock[1] && bucket == lock_at[1]) ||
-        (lock[2] && bucket == lock_at[2]);
-  endfunction
-
-  // a lock taken this cycle is seen by every lookup of a displacement bucket
-  function automatic logic touched(bucket_t bucket, bucket_t [2:0] lock_at);
-    return bucket == lock_at[0] || bucket == lock_at[1] || bucket == lock_at[2];
-  endfunction
+  bucket_t                            claim_target;
 
   function automatic logic [WAY_W-1:0] first_way(logic [BUCKET_WAYS-1:0] free);
     logic [WAY_W-1:0] way;
@@ -204,48 +187,10 @@ module cro_flow_table
     end
   end
 
-  // miss intake into a free lookup slot
-  always_comb begin
-    intake_found = 1'b0;
-    intake_slot  = '0;
-    pick_found   = 1'b0;
-    pick_slot    = '0;
-    for (int l = LOOKUPS - 1; l >= 0; l--) begin
-      if (lookup_state[l] == L_FREE) begin
-        intake_found = 1'b1;
-        intake_slot  = LOOKUP_W'(unsigned'(l));
-      end
-      if (lookup_state[l] == L_READ && lookup_got[l] == 2'b11) begin
-        pick_found = 1'b1;
-        pick_slot  = LOOKUP_W'(unsigned'(l));
-      end
-    end
-  end
-
   assign table_port.miss_ready = rst_n && table_ready && intake_found;
   assign intake = table_port.miss_valid && table_port.miss_ready;
 
-  // read issue, displacement first, then lookups whose buckets are free
-  always_comb begin
-    lookup_rd_found = 1'b0;
-    lookup_rd_slot  = '0;
-    for (int l = LOOKUPS - 1; l >= 0; l--) begin
-      if (lookup_state[l] == L_WAIT && !locked(
-              lookup_bucket1[l], lock_valid, lock_bucket
-          ) && !locked(
-              lookup_bucket2[l], lock_valid, lock_bucket
-          ) && !(claim_valid && (lookup_bucket1[l] == claim_bucket ||
-                                 lookup_bucket2[l] == claim_bucket)) && !(lock_taken && (touched(
-              lookup_bucket1[l], lock_bucket
-          ) || touched(
-              lookup_bucket2[l], lock_bucket
-          )))) begin
-        lookup_rd_found = 1'b1;
-        lookup_rd_slot  = LOOKUP_W'(unsigned'(l));
-      end
-    end
-  end
-
+  // read issue, displacement first
   assign rd_load = !rd_valid || mem_rd.req_ready;
   assign disp_rd_ready = rd_load && disp_rd_valid;
   assign lookup_rd_take = rd_load && !disp_rd_valid && lookup_rd_found && rst_n;
@@ -265,14 +210,9 @@ module cro_flow_table
         rd_beats <= disp_rd_beats;
         rd_tag   <= disp_rd_tag;
       end else if (lookup_rd_found) begin
-        rd_addr <= record_addr(
-            cfg.base_flow_table,
-            lookup_issued[lookup_rd_slot] ? lookup_bucket2[lookup_rd_slot] :
-                                            lookup_bucket1[lookup_rd_slot],
-            '0
-        );
+        rd_addr  <= lookup_rd_addr;
         rd_beats <= mem_beats_t'(BUCKET_WAYS - 1);
-        rd_tag <= mem_tag_t'({lookup_rd_slot, lookup_issued[lookup_rd_slot]});
+        rd_tag   <= lookup_rd_tag;
       end
     end
   end
@@ -296,124 +236,37 @@ module cro_flow_table
     end
   end
 
-  // lookup slots
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int l = 0; l < LOOKUPS; l++) begin
-        lookup_state[l] <= L_FREE;
-      end
-      lookup_stale  <= '0;
-      lookup_issued <= '0;
-    end else begin
-      for (int l = 0; l < LOOKUPS; l++) begin
-        // a claim or lock on a bucket being read makes the read stale
-        if (lookup_state[l] != L_FREE && ((lock_taken && (touched(
-                lookup_bucket1[l], lock_bucket
-            ) || touched(
-                lookup_bucket2[l], lock_bucket
-            ))) || (claim_take && LOOKUP_W'(unsigned'(l)) != resolve_slot &&
-                    (lookup_bucket1[l] == claim_target(
-                free1_any
-            ) || lookup_bucket2[l] == claim_target(
-                free1_any
-            ))))) begin
-          lookup_stale[l] <= 1'b1;
-        end
-      end
-      if (intake) begin
-        lookup_state[intake_slot]  <= L_WAIT;
-        lookup_stale[intake_slot]  <= 1'b0;
-        lookup_issued[intake_slot] <= 1'b0;
-      end
-      if (lookup_rd_take) begin
-        lookup_issued[lookup_rd_slot] <= !lookup_issued[lookup_rd_slot];
-        if (lookup_issued[lookup_rd_slot]) begin
-          lookup_state[lookup_rd_slot] <= L_READ;
-        end
-      end
-      if (resolve_restart) begin
-        lookup_state[resolve_slot]  <= L_WAIT;
-        lookup_stale[resolve_slot]  <= 1'b0;
-        lookup_issued[resolve_slot] <= 1'b0;
-      end else if (resolve_done) begin
-        lookup_state[resolve_slot] <= L_FREE;
-      end
-    end
-  end
-
-  function automatic bucket_t claim_target(logic first);
-    return first ? lookup_bucket1[resolve_slot] : lookup_bucket2[resolve_slot];
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (intake) begin
-      lookup_entry[intake_slot]   <= table_port.miss_entry;
-      lookup_key[intake_slot]     <= table_port.miss_key;
-      lookup_bucket1[intake_slot] <= table_port.miss_bucket1;
-      lookup_bucket2[intake_slot] <= table_port.miss_bucket2;
-      lookup_create[intake_slot]  <= table_port.miss_may_create;
-    end
-    for (int l = 0; l < LOOKUPS; l++) begin
-      if ((intake && intake_slot == LOOKUP_W'(unsigned'(l))) || (resolve_restart &&
-          resolve_slot == LOOKUP_W'(unsigned'(l)))) begin
-        lookup_got[l]   <= '0;
-        lookup_found[l] <= 1'b0;
-        lookup_free1[l] <= '0;
-        lookup_free2[l] <= '0;
-      end
-    end
-    if (mem_rd.rsp_valid && !rsp_disp) begin
-      if (rsp_record.fields.valid && rsp_record.fields.key == lookup_key[rsp_slot]) begin
-        lookup_found[rsp_slot] <= 1'b1;
-        found_record[rsp_slot] <= rsp_record;
-        found_home[rsp_slot] <= '{
-            in_stash: 1'b0,
-            bucket: rsp_second ? lookup_bucket2[rsp_slot] : lookup_bucket1[rsp_slot],
-            way: rsp_way,
-            stash_slot: '0
-        };
-      end
-      if (rsp_second) begin
-        lookup_free2[rsp_slot][rsp_way] <= !rsp_record.fields.valid;
-      end else begin
-        lookup_free1[rsp_slot][rsp_way] <= !rsp_record.fields.valid;
-      end
-      if (mem_rd.rsp_last) begin
-        lookup_got[rsp_slot][rsp_second] <= 1'b1;
-      end
-    end
-  end
-
   // resolver
-  assign free1_any = lookup_free1[resolve_slot] != '0;
-  assign free2_any = lookup_free2[resolve_slot] != '0;
-  assign free1_way = first_way(lookup_free1[resolve_slot]);
-  assign free2_way = first_way(lookup_free2[resolve_slot]);
+  assign free1_any = slot_free1 != '0;
+  assign free2_any = slot_free2 != '0;
+  assign free1_way = first_way(slot_free1);
+  assign free2_way = first_way(slot_free2);
   assign alloc_ok  = alloc_valid;
-  assign find_key  = lookup_key[resolve_slot];
+  assign find_key  = slot_key;
 
   always_comb begin
     new_record = '0;
     new_record.fields.valid = 1'b1;
-    new_record.fields.key = lookup_key[resolve_slot];
+    new_record.fields.key = slot_key;
     new_record.fields.flow_id = flow_id_t'(alloc_id);
   end
 
   // a creation in the stash needs the write port the displacement may hold
-  assign resolver_stash_write = resolve_state == R_DECIDE && !lookup_stale[resolve_slot] &&
-      !lookup_found[resolve_slot] && !search_hit && lookup_create[resolve_slot] && alloc_ok &&
+  assign resolver_stash_write = resolve_state == R_DECIDE && !slot_stale &&
+      !slot_found && !search_hit && slot_create && alloc_ok &&
       !free1_any && !free2_any && stash_free_found && !disp_stash_free;
 
-  assign resolve_restart = resolve_state == R_DECIDE && lookup_stale[resolve_slot];
-  assign resolve_done = (resolve_state == R_DECIDE && !lookup_stale[resolve_slot] && (
-      lookup_found[resolve_slot] || (!search_hit && (!lookup_create[resolve_slot] ||
+  assign resolve_restart = resolve_state == R_DECIDE && slot_stale;
+  assign resolve_done = (resolve_state == R_DECIDE && !slot_stale && (
+      slot_found || (!search_hit && (!slot_create ||
       (!alloc_ok && alloc_empty) ||
       (!free1_any && !free2_any && (resolver_stash_write || !stash_free_found)))))) ||
       (resolve_state == R_STASH_FILL) || (resolve_state == R_WRITE && resolver_wr_ready);
 
   assign claim_take = alloc_take && (free1_any || free2_any);
-  assign alloc_take = resolve_state == R_DECIDE && !lookup_stale[resolve_slot] &&
-      !lookup_found[resolve_slot] && !search_hit && lookup_create[resolve_slot] && alloc_ok &&
+  assign claim_target = free1_any ? slot_bucket1 : slot_bucket2;
+  assign alloc_take = resolve_state == R_DECIDE && !slot_stale &&
+      !slot_found && !search_hit && slot_create && alloc_ok &&
       (free1_any || free2_any || resolver_stash_write);
 
   always_ff @(posedge clk) begin
@@ -436,22 +289,22 @@ module cro_flow_table
           resolve_state <= R_DECIDE;
         end
         R_DECIDE: begin
-          fill_entry  <= lookup_entry[resolve_slot];
+          fill_entry  <= slot_entry;
           fill_record <= '0;
           fill_home   <= '0;
-          if (lookup_stale[resolve_slot]) begin
+          if (slot_stale) begin
             resolve_state <= R_IDLE;
-          end else if (lookup_found[resolve_slot]) begin
+          end else if (slot_found) begin
             fill_valid    <= 1'b1;
             fill_status   <= LOOKUP_FOUND;
-            fill_record   <= found_record[resolve_slot];
-            fill_home     <= found_home[resolve_slot];
+            fill_record   <= slot_record;
+            fill_home     <= slot_home;
             resolve_state <= R_IDLE;
           end else if (search_hit) begin
             if (!disp_stash_read) begin
               resolve_state <= R_STASH_FILL;
             end
-          end else if (!lookup_create[resolve_slot]) begin
+          end else if (!slot_create) begin
             fill_valid    <= 1'b1;
             fill_status   <= LOOKUP_ABSENT;
             resolve_state <= R_IDLE;
@@ -464,7 +317,7 @@ module cro_flow_table
             resolve_state <= R_IDLE;
           end else if (free1_any || free2_any) begin
             claim_valid <= 1'b1;
-            claim_bucket <= free1_any ? lookup_bucket1[resolve_slot] : lookup_bucket2[resolve_slot];
+            claim_bucket <= claim_target;
             claim_way <= free1_any ? free1_way : free2_way;
             fill_record <= new_record;
             resolve_state <= R_WRITE;
@@ -566,17 +419,64 @@ module cro_flow_table
     end else if (resolver_stash_write) begin
       stash_write = 1'b1;
     end else if (table_port.stash_wb_valid) begin
-      // the slot being displaced is settled by the displacement itself
-      stash_write = 1'b1;
-      stash_write_slot = table_port.stash_wb_slot;
+      stash_write        = 1'b1;
+      stash_write_slot   = table_port.stash_wb_slot;
       stash_write_record = table_port.stash_wb_record;
-      stash_write_keep   = table_port.stash_wb_record.fields.valid ||
-          (from_valid && from_slot == table_port.stash_wb_slot);
+      stash_write_keep   = table_port.stash_wb_record.fields.valid;
     end
   end
 
   assign stash_read = disp_stash_read || (resolve_state == R_DECIDE && search_hit);
   assign stash_read_slot = disp_stash_read ? disp_stash_read_slot : search_slot;
+
+  cro_flow_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .base           (cfg.base_flow_table),
+      .intake         (intake),
+      .intake_found   (intake_found),
+      .miss_entry     (table_port.miss_entry),
+      .miss_key       (table_port.miss_key),
+      .miss_bucket1   (table_port.miss_bucket1),
+      .miss_bucket2   (table_port.miss_bucket2),
+      .miss_may_create(table_port.miss_may_create),
+      .lock_valid     (lock_valid),
+      .lock_bucket    (lock_bucket),
+      .take_valid     (take_valid),
+      .take_bucket    (take_bucket),
+      .claim_valid    (claim_valid),
+      .claim_bucket   (claim_bucket),
+      .claim_take     (claim_take),
+      .claim_target   (claim_target),
+      .rd_take        (lookup_rd_take),
+      .rd_found       (lookup_rd_found),
+      .rd_addr        (lookup_rd_addr),
+      .rd_tag         (lookup_rd_tag),
+      .rsp_valid      (mem_rd.rsp_valid),
+      .rsp_disp       (rsp_disp),
+      .rsp_slot       (rsp_slot),
+      .rsp_second     (rsp_second),
+      .rsp_way        (rsp_way),
+      .rsp_last       (mem_rd.rsp_last),
+      .rsp_record     (rsp_record),
+      .pick_found     (pick_found),
+      .pick_slot      (pick_slot),
+      .resolve_slot   (resolve_slot),
+      .resolve_read   (resolve_state == R_SEARCH),
+      .resolve_restart(resolve_restart),
+      .resolve_done   (resolve_done),
+      .slot_entry     (slot_entry),
+      .slot_key       (slot_key),
+      .slot_bucket1   (slot_bucket1),
+      .slot_bucket2   (slot_bucket2),
+      .slot_create    (slot_create),
+      .slot_stale     (slot_stale),
+      .slot_found     (slot_found),
+      .slot_record    (slot_record),
+      .slot_home      (slot_home),
+      .slot_free1     (slot_free1),
+      .slot_free2     (slot_free2)
+  );
 
   cro_flow_stash u_stash (
       .clk          (clk),
@@ -612,7 +512,8 @@ module cro_flow_table
       .resolver_deciding(resolve_state == R_DECIDE || resolve_state == R_SEARCH),
       .lock_valid       (lock_valid),
       .lock_bucket      (lock_bucket),
-      .lock_taken       (lock_taken),
+      .take_valid       (take_valid),
+      .take_bucket      (take_bucket),
       .from_valid       (from_valid),
       .from_slot        (from_slot),
       .stash_used       (stash_used_map),
