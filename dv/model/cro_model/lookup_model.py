@@ -11,6 +11,7 @@ KEY_W = L.flow_key_t.width
 PACKET_SOURCES = (L.SOURCE_PORT0, L.SOURCE_PORT1, L.SOURCE_FRAG)
 BUCKET_WAYS = 4
 STASH_ENTRIES = 64
+CHAIN_MAX = 8
 
 
 def key_value(key):
@@ -133,7 +134,11 @@ class Handles:
 
 
 class Table:
-    """Occupancy of buckets and stash under the first-fit rule, for the refusal decision."""
+    """Occupancy of buckets and stash for the refusal decision.
+
+    A flow whose buckets are both full is placed by the shortest chain of at most CHAIN_MAX
+    displacements, found breadth first, and goes to the stash only when there is none.
+    """
 
     def __init__(self, cfg, hasher):
         self.hasher = hasher
@@ -157,17 +162,55 @@ class Table:
             return "created"
         if self.ghosts:
             return "either"
-        return "refused"
+        return "created" if self.chain(key) is not None else "refused"
+
+    def other(self, key, bucket):
+        bucket1, bucket2, _ = self.hasher(key)
+        return bucket2 if bucket == bucket1 else bucket1
+
+    def chain(self, key):
+        """Moves [(victim, from, to)] from the free slot back, or None."""
+        bucket1, bucket2, _ = self.hasher(key)
+        parent = {bucket1: None, bucket2: None}
+        frontier = [bucket1, bucket2]
+        for _ in range(CHAIN_MAX):
+            reached = []
+            for bucket in frontier:
+                for victim in sorted(self.ways.get(bucket, ())):
+                    dest = self.other(victim, bucket)
+                    if dest in parent:
+                        continue
+                    parent[dest] = (bucket, victim)
+                    if self.used(dest) < BUCKET_WAYS:
+                        moves = []
+                        while parent[dest] is not None:
+                            source, moved = parent[dest]
+                            moves.append((moved, source, dest))
+                            dest = source
+                        return moves
+                    reached.append(dest)
+            frontier = reached
+        return None
+
+    def put(self, key, bucket):
+        self.ways.setdefault(bucket, set()).add(key)
+        self.home[key] = ("bucket", bucket)
 
     def place(self, key):
         bucket1, bucket2, _ = self.hasher(key)
         for bucket in (bucket1, bucket2):
             if self.used(bucket) < BUCKET_WAYS:
-                self.ways.setdefault(bucket, set()).add(key)
-                self.home[key] = ("bucket", bucket)
+                self.put(key, bucket)
                 return
-        self.stash.add(key)
-        self.home[key] = ("stash",)
+        moves = self.chain(key)
+        if moves is None:
+            self.stash.add(key)
+            self.home[key] = ("stash",)
+            return
+        for victim, source, dest in moves:
+            self.ways[source].discard(victim)
+            self.put(victim, dest)
+        self.put(key, moves[-1][1])
 
     def remove(self, key):
         home = self.home.pop(key)
@@ -253,6 +296,7 @@ class LookupModel:
         self.past = {}
         self.handles = Handles(cfg["handle_count"])
         self.table = Table(cfg, self.hasher)
+        self.handles_empty_raised = False
         self.reasons = {}
         self.created = 0
         self.deleted = 0
@@ -383,7 +427,12 @@ class LookupModel:
                 "abort": out["abort"],
             }
 
-        if out["event_valid"] and not outcome.no_handle:
+        if outcome.no_handle:
+            # raised once until a deleted flow returns a handle
+            if not self.handles_empty_raised:
+                outcome.event = (L.EVENT_HANDLES_EMPTY, None, desc["seq"])
+                self.handles_empty_raised = True
+        elif out["event_valid"]:
             kind = out["event_data"]["kind"]
             outcome.event = (kind, None if kind == L.EVENT_TABLE_FULL else ident, desc["seq"])
 
@@ -438,6 +487,7 @@ class LookupModel:
         return flow
 
     def delete(self, flow):
+        self.handles_empty_raised = False
         self.flows.pop(flow.key)
         self.table.remove(flow.key)
         self.handles.release(flow.ident)

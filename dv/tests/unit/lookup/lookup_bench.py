@@ -1,5 +1,6 @@
 import random
 from collections import deque
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.clock import Clock
@@ -77,6 +78,9 @@ class LookupBench:
         self.stats = [0] * self.stat_count
         self.accept_log = []
         self.verdict_log = []
+        # packets sent with unchecked set bypass the model, only their reasons are kept
+        self.unchecked = False
+        self.unchecked_reasons = []
 
     def watch_table(self):
         """Check every record the DUT writes to the flow table as the write completes."""
@@ -95,6 +99,8 @@ class LookupBench:
 
     def table_write(self, addr, word):
         self.table_writes += 1
+        if self.unchecked:
+            return
         fields = L.flow_record_t.unpack(word)["fields"]
         if not fields["valid"]:
             return
@@ -376,6 +382,11 @@ class LookupBench:
 
     # scoreboard
     def accept(self, port, desc):
+        if self.unchecked:
+            outcome = SimpleNamespace(key=key_value(desc["key"]), unchecked=True)
+            self.pending[port][desc["slot"]] = outcome
+            self.order.setdefault((outcome.key, port), deque()).append(desc["slot"])
+            return
         outcome = self.model.packet(desc, self.now)
         outcome.cycle = self.cycle
         outcome.desc = desc
@@ -425,6 +436,9 @@ class LookupBench:
             self.in_flight[flight] -= 1
         outcome.verdict_cycle = self.cycle
         outcome.seen = verdict
+        if getattr(outcome, "unchecked", False):
+            self.unchecked_reasons.append(verdict["reason"])
+            return
         self.verdict_log.append(outcome)
         errors = outcome.check_verdict(verdict, self.model.handles)
         if errors:
@@ -501,9 +515,6 @@ class LookupBench:
             expected[(kind, flow, seq)] = expected.get((kind, flow, seq), 0) + 1
         seen = {}
         for event in self.events:
-            # raised once each time the handles run out, which the model does not track
-            if event["kind"] == L.EVENT_HANDLES_EMPTY:
-                continue
             flow = L.flow_id_t.pack(event["flow_id"])
             item = (event["kind"], flow, event["seq"])
             seen[item] = seen.get(item, 0) + 1

@@ -717,6 +717,94 @@ async def murphi_hazard_window_tag(dut):
     bench.assert_clean("murphi_hazard_window_tag")
 
 
+def two_step_keys(solver, rng, x, y, z, w):
+    """Every record of x and y moves only to z, and every record of z only to w."""
+    return {"z": solver.with_buckets(T.random_key(rng), z, w, rng, count=4),
+            "x": solver.with_buckets(T.random_key(rng), x, z, rng, count=4),
+            "y": solver.with_buckets(T.random_key(rng), y, z, rng, count=4),
+            "mover": solver.with_buckets(T.random_key(rng), x, y, rng)[0]}
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def murphi_chain_refused_vacated(dut):
+    bench = await fresh_bench(dut, 191)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    buckets = rng.sample(range(1 << bench.cfg["bucket_log2"]), 8)
+    results = []
+    for round_index, delete in enumerate((False, True)):
+        x, y, z, w = buckets[4 * round_index:4 * round_index + 4]
+        keys = two_step_keys(solver, rng, x, y, z, w)
+        await establish(bench, keys["z"], ports=(1, 1))
+        await establish(bench, keys["x"] + keys["y"], ports=(0, 0))
+        if delete:
+            # the first victim's line is deleted but stays cached, so its rehome is refused
+            bench.set_now(bench.now + bench.cfg["idle_timeout"] + 1)
+            for key in keys["x"] + keys["y"]:
+                bench.control(L.SOURCE_AGE_PROBE, key)
+                await bench.cycles(20)
+            await bench.cycles(300)
+            alive = [key for key in keys["x"] + keys["y"] if bench.model.flow_of(key) is not None]
+            if alive:
+                bench.failures.add(f"round {round_index}: {len(alive)} first victims not deleted")
+        bench.send(T.Connection(keys["mover"], rng, ports=(0, 0)).desc(0, "S"))
+        await bench.drain()
+        start = bench.cycle
+        while int(dut.stash_used.value) and bench.cycle - start < 3000:
+            await RisingEdge(dut.clk)
+        held = int(dut.stash_used.value)
+        # the engine's last writes are still on their way to DRAM
+        await bench.cycles(500)
+        bench.check_table()
+        if delete:
+            await evict_sets(bench, keys["x"] + keys["y"], per_set=6)
+            start = bench.cycle
+            while int(dut.stash_used.value) and bench.cycle - start < 6000:
+                await RisingEdge(dut.clk)
+            await bench.cycles(500)
+        if int(dut.stash_used.value):
+            bench.failures.add(f"round {round_index}: mover still in the stash")
+        placed = bench.check_table()
+        moved = sum(1 for key in keys["z"] if placed.get(key, (None,))[0] == w)
+        if not delete and moved != 1:
+            bench.failures.add(f"round {round_index}: {moved} records of z moved to w, expected 1")
+        await evict_sets(bench, keys["z"] + [keys["mover"]], per_set=6)
+        check_dram_records(bench, keys["z"] + [keys["mover"]])
+        results.append(f"{'deleted' if delete else 'live'} first victims: stash held {held} "
+                       f"after 3000 cycles, {moved} of z moved to w")
+    bench.check_all()
+    report("murphi_chain_refused_vacated", "; ".join(results))
+    bench.assert_clean("murphi_chain_refused_vacated")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def handles_run_out(dut):
+    bench = await fresh_bench(dut, 201, handle_count=16)
+    rng = bench.rng
+    keys = [T.random_key(rng) for _ in range(24)]
+
+    # one SYN at a time, so the refusals fall on the flows the model expects
+    async def syn(key):
+        bench.send(T.Connection(key, rng, ports=(0, 0)).desc(0, "S"))
+        await bench.drain(settle=20)
+
+    for key in keys[:19]:
+        await syn(key)
+
+    # an age probe deletes one idle flow and returns its handle
+    bench.set_now(bench.now + bench.cfg["half_open_timeout"] + 1)
+    bench.control(L.SOURCE_AGE_PROBE, keys[0])
+    await bench.cycles(300)
+    for key in keys[19:]:
+        await syn(key)
+
+    refused = sum(1 for outcome in bench.verdict_log if outcome.seen["reason"] == L.REASON_TABLE_FULL)
+    raised = sum(1 for event in bench.events if event["kind"] == L.EVENT_HANDLES_EMPTY)
+    bench.check_all()
+    report("handles_run_out", f"16 handles, 24 SYNs: {refused} refused, {raised} handle events")
+    bench.assert_clean("handles_run_out")
+
+
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def midstream_pickup(dut):
     bench = await fresh_bench(dut, 191, midstream_pickup=1)

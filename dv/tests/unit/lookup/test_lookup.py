@@ -82,3 +82,7 @@ def selected():
 def test_lookup():
     cro_sim.run("lookup", "tb_cro_lookup", SOURCES, "lookup_tb", module_dir=HERE,
                 testcase=selected())
+
+
+def test_table_fill():
+    cro_sim.run("lookup_fill", "tb_cro_lookup", SOURCES, "lookup_fill_tb", module_dir=HERE)
