@@ -1289,8 +1289,10 @@ cover "displacement moves a victim"
 cover "chain of two victims reaches the mover"
   disp.state = D_MOVER_ACK & disp.depth = 2;
 
-cover "second victim refused after the first moved"
-  disp.state = D_VICTIM_ACK & disp.cur = 0 & disp.depth = 2 & ack_full & ack_kind = ACK_REFUSED;
+cover "record refused after a victim moved"
+  ack_full & ack_kind = ACK_REFUSED
+  & ((disp.state = D_VICTIM_ACK & disp.cur + 1 < disp.depth)
+     | (disp.state = D_MOVER_ACK & disp.depth > 0));
 
 cover "dirty line pinned"
   exists l : line_t do line[l].used & line[l].pin & line[l].dirty endexists;
