@@ -1,5 +1,4 @@
 import math
-import os
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -12,7 +11,6 @@ import lookup_traffic as T
 FILL_LOAD = 0.954
 STASH_PACE = 16
 CHUNK = 32
-TRACE = bool(os.environ.get("CRO_FILL_TRACE"))
 
 
 def report(name, text):
@@ -36,10 +34,7 @@ async def paced(bench, timeout=200000, strict=True):
 async def create(bench, keys, port_of, strict=True):
     connections = []
     for first in range(0, len(keys), CHUNK):
-        waited = await paced(bench, timeout=200000 if strict else 20000, strict=strict)
-        if TRACE:
-            report("trace", f"cycle {bench.cycle} flows {len(bench.model.flows)} stash "
-                   f"{int(bench.dut.stash_used.value)} waited {waited} peak {bench.stash_peak}")
+        await paced(bench, timeout=200000 if strict else 20000, strict=strict)
         steps = []
         for index in range(first, min(first + CHUNK, len(keys))):
             port = port_of(index)
@@ -118,7 +113,7 @@ async def fill(dut, seed, bucket_log2):
                         f"(load {first_refusal / slots:.3f})")
     report(name, f"{target} flows ({target / slots:.3f} of {slots} slots) created in "
            f"{fill_cycles} cycles with no refusal, all found again, {len(placed)} in the "
-           f"table and {stash} in the stash; {refusal_text}")
+           f"table and {stash} in the stash, stash peak {bench.stash_peak}; {refusal_text}")
     return first_refusal
 
 
