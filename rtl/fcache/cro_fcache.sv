@@ -90,6 +90,7 @@ module cro_fcache
 
   // tags
   home_t                      tag_home          [FCACHE_WAYS];
+  logic                       tags_ready;
   way_mask_t                  tag_valid;
   way_mask_t                  tag_dirty;
   logic                       home_write;
@@ -180,6 +181,7 @@ module cro_fcache
   ) u_admit (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ready         (tags_ready),
       .pressure      (pressure),
       .wb_free       (wb_free),
       .wb_offering   (wb_offering),
@@ -236,6 +238,7 @@ module cro_fcache
   cro_fcache_tags u_tags (
       .clk            (clk),
       .rst_n          (rst_n),
+      .ready          (tags_ready),
       .read           (admit),
       .read_set       (op_in.set),
       .state_set      (t_op.set),

@@ -6,6 +6,7 @@ module cro_fcache_admit
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      ready,
     input  logic                      pressure,
     input  logic        [     WB_W:0] wb_free,
     input  logic                      wb_offering,
@@ -71,7 +72,7 @@ module cro_fcache_admit
   assign misses_in_pipe = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP && !t_op.replay) +
       (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP && !c_op.replay) +
       (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP && !d_op.replay);
-  assign common_ok = rst_n && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
+  assign common_ok = rst_n && ready && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
 
   assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
       rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set

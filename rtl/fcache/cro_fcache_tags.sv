@@ -4,6 +4,8 @@ module cro_fcache_tags
 (
     input  logic        clk,
     input  logic        rst_n,
+    // line state is cleared set by set after reset
+    output logic        ready,
     // read: homes one cycle after the address, state of the registered set
     input  logic        read,
     input  fcache_set_t read_set,
@@ -42,12 +44,26 @@ module cro_fcache_tags
     input  way_t        unpin_way
 );
 
-  way_mask_t valid_bits[FCACHE_SETS];
-  way_mask_t dirty_bits[FCACHE_SETS];
-  way_mask_t pin_bits  [FCACHE_SETS];
-  way_t      turn_bits [FCACHE_SETS];
-  way_mask_t pin;
-  way_t      turn;
+  way_mask_t   dirty_bits[FCACHE_SETS];
+  way_mask_t   pin_bits  [FCACHE_SETS];
+  way_mask_t   pin;
+  way_t        turn;
+  logic        clearing;
+  fcache_set_t clear_set;
+
+  typedef struct packed {
+    way_t      turn;
+    way_mask_t valid;
+  } set_state_t;
+
+  set_state_t state_word;
+  set_state_t state_word_d;
+  set_state_t state_new;
+  logic       state_write;
+  way_mask_t  valid_c;
+  way_mask_t  valid_d;
+  way_t       turn_c;
+  way_t       turn_d;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -64,26 +80,73 @@ module cro_fcache_tags
     );
   end
 
-  assign valid = valid_bits[state_set];
+  // clear sweep of the valid bits and replacement turns
+  assign ready = !clearing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clearing  <= 1'b1;
+      clear_set <= '0;
+    end else if (clearing) begin
+      clear_set <= clear_set + fcache_set_t'(1'b1);
+      if (clear_set == fcache_set_t'(FCACHE_SETS - 1)) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  // valid bits and turn of a set in one word, read with the homes and written at an install.
+  // The word read for an operation is carried to its decision, because no other operation of
+  // the set is admitted in between.
+  assign state_write  = clearing || line_update || installed;
+  assign state_word_d = {turn_d, valid_d};
+
+  always_comb begin
+    state_new = state_word_d;
+    if (clearing) begin
+      state_new = {way_t'(clear_set >> 1), way_mask_t'(0)};
+    end else begin
+      if (line_update) begin
+        state_new.valid[write_way] = line_valid;
+      end
+      if (installed) begin
+        state_new.turn = write_way + way_t'(1'b1);
+      end
+    end
+  end
+
+  cro_ram_1r1w #(
+      .WIDTH($bits(set_state_t)),
+      .DEPTH(FCACHE_SETS)
+  ) u_state (
+      .clk  (clk),
+      .we   (state_write),
+      .waddr(clearing ? clear_set : write_set),
+      .wdata(state_new),
+      .re   (read),
+      .raddr(read_set),
+      .rdata(state_word)
+  );
+
+  assign valid = state_word.valid;
+  assign turn  = state_word.turn;
+
+  always_ff @(posedge clk) begin
+    valid_c <= valid;
+    valid_d <= valid_c;
+    turn_c  <= turn;
+    turn_d  <= turn_c;
+  end
+
   assign dirty = dirty_bits[state_set];
   assign pin   = pin_bits[state_set];
-  assign turn  = turn_bits[state_set];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < FCACHE_SETS; s++) begin
-        valid_bits[s] <= '0;
-        pin_bits[s]   <= '0;
-        // the first line of a set goes to way set[2:1], so sets spread over the banks
-        turn_bits[s]  <= way_t'(unsigned'(s) >> 1);
+        pin_bits[s] <= '0;
       end
     end else begin
-      if (line_update) begin
-        valid_bits[write_set][write_way] <= line_valid;
-      end
-      if (installed) begin
-        turn_bits[write_set] <= write_way + way_t'(1'b1);
-      end
       if (unpin) begin
         pin_bits[unpin_set][unpin_way] <= 1'b0;
       end

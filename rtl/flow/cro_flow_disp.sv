@@ -57,7 +57,6 @@ module cro_flow_disp
 
   localparam mem_tag_t TAG_FIRST = 8'h80;
   localparam mem_tag_t TAG_SECOND = 8'h81;
-  localparam mem_tag_t TAG_VICTIM = 8'h83;
   localparam mem_tag_t TAG_PROBE = 8'h90;
   localparam int PROBE_W = $clog2(PROBES);
   localparam int PATH_W = $clog2(CHAIN_MAX);
@@ -81,94 +80,79 @@ module cro_flow_disp
     D_PROBE_COLLECT,
     D_EXTEND,
     D_EXTEND_WRITE,
-    D_MOVE_KEY,
-    D_REHOME,
-    D_ACK,
-    D_REREAD,
-    D_REREAD_WAIT,
-    D_STASH_READ,
-    D_STASH_DATA,
-    D_WRITE,
-    D_CLEAR,
-    D_STASH_FREE,
-    D_UNPIN_KEY,
-    D_UNPIN,
+    D_MOVES,
     D_COOL
   } state_e;
 
-  state_e                         state;
-  logic         [    STASH_W-1:0] pick;
-  logic         [            1:0] hash_wait;
-  flow_key_t                      hash_key;
-  bucket_t                        hash_bucket1;
-  bucket_t                        hash_bucket2;
-  fcache_set_t                    hash_set;
-  logic         [           15:0] lfsr;
-  logic         [     COOL_W-1:0] cool;
+  state_e                        state;
+  logic        [    STASH_W-1:0] pick;
+  logic        [            1:0] hash_wait;
+  flow_key_t                     hash_key;
+  bucket_t                       hash_bucket1;
+  bucket_t                       hash_bucket2;
+  fcache_set_t                   hash_set;
+  logic        [           15:0] lfsr;
+  logic        [     COOL_W-1:0] cool;
 
   // mover
-  logic         [    STASH_W-1:0] slot;
-  flow_key_t                      mover_key;
-  bucket_t                        bucket1;
-  bucket_t                        bucket2;
-  fcache_set_t                    mover_set;
-  logic         [            1:0] got;
-  logic         [BUCKET_WAYS-1:0] free1;
-  logic         [BUCKET_WAYS-1:0] free2;
+  logic        [    STASH_W-1:0] slot;
+  flow_key_t                     mover_key;
+  bucket_t                       bucket1;
+  bucket_t                       bucket2;
+  fcache_set_t                   mover_set;
+  logic        [            1:0] got;
+  logic        [BUCKET_WAYS-1:0] free1;
+  logic        [BUCKET_WAYS-1:0] free2;
 
   // path: victim k sits in slot k and moves to slot k + 1, the mover goes to slot 0
-  bucket_t                        path_bucket    [CHAIN_MAX+1];
-  logic         [      WAY_W-1:0] path_way       [CHAIN_MAX+1];
-  fcache_set_t                    path_set       [  CHAIN_MAX];
-  logic         [    CHAIN_W-1:0] depth;
-  logic         [    CHAIN_W-1:0] into;
-  logic         [    CHAIN_MAX:0] pinned;
-  logic                           placed;
+  bucket_t                       path_bucket    [CHAIN_MAX+1];
+  logic        [      WAY_W-1:0] path_way       [CHAIN_MAX+1];
+  fcache_set_t                   path_set       [  CHAIN_MAX];
+  logic        [    CHAIN_W-1:0] depth;
 
   // probes: the other bucket of every candidate victim is read at once
-  logic         [    PROBE_W-1:0] probe_count;
-  logic         [    PROBE_W+1:0] probe_step;
-  logic         [    PROBE_W-1:0] group;
-  bucket_t                        probe_bucket   [     PROBES];
-  fcache_set_t                    probe_set      [     PROBES];
-  logic         [BUCKET_WAYS-1:0] probe_free     [     PROBES];
-  logic         [     PROBES-1:0] probe_locked;
-  logic         [     PROBES-1:0] probe_pending;
-  logic         [     PROBES-1:0] probe_got;
-  logic         [     PROBES-1:0] probe_open;
-  logic         [     PROBES-1:0] probe_spare;
-  logic         [    PROBE_W-1:0] probe_issue;
-  logic         [    PROBE_W-1:0] probe_capture;
-  logic         [    PROBE_W-1:0] spare_pick;
-  logic         [    PROBE_W-1:0] any_pick;
-  logic         [    PROBE_W-1:0] chosen;
-  logic                           chosen_free;
-  logic         [    PROBE_W-1:0] rsp_probe;
-  logic                           rsp_is_probe;
-  bucket_t                        victim_bucket;
-  bucket_t                        capture_other;
+  logic        [    PROBE_W-1:0] probe_count;
+  logic        [    PROBE_W+1:0] probe_step;
+  logic        [    PROBE_W-1:0] group;
+  bucket_t                       probe_bucket   [     PROBES];
+  fcache_set_t                   probe_set      [     PROBES];
+  logic        [BUCKET_WAYS-1:0] probe_free     [     PROBES];
+  logic        [     PROBES-1:0] probe_locked;
+  logic        [     PROBES-1:0] probe_pending;
+  logic        [     PROBES-1:0] probe_got;
+  logic        [     PROBES-1:0] probe_open;
+  logic        [     PROBES-1:0] probe_spare;
+  logic        [    PROBE_W-1:0] probe_issue;
+  logic        [    PROBE_W-1:0] probe_capture;
+  logic        [    PROBE_W-1:0] spare_pick;
+  logic        [    PROBE_W-1:0] any_pick;
+  logic        [    PROBE_W-1:0] chosen;
+  logic                          chosen_free;
+  logic        [    PROBE_W-1:0] rsp_probe;
+  logic                          rsp_is_probe;
+  bucket_t                       victim_bucket;
+  bucket_t                       capture_other;
 
   // keys of the buckets read, two banks used by turns, and of the victims on the path
-  logic         [ KEY_ADDR_W-1:0] key_read_addr;
-  logic         [ KEY_ADDR_W-1:0] key_write_addr;
-  logic                           key_write;
-  flow_key_t                      candidate_key;
-  flow_key_t                      path_key;
-  logic                           path_key_write;
-  logic                           path_key_read;
-  logic         [     PATH_W-1:0] path_key_index;
+  logic        [ KEY_ADDR_W-1:0] key_read_addr;
+  logic        [ KEY_ADDR_W-1:0] key_write_addr;
+  logic                          key_write;
+  flow_key_t                     candidate_key;
 
-  // current move
-  flow_key_t                      move_key;
-  flow_record_t                   move_record;
-  logic                           move_found;
-  logic                           vacated;
+  // moves
+  logic                          moves_start;
+  logic                          moves_idle;
+  logic                          moves_done;
+  logic                          moves_placed;
+  logic                          move_rd_valid;
+  mem_addr_t                     move_rd_addr;
+  mem_tag_t                      move_rd_tag;
 
-  logic                           free_any;
-  bucket_t                        free_bucket;
-  logic         [      WAY_W-1:0] free_way;
-  logic         [    STASH_W-1:0] next_pick;
-  logic                           pick_found;
+  logic                          free_any;
+  bucket_t                       free_bucket;
+  logic        [      WAY_W-1:0] free_way;
+  logic        [    STASH_W-1:0] next_pick;
+  logic                          pick_found;
 
   function automatic logic [WAY_W-1:0] first_way(logic [BUCKET_WAYS-1:0] free);
     logic [WAY_W-1:0] way;
@@ -265,23 +249,6 @@ module cro_flow_disp
       .rdata(candidate_key)
   );
 
-  assign path_key_write = state == D_EXTEND_WRITE;
-  assign path_key_read  = state == D_MOVE_KEY || state == D_UNPIN_KEY;
-  assign path_key_index = PATH_W'(into - CHAIN_W'(1'b1));
-
-  cro_ram_1r1w #(
-      .WIDTH(FLOW_KEY_W),
-      .DEPTH(CHAIN_MAX)
-  ) u_path_keys (
-      .clk  (clk),
-      .we   (path_key_write),
-      .waddr(PATH_W'(depth)),
-      .wdata(candidate_key),
-      .re   (path_key_read),
-      .raddr(path_key_index),
-      .rdata(path_key)
-  );
-
   // the victim of a probe moves from its own bucket to the probed one
   assign probe_capture = PROBE_W'(probe_step - (PROBE_W + 2)'(unsigned'(HASH_DELAY)));
   assign victim_bucket = (depth == '0) ?
@@ -343,8 +310,8 @@ module cro_flow_disp
   assign from_slot = slot;
 
   // reads
-  assign rd_valid = state inside {D_READ_FIRST, D_READ_SECOND, D_REREAD} ||
-      (state == D_PROBE_READ && probe_pending != '0);
+  assign rd_valid = state inside {D_READ_FIRST, D_READ_SECOND} ||
+      (state == D_PROBE_READ && probe_pending != '0) || move_rd_valid;
   always_comb begin
     rd_addr  = record_addr(cfg.base_flow_table, bucket1, '0);
     rd_beats = mem_beats_t'(BUCKET_WAYS - 1);
@@ -355,56 +322,63 @@ module cro_flow_disp
     end else if (state == D_PROBE_READ) begin
       rd_addr = record_addr(cfg.base_flow_table, probe_bucket[probe_issue], '0);
       rd_tag  = TAG_PROBE | mem_tag_t'(probe_issue);
-    end else if (state == D_REREAD) begin
-      rd_addr  = record_addr(cfg.base_flow_table, path_bucket[into-1], path_way[into-1]);
+    end else if (move_rd_valid) begin
+      rd_addr  = move_rd_addr;
       rd_beats = '0;
-      rd_tag   = TAG_VICTIM;
+      rd_tag   = move_rd_tag;
     end
   end
 
-  // rehome of the record that moves into slot into
-  assign move_key = (into == '0) ? mover_key : path_key;
-  assign rehome_valid = state == D_REHOME;
-  assign rehome_key = move_key;
-  always_comb begin
-    rehome_from = '0;
-    rehome_to   = '0;
-    rehome_set  = mover_set;
-    if (into == '0) begin
-      rehome_from.in_stash   = 1'b1;
-      rehome_from.stash_slot = slot;
-    end else begin
-      rehome_from.bucket = path_bucket[into-1];
-      rehome_from.way    = path_way[into-1];
-      rehome_set         = path_set[into-1];
-    end
-    rehome_to.bucket = path_bucket[into];
-    rehome_to.way    = path_way[into];
-  end
+  // the chain is carried out by the move unit while every lock is held
+  assign moves_start = state == D_MOVES && moves_idle;
 
-  assign stash_read = state == D_STASH_READ;
-  assign stash_read_slot = slot;
-  assign stash_free = state == D_STASH_FREE;
-  assign stash_free_slot = slot;
-
-  // a record that is gone leaves the slot the previous move vacated to be cleared
-  assign vacated = into < depth;
-
-  assign wr_valid = state == D_WRITE || state == D_CLEAR;
-  assign wr_addr = record_addr(cfg.base_flow_table, path_bucket[into], path_way[into]);
-  assign wr_data = (state == D_WRITE) ? move_record : '0;
-
-  assign unpin_valid = state == D_UNPIN && pinned[into];
-  assign unpin_key = (into == '0) ? mover_key : path_key;
-
-  always_comb begin
-    move_found = 1'b0;
-    if (state == D_REREAD_WAIT) begin
-      move_found = rsp_record.fields.valid && rsp_record.fields.key == move_key;
-    end else if (state == D_STASH_DATA) begin
-      move_found = stash_read_record.fields.valid && stash_read_record.fields.key == move_key;
-    end
-  end
+  cro_flow_move u_move (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .base             (cfg.base_flow_table),
+      .start            (moves_start),
+      .depth            (depth),
+      .slot             (slot),
+      .mover_key        (mover_key),
+      .mover_set        (mover_set),
+      .path_bucket      (path_bucket),
+      .path_way         (path_way),
+      .path_set         (path_set),
+      .key_write        (state == D_EXTEND_WRITE),
+      .key_index        (PATH_W'(depth)),
+      .key_data         (candidate_key),
+      .idle             (moves_idle),
+      .done             (moves_done),
+      .placed           (moves_placed),
+      .stash_read       (stash_read),
+      .stash_read_slot  (stash_read_slot),
+      .stash_read_record(stash_read_record),
+      .stash_free       (stash_free),
+      .stash_free_slot  (stash_free_slot),
+      .rd_valid         (move_rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_addr          (move_rd_addr),
+      .rd_tag           (move_rd_tag),
+      .rsp_valid        (rsp_valid),
+      .rsp_mine         (rsp_mine),
+      .rsp_tag          (rsp_tag),
+      .rsp_record       (rsp_record),
+      .wr_valid         (wr_valid),
+      .wr_ready         (wr_ready),
+      .wr_addr          (wr_addr),
+      .wr_data          (wr_data),
+      .rehome_valid     (rehome_valid),
+      .rehome_ready     (rehome_ready),
+      .rehome_key       (rehome_key),
+      .rehome_from      (rehome_from),
+      .rehome_to        (rehome_to),
+      .rehome_set       (rehome_set),
+      .ack_valid        (ack_valid),
+      .ack_cached       (ack_cached),
+      .ack_record       (ack_record),
+      .unpin_valid      (unpin_valid),
+      .unpin_key        (unpin_key)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,7 +386,6 @@ module cro_flow_disp
       pick  <= '0;
       cool  <= '0;
       depth <= '0;
-      into  <= '0;
     end else begin
       case (state)
         D_IDLE: begin
@@ -447,10 +420,7 @@ module cro_flow_disp
             state <= D_DECIDE;
           end
         end
-        D_DECIDE: begin
-          into  <= '0;
-          state <= free_any ? D_MOVE_KEY : D_PROBE_HASH;
-        end
+        D_DECIDE: state <= free_any ? D_MOVES : D_PROBE_HASH;
         D_PROBE_HASH: begin
           if (probe_capture == probe_count && probe_step >= (PROBE_W + 2)'(unsigned'(HASH_DELAY))) begin
             state <= D_PROBE_LOCK;
@@ -481,79 +451,15 @@ module cro_flow_disp
         D_EXTEND: state <= D_EXTEND_WRITE;
         D_EXTEND_WRITE: begin
           depth <= depth + CHAIN_W'(1'b1);
-          if (chosen_free) begin
-            into  <= depth + CHAIN_W'(1'b1);
-            state <= D_MOVE_KEY;
-          end else begin
-            state <= D_PROBE_HASH;
-          end
+          state <= chosen_free ? D_MOVES : D_PROBE_HASH;
         end
-        D_MOVE_KEY: state <= D_REHOME;
-        D_REHOME: begin
-          if (rehome_ready) begin
-            state <= D_ACK;
-          end
-        end
-        D_ACK: begin
-          if (ack_valid) begin
-            if (ack_cached) begin
-              state <= ack_record.fields.valid ? D_WRITE : (vacated ? D_CLEAR : D_UNPIN_KEY);
-              if (!ack_record.fields.valid && !vacated) begin
-                into <= '0;
-              end
-            end else begin
-              state <= (into == '0) ? D_STASH_READ : D_REREAD;
-            end
-          end
-        end
-        D_REREAD: begin
-          if (rd_ready) begin
-            state <= D_REREAD_WAIT;
-          end
-        end
-        D_REREAD_WAIT: begin
-          if (rsp_valid && rsp_mine && rsp_tag == TAG_VICTIM) begin
-            state <= move_found ? D_WRITE : (vacated ? D_CLEAR : D_UNPIN_KEY);
-            if (!move_found && !vacated) begin
-              into <= '0;
-            end
-          end
-        end
-        D_STASH_READ: state <= D_STASH_DATA;
-        D_STASH_DATA: begin
-          state <= move_found ? D_WRITE : (vacated ? D_CLEAR : D_UNPIN_KEY);
-          if (!move_found && !vacated) begin
-            into <= '0;
-          end
-        end
-        D_WRITE: begin
-          if (wr_ready) begin
-            if (into == '0) begin
-              state <= D_STASH_FREE;
-            end else begin
-              into  <= into - CHAIN_W'(1'b1);
-              state <= D_MOVE_KEY;
-            end
-          end
-        end
-        D_CLEAR: begin
-          if (wr_ready) begin
-            into  <= '0;
-            state <= D_UNPIN_KEY;
-          end
-        end
-        D_STASH_FREE: state <= D_UNPIN_KEY;
-        D_UNPIN_KEY: state <= D_UNPIN;
-        D_UNPIN: begin
+        D_MOVES: begin
           // a chain cut short by a deleted record is not tried again at once
-          if (into == depth && placed) begin
+          if (moves_done && moves_placed) begin
             state <= D_IDLE;
-          end else if (into == depth) begin
+          end else if (moves_done) begin
             state <= D_COOL;
             cool  <= COOL_W'(COOL_CYCLES);
-          end else begin
-            into  <= into + CHAIN_W'(1'b1);
-            state <= D_UNPIN_KEY;
           end
         end
         D_COOL: begin
@@ -562,7 +468,7 @@ module cro_flow_disp
             state <= D_IDLE;
           end
         end
-        default: state <= D_IDLE;
+        default:  state <= D_IDLE;
       endcase
     end
   end
@@ -578,11 +484,6 @@ module cro_flow_disp
     if (state == D_IDLE) begin
       slot      <= next_pick;
       mover_key <= peek_key;
-      pinned    <= '0;
-      placed    <= 1'b0;
-    end
-    if (state == D_STASH_FREE) begin
-      placed <= 1'b1;
     end
 
     if (state == D_HASH) begin
@@ -630,17 +531,6 @@ module cro_flow_disp
       probe_count                       <= PROBE_W'(unsigned'(BUCKET_WAYS - 1));
       probe_step                        <= '0;
       group                             <= chosen;
-    end
-
-    if (state == D_ACK && ack_valid && ack_cached) begin
-      move_record  <= ack_record;
-      pinned[into] <= ack_record.fields.valid;
-    end
-    if (state == D_REREAD_WAIT) begin
-      move_record <= rsp_record;
-    end
-    if (state == D_STASH_DATA) begin
-      move_record <= stash_read_record;
     end
 
     // bucket beats

@@ -5,6 +5,7 @@ rtl/flow/cro_flow_hazard.sv
 rtl/flow/cro_flow_represent.sv
 rtl/flow/cro_flow_stash.sv
 rtl/flow/cro_flow_slots.sv
+rtl/flow/cro_flow_move.sv
 rtl/flow/cro_flow_disp.sv
 rtl/flow/cro_flow_table.sv
 rtl/flow/cro_flow_dispatch.sv
