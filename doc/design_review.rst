@@ -34,9 +34,11 @@ Findings
      - Data corruption
      - The rehome acknowledgement returns the cached copy and pins the line until the engine's
        writes are issued. Without a cached copy the engine reads the old slot again after the
-       acknowledgement.
-     - test: ``unit/lookup/test_lookup.py::test_lookup`` (dirty_victim_rehome); ``make model``
-       (flow_msg without the rehome record)
+       acknowledgement. A chain that ends at a deleted record clears the slot its last move
+       vacated.
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (dirty_victim_rehome,
+       murphi_chain_refused_vacated); ``make model`` (flow_msg without the rehome record, and
+       without the clearing)
    * - R3
      - In context mode, one direction sending a packet every 19 cycles waits for the scanner's
        context of each burst before the next, so any return latency above about 9 cycles backs up
@@ -211,23 +213,27 @@ one run on an 8-core machine.
    * - Flow-record messages, no bucket claims
      - R1
      - Fails: two records share a slot
-     - 206, under 1 s
+     - 181, under 1 s
    * - Flow-record messages, rehome without the current record
      - R2
      - Fails: DRAM and cache lose the newest version
-     - 169,867, 13 s
-   * - Flow-record messages, fixed (two runs)
+     - 86,147, 8 s
+   * - Flow-record messages, chain ended early without clearing the vacated slot
+     - R2
+     - Fails: a live record has two homes
+     - 160,047, 10 s
+   * - Flow-record messages, fixed, chains of two victims (two runs)
      - R1, R2, write-through order, rehome of a waiting fill
      - Passes
-     - 307,128 and 335,671, 15 s each
+     - 1,558,833 and 1,243,059, 136 s and 141 s
    * - Lookup pipeline, hazard window opened at the data read
      - Hazard window
      - Fails: a request reads a stale record
-     - 19,074, under 1 s
+     - 41,839, under 1 s
    * - Lookup pipeline, fixed, with liveness
      - Hazard window
      - Passes
-     - 372,540, 19 s
+     - 372,540, 25 s
 
-The three faults the models found beyond R1 and R2 are described with their rules in :doc:`model`,
+The faults the models found beyond R1 and R2 are described with their rules in :doc:`model`,
 and each counterexample is kept in ``dv/tests/cases/murphi`` for the lookup pipeline tests.

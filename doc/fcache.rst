@@ -71,15 +71,16 @@ Storage
    * - Home of each line
      - 8,192 x 29 bits
      - 4 RAMs of 2,048 x 29 bits, one per way, written without a read
-   * - Valid, dirty, pin
-     - 3 x 8,192 bits
-     - Registers
-   * - Replacement pointers
-     - 2,048 x 2 bits
-     - Registers
+   * - Valid bits and replacement pointer of each set
+     - 2,048 x 6 bits
+     - RAM, read with the homes and written at an install
+   * - Dirty and pin bits
+     - 2 x 8,192 bits
+     - Registers, because write-backs and unpins update them in the same cycle as the
+       pipeline
    * - Write queues
      - 8 x 8 records
-     - Registers, one queue per data RAM
+     - Registers, one queue per data RAM, because a queue takes two writes a cycle
    * - Miss entries
      - 64
      - Key, buckets, set, state and queue pointers in registers, the arrived fill in a RAM of
@@ -125,8 +126,31 @@ Pipeline
    * - E
      - Request to cro_tcpst, divert to cro_flow
 
+The stages are split over these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Work
+   * - ``cro_fcache_admit``
+     - Admission and the held rehome
+   * - ``cro_fcache_tags``
+     - Home RAMs, line state, and the choice of the ways to read or the victim at T
+   * - ``cro_fcache_data``
+     - Data RAMs and their write queues
+   * - ``cro_fcache_decide``
+     - The decision at D, the rehome acknowledgement and the hit and miss counts
+   * - ``cro_fcache_miss``, ``cro_fcache_wb``, ``cro_fcache_pins``, ``cro_fcache_inflight``
+     - Miss entries, write-back buffer, pins, lines in use
+   * - ``cro_fcache``
+     - Stage registers and the connections between the above
+
 An operation is admitted only when no operation of the same set is in stages T, C or D, so
-changes to one set never overlap. It also needs more free write-back entries than operations in
+changes to one set never overlap. The set state read at admission is therefore still current when
+the operation writes it back at D. After reset the valid bits and replacement pointers are
+cleared one set a cycle, and no operation is admitted for the 2,048 cycles this takes. It also needs more free write-back entries than operations in
 the pipeline plus one, no write queue at two or more entries, and, for a lookup, room in the
 dispatch queue for every lookup in the pipeline.
 

@@ -268,30 +268,119 @@ Stash
 
 The stash holds 64 records in a RAM and their keys in registers, which every lookup compares in
 one cycle. An evicted or deleted line whose home is a stash slot is written back through
-``stash_wb``. An invalid record frees its slot, unless a displacement is moving that slot's
-record, in which case the displacement decides.
+``stash_wb``, and an invalid record frees its slot. A slot whose record the engine is moving is
+never given to a new record, even when it is freed during the move.
 
 Displacement
 ~~~~~~~~~~~~
 
-A background re-insertion takes the stash records in turn, one at a time:
+A record created in the stash is moved into the table in the background by a chain of at most
+8 displacements. The engine takes the used stash slots in turn and works on one record, the
+mover, at a time. Each step of the search reads the other buckets of all its candidate victims
+at once and, when none has a free way, follows one of them chosen at random. The chain found is
+then carried out from its free end back to the mover.
 
-1. It locks both candidate buckets of the record (once neither is claimed) and reads them.
-2. If either has a free way, that way is the target and there is no victim.
-3. Otherwise it tries up to 8 victims, one record of the two buckets after another. For each it
-   computes the victim's other candidate bucket, locks it and reads it. The first victim whose
-   other bucket has a free way is taken. If none has, the attempt ends and the next one starts
-   256 cycles later.
-4. The victim's rehome goes out first. Data in the acknowledgement is the record to move. A
-   refused rehome (a deleted record) ends the attempt with nothing changed. No data makes the
-   engine re-read the victim's slot, and an invalid record there means the slot is free.
-5. The mover's rehome follows. Data is the record to move, a refusal means the mover was
-   deleted, and no data makes the engine read the stash slot.
-6. The engine writes the victim to its new slot, then the mover, or an invalid record when the
-   mover was deleted, to the target slot. A moved mover frees its stash slot.
-7. It sends ``unpin`` for each key the cache pinned and releases the locks.
+The search runs as follows:
 
-A move is one displacement deep. Longer chains are not built.
+1. Both candidate buckets of the mover are locked (once neither is claimed) and read. If either
+   has a free way, the mover goes there and the chain is empty.
+2. Otherwise every record of the last bucket reached is a candidate victim: the 8 records of the
+   mover's buckets at the first step, the 4 records of the bucket chosen at the step before
+   later on. The other candidate bucket of each victim is computed, and every one of these
+   probe buckets that is not already locked by the chain and not claimed is locked and read.
+   The locks wait while the resolver decides.
+3. A probe bucket with a free way ends the search. If several have one, the first from a
+   random start is taken.
+4. Otherwise one probe bucket, the first from a random start, joins the chain, its victim is
+   recorded, and the other probe locks are released. The search continues from that bucket with
+   step 2.
+5. The attempt ends with nothing changed when no probe bucket can be locked or when the eighth
+   victim's probes have no free way. The next attempt starts 256 cycles later, which gives the
+   lookups held by the locks time to complete their reads.
+
+Every bucket of the chain stays locked until the chain ends. Victim ``k`` sits in slot ``k`` of
+the chain and moves to slot ``k`` + 1, the last slot being the free way found, and the mover
+goes to slot 0. The moves are made from the last victim back to the mover, one at a time:
+
+1. The record's rehome is sent, with the slot it moves from and the slot it moves to.
+2. An acknowledgement with a valid record supplies the record to write, and the cache has
+   pinned its line. An acknowledgement without data makes the engine read the old slot again
+   (a victim) or the stash slot (the mover), and a record with the right key there is the
+   record to write.
+3. The record is written to its new slot, and the next move starts.
+4. After the mover's write its stash slot is freed.
+
+A move finds no record when its rehome is refused (the cached record was deleted) or when the
+slot read again no longer holds the key (the record was deleted and written back). The chain
+then ends. The slot that move was to fill was emptied by the move before it, unless the move was
+the first one, and it is written with an invalid record. The earlier moves are not made and the
+mover stays in the stash. The engine waits 256 cycles before the next attempt, because a
+deleted line that stays cached refuses every chain through its slot until it is written back.
+
+At the end of every chain the engine sends ``unpin`` for each key whose line it had pinned.
+
+The read tags of the engine are 80h and 81h for the mover's buckets, 90h to 97h for the probe
+buckets and 83h for a slot read again.
+
+Measured table load
+~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/unit/lookup/test_lookup.py::test_table_fill`` creates flows with random keys by SYNs
+until 95.4% of the table's slots are used, sends one more packet of every flow, and checks that
+none was refused, that every one was found, and that the DRAM table holds each live record once.
+It then continues with new SYNs, checked only for their reason code, until the first refusal.
+SYNs are sent in groups of 32, and a group is sent only once the group before has been answered
+and the stash holds 16 records or fewer. Past 95.4% a group waits at most 20,000 cycles for the
+stash. The DRAM model answers after 40 to 48 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Buckets
+     - Slots
+     - Load created with no refusal
+     - Load at the first refusal
+   * - 2^10
+     - 4,096
+     - 95.4% (3,908 flows), none refused
+     - 98.4% (4,031 flows)
+   * - 2^12
+     - 16,384
+     - 95.4% (15,631 flows), none refused
+     - 96.5% (15,812 flows)
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Structure
+     - Size
+     - Held in
+   * - Lookup slots: key, buckets, miss entry, state
+     - 8 x about 220 bits
+     - Registers, because every returning beat is compared with its slot's key
+   * - Records found by lookup slots, with their homes
+     - 8 x 541 bits
+     - RAM, read while the resolver searches the stash
+   * - Stash records
+     - 64 x 512 bits
+     - RAM
+   * - Stash keys
+     - 64 x 161 bits
+     - Registers, compared with every lookup in one cycle
+   * - Keys of the buckets read by the engine
+     - 64 x 161 bits
+     - RAM, two banks of 8 x 4 keys used by turns
+   * - Keys of the victims on a chain
+     - 8 x 161 bits
+     - RAM
+   * - Chain slots and probe buckets
+     - 9 slots and 8 probes of bucket, way and cache set
+     - Registers
 
 Clear sweep
 ~~~~~~~~~~~
@@ -400,12 +489,12 @@ Checks
        own. The lookup request holds until taken.
    * - ``cro_flow_table_chk``
      - A claim is released within 1,024 cycles, and a bucket is never claimed and locked at
-       once.
+       once by the chain, the mover or a probe.
 
 Protocol as built
 -----------------
 
-The RTL differs from the pipeline model of :doc:`model` in three places, with the same ordering:
+The RTL differs from the models of :doc:`model` in the places below, with the same ordering:
 
 * A filled miss entry sends all its merged requests back to back instead of one at a time. The
   second and later ones park behind the first at the hazard check. A parked request that is not
@@ -413,11 +502,15 @@ The RTL differs from the pipeline model of :doc:`model` in three places, with th
   requests.
 * A replay parks at the tail of its flow's queue, not at the head. Requests ahead of it in the
   queue join the miss entry, as above.
-* The engine ends a move with one ``unpin`` per pinned key instead of one report for all pins.
+* The engine ends a chain with one ``unpin`` per pinned key instead of one report for all pins.
+* Probe buckets that do not join the chain are locked, read and released without a write, which
+  the model treats as an abandoned step.
 
 Known limitations
 -----------------
 
 * One segment operation is in flight at a time.
-* A displacement moves one victim at most.
+* A chain is searched and carried out for one mover at a time. Near full load a chain costs
+  several DRAM round trips, so creations that must go to the stash are limited to the rate at
+  which the engine empties it (`Measured table load`_).
 * ``now`` is an input of cro_fcache, which builds the cro_tcpst request.

@@ -34,7 +34,8 @@ Contents
        merged requests and the fill data
    * - Table engine
      - one lookup context per miss entry with its stale bit; pending write-throughs with their
-       claims; bucket locks; one re-insertion from the stash at a time
+       claims; bucket locks; one re-insertion from the stash at a time, with a chain of up to
+       two victims
    * - cro_mem
      - an issue-ordered list of reads and writes; a request may complete when no earlier write
        to the same block is outstanding
@@ -54,9 +55,11 @@ Sizes
    * - Item
      - Size
    * - Flows
-     - 3 (A with candidate buckets 0 and 1, B with 1 and 2, C with 0 and 1)
+     - 4 (A with candidate buckets 0 and 1, B with 1 and 2, C with 0 and 1, F with 2 and 3)
    * - Table
-     - 3 buckets of one way, 2 stash slots
+     - 4 buckets of one way, 2 stash slots. F starts in bucket 2 and has no requests.
+   * - Chain
+     - up to 2 victims
    * - fcache
      - one set of 2 ways, a one-entry write-back buffer, 2 miss entries of 2 requests
    * - cro_mem
@@ -69,8 +72,12 @@ Sizes
 
 One way per bucket is used because three flows cannot fill a pair of two-way buckets, and a
 displacement needs a new flow whose two buckets are both full. With the candidate sets above,
-A and C share both buckets (so two creations race for one way), and B can be displaced from
-bucket 1 to bucket 2 when C is re-inserted from the stash.
+A and C share both buckets (so two creations race for one way). When C is re-inserted from the
+stash, B in bucket 1 can only move to bucket 2, which F holds, and F can move to bucket 3, so
+the chain C, B, F of two victims is the one the model must find. Two victims is the smallest
+chain in which a move is made before another move's record is looked up, fetched, evicted,
+deleted or created again. F never has a request, so it is never cached and its rehome is always
+answered without data.
 
 Properties
 ~~~~~~~~~~
@@ -107,9 +114,9 @@ Properties
 
 Cover properties confirm that the runs reach a lookup made stale by a claim or lock, a rehome
 answered from a line, from the write-back buffer and from an arrived fill, a rehome refused for a
-deleted record, a re-read of the victim slot, a displacement with a victim, a pinned dirty line,
-a full merge queue and the write-back of a deleted record. A cover that is not reached fails the
-run.
+deleted record, a re-read of the victim slot, a displacement with a victim, a chain of two
+victims reaching the mover, a refusal after a victim has moved, a pinned dirty line, a full
+merge queue and the write-back of a deleted record. A cover that is not reached fails the run.
 
 Pipeline model
 --------------
@@ -146,7 +153,7 @@ Results
 -------
 
 The results below come from ``dv/murphi/run.sh``, the script behind ``make model``, with two
-verifier threads on a shared eight-core machine.
+verifier threads on a shared eight-core machine that was running other builds at the time.
 The old variants are copies of the model with one fix switched off, and the run passes only if
 each fails with the property named. The number of states explored before a failure varies from
 run to run with the scheduling of the threads. Times are verifier run times and do not include
@@ -163,32 +170,37 @@ compiling the generated C, which takes about half a minute per model.
    * - flow_msg
      - fixed, B with two requests
      - passes
-     - 307,128
-     - 15 s
+     - 1,558,833
+     - 136 s
    * - flow_msg_mover
      - fixed, C with two requests
      - passes
-     - 335,671
-     - 15 s
+     - 1,243,059
+     - 141 s
    * - flow_msg_noclaim
      - ``FIX_CLAIM`` false
      - fails "no two records share a slot"
-     - 206
+     - 181
      - below 1 s
    * - flow_msg_norehome
      - ``FIX_REHOME`` false
      - fails "memory and cache hold the newest version"
-     - 169,867
-     - 13 s
+     - 86,147
+     - 8 s
+   * - flow_msg_noclear
+     - ``FIX_CLEAR`` false
+     - fails "every live record has exactly one home"
+     - 160,047
+     - 10 s
    * - flow_pipe
      - fixed
      - passes, liveness included
      - 372,540
-     - 19 s
+     - 25 s
    * - flow_pipe_window
      - ``FIX_WINDOW`` false
      - fails "every request reads the newest record"
-     - 19,074
+     - 41,839
      - below 1 s
 
 Counterexamples
@@ -220,6 +232,11 @@ Each counterexample is kept as a short sequence of colliding operations in
      - A rehome arrives while the record's fill waits in its miss entry for a line, and the line
        is later installed with the old home.
      - A rehome also retargets and pins an arrived fill, and is answered with its data.
+   * - ``chain_refused_vacated.txt``
+     - The last victim of a chain has moved to the free way, and the rehome of the victim before
+       it is refused because that record was deleted in its line. The chain ends and the last
+       victim's old slot keeps its copy.
+     - A chain that ends early writes an invalid record into the slot the previous move vacated.
    * - ``hazard_window_tag.txt``
      - A request passes the hazard check while the previous request of its flow is in the tag
        stage, and reads the record before that request's write-back.
@@ -245,25 +262,33 @@ claim, in that order. A lookup whose first request may not create returns "absen
 answers its requests in order, and it starts a new lookup when a creating request reaches the
 head of the queue.
 
-A re-insertion takes one stash record at a time. It locks both candidate buckets of the record
-once they carry no claim, and reads them. If either has a free way the record is moved there.
-Otherwise one record of those buckets is chosen as the victim, and its other candidate bucket is
-locked and read. If that bucket has no free way the attempt is abandoned and the locks released.
-The model covers displacement chains of one step.
+A re-insertion takes one stash record, the mover, at a time. It locks both candidate buckets of
+the mover once they carry no claim, and reads them. If either has a free way the mover is moved
+there. Otherwise it chooses a victim in those buckets and locks and reads the victim's other
+bucket, which must not be locked or claimed. If that bucket has no free way, a victim in it is
+chosen in the same way, up to the longest chain allowed. The attempt may be abandoned at any
+step, and the locks are then released with nothing written. Every bucket of the chain stays
+locked until the chain ends. The model allows two victims, the RTL eight.
 
-A move sends the victim's rehome first and the mover's second, each waiting for its
-acknowledgement:
+Once a bucket with a free way is found, the moves are made from that end back to the mover, one
+at a time. Each move sends the record's rehome and waits for its acknowledgement:
 
 1. An acknowledgement with data supplies the record to write. The fcache has pinned the line.
-2. An acknowledgement without data means the fcache holds no copy. The engine re-reads the old
-   slot (a victim) or reads the stash entry (the mover). If the slot no longer holds the record,
-   the record was deleted and its slot is free.
-3. A refused victim rehome ends the attempt with nothing changed. A refused mover rehome lets
-   the victim move and writes an invalid record into the victim's old slot.
+2. An acknowledgement without data means the fcache holds no copy. The engine reads the old
+   slot again (a victim) or the stash entry (the mover). A record with the right key is the
+   record to write. An empty slot means the record was deleted and its slot is free.
+3. A refused acknowledgement means the record was deleted in the fcache, whose own write-back
+   will free the slot.
 
-The engine then issues its writes (the victim to its new slot, the mover or an invalid record to
-the old slot), frees the stash entry, sends the report that its writes are issued, and releases
-the locks.
+The record is written to its new slot before the next move. A move without a record (refused,
+or deleted and written back) ends the chain, and the slot it was to fill, which the previous move
+vacated, is written with an invalid record. No earlier move of the chain is made, so the mover
+stays in the stash. After the mover's own move its stash entry is freed. The engine then sends
+the report that its writes are issued and releases the locks.
+
+A deleted victim could instead be skipped, letting the earlier moves go on into its slot. This
+was not chosen, because a refused record's line still names that slot as its home and its later
+write-back of the invalid record would erase the record moved in.
 
 cro_fcache
 ~~~~~~~~~~
@@ -340,8 +365,10 @@ is one 256-byte block.
 What the models leave out
 -------------------------
 
-- Buckets of four ways, displacement chains longer than one step, a full stash, and the refusal
-  of a new flow. With three flows the second stash slot is never used.
+- Buckets of four ways, displacement chains longer than two victims, the probing of several
+  victims' buckets at once, a full stash, and the refusal of a new flow. The second stash slot
+  is never used. The filler flow F has no requests, so a chain's second victim is never cached
+  and its rehome is always answered without data.
 - Flow handles, generations, aging probes and timeouts. A delete request stands for any deletion.
 - Miss entry exhaustion and the arbiter's other request sources (cro_frag, cro_emit, cro_age,
   cro_seg).

@@ -34,7 +34,7 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | Ingress parsing: Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with hop-by-hop, routing, destination-options and fragment headers, TCP options, IPv4 and TCP checksums, IPv6 address digest, overlap-policy lookup (cro_parse) | built, unit and top-level tests |
 | Packet ring, slot table, verdict-order read-out and pass-through with flow ID and reason code | built, unit and top-level tests |
 | Bypass of non-TCP, MAC-error, bad-checksum, malformed, unsupported and oversize frames | built, unit and top-level tests |
-| Flow table: keyed Toeplitz hashes, 4-way cuckoo buckets in DRAM, 64-entry stash, bucket claims, displacement with rehome, clear sweep, flow IDs with generations (cro_flow) | built, unit and top-level tests; displacement is one step per attempt |
+| Flow table: keyed Toeplitz hashes, 4-way cuckoo buckets in DRAM, 64-entry stash, bucket claims, displacement chains of up to eight victims with rehome, clear sweep, flow IDs with generations (cro_flow) | built, unit and top-level tests |
 | Record cache: 8K records, 4-way write-back, 64 merging miss entries, hazard table (cro_fcache, cro_flow) | built, unit tests including every Murphi counterexample |
 | TCP state per direction, windows with scale up to 14 across the 2^32 wrap, PAWS, RST validation, midstream pickup, expiry on access (cro_tcpst) | built, unit and top-level tests |
 | DRAM access: two AXI4 ports, per-block read-after-write order, write coalescing, 128 reads in flight (cro_mem) | built, unit tests |
@@ -70,7 +70,8 @@ message saying so.
 ## Measured results
 
 The figures below were read from the logs of one `make test` run of this tree under `.ci/run`,
-with seed 12345. The top-level testbench writes its figures to `build/results/`.
+with seed 12345. The two flow-table load figures come from a run of
+`python -m pytest dv/tests/unit/lookup` with the same seed. The top-level testbench writes its figures to `build/results/`.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -81,6 +82,8 @@ with seed 12345. The top-level testbench writes its figures to `build/results/`.
 | Allocated block bytes holding payload | at least 80% | not measured, cro_buf is not built | |
 | On-chip SRAM by `make synth` | at most 6 Mbit | not measured, `make synth` is not set up | |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
+| Flow-table load reached with no refusal, 2^10 and 2^12 buckets, SYNs paced to the stash | 95.4% | 95.4% at both sizes, no refusal, every flow found again | `dv/tests/unit/lookup/test_lookup.py::test_table_fill` |
+| Flow-table load at the first refusal, 2^10 and 2^12 buckets, same pacing | reported only | 98.4% (2^10), 96.5% (2^12) | `dv/tests/unit/lookup/test_lookup.py::test_table_fill` |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
 | Ingress stall cycles for back-to-back 65-byte frames on one port | 0 | 0 | `dv/tests/unit/parse/test_parse.py::test_parse` (line_rate_test) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
@@ -104,11 +107,9 @@ an unexpected pass.
 | A replay beat after a change back to replay mode, or after the direction's context slot was evicted, can be short or missing (`test_replay_mode_and_mode_change`) | the notice's slot flag is decided at the verdict, so packets decided before a mode change and sent after it, and slots read back from DRAM, lose the replay count; a fix in cro_emit alone conflicts with the unit model's reading of the flag |
 | A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
-| Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
-| Cuckoo displacement moves one victim to a free way of its other bucket per attempt (up to eight victims tried), not chains of up to eight displacements | longer chains are not built in cro_flow |
-| `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
-| `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
-| About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
+| Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes the slot index of `cro_flow_slots` when no lookup read is ready, which only changes outputs that `cro_flow_table` ignores then, so `make mutants-prove ID=m016` fails at that module's boundary, and an eqy run over `cro_flow_table` did not get through its partition step in 15 minutes |
+| `cro_tcpst.sv` is about 700 lines | above the 600-line guide for one module |
+| The largest pieces of lookup state still in flip-flops are the data write queues of the record cache (33 kbit), its dirty and pin bits (16 kbit), the write-back buffer (6 kbit), and the keys of the stash and the miss entries (10 kbit each). The found records and victim keys of the table engine (5.6 kbit) and the valid bits and replacement pointers of the cache (12 kbit) were moved into RAMs | a write queue takes two writes a cycle, and the dirty and pin bits are updated by write-backs and unpins in the same cycle as by the pipeline, which the RAM wrappers do not offer; the stash and miss-entry keys are compared with every lookup in one cycle |
 | The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
 | No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
-| `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
+| `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim, before `test_table_fill` was added | the top-level build, the top-level cases and the lookup-pipeline mutants dominate; `test_table_fill` alone ran for 8 to 15 minutes, most of it in the 2^12-bucket fill |
