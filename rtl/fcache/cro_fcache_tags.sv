@@ -95,9 +95,8 @@ module cro_fcache_tags
     end
   end
 
-  // valid bits and turn of a set in one word, read with the homes and written at an install.
-  // The word read for an operation is carried to its decision, because no other operation of
-  // the set is admitted in between.
+  // the word read at admission is carried to the decision stage and written back from there,
+  // which is safe because no other operation of the set is admitted in between
   assign state_write  = clearing || line_update || installed;
   assign state_word_d = {turn_d, valid_d};
 
