@@ -108,6 +108,7 @@ an unexpected pass.
 | A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes the slot index of `cro_flow_slots` when no lookup read is ready, which only changes outputs that `cro_flow_table` ignores then, so `make mutants-prove ID=m016` fails at that module's boundary, and an eqy run over `cro_flow_table` did not get through its partition step in 15 minutes |
+| Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip, so near 95% load a stash record takes several hundred cycles to place |
 | `cro_tcpst.sv` is about 700 lines | above the 600-line guide for one module |
 | The largest pieces of lookup state still in flip-flops are the data write queues of the record cache (33 kbit), its dirty and pin bits (16 kbit), the write-back buffer (6 kbit), and the keys of the stash and the miss entries (10 kbit each). The found records and victim keys of the table engine (5.6 kbit) and the valid bits and replacement pointers of the cache (12 kbit) were moved into RAMs | a write queue takes two writes a cycle, and the dirty and pin bits are updated by write-backs and unpins in the same cycle as by the pipeline, which the RAM wrappers do not offer; the stash and miss-entry keys are compared with every lookup in one cycle |
 | The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
