@@ -798,7 +798,8 @@ async def handles_run_out(dut):
     for key in keys[19:]:
         await syn(key)
 
-    refused = sum(1 for outcome in bench.verdict_log if outcome.seen["reason"] == L.REASON_TABLE_FULL)
+    refused = sum(1 for outcome in bench.verdict_log
+                  if outcome.seen["reason"] == L.REASON_TABLE_FULL)
     raised = sum(1 for event in bench.events if event["kind"] == L.EVENT_HANDLES_EMPTY)
     bench.check_all()
     report("handles_run_out", f"16 handles, 24 SYNs: {refused} refused, {raised} handle events")
