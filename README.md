@@ -71,7 +71,8 @@ message saying so.
 
 The figures below were read from the logs of one `make test` run of this tree under `.ci/run`,
 with seed 12345. The two flow-table load figures come from a run of
-`python -m pytest dv/tests/unit/lookup` with the same seed. The top-level testbench writes its figures to `build/results/`.
+`python -m pytest dv/tests/unit/lookup` with the same seed. The top-level testbench writes its
+figures to `build/results/`.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
