@@ -4,6 +4,8 @@ module cro_fcache_tags
 (
     input  logic        clk,
     input  logic        rst_n,
+    // line state is cleared set by set after reset
+    output logic        ready,
     // read: homes one cycle after the address, state of the registered set
     input  logic        read,
     input  fcache_set_t read_set,
@@ -11,9 +13,17 @@ module cro_fcache_tags
     output home_t       home           [FCACHE_WAYS],
     output way_mask_t   valid,
     output way_mask_t   dirty,
-    output way_mask_t   pin,
-    // replacement turn of the set, moved past each installed line
-    output way_t        turn,
+    // ways a lookup or rehome reads, or the victim of an install
+    input  logic        pick_valid,
+    // the set, buckets and homes of the operation are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  op_t         pick_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  way_mask_t   busy,
+    input  way_mask_t   held,
+    output way_mask_t   read_mask,
+    output logic        victim_found,
+    output way_t        victim,
     input  logic        installed,
     // pipeline update of one line
     input  logic        home_write,
@@ -34,10 +44,26 @@ module cro_fcache_tags
     input  way_t        unpin_way
 );
 
-  way_mask_t valid_bits[FCACHE_SETS];
-  way_mask_t dirty_bits[FCACHE_SETS];
-  way_mask_t pin_bits  [FCACHE_SETS];
-  way_t      turn_bits [FCACHE_SETS];
+  way_mask_t   dirty_bits[FCACHE_SETS];
+  way_mask_t   pin_bits  [FCACHE_SETS];
+  way_mask_t   pin;
+  way_t        turn;
+  logic        clearing;
+  fcache_set_t clear_set;
+
+  typedef struct packed {
+    way_t      turn;
+    way_mask_t valid;
+  } set_state_t;
+
+  set_state_t state_word;
+  set_state_t state_word_d;
+  set_state_t state_new;
+  logic       state_write;
+  way_mask_t  valid_c;
+  way_mask_t  valid_d;
+  way_t       turn_c;
+  way_t       turn_d;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -54,26 +80,72 @@ module cro_fcache_tags
     );
   end
 
-  assign valid = valid_bits[state_set];
+  // clear sweep of the valid bits and replacement turns
+  assign ready = !clearing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clearing  <= 1'b1;
+      clear_set <= '0;
+    end else if (clearing) begin
+      clear_set <= clear_set + fcache_set_t'(1'b1);
+      if (clear_set == fcache_set_t'(FCACHE_SETS - 1)) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  // the word read at admission is carried to the decision stage and written back from there,
+  // which is safe because no other operation of the set is admitted in between
+  assign state_write  = clearing || line_update || installed;
+  assign state_word_d = {turn_d, valid_d};
+
+  always_comb begin
+    state_new = state_word_d;
+    if (clearing) begin
+      state_new = {way_t'(clear_set >> 1), way_mask_t'(0)};
+    end else begin
+      if (line_update) begin
+        state_new.valid[write_way] = line_valid;
+      end
+      if (installed) begin
+        state_new.turn = write_way + way_t'(1'b1);
+      end
+    end
+  end
+
+  cro_ram_1r1w #(
+      .WIDTH($bits(set_state_t)),
+      .DEPTH(FCACHE_SETS)
+  ) u_state (
+      .clk  (clk),
+      .we   (state_write),
+      .waddr(clearing ? clear_set : write_set),
+      .wdata(state_new),
+      .re   (read),
+      .raddr(read_set),
+      .rdata(state_word)
+  );
+
+  assign valid = state_word.valid;
+  assign turn  = state_word.turn;
+
+  always_ff @(posedge clk) begin
+    valid_c <= valid;
+    valid_d <= valid_c;
+    turn_c  <= turn;
+    turn_d  <= turn_c;
+  end
+
   assign dirty = dirty_bits[state_set];
   assign pin   = pin_bits[state_set];
-  assign turn  = turn_bits[state_set];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < FCACHE_SETS; s++) begin
-        valid_bits[s] <= '0;
-        pin_bits[s]   <= '0;
-        // the first line of a set goes to way set[2:1], so sets spread over the banks
-        turn_bits[s]  <= way_t'(unsigned'(s) >> 1);
+        pin_bits[s] <= '0;
       end
     end else begin
-      if (line_update) begin
-        valid_bits[write_set][write_way] <= line_valid;
-      end
-      if (installed) begin
-        turn_bits[write_set] <= write_way + way_t'(1'b1);
-      end
       if (unpin) begin
         pin_bits[unpin_set][unpin_way] <= 1'b0;
       end
@@ -90,6 +162,41 @@ module cro_fcache_tags
     end
     if (dirty_set) begin
       dirty_bits[dirty_set_index][dirty_way] <= 1'b1;
+    end
+  end
+
+  // candidates to read, and the victim of an install
+  always_comb begin
+    read_mask    = '0;
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int w = 0; w < FCACHE_WAYS; w++) begin
+      case (pick_op.kind)
+        OP_LOOKUP: begin
+          read_mask[w] = valid[w] && (home[w].in_stash ||
+              home[w].bucket == pick_op.bucket1 || home[w].bucket == pick_op.bucket2);
+        end
+        OP_REHOME: begin
+          read_mask[w] = valid[w] && home[w] == pick_op.home_from;
+        end
+        OP_INSTALL: ;
+        default: ;
+      endcase
+    end
+    if (pick_op.kind == OP_INSTALL) begin
+      // ways are filled and replaced in turn within the set
+      for (int i = FCACHE_WAYS - 1; i >= 0; i--) begin
+        if (!valid[way_t'(unsigned'(i))+turn] ||
+            (!pin[way_t'(unsigned'(i))+turn] && !busy[way_t'(unsigned'(i))+turn] &&
+             !held[way_t'(unsigned'(i))+turn])) begin
+          victim_found = 1'b1;
+          victim       = way_t'(unsigned'(i)) + turn;
+        end
+      end
+      read_mask[victim] = victim_found && valid[victim];
+    end
+    if (!pick_valid) begin
+      read_mask = '0;
     end
   end
 
