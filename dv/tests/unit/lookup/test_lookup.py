@@ -84,5 +84,8 @@ def test_lookup():
                 testcase=selected())
 
 
+# the 2^12-bucket fill takes about ten minutes, so make test runs the 2^10 one and make measure both
 def test_table_fill():
-    cro_sim.run("lookup_fill", "tb_cro_lookup", SOURCES, "lookup_fill_tb", module_dir=HERE)
+    cases = None if os.environ.get("CRO_MEASURE") else ["table_fill_1k"]
+    cro_sim.run("lookup_fill", "tb_cro_lookup", SOURCES, "lookup_fill_tb", module_dir=HERE,
+                testcase=cases)
