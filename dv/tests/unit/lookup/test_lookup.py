@@ -82,3 +82,10 @@ def selected():
 def test_lookup():
     cro_sim.run("lookup", "tb_cro_lookup", SOURCES, "lookup_tb", module_dir=HERE,
                 testcase=selected())
+
+
+# the 2^12-bucket fill takes about ten minutes, so make test runs the 2^10 one and make measure both
+def test_table_fill():
+    cases = None if os.environ.get("CRO_MEASURE") else ["table_fill_1k"]
+    cro_sim.run("lookup_fill", "tb_cro_lookup", SOURCES, "lookup_fill_tb", module_dir=HERE,
+                testcase=cases)
