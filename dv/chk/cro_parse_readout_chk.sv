@@ -16,7 +16,9 @@ module cro_parse_readout_chk (
     input logic cut_push,
     input logic cut_in_ready,
     input logic store_push,
-    input logic store_in_ready
+    input logic store_in_ready,
+    input logic frag_push,
+    input logic frag_in_ready
 );
 
   // internal queues never refuse
@@ -38,13 +40,16 @@ module cro_parse_readout_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cut_push |-> cut_in_ready);
   a_store_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) store_push |-> store_in_ready);
+  a_frag_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) frag_push |-> frag_in_ready);
   a_pop_pushes_pt :
   assert property (@(posedge clk) disable iff (!rst_n) beat_pop == pt_push);
   a_flush_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cut_push && store_push));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({cut_push, store_push, frag_push}));
   a_flush_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_pending && beat_pop |-> cut_push || store_push);
+      flush_pending && beat_pop |-> cut_push || store_push || frag_push);
 
 endmodule
 
@@ -66,5 +71,7 @@ bind cro_parse_readout cro_parse_readout_chk u_cro_parse_readout_chk (
     .cut_push       (cut_push),
     .cut_in_ready   (cut_in_ready),
     .store_push     (store_push),
-    .store_in_ready (store_in_ready)
+    .store_in_ready (store_in_ready),
+    .frag_push      (frag_push),
+    .frag_in_ready  (frag_in_ready)
 );

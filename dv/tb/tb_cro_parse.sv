@@ -1,7 +1,8 @@
 module tb_cro_parse
   import cro_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter bit FRAG_PAYLOAD = 1'b1
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -29,6 +30,12 @@ module tb_cro_parse
     output logic                                            frag_valid,
     input  logic                                            frag_ready,
     output desc_t                                           frag_desc,
+    output logic                                            frag_pay_valid,
+    input  logic                                            frag_pay_ready,
+    output logic      [                        511:0]       frag_pay_data,
+    output logic      [                         63:0]       frag_pay_keep,
+    output logic                                            frag_pay_last,
+    output pay_meta_t                                       frag_pay_meta,
     input  logic                                            verdict_valid,
     output logic                                            verdict_ready,
     input  verdict_t                                        verdict,
@@ -99,6 +106,13 @@ module tb_cro_parse
   assign frag_desc = frag_bus.desc;
   assign frag_bus.reread_valid = 1'b0;
   assign frag_bus.reread_slot = '0;
+  assign frag_pay_valid = frag_bus.pay_valid;
+  assign frag_bus.pay_ready = frag_pay_ready;
+  assign frag_pay_data = frag_bus.pay_data;
+  assign frag_pay_keep = frag_bus.pay_keep;
+  assign frag_pay_last = frag_bus.pay_last;
+  assign frag_pay_meta = frag_bus.pay_meta;
+  assign desc_bus.pay_ready = 1'b0;
 
   assign verdict_bus.valid = verdict_valid;
   assign verdict_bus.verdict = verdict;
@@ -125,7 +139,8 @@ module tb_cro_parse
   assign stat_amount = stat_bus.amount;
 
   cro_parse #(
-      .PORT(PORT)
+      .PORT(PORT),
+      .FRAG_PAYLOAD(FRAG_PAYLOAD)
   ) u_parse (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,7 +2,8 @@ module cro_parse
   import cro_pkg::*;
   import cro_parse_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter bit FRAG_PAYLOAD = 1'b0
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -274,6 +275,13 @@ module cro_parse
   assign frag.reread_rsp_valid = 1'b0;
   assign frag.reread_rsp_desc = '0;
 
+  // the descriptor port carries no payload
+  assign desc.pay_valid = 1'b0;
+  assign desc.pay_data = '0;
+  assign desc.pay_keep = '0;
+  assign desc.pay_last = 1'b0;
+  assign desc.pay_meta = '0;
+
   // packet ring
   logic ring_re;
   ring_ptr_t ring_raddr;
@@ -295,7 +303,9 @@ module cro_parse
   // read-out
   pt_user_t pt_user;
 
-  cro_parse_readout u_readout (
+  cro_parse_readout #(
+      .FRAG_PAYLOAD(FRAG_PAYLOAD)
+  ) u_readout (
       .clk          (clk),
       .rst_n        (rst_n),
       .commit_valid (commit_valid),
@@ -325,7 +335,13 @@ module cro_parse
       .store_data   (store.data),
       .store_keep   (store.keep),
       .store_last   (store.last),
-      .store_meta   (store.meta)
+      .store_meta   (store.meta),
+      .frag_valid   (frag.pay_valid),
+      .frag_ready   (frag.pay_ready),
+      .frag_data    (frag.pay_data),
+      .frag_keep    (frag.pay_keep),
+      .frag_last    (frag.pay_last),
+      .frag_meta    (frag.pay_meta)
   );
 
   assign pt.tuser = pt_user;

@@ -158,10 +158,11 @@ module cro_parse_build
     commit.desc.ts_present <= options && c1_opt.ts_present;
     commit.desc.ts_value <= options ? c1_opt.ts_value : '0;
     commit.desc.policy <= c1_policy;
+    // fragment payload is read out from the ip header on, so cro_frag sees the addresses
     if (c1_ctx.is_fragment) begin
       commit.desc.payload_len <= c1_l4_bytes;
       commit.desc.payload_start <= 10'(c1_ctx.l4_start);
-      commit.info.payload_start <= 10'(c1_ctx.l4_start);
+      commit.info.payload_start <= 10'(c1_ctx.l3_start);
       commit.desc.frag.is_fragment <= 1'b1;
       commit.desc.frag.ident <= c1_ctx.ident;
       commit.desc.frag.offset_units <= c1_ctx.frag_offset;
@@ -174,6 +175,10 @@ module cro_parse_build
       commit.desc.frag <= '0;
     end
 
+    commit.info.frag <= reason == REASON_FRAGMENT;
+    commit.info.frag_len <= 14'(c1_ctx.ip_end - IP_END_W'(c1_ctx.l3_start));
+    commit.info.frag_l3_len <= 8'(c1_ctx.l4_start - c1_ctx.l3_start);
+    commit.info.frag_data_offset <= c1_fields ? c1_ctx.data_offset : '0;
     commit.info.ring_start <= c1_ring_start;
     commit.info.frame_len <= c1_frame_len;
     commit.info.reason <= reason;

@@ -1,7 +1,9 @@
 module cro_parse_readout
   import cro_pkg::*;
   import cro_parse_pkg::*;
-(
+#(
+    parameter bit FRAG_PAYLOAD = 1'b0
+) (
     input  logic      clk,
     input  logic      rst_n,
     input  logic      commit_valid,
@@ -31,7 +33,13 @@ module cro_parse_readout
     output data_t     store_data,
     output keep_t     store_keep,
     output logic      store_last,
-    output pay_meta_t store_meta
+    output pay_meta_t store_meta,
+    output logic      frag_valid,
+    input  logic      frag_ready,
+    output data_t     frag_data,
+    output keep_t     frag_keep,
+    output logic      frag_last,
+    output pay_meta_t frag_meta
 );
 
   localparam int CTX_DEPTH = 4;
@@ -172,13 +180,20 @@ module cro_parse_readout
     logic [8:0] end_beat;
     logic [8:0] pay_beats;
     logic dest;
+    logic frag_dest;
+    frame_len_t trim;
+    frame_len_t length;
     r1_ctx = '0;
-    first_byte = 15'(info_rdata.payload_start) + 15'(r1_verdict.trim);
-    end_byte = first_byte + 15'(r1_verdict.length) - 15'd1;
+    frag_dest = FRAG_PAYLOAD && r1_bypass && info_rdata.frag;
+    trim = frag_dest ? '0 : r1_verdict.trim;
+    length = frag_dest ? info_rdata.frag_len : r1_verdict.length;
+    first_byte = 15'(info_rdata.payload_start) + 15'(trim);
+    end_byte = first_byte + 15'(length) - 15'd1;
     first_beat = 9'(first_byte >> BEAT_BYTES_W);
     end_beat = 9'(end_byte >> BEAT_BYTES_W);
-    pay_beats = 9'((15'(r1_verdict.length) + BEAT_MASK) >> BEAT_BYTES_W);
-    dest = !r1_bypass && (r1_verdict.action == ACTION_CUT || r1_verdict.action == ACTION_STORE);
+    pay_beats = 9'((15'(length) + BEAT_MASK) >> BEAT_BYTES_W);
+    dest = frag_dest
+        || (!r1_bypass && (r1_verdict.action == ACTION_CUT || r1_verdict.action == ACTION_STORE));
 
     r1_ctx.slot = r1_slot;
     r1_ctx.ring_start = info_rdata.ring_start;
@@ -192,17 +207,16 @@ module cro_parse_readout
       r1_ctx.user.dir = r1_verdict.dir;
       r1_ctx.user.reason = r1_verdict.reason;
     end
-    r1_ctx.has_payload = dest && r1_verdict.length != '0;
-    r1_ctx.close_only = dest && r1_verdict.length == '0
+    r1_ctx.has_payload = dest && length != '0;
+    r1_ctx.close_only = dest && !frag_dest && length == '0
         && (r1_verdict.end_of_stream || r1_verdict.abort);
-    r1_ctx.to_store = r1_verdict.action == ACTION_STORE;
+    r1_ctx.to_store = !frag_dest && r1_verdict.action == ACTION_STORE;
+    r1_ctx.to_frag = frag_dest;
     r1_ctx.shift = first_byte[BEAT_BYTES_W-1:0];
     r1_ctx.pay_first = 8'(first_beat) + 8'(first_byte[BEAT_BYTES_W-1:0] != '0);
     r1_ctx.pay_end = 8'(end_beat);
     r1_ctx.flush = first_byte[BEAT_BYTES_W-1:0] != '0 && end_beat - first_beat + 9'd1 == pay_beats;
-    r1_ctx.final_bytes = {
-      r1_verdict.length[BEAT_BYTES_W-1:0] == '0, r1_verdict.length[BEAT_BYTES_W-1:0]
-    };
+    r1_ctx.final_bytes = {length[BEAT_BYTES_W-1:0] == '0, length[BEAT_BYTES_W-1:0]};
     r1_ctx.meta.flow_id = r1_verdict.flow_id;
     r1_ctx.meta.dir = r1_verdict.dir;
     r1_ctx.meta.offset = r1_verdict.offset;
@@ -211,6 +225,14 @@ module cro_parse_readout
     r1_ctx.meta.gap = 1'b0;
     r1_ctx.meta.end_of_stream = r1_verdict.end_of_stream;
     r1_ctx.meta.abort = r1_verdict.abort;
+
+    // fragment beats carry the header length, the tcp data offset and the slot
+    if (frag_dest) begin
+      r1_ctx.meta = '0;
+      r1_ctx.meta.offset = {20'b0, info_rdata.frag_data_offset, info_rdata.frag_l3_len};
+      r1_ctx.meta.length = length;
+      r1_ctx.meta.plan = PLAN_W'(r1_slot);
+    end
   end
 
   logic ctx_valid;
@@ -258,6 +280,7 @@ module cro_parse_readout
     r2_ctl.pay_close = ctx.close_only && beat_last;
     r2_ctl.flush_after = ctx.has_payload && ctx.flush && beat_idx == ctx.pay_end;
     r2_ctl.to_store = ctx.to_store;
+    r2_ctl.to_frag = ctx.to_frag;
     r2_ctl.shift = ctx.shift;
     r2_ctl.final_bytes = ctx.final_bytes;
     r2_ctl.meta = ctx.meta;
@@ -311,12 +334,15 @@ module cro_parse_readout
   logic pt_in_ready;
   logic cut_in_ready;
   logic store_in_ready;
+  logic frag_in_ready;
   logic pt_push;
   logic cut_push;
   logic store_push;
+  logic frag_push;
   data_t prev_data;
   logic flush_pending;
   logic flush_to_store;
+  logic flush_to_frag;
   logic [5:0] flush_shift;
   logic [6:0] flush_bytes;
   pay_meta_t flush_meta;
@@ -330,8 +356,9 @@ module cro_parse_readout
   pay_meta_t pay_meta;
 
   assign head_pay = beat_ctl.pay_emit || beat_ctl.pay_close;
-  assign head_pay_ready = beat_ctl.to_store ? store_in_ready : cut_in_ready;
-  assign flush_ready = flush_to_store ? store_in_ready : cut_in_ready;
+  assign head_pay_ready = beat_ctl.to_frag ? frag_in_ready
+      : beat_ctl.to_store ? store_in_ready : cut_in_ready;
+  assign flush_ready = flush_to_frag ? frag_in_ready : flush_to_store ? store_in_ready : cut_in_ready;
 
   // A payload that ends inside the ring beat which also completes the previous payload beat
   // needs one beat more than it has ring reads. That beat waits in flush_pending and leaves with
@@ -375,8 +402,10 @@ module cro_parse_readout
   end
 
   assign pt_push = beat_pop;
-  assign cut_push = (flush_emit && !flush_to_store) || (beat_pop && head_pay && !beat_ctl.to_store);
+  assign cut_push = (flush_emit && !flush_to_store && !flush_to_frag)
+      || (beat_pop && head_pay && !beat_ctl.to_store && !beat_ctl.to_frag);
   assign store_push = (flush_emit && flush_to_store) || (beat_pop && head_pay && beat_ctl.to_store);
+  assign frag_push = (flush_emit && flush_to_frag) || (beat_pop && head_pay && beat_ctl.to_frag);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -394,6 +423,7 @@ module cro_parse_readout
     end
     if (beat_pop && beat_ctl.flush_after) begin
       flush_to_store <= beat_ctl.to_store;
+      flush_to_frag <= beat_ctl.to_frag;
       flush_shift <= beat_ctl.shift;
       flush_bytes <= beat_ctl.final_bytes;
       flush_meta <= beat_ctl.meta;
@@ -438,6 +468,19 @@ module cro_parse_readout
       .out_valid(store_valid),
       .out_ready(store_ready),
       .out_data ({store_data, store_keep, store_last, store_meta})
+  );
+
+  cro_skid #(
+      .WIDTH(PAY_W)
+  ) u_frag_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (frag_push),
+      .in_ready (frag_in_ready),
+      .in_data  ({pay_data, pay_keep, pay_last, pay_meta}),
+      .out_valid(frag_valid),
+      .out_ready(frag_ready),
+      .out_data ({frag_data, frag_keep, frag_last, frag_meta})
   );
 
 endmodule

@@ -145,6 +145,14 @@ interface cro_desc_if;
   logic  reread_rsp_valid;
   desc_t reread_rsp_desc;
 
+  // fragment payload from read-out, only on the frag port
+  logic      pay_valid;
+  logic      pay_ready;
+  data_t     pay_data;
+  keep_t     pay_keep;
+  logic      pay_last;
+  pay_meta_t pay_meta;
+
   modport parse(
       output valid,
       output desc,
@@ -153,7 +161,13 @@ interface cro_desc_if;
       input reread_slot,
       output reread_ready,
       output reread_rsp_valid,
-      output reread_rsp_desc
+      output reread_rsp_desc,
+      output pay_valid,
+      output pay_data,
+      output pay_keep,
+      output pay_last,
+      output pay_meta,
+      input pay_ready
   );
 
   modport pipe(
@@ -167,6 +181,23 @@ interface cro_desc_if;
       input reread_rsp_desc
   );
 
+  modport frag(
+      input valid,
+      input desc,
+      output ready,
+      output reread_valid,
+      output reread_slot,
+      input reread_ready,
+      input reread_rsp_valid,
+      input reread_rsp_desc,
+      input pay_valid,
+      input pay_data,
+      input pay_keep,
+      input pay_last,
+      input pay_meta,
+      output pay_ready
+  );
+
   modport monitor(
       input valid,
       input ready,
@@ -175,7 +206,13 @@ interface cro_desc_if;
       input reread_ready,
       input reread_slot,
       input reread_rsp_valid,
-      input reread_rsp_desc
+      input reread_rsp_desc,
+      input pay_valid,
+      input pay_ready,
+      input pay_data,
+      input pay_keep,
+      input pay_last,
+      input pay_meta
   );
 endinterface
 

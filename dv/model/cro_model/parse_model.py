@@ -143,11 +143,11 @@ def parse_tcp_header(frame, l4, ip_end, desc):
 # the fragment check comes first, so a bad tcp header still gives REASON_FRAGMENT
 def fragment_tcp_fields(frame, l4, ip_end, desc):
     if l4 + 20 > ip_end:
-        return 0, 0
+        return 0, 0, 0
     data_offset = frame.data[l4 + 12] >> 4
     header_end = l4 + 4 * data_offset
     if data_offset < 5 or header_end > ip_end or header_end > PARSE_WINDOW:
-        return 0, 0
+        return 0, 0, 0
     desc["seq"] = frame.u32(l4 + 4)
     desc["ack"] = frame.u32(l4 + 8)
     desc["flags"] = L.tcp_flags_t.unpack(frame.u8(l4 + 13))
@@ -158,7 +158,7 @@ def fragment_tcp_fields(frame, l4, ip_end, desc):
     except Reject:
         options = {"wscale_present": 0, "wscale": 0, "ts_present": 0, "ts_value": 0}
     desc.update(options)
-    return frame.u16(l4), frame.u16(l4 + 2)
+    return frame.u16(l4), frame.u16(l4 + 2), data_offset
 
 
 # (segments left, final destination or None) of a routing header; the pseudo-header takes the
@@ -288,9 +288,15 @@ def _parse(frame, cfg, port):
         desc["payload_start"] = l4
         desc["payload_len"] = ip_end - l4
         result.unchecked.add("slot")
-        source_port = destination_port = 0
+        source_port = destination_port = data_offset = 0
         if fragment["offset_units"] == 0:
-            source_port, destination_port = fragment_tcp_fields(frame, l4, ip_end, desc)
+            source_port, destination_port, data_offset = fragment_tcp_fields(frame, l4, ip_end,
+                                                                             desc)
+        # read-out hands cro_frag the ip packet from its first header byte
+        result.payload = frame.data[l3:ip_end]
+        result.frag_meta = {"flow_id": {"gen": 0, "handle": 0}, "dir": 0,
+                            "offset": (data_offset << 8) | (l4 - l3), "length": ip_end - l3,
+                            "plan": 0, "gap": 0, "end_of_stream": 0, "abort": 0}
         desc["key"], desc["dir"] = canonical_key(is_ipv6, source, destination, source_port,
                                                  destination_port, cfg)
         result.desc = desc

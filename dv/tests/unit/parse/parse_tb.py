@@ -54,6 +54,7 @@ class ParseBench:
         # handshake rates and verdict behaviour
         self.desc_rate = 1.0
         self.frag_rate = 1.0
+        self.frag_pay_rate = 1.0
         self.cut_rate = 1.0
         self.store_rate = 1.0
         self.reread_rate = 0.0
@@ -78,7 +79,7 @@ class ParseBench:
         self.accepted_frames = 0
         self.pt_frames = 0
         self.pt_log = []
-        self.counts = {"desc": 0, "frag": 0, "cut": 0, "store": 0, "reread": 0}
+        self.counts = {"desc": 0, "frag": 0, "cut": 0, "store": 0, "reread": 0, "frag_pay": 0}
 
         # statistics, events and descriptor send progress
         self.accepted_bytes = 0
@@ -94,6 +95,8 @@ class ParseBench:
     def clear(self):
         self.desc_queue = deque()
         self.frag_queue = deque()
+        self.frag_pay_queue = deque()
+        self.frag_pay_beats = []
         self.bypass_queue = deque()
         self.pending = {}
         self.verdict_order = deque()
@@ -118,6 +121,7 @@ class ParseBench:
             packet.flow = (key["is_ipv6"], key["addr_pair"], key["port_a"], key["port_b"])
         elif result.kind == "frag":
             self.frag_queue.append(packet)
+            self.frag_pay_queue.append(packet)
             self.bypass_queue.append(packet)
         elif result.kind == "bypass":
             self.bypass_queue.append(packet)
@@ -176,6 +180,7 @@ class ParseBench:
             else:
                 dut.desc_ready.value = int(rng.random() < self.desc_rate)
                 dut.frag_ready.value = int(rng.random() < self.frag_rate)
+                dut.frag_pay_ready.value = int(rng.random() < self.frag_pay_rate)
                 dut.cut_ready.value = int(rng.random() < self.cut_rate)
                 dut.store_ready.value = int(rng.random() < self.store_rate)
                 if self.presented is None and rng.random() < self.verdict_rate:
@@ -203,8 +208,8 @@ class ParseBench:
 
     def drive_idle(self):
         dut = self.dut
-        for signal in ("desc_ready", "frag_ready", "cut_ready", "store_ready", "verdict_valid",
-                       "reread_valid"):
+        for signal in ("desc_ready", "frag_ready", "frag_pay_ready", "cut_ready", "store_ready",
+                       "verdict_valid", "reread_valid"):
             getattr(dut, signal).value = 0
         dut.verdict.value = 0
         dut.reread_slot.value = 0
@@ -212,8 +217,8 @@ class ParseBench:
     def check_reset_outputs(self):
         dut = self.dut
         if self.reset_cycles > 0:
-            for signal in ("s_rx_tready", "desc_valid", "frag_valid", "cut_valid", "store_valid",
-                           "m_pt_tvalid", "reread_rsp_valid"):
+            for signal in ("s_rx_tready", "desc_valid", "frag_valid", "frag_pay_valid",
+                           "cut_valid", "store_valid", "m_pt_tvalid", "reread_rsp_valid"):
                 if int(getattr(dut, signal).value):
                     self.fail(f"{signal} high during reset")
         self.reset_cycles += 1
@@ -245,6 +250,8 @@ class ParseBench:
             self.take_frag(L.desc_t.unpack(int(dut.frag_desc.value)))
         if int(dut.verdict_valid.value) and int(dut.verdict_ready.value):
             self.take_verdict()
+        if int(dut.frag_pay_valid.value) and int(dut.frag_pay_ready.value):
+            self.take_frag_payload()
         for name in ("cut", "store"):
             valid = int(getattr(dut, f"{name}_valid").value)
             if valid and int(getattr(dut, f"{name}_ready").value):
@@ -359,6 +366,45 @@ class ParseBench:
         errors = P.desc_mismatches(packet.result.desc, seen, packet.result.unchecked)
         if errors:
             self.fail(f"fragment descriptor of {packet.name()}:\n  " + "\n  ".join(errors))
+        packet.frag_slot = seen["slot"]
+        if getattr(packet, "pay_plan", None) is not None and packet.pay_plan != seen["slot"]:
+            self.fail(f"fragment payload of {packet.name()} names slot {packet.pay_plan}, its "
+                      f"descriptor slot {seen['slot']}")
+
+    # fragment payload: the ip packet from its first header byte, naming its slot in plan
+    def take_frag_payload(self):
+        dut = self.dut
+        data = int(dut.frag_pay_data.value).to_bytes(BEAT_BYTES, "little")
+        keep = int(dut.frag_pay_keep.value)
+        count = bin(keep).count("1")
+        if keep != (1 << count) - 1:
+            self.fail(f"fragment payload keep {keep:#x} not packed from byte 0")
+        meta = L.pay_meta_t.unpack(int(dut.frag_pay_meta.value))
+        self.frag_pay_beats.append((data[:count], meta))
+        if not int(dut.frag_pay_last.value):
+            return
+        beats = self.frag_pay_beats
+        self.frag_pay_beats = []
+        if not self.frag_pay_queue:
+            self.fail(f"unexpected fragment payload of {len(beats)} beats")
+            return
+        packet = self.frag_pay_queue.popleft()
+        self.counts["frag_pay"] += 1
+        seen_bytes = b"".join(beat[0] for beat in beats)
+        if seen_bytes != packet.result.payload:
+            self.fail(f"fragment payload of {packet.name()}: {len(seen_bytes)} bytes seen, "
+                      f"{len(packet.result.payload)} expected or contents differ")
+        plan = beats[0][1]["plan"]
+        for _, meta in beats:
+            wanted = dict(packet.result.frag_meta, plan=plan)
+            if meta != wanted:
+                self.fail(f"fragment payload meta of {packet.name()}: seen "
+                          f"{P.format_value(meta)}, expected {P.format_value(wanted)}")
+                break
+        packet.pay_plan = plan
+        if getattr(packet, "frag_slot", None) is not None and packet.frag_slot != plan:
+            self.fail(f"fragment payload of {packet.name()} names slot {plan}, its descriptor "
+                      f"slot {packet.frag_slot}")
 
     def take_verdict(self):
         packet = self.presented
@@ -488,7 +534,8 @@ class ParseBench:
         self.in_reset = False
 
     def outstanding(self):
-        return (len(self.desc_queue) + len(self.frag_queue) + len(self.bypass_queue)
+        return (len(self.desc_queue) + len(self.frag_queue) + len(self.frag_pay_queue)
+                + len(self.bypass_queue)
                 + len(self.pending) + len(self.verdict_order) + len(self.expect["cut"])
                 + len(self.expect["store"]) + len(self.rereads))
 
