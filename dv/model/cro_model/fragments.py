@@ -102,3 +102,99 @@ class Reassembly:
             outcome.desc = result.desc
             self.model._lookup(result, port, now, outcome, datagram=True)
         self.model.counters[f"reason{outcome.reason}"] += 1
+
+
+# fragment table outcomes, in the order cro_frag checks them
+MALFORMED = "malformed"
+TINY = "tiny"
+OVERSIZE = "oversize"
+OVERLAP = "overlap"
+SECOND_LAST = "second_last"
+TABLE_FULL = "table_full"
+ACCEPTED = "accepted"
+COMPLETE = "complete"
+
+OUTCOME_EVENTS = {
+    TINY: L.EVENT_FRAG_TINY,
+    OVERSIZE: L.EVENT_FRAG_OVERSIZE,
+    OVERLAP: L.EVENT_FRAG_OVERLAP,
+    SECOND_LAST: L.EVENT_FRAG_OVERLAP,
+    TABLE_FULL: L.EVENT_FRAG_TABLE_FULL,
+}
+
+
+class TableEntry:
+    def __init__(self, first_seen):
+        self.first_seen = first_seen
+        self.units = set()
+        self.pieces = {}
+        self.total = None
+        self.max_end = 0
+        self.header = 0
+
+
+class FragmentTable:
+    """The datagram table of cro_frag: which fragments it keeps, drops or completes."""
+
+    def __init__(self, capacity=4096, limit=MAX_DATAGRAM):
+        self.capacity = capacity
+        self.limit = limit
+        self.open = {}
+
+    def add(self, key, offset_units, more, payload, data_offset, now=0):
+        length = len(payload)
+        start = offset_units * UNIT
+        stop = start + length
+        entry = self.open.get(key)
+        if length == 0 or (more and length % UNIT):
+            return MALFORMED, None
+        if offset_units == 0 and (length < 20 or data_offset == 0 or length < 4 * data_offset):
+            return TINY, None
+        if stop > self.limit:
+            if entry is not None:
+                del self.open[key]
+            return OVERSIZE, entry
+        units = set(range(offset_units, -(-stop // UNIT)))
+        if entry is not None:
+            if entry.units & units:
+                return OVERLAP, None
+            known = entry.total is not None
+            if (not more and known) or (known and stop > entry.total) or \
+                    (not more and stop < entry.max_end):
+                return SECOND_LAST, None
+        elif len(self.open) >= self.capacity:
+            return TABLE_FULL, None
+        else:
+            entry = self.open[key] = TableEntry(now)
+        entry.units |= units
+        entry.pieces[start] = payload
+        entry.max_end = max(entry.max_end, stop)
+        if offset_units == 0:
+            entry.header = 4 * data_offset
+        if not more:
+            entry.total = stop
+        if entry.total is not None and len(entry.units) == -(-entry.total // UNIT):
+            del self.open[key]
+            return COMPLETE, entry
+        return ACCEPTED, entry
+
+    def expire(self, now, timeout):
+        gone = [key for key, entry in self.open.items()
+                if timeout and ((now - entry.first_seen) % (1 << 24)) > timeout]
+        for key in gone:
+            del self.open[key]
+        return gone
+
+    @staticmethod
+    def body(entry):
+        data = bytearray(entry.total)
+        for start, piece in entry.pieces.items():
+            data[start:start + len(piece)] = piece
+        return bytes(data)
+
+    @staticmethod
+    def blocks(entry):
+        return sorted({start // 256 for start in entry.pieces} | {
+            (start + len(piece) - 1) // 256 for start, piece in entry.pieces.items()} | {
+            block for start, piece in entry.pieces.items()
+            for block in range(start // 256, (start + len(piece) - 1) // 256 + 1)})

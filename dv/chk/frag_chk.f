@@ -1,0 +1,2 @@
+dv/chk/cro_frag_chk.sv
+dv/chk/cro_frag_tags_chk.sv

@@ -1,0 +1,855 @@
+module cro_frag
+  import cro_pkg::*;
+  import cro_frag_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+           cro_cfg_if.unit                cfg,
+    input  time_t                         now,
+           cro_desc_if.frag               frag     [PORTS],
+           cro_buf_if.client              frag_buf,
+           cro_free_if.source             frag_free,
+           cro_mem_rd_if.client           rd,
+           cro_mem_wr_if.client           wr,
+           cro_req_if.source              req,
+    output desc_t                         req_desc,
+           cro_event_if.source            event_out,
+           cro_stat_if.source             stat,
+    output logic        [DESC_INDEX_W:0]  frag_used
+);
+
+  if ($bits(frag_desc_t) != DESC_BYTES * 8) begin : g_desc_size
+    $error("fragment descriptor is %0d bits", $bits(frag_desc_t));
+  end
+
+  localparam logic [5:0] BLOCKS_END = 6'(unsigned'(FRAG_BLOCKS));
+  localparam logic [5:0] LEAF_FULL = 6'(unsigned'(LEAF_ENTRIES));
+  localparam logic [16:0] BYTES_MAX = 17'(unsigned'(DATAGRAM_BYTES));
+  localparam logic [15:0] TCP_MIN = 16'(unsigned'(TCP_MIN_BYTES));
+  localparam logic [2:0] DESC_LAST_BEAT = 3'(unsigned'(DESC_BEATS - 1));
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_HASH,
+    S_LOOKUP,
+    S_READ,
+    S_READ_WAIT,
+    S_VERIFY,
+    S_MASK,
+    S_JUDGE,
+    S_INSERT,
+    S_RESERVE,
+    S_GRANT,
+    S_POP,
+    S_WRITE,
+    S_UPDATE,
+    S_DESC_WRITE,
+    S_SUM,
+    S_NODE_RESERVE,
+    S_NODE_GRANT,
+    S_NODE_POP,
+    S_LEAF_WRITE,
+    S_OFFER,
+    S_RELEASE,
+    S_REMOVE,
+    S_SKIP,
+    S_SWEEP
+  } frag_state_e;
+
+  frag_state_e state;
+
+  // port inputs
+  logic  [PORTS-1:0] in_valid;
+  desc_t [PORTS-1:0] in_desc;
+  logic  [PORTS-1:0] in_pay_valid;
+  data_t [PORTS-1:0] in_pay_data;
+  logic  [PORTS-1:0] in_pay_last;
+  pay_meta_t [PORTS-1:0] in_pay_meta;
+  logic take_desc;
+  logic chosen;
+  logic port_sel;
+  logic write_pay_ready;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assign in_valid[p] = frag[p].valid;
+    assign in_desc[p] = frag[p].desc;
+    assign in_pay_valid[p] = frag[p].pay_valid;
+    assign in_pay_data[p] = frag[p].pay_data;
+    assign in_pay_last[p] = frag[p].pay_last;
+    assign in_pay_meta[p] = frag[p].pay_meta;
+    assign frag[p].ready = take_desc && chosen == 1'(unsigned'(p));
+    assign frag[p].pay_ready = write_pay_ready && port_sel == 1'(unsigned'(p));
+    assign frag[p].reread_valid = 1'b0;
+    assign frag[p].reread_slot = '0;
+  end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // keep bits and the re-read side of the ports are not used
+  logic unused_ports;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  assign unused_ports = ^{frag[0].pay_keep, frag[1].pay_keep, frag[0].reread_ready,
+      frag[1].reread_ready, frag[0].reread_rsp_valid, frag[1].reread_rsp_valid,
+      frag[0].reread_rsp_desc, frag[1].reread_rsp_desc};
+
+  // port choice, alternating when both wait
+  logic [PORTS-1:0] port_ready;
+  logic prefer;
+
+  assign port_ready = in_valid & in_pay_valid;
+  assign chosen = port_ready[1] && (prefer || !port_ready[0]);
+
+  // fragment being handled
+  desc_t fd;
+  pay_meta_t fmeta;
+  frag_key_t key;
+  logic [15:0] start_bytes;
+  logic [16:0] end_bytes;
+  logic [UNIT_W+1:0] start_units;
+  logic [UNIT_W+1:0] end_units;
+  logic [UNIT_W-1:0] length_units;
+  logic [7:0] l3_len;
+  logic [3:0] data_offset;
+  logic [5:0] first_block;
+  logic [5:0] last_block;
+  logic [EVENT_DETAIL_W-1:0] frag_detail;
+
+  assign l3_len = fmeta.offset[7:0];
+  assign data_offset = fmeta.offset[11:8];
+  assign start_bytes = {fd.frag.offset_units, 3'b000};
+  assign end_bytes = 17'(start_bytes) + 17'(fd.payload_len);
+  assign start_units = fd.frag.offset_units;
+  assign end_units = (UNIT_W + 2)'((end_bytes + 17'd7) >> 3);
+  assign length_units = UNIT_W'((15'(fd.payload_len) + 15'd7) >> 3);
+  assign first_block = 6'(start_bytes >> 8);
+  assign last_block = 6'((end_bytes - 17'd1) >> 8);
+  assign frag_detail = {1'b0, fd.frag.more, length_units, fd.frag.offset_units};
+
+  // addresses from the ip header at the head of the payload stream
+  function automatic frag_key_t key_of(logic is_ipv6, logic [31:0] ident, data_t head);
+    frag_key_t result;
+    result = '0;
+    result.is_ipv6 = is_ipv6;
+    result.ident = ident;
+    for (int i = 0; i < 16; i++) begin
+      if (is_ipv6) begin
+        result.src[127-8*i-:8] = head[8*(8+i)+:8];
+        result.dst[127-8*i-:8] = head[8*(24+i)+:8];
+      end else if (i < 4) begin
+        result.src[31-8*i-:8] = head[8*(12+i)+:8];
+        result.dst[31-8*i-:8] = head[8*(16+i)+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [15:0] add16(logic [15:0] a, logic [15:0] b);
+    logic [16:0] partial;
+    partial = {1'b0, a} + {1'b0, b};
+    return partial[15:0] + {15'b0, partial[16]};
+  endfunction
+
+  // pseudo-header address sum, settled a few cycles after the key is taken
+  logic [7:0][17:0] addr_quarter;
+  logic [1:0][19:0] addr_half;
+  logic [15:0] addr_sum;
+
+  always_ff @(posedge clk) begin
+    logic [255:0] words;
+    logic [20:0] joined;
+    words = {key.src, key.dst};
+    for (int q = 0; q < 8; q++) begin
+      addr_quarter[q] <= 18'(words[64*(q/2)+32*(q%2)+:16]) + 18'(words[64*(q/2)+32*(q%2)+16+:16]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      addr_half[h] <= 20'(addr_quarter[4*h]) + 20'(addr_quarter[4*h+1])
+          + 20'(addr_quarter[4*h+2]) + 20'(addr_quarter[4*h+3]);
+    end
+    joined = 21'(addr_half[0]) + 21'(addr_half[1]);
+    addr_sum <= add16(joined[15:0], 16'(joined[20:16]));
+  end
+
+  // hash and tags
+  logic hash_valid;
+  tag_hash_t hash;
+  tag_hash_t hash_held;
+  logic hash_start;
+
+  cro_frag_hash u_hash (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (hash_start),
+      .in_key    (key),
+      .digest_key(cfg.cfg.digest_key),
+      .out_valid (hash_valid),
+      .out_hash  (hash)
+  );
+
+  logic tag_cmd_valid;
+  logic tag_cmd_ready;
+  tag_op_e tag_cmd_op;
+  logic tag_sent;
+  logic tag_rsp_valid;
+  logic tag_rsp_found;
+  desc_index_t tag_rsp_desc;
+  tag_loc_t tag_rsp_loc;
+  desc_index_t dindex;
+  tag_loc_t loc;
+
+  cro_frag_tags u_tags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (tag_cmd_valid),
+      .cmd_ready (tag_cmd_ready),
+      .cmd_op    (tag_cmd_op),
+      .cmd_hash  (hash_held),
+      .cmd_loc   (loc),
+      .cmd_desc  (dindex),
+      .now       (now),
+      .timeout   (cfg.cfg.frag_timeout),
+      .rsp_valid (tag_rsp_valid),
+      .rsp_found (tag_rsp_found),
+      .rsp_desc  (tag_rsp_desc),
+      .rsp_loc   (tag_rsp_loc),
+      .open_count(frag_used)
+  );
+
+  always_comb begin
+    tag_cmd_op = TAG_LOOKUP;
+    if (state == S_INSERT) begin
+      tag_cmd_op = TAG_INSERT;
+    end else if (state == S_REMOVE) begin
+      tag_cmd_op = TAG_REMOVE;
+    end else if (state == S_SWEEP) begin
+      tag_cmd_op = TAG_SWEEP;
+    end
+    tag_cmd_valid = !tag_sent && tag_cmd_ready
+        && (state == S_LOOKUP || state == S_INSERT || state == S_REMOVE || state == S_SWEEP);
+  end
+
+  // descriptor of the datagram
+  frag_desc_t d;
+  logic [DESC_BEATS*DATA_W-1:0] d_bits;
+  logic is_new;
+  logic sweeping;
+  logic pay_pending;
+  logic [UNITS-1:0] mask;
+
+  assign d_bits = d;
+
+  // checks
+  logic [15:0] length;
+  logic malformed;
+  logic tiny;
+  logic oversize;
+  logic overlap;
+  logic bad_end;
+  logic [5:0] need_blocks;
+
+  always_comb begin
+    length = 16'(fd.payload_len);
+    malformed = length == '0 || (fd.frag.more && length[2:0] != '0);
+    tiny = start_units == '0 && (length < TCP_MIN || data_offset == '0
+        || length < 16'({data_offset, 2'b00}));
+    oversize = end_bytes > BYTES_MAX;
+    overlap = |(d.coverage & mask);
+    bad_end = (!fd.frag.more && d.head.end_known)
+        || (d.head.end_known && end_bytes > 17'(d.head.total))
+        || (!fd.frag.more && end_bytes < 17'(d.head.max_end));
+    need_blocks = '0;
+    for (int b = 0; b < FRAG_BLOCKS; b++) begin
+      if (6'(unsigned'(b)) >= first_block && 6'(unsigned'(b)) <= last_block
+          && !d.blocks[b].valid) begin
+        need_blocks = need_blocks + 6'd1;
+      end
+    end
+  end
+
+  // completion
+  logic [UNIT_W-1:0] units_after;
+  frame_len_t total_after;
+  logic end_after;
+  logic complete;
+  logic [5:0] block_count;
+  logic [1:0] leaf_count;
+  frame_len_t stream_bytes;
+  logic [15:0] check_sum;
+
+  always_comb begin
+    units_after = d.head.units + length_units;
+    total_after = fd.frag.more ? d.head.total : frame_len_t'(end_bytes);
+    end_after = d.head.end_known || !fd.frag.more;
+    complete = end_after && units_after == UNIT_W'((15'(total_after) + 15'd7) >> 3);
+    block_count = 6'((15'(d.head.total) + 15'd255) >> 8);
+    leaf_count = block_count > LEAF_FULL ? 2'd2 : 2'd1;
+    stream_bytes = d.head.total - frame_len_t'(d.head.hdr_len);
+    check_sum = add16(add16(d.head.sum, addr_sum), add16(16'd6, 16'(d.head.total)));
+  end
+
+  // payload placement
+  logic write_start;
+  logic write_done;
+  logic write_valid;
+  mem_addr_t write_addr;
+  data_t write_data;
+  keep_t write_strb;
+  logic write_ready;
+
+  cro_frag_write u_write (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (write_start),
+      .discard        (state == S_SKIP),
+      .first_byte     (start_bytes),
+      .end_byte       (end_bytes),
+      .header_bytes   (l3_len),
+      .blocks         (d.blocks),
+      .base_block_pool(cfg.cfg.base_block_pool),
+      .pay_valid      (in_pay_valid[port_sel]),
+      .pay_ready      (write_pay_ready),
+      .pay_data       (in_pay_data[port_sel]),
+      .pay_last       (in_pay_last[port_sel]),
+      .wr_valid       (write_valid),
+      .wr_ready       (write_ready),
+      .wr_addr        (write_addr),
+      .wr_data        (write_data),
+      .wr_strb        (write_strb),
+      .done           (write_done)
+  );
+
+  // leaf nodes
+  node_ptr_t [1:0] nodes;
+  logic [2:0] beat;
+  logic [1:0] issued;
+  logic [1:0][2:0] returned;
+  logic [5:0] k;
+
+  function automatic logic [NODE_WORD_W-1:0] leaf_word(frag_block_t [FRAG_BLOCKS-1:0] table_in,
+                                                       frame_len_t total, logic [7:0] hdr_len,
+                                                       logic leaf, logic [4:0] word,
+                                                       node_ptr_t next, logic [5:0] blocks);
+    leaf_header_t header;
+    leaf_entry_t entry;
+    logic [5:0] j;
+    logic [5:0] count;
+    logic [15:0] stop;
+    count = leaf ? blocks - LEAF_FULL : (blocks > LEAF_FULL ? LEAF_FULL
+        : blocks);
+    if (word == '0) begin
+      header = '0;
+      header.count = LEAF_ENTRY_W'(count);
+      header.next = next;
+      header.next_valid = !leaf && blocks > LEAF_FULL;
+      return header;
+    end
+    j = 6'(word) - 6'd1 + (leaf ? LEAF_FULL : 6'd0);
+    entry = '0;
+    if (6'(word) <= count) begin
+      stop = 16'({j, 8'b0}) + 16'd256;
+      if (stop > 16'(total)) begin
+        stop = 16'(total);
+      end
+      entry.block = table_in[j].ptr;
+      entry.first = j == '0 ? hdr_len : '0;
+      entry.bytes = 9'(stop - 16'({j, 8'b0}) - 16'(entry.first));
+      if (leaf) begin
+        entry.span_offset = LEAF_SPAN_W'({j - LEAF_FULL, 8'b0});
+      end else if (j != '0) begin
+        entry.span_offset = LEAF_SPAN_W'(16'({j, 8'b0}) - 16'(hdr_len));
+      end
+    end
+    return entry;
+  endfunction
+
+  data_t leaf_beat;
+
+  always_comb begin
+    for (int w = 0; w < 8; w++) begin
+      leaf_beat[NODE_WORD_W*w+:NODE_WORD_W] = leaf_word(d.blocks, d.head.total, d.head.hdr_len,
+                                                        beat[2], {beat[1:0], 3'(unsigned'(w))}, nodes[1],
+                                                        block_count);
+    end
+  end
+
+  // dram requests
+  always_comb begin
+    rd.req_valid = state == S_READ;
+    rd.req_addr = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
+    rd.req_beats = 2'd3;
+    rd.req_tag = mem_tag_t'(issued[0]);
+
+    wr.req_ack = 1'b0;
+    wr.req_tag = '0;
+    wr.req_valid = 1'b0;
+    wr.req_addr = write_addr;
+    wr.req_data = write_data;
+    wr.req_strb = write_strb;
+    write_ready = 1'b0;
+    if (state == S_WRITE) begin
+      wr.req_valid = write_valid;
+      write_ready  = wr.req_ready;
+    end else if (state == S_DESC_WRITE) begin
+      wr.req_valid = 1'b1;
+      wr.req_addr = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, beat, 6'b0};
+      wr.req_data = d_bits[{beat, 9'b0}+:DATA_W];
+      wr.req_strb = '1;
+    end else if (state == S_LEAF_WRITE) begin
+      wr.req_valid = 1'b1;
+      wr.req_addr = cfg.cfg.base_link_table + {11'b0, nodes[beat[2]], 8'b0}
+          + {32'b0, beat[1:0], 6'b0};
+      wr.req_data = leaf_beat;
+      wr.req_strb = '1;
+    end
+  end
+
+  // pool requests
+  always_comb begin
+    frag_buf.reserve_valid = state == S_RESERVE || state == S_NODE_RESERVE;
+    frag_buf.reserve_blocks = state == S_RESERVE ? need_blocks : '0;
+    frag_buf.reserve_nodes = state == S_NODE_RESERVE ? RESERVE_NODES_W'(leaf_count) : '0;
+    frag_buf.reserve_array = 1'b0;
+    frag_buf.reserve_quota = 1'b0;
+    frag_buf.reserve_dir_blocks = '0;
+    frag_buf.reserve_flow_id = '0;
+    frag_buf.reserve_dir = 1'b0;
+    frag_buf.reserve_seq = fd.frag.ident;
+    frag_buf.reserve_length = fd.payload_len;
+    frag_buf.block_pop = state == S_POP && k <= last_block && !d.blocks[k].valid;
+    frag_buf.node_pop = state == S_NODE_POP;
+    frag_buf.array_pop = 1'b0;
+
+    frag_free.valid = state == S_RELEASE && k < BLOCKS_END
+        && d.blocks[k].valid;
+    frag_free.kind = FREE_BLOCK;
+    frag_free.ptr = d.blocks[k].ptr;
+  end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reservations never ask for arrays, and the pool's pressure is not used here
+  logic unused_buf;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  assign unused_buf = ^{frag_buf.array_ptr, frag_buf.pressure, wr.rsp_valid, wr.rsp_tag};
+
+  // reassembled datagram
+  always_comb begin
+    frag_detail_t detail;
+    detail = '0;
+    detail.blocks = block_count;
+    detail.chain_valid = stream_bytes != '0;
+    detail.leaf = nodes[0];
+
+    req.valid = state == S_OFFER;
+    req.req = '0;
+    req.req.source = SOURCE_FRAG;
+    req.req.key = d.head.flow_key;
+    req.req.dir = d.head.dir;
+    req.req.seq = d.head.seq;
+    req.req.detail = detail;
+
+    req_desc = '0;
+    req_desc.port = port_sel;
+    req_desc.key = d.head.flow_key;
+    req_desc.dir = d.head.dir;
+    req_desc.seq = d.head.seq;
+    req_desc.ack = d.head.ack;
+    req_desc.flags = d.head.flags;
+    req_desc.window = d.head.window;
+    req_desc.wscale_present = d.head.wscale_present;
+    req_desc.wscale = d.head.wscale;
+    req_desc.ts_present = d.head.ts_present;
+    req_desc.ts_value = d.head.ts_value;
+    req_desc.payload_len = stream_bytes;
+    req_desc.policy = d.head.policy;
+    req_desc.frag.is_fragment = 1'b1;
+    req_desc.frag.ident = d.head.key.ident;
+    req_desc.frag.l4_sum = d.head.sum;
+  end
+
+  // events and counters
+  logic event_next;
+  event_e event_kind;
+  seq_t event_seq;
+  logic [EVENT_DETAIL_W-1:0] event_detail;
+  logic [FRAG_STATS-1:0] stat_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_out.valid <= 1'b0;
+      stat.inc <= '0;
+    end else begin
+      event_out.valid <= event_next;
+      stat.inc <= stat_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_out.event_data <= '{
+        kind: event_kind,
+        flow_id: '0,
+        dir: 1'b0,
+        seq: event_seq,
+        detail: event_detail
+    };
+    for (int i = 0; i < FRAG_STATS; i++) begin
+      stat.amount[i] <= 16'd1;
+    end
+  end
+
+  // control
+  always_comb begin
+    take_desc = state == S_IDLE && !sweeping && |port_ready && tag_cmd_ready;
+    event_next = 1'b0;
+    event_kind = EVENT_FRAG_OVERLAP;
+    event_seq = fd.frag.ident;
+    event_detail = frag_detail;
+    stat_next = '0;
+    stat_next[FRAG_STAT_RECEIVED] = take_desc;
+
+    if (state == S_VERIFY) begin
+        if (!sweeping && d.head.key != key) begin
+          event_next = 1'b1;
+          event_kind = EVENT_FRAG_TABLE_FULL;
+          stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
+        end
+    end else if (state == S_READ_WAIT) begin
+        if (sweeping && returned[0] == 3'd4 && returned[1] == 3'd4) begin
+          event_next = 1'b1;
+          event_kind = EVENT_FRAG_TIMEOUT;
+          event_seq = d.head.key.ident;
+          event_detail = '0;
+          stat_next[FRAG_STAT_TIMEOUT] = 1'b1;
+        end
+    end else if (state == S_JUDGE) begin
+        if (malformed) begin
+          stat_next[FRAG_STAT_MALFORMED] = 1'b1;
+        end else if (tiny) begin
+          event_next = 1'b1;
+          event_kind = EVENT_FRAG_TINY;
+          stat_next[FRAG_STAT_TINY] = 1'b1;
+        end else if (oversize) begin
+          event_next = 1'b1;
+          event_kind = EVENT_FRAG_OVERSIZE;
+          stat_next[FRAG_STAT_OVERSIZE] = 1'b1;
+        end else if (overlap) begin
+          event_next = 1'b1;
+          stat_next[FRAG_STAT_OVERLAP] = 1'b1;
+        end else if (bad_end) begin
+          event_next = 1'b1;
+          stat_next[FRAG_STAT_SECOND_LAST] = 1'b1;
+        end
+    end else if (state == S_INSERT) begin
+        if (tag_rsp_valid && !tag_rsp_found) begin
+          event_next = 1'b1;
+          event_kind = EVENT_FRAG_TABLE_FULL;
+          stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
+        end
+    end else if (state == S_GRANT || state == S_NODE_GRANT) begin
+        stat_next[FRAG_STAT_POOL_EMPTY] = frag_buf.grant_valid && frag_buf.grant != RESERVE_OK;
+    end else if (state == S_SUM) begin
+      stat_next[FRAG_STAT_CHECKSUM] = check_sum != 16'hFFFF;
+    end else if (state == S_OFFER) begin
+      stat_next[FRAG_STAT_DATAGRAMS] = req.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      prefer <= 1'b0;
+      port_sel <= 1'b0;
+      tag_sent <= 1'b0;
+      sweeping <= 1'b0;
+      pay_pending <= 1'b0;
+      write_start <= 1'b0;
+      hash_start <= 1'b0;
+      issued <= '0;
+      returned <= '0;
+    end else begin
+      write_start <= 1'b0;
+      hash_start <= take_desc;
+      if (tag_cmd_valid) begin
+        tag_sent <= 1'b1;
+      end
+      if (tag_rsp_valid) begin
+        tag_sent <= 1'b0;
+      end
+      if (write_done) begin
+        pay_pending <= 1'b0;
+      end
+
+      case (state)
+        S_IDLE: begin
+          if (take_desc) begin
+            port_sel <= chosen;
+            prefer <= !chosen;
+            pay_pending <= 1'b1;
+            state <= S_HASH;
+          end else if (tag_cmd_ready && !sweeping) begin
+            state <= S_SWEEP;
+          end
+        end
+        S_HASH: begin
+          if (hash_valid) begin
+            state <= S_LOOKUP;
+          end
+        end
+        S_LOOKUP: begin
+          if (tag_rsp_valid) begin
+            is_new <= !tag_rsp_found;
+            state  <= tag_rsp_found ? S_READ : S_MASK;
+          end
+        end
+        S_SWEEP: begin
+          if (tag_rsp_valid) begin
+            sweeping <= tag_rsp_found;
+            state <= tag_rsp_found ? S_READ : S_IDLE;
+          end
+        end
+        S_READ: begin
+          if (rd.req_ready) begin
+            issued <= issued + 2'd1;
+            if (issued[0]) begin
+              state <= S_READ_WAIT;
+            end
+          end
+        end
+        S_READ_WAIT: begin
+          if (returned[0] == 3'd4 && returned[1] == 3'd4) begin
+            issued <= '0;
+            returned <= '0;
+            k <= '0;
+            state <= sweeping ? S_RELEASE : S_VERIFY;
+          end
+        end
+        S_VERIFY: begin
+          state <= d.head.key != key ? S_SKIP : S_MASK;
+          if (d.head.key != key) begin
+            write_start <= 1'b1;
+          end
+        end
+        S_MASK: state <= S_JUDGE;
+        S_JUDGE: begin
+          if (malformed || tiny || overlap || bad_end || (oversize && is_new)) begin
+            write_start <= 1'b1;
+            state <= S_SKIP;
+          end else if (oversize) begin
+            k <= '0;
+            state <= S_RELEASE;
+          end else if (is_new) begin
+            state <= S_INSERT;
+          end else if (need_blocks != '0) begin
+            state <= S_RESERVE;
+          end else begin
+            write_start <= 1'b1;
+            state <= S_WRITE;
+          end
+        end
+        S_INSERT: begin
+          if (tag_rsp_valid) begin
+            state <= tag_rsp_found ? S_RESERVE : S_SKIP;
+            write_start <= !tag_rsp_found;
+          end
+        end
+        S_RESERVE: begin
+          if (frag_buf.reserve_ready) begin
+            state <= S_GRANT;
+          end
+        end
+        S_GRANT: begin
+          if (frag_buf.grant_valid) begin
+            k <= first_block;
+            if (frag_buf.grant == RESERVE_OK) begin
+              state <= S_POP;
+            end else if (is_new) begin
+              state <= S_REMOVE;
+            end else begin
+              write_start <= 1'b1;
+              state <= S_SKIP;
+            end
+          end
+        end
+        S_POP: begin
+          k <= k + 6'd1;
+          if (k > last_block) begin
+            write_start <= 1'b1;
+            state <= S_WRITE;
+          end
+        end
+        S_WRITE: begin
+          if (write_done) begin
+            state <= S_UPDATE;
+          end
+        end
+        S_UPDATE: begin
+          beat  <= '0;
+          state <= complete ? S_SUM : S_DESC_WRITE;
+        end
+        S_DESC_WRITE: begin
+          if (wr.req_ready) begin
+            beat <= beat + 3'd1;
+            if (beat == DESC_LAST_BEAT) begin
+              state <= S_IDLE;
+            end
+          end
+        end
+        S_SUM: begin
+          k <= '0;
+          if (check_sum != 16'hFFFF) begin
+            state <= S_RELEASE;
+          end else if (stream_bytes != '0) begin
+            state <= S_NODE_RESERVE;
+          end else begin
+            state <= S_OFFER;
+          end
+        end
+        S_NODE_RESERVE: begin
+          if (frag_buf.reserve_ready) begin
+            state <= S_NODE_GRANT;
+          end
+        end
+        S_NODE_GRANT: begin
+          if (frag_buf.grant_valid) begin
+            beat  <= '0;
+            state <= frag_buf.grant == RESERVE_OK ? S_NODE_POP : S_RELEASE;
+          end
+        end
+        S_NODE_POP: begin
+          nodes[beat[0]] <= frag_buf.node_ptr;
+          beat <= beat + 3'd1;
+          if (2'(beat + 3'd1) == leaf_count) begin
+            beat  <= '0;
+            state <= S_LEAF_WRITE;
+          end
+        end
+        S_LEAF_WRITE: begin
+          if (wr.req_ready) begin
+            beat <= beat + 3'd1;
+            if (beat == {leaf_count == 2'd2, 2'b11}) begin
+              state <= S_OFFER;
+            end
+          end
+        end
+        S_OFFER: begin
+          if (req.ready) begin
+            k <= '0;
+            state <= stream_bytes == '0 ? S_RELEASE : S_REMOVE;
+          end
+        end
+        S_RELEASE: begin
+          if (k >= BLOCKS_END) begin
+            state <= S_REMOVE;
+          end else if (!d.blocks[k].valid || frag_free.ready) begin
+            k <= k + 6'd1;
+          end
+        end
+        S_REMOVE: begin
+          if (tag_rsp_valid) begin
+            sweeping <= 1'b0;
+            if (pay_pending) begin
+              write_start <= 1'b1;
+              state <= S_SKIP;
+            end else begin
+              state <= S_IDLE;
+            end
+          end
+        end
+        S_SKIP: begin
+          if (write_done) begin
+            state <= S_IDLE;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+
+      if (rd.rsp_valid) begin
+        returned[rd.rsp_tag[0]] <= returned[rd.rsp_tag[0]] + 3'd1;
+      end
+    end
+  end
+
+  // datagram state, the two halves of a read coming back under tags 0 and 1
+  always_ff @(posedge clk) begin
+    logic [DESC_BEATS*DATA_W-1:0] d_bits_next;
+    if (take_desc) begin
+      fd <= in_desc[chosen];
+      fmeta <= in_pay_meta[chosen];
+      key <= key_of(in_desc[chosen].key.is_ipv6, in_desc[chosen].frag.ident,
+                    in_pay_data[chosen]);
+    end
+    if (hash_valid) begin
+      hash_held <= hash;
+    end
+    if (state == S_LOOKUP && tag_rsp_valid) begin
+      dindex <= tag_rsp_desc;
+      loc <= tag_rsp_loc;
+      if (!tag_rsp_found) begin
+        d <= '0;
+        d.head.key <= key;
+      end
+    end
+    if ((state == S_SWEEP || state == S_INSERT) && tag_rsp_valid) begin
+      dindex <= tag_rsp_desc;
+      loc <= tag_rsp_loc;
+    end
+    if (rd.rsp_valid) begin
+      d_bits_next = d;
+      d_bits_next[{rd.rsp_tag[0], returned[rd.rsp_tag[0]][1:0], 9'b0}+:DATA_W] = rd.rsp_data;
+      d <= d_bits_next;
+    end
+    if (state == S_MASK) begin
+      for (int u = 0; u < UNITS; u++) begin
+        mask[u] <= (UNIT_W + 2)'(unsigned'(u)) >= start_units
+            && (UNIT_W + 2)'(unsigned'(u)) < end_units;
+      end
+    end
+    if (state == S_POP && k <= last_block && !d.blocks[k].valid) begin
+      d.blocks[k].valid <= 1'b1;
+      d.blocks[k].ptr <= frag_buf.block_ptr;
+      d.blocks[k].spare <= '0;
+    end
+    if (state == S_RELEASE && k < BLOCKS_END && frag_free.ready) begin
+      d.blocks[k].valid <= 1'b0;
+    end
+    if (state == S_UPDATE) begin
+      d.coverage <= d.coverage | mask;
+      d.head.sum <= add16(d.head.sum, fd.frag.l4_sum);
+      d.head.units <= units_after;
+      d.head.total <= total_after;
+      d.head.end_known <= end_after;
+      if (end_bytes > 17'(d.head.max_end)) begin
+        d.head.max_end <= frame_len_t'(end_bytes);
+      end
+      if (start_units == '0) begin
+        d.head.first_seen <= 1'b1;
+        d.head.hdr_len <= {2'b0, data_offset, 2'b00};
+        d.head.flow_key <= fd.key;
+        d.head.dir <= fd.dir;
+        d.head.policy <= fd.policy;
+        d.head.seq <= fd.seq;
+        d.head.ack <= fd.ack;
+        d.head.flags <= fd.flags;
+        d.head.window <= fd.window;
+        d.head.wscale_present <= fd.wscale_present;
+        d.head.wscale <= fd.wscale;
+        d.head.ts_present <= fd.ts_present;
+        d.head.ts_value <= fd.ts_value;
+      end
+    end
+  end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  assign unused_state = ^{rd.rsp_last, fd.port, fd.slot, fd.payload_start, fmeta.flow_id,
+      fmeta.dir, fmeta.offset[31:12], fmeta.length, fmeta.plan, fmeta.gap, fmeta.end_of_stream,
+      fmeta.abort};
+
+endmodule

@@ -1,0 +1,72 @@
+module cro_frag_hash
+  import cro_pkg::*;
+  import cro_frag_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        in_valid,
+    input  frag_key_t   in_key,
+    input  digest_key_t digest_key,
+    output logic        out_valid,
+    output tag_hash_t   out_hash
+);
+
+  localparam int PARTS = 4;
+  localparam int PART_BITS = (FRAG_KEY_W + PARTS - 1) / PARTS;
+
+  typedef logic [FRAG_HASH_W-1:0] frag_hash_t;
+
+  // input bit i counts from the key msb and selects key window 383-i down to 320-i
+  function automatic frag_hash_t toeplitz_part(digest_key_t hash_key, frag_key_t data,
+                                               int part_index);
+    frag_hash_t result;
+    result = '0;
+    for (int i = 0; i < FRAG_KEY_W; i++) begin
+      if ((i / PART_BITS) == part_index && data[FRAG_KEY_W-1-i]) begin
+        result = result ^ hash_key[DIGEST_KEY_W-1-i-:FRAG_HASH_W];
+      end
+    end
+    return result;
+  endfunction
+
+  // row = hash half x 640 / 2^16
+  function automatic tag_row_t row_of(logic [15:0] half);
+    logic [18:0] scaled;
+    scaled = {3'b0, half} + {1'b0, half, 2'b00};
+    return tag_row_t'(scaled >> 9);
+  endfunction
+
+  frag_hash_t part[PARTS];
+  frag_hash_t sum;
+  logic part_valid;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      part[p] <= toeplitz_part(digest_key, in_key, p);
+    end
+  end
+
+  always_comb begin
+    sum = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      sum = sum ^ part[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_hash.row_a <= row_of(sum[63:48]);
+    out_hash.row_b <= row_of(sum[47:32]);
+    out_hash.sig   <= sum[TAG_SIG_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_valid <= 1'b0;
+      out_valid  <= 1'b0;
+    end else begin
+      part_valid <= in_valid;
+      out_valid  <= part_valid;
+    end
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+package cro_frag_pkg;
+  import cro_pkg::*;
+
+  // datagram table
+  localparam int DESCRIPTORS = 4096;
+  localparam int DESC_INDEX_W = $clog2(DESCRIPTORS);
+  localparam int TAG_ROWS = 640;
+  localparam int TAG_ROW_W = $clog2(TAG_ROWS);
+  localparam int TAG_WAYS = 4;
+  localparam int TAG_SIG_W = 24;
+  localparam int FRAG_STASH = 16;
+  localparam int FRAG_STASH_W = $clog2(FRAG_STASH);
+  localparam int VICTIMS = 2 * TAG_WAYS;
+
+  typedef logic [DESC_INDEX_W-1:0] desc_index_t;
+  typedef logic [TAG_ROW_W-1:0] tag_row_t;
+  typedef logic [TAG_SIG_W-1:0] tag_sig_t;
+
+  // one way of a tag row; alt is the row the entry would take in the other table
+  typedef struct packed {
+    logic        valid;
+    tag_sig_t    sig;
+    tag_row_t    alt;
+    desc_index_t desc;
+    time_t       first_seen;
+  } tag_t;
+
+  typedef tag_t [TAG_WAYS-1:0] tag_row_entries_t;
+
+  localparam int TAG_ENTRIES_W = $bits(tag_row_entries_t);
+
+  typedef struct packed {
+    logic        valid;
+    tag_row_t    row_a;
+    tag_row_t    row_b;
+    tag_sig_t    sig;
+    desc_index_t desc;
+    time_t       first_seen;
+  } stash_t;
+
+  // where a datagram's tag sits
+  typedef struct packed {
+    logic                    in_stash;
+    logic                    table_b;
+    tag_row_t                row;
+    logic [1:0]              way;
+    logic [FRAG_STASH_W-1:0] stash;
+  } tag_loc_t;
+
+  typedef struct packed {
+    tag_row_t row_a;
+    tag_row_t row_b;
+    tag_sig_t sig;
+  } tag_hash_t;
+
+  typedef enum logic [1:0] {
+    TAG_LOOKUP = 2'd0,
+    TAG_INSERT = 2'd1,
+    TAG_REMOVE = 2'd2,
+    TAG_SWEEP  = 2'd3
+  } tag_op_e;
+
+  // exact datagram identity, hashed from its most significant bit
+  typedef struct packed {
+    logic         is_ipv6;
+    logic [127:0] src;
+    logic [127:0] dst;
+    logic [31:0]  ident;
+  } frag_key_t;
+
+  localparam int FRAG_KEY_W = $bits(frag_key_t);
+  localparam int FRAG_HASH_W = 64;
+
+  // datagram limits in 8-byte units and 256-byte blocks
+  localparam int DATAGRAM_BYTES = 9216;
+  localparam int UNITS = DATAGRAM_BYTES / 8;
+  localparam int UNIT_W = $clog2(UNITS + 1);
+  localparam int FRAG_BLOCKS = DATAGRAM_BYTES / BLOCK_BYTES;
+  localparam int FRAG_BLOCK_W = $clog2(FRAG_BLOCKS);
+  localparam int DESC_BEATS = 8;
+  localparam int DESC_BYTES = DESC_BEATS * BEAT_BYTES;
+  localparam int TCP_MIN_BYTES = 20;
+
+  typedef struct packed {
+    logic [7:0] spare;
+    logic       valid;
+    block_ptr_t ptr;
+  } frag_block_t;
+
+  // beats 0 and 1 of a descriptor
+  typedef struct packed {
+    logic [380:0]        spare;
+    logic [15:0]         sum;
+    logic [UNIT_W-1:0]   units;
+    frame_len_t          max_end;
+    frame_len_t          total;
+    logic                end_known;
+    logic                first_seen;
+    logic [7:0]          hdr_len;
+    ts_t                 ts_value;
+    logic                ts_present;
+    logic [3:0]          wscale;
+    logic                wscale_present;
+    logic [15:0]         window;
+    tcp_flags_t          flags;
+    seq_t                ack;
+    seq_t                seq;
+    policy_e             policy;
+    logic                dir;
+    flow_key_t           flow_key;
+    frag_key_t           key;
+  } frag_head_t;
+
+  // 512-byte descriptor at FRAG_BASE + 512i, beat b in bits 512b+511 to 512b
+  typedef struct packed {
+    logic [383:0]                       block_spare;
+    frag_block_t [FRAG_BLOCKS-1:0]      blocks;
+    logic [383:0]                       coverage_spare;
+    logic [UNITS-1:0]                   coverage;
+    frag_head_t                         head;
+  } frag_desc_t;
+
+  // statistics increments
+  localparam int FRAG_STAT_RECEIVED = 0;
+  localparam int FRAG_STAT_DATAGRAMS = 1;
+  localparam int FRAG_STAT_OVERLAP = 2;
+  localparam int FRAG_STAT_TINY = 3;
+  localparam int FRAG_STAT_OVERSIZE = 4;
+  localparam int FRAG_STAT_TIMEOUT = 5;
+  localparam int FRAG_STAT_TABLE_FULL = 6;
+  localparam int FRAG_STAT_POOL_EMPTY = 7;
+  localparam int FRAG_STAT_SECOND_LAST = 8;
+  localparam int FRAG_STAT_MALFORMED = 9;
+  localparam int FRAG_STAT_CHECKSUM = 10;
+  localparam int FRAG_STATS = 11;
+
+  // request detail of a reassembled datagram
+  typedef struct packed {
+    logic [3:0]  spare;
+    logic [5:0]  blocks;
+    logic        chain_valid;
+    node_ptr_t   leaf;
+  } frag_detail_t;
+
+endpackage
