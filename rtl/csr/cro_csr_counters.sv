@@ -18,7 +18,9 @@ module cro_csr_counters
 );
 
   function automatic logic stat_mapped(int index);
-    return (index < REASONS) || (index >= STAT_REASON_SLOTS && index <= int'(STAT_AXI_ERRORS1))
+    return (index < REASONS)
+        || (index >= int'(STAT_FRAG_FRAGMENTS) && index <= int'(STAT_FRAG_MALFORMED))
+        || (index >= STAT_REASON_SLOTS && index <= int'(STAT_AXI_ERRORS1))
         || (index >= int'(STAT_SWEEP_BUCKETS) && index <= int'(STAT_PRESSURE_FLUSHES));
   endfunction
 

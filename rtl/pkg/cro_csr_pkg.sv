@@ -220,6 +220,16 @@ package cro_csr_pkg;
     STAT_REASON_OTHER_LANE    = 6'd16,
     STAT_REASON_RST_INEXACT   = 6'd17,
     STAT_REASON_SEGMENTS_LEFT = 6'd18,
+    STAT_FRAG_FRAGMENTS       = 6'd20,
+    STAT_FRAG_DATAGRAMS       = 6'd21,
+    STAT_FRAG_OVERLAPS        = 6'd22,
+    STAT_FRAG_TINY            = 6'd23,
+    STAT_FRAG_OVERSIZE        = 6'd24,
+    STAT_FRAG_TIMEOUTS        = 6'd25,
+    STAT_FRAG_TABLE_FULL      = 6'd26,
+    STAT_FRAG_POOL_EMPTY      = 6'd27,
+    STAT_FRAG_SECOND_LAST     = 6'd28,
+    STAT_FRAG_MALFORMED       = 6'd29,
     STAT_RX_PACKETS0          = 6'd32,
     STAT_RX_PACKETS1          = 6'd33,
     STAT_RX_BYTES0            = 6'd34,
@@ -250,6 +260,6 @@ package cro_csr_pkg;
 
   localparam int STAT_REASON_BASE = 0;
   localparam int STAT_REASON_SLOTS = 32;
-  localparam int STATS_USED = 45;
+  localparam int STATS_USED = 55;
 
 endpackage

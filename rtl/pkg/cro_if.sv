@@ -146,12 +146,19 @@ interface cro_desc_if;
   desc_t reread_rsp_desc;
 
   // fragment payload from read-out, only on the frag port
+  // slang lint_off unused-but-set-variable
+  // slang lint_off unassigned-variable
+  // slang lint_off unused-variable
+  // the descriptor port and a top without cro_frag leave these idle
   logic      pay_valid;
   logic      pay_ready;
   data_t     pay_data;
   keep_t     pay_keep;
   logic      pay_last;
   pay_meta_t pay_meta;
+  // slang lint_on unused-variable
+  // slang lint_on unassigned-variable
+  // slang lint_on unused-but-set-variable
 
   modport parse(
       output valid,

@@ -17,8 +17,8 @@ EVENT_SOURCES = 8
 STATS = 64
 STAT_EVENT_OVERFLOWS = 47
 GAUGES = {42: "stash_used", 48: "free_blocks", 49: "free_nodes", 50: "free_seg_arrays"}
-COUNTERS = frozenset(index for index in list(range(19)) + list(range(32, 55)) + list(range(61, 64))
-                     if index not in GAUGES)
+COUNTERS = frozenset(index for index in list(range(19)) + list(range(20, 30))
+                     + list(range(32, 55)) + list(range(61, 64)) if index not in GAUGES)
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 

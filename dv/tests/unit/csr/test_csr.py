@@ -18,7 +18,7 @@ def test_model_registers():
     assert not model.write(0x0040, 21) and model.write(0x0040, 20)
     assert model.write(0x0004, 1) and not model.write(0x0040, 12)
     assert model.read(0x0008) == (0x6, True)
-    assert len([r for r in REGISTERS.values() if r.name.startswith("STAT[")]) == 2 * 45
+    assert len([r for r in REGISTERS.values() if r.name.startswith("STAT[")]) == 2 * 55
 
 
 def test_csr():
