@@ -17,6 +17,7 @@ pass-through stream with its flow ID.
    age
    mem
    buf
+   frag
    emit
    csr
    model

@@ -714,7 +714,7 @@ Counter i has its low word at 0x1000 + 8i and its high word at 0x1004 + 8i. A re
 returns bits 31:0 and copies bits 63:32 of the same counter into one shadow register. A read of any
 high word returns the shadow register, so software reads the low word first. A read includes
 the increments presented up to two cycles before the cycle in which the read is performed. Counters
-wrap at 2^64 and are cleared only by reset. Indices 19 to 31 and 55 to 60 are unmapped. The gauges
+wrap at 2^64 and are cleared only by reset. Indices 19, 30, 31 and 55 to 60 are unmapped. The gauges
 (marked G) read a current level instead of a count, and a read of a gauge's low word loads zero
 into the shadow register.
 
@@ -730,6 +730,36 @@ into the shadow register.
      - Frames leaving on either pass-through port with that reason code (index equals the code),
        oversize frames under ``REASON_OVERSIZE``, and reassembled datagrams by the reason the lookup
        gave them
+   * - 20
+     - STAT_FRAG_FRAGMENTS
+     - Fragments taken by fragment reassembly
+   * - 21
+     - STAT_FRAG_DATAGRAMS
+     - Reassembled datagrams offered to the lookup
+   * - 22
+     - STAT_FRAG_OVERLAPS
+     - Fragments dropped for overlapping received bytes
+   * - 23
+     - STAT_FRAG_TINY
+     - Tiny first fragments dropped
+   * - 24
+     - STAT_FRAG_OVERSIZE
+     - Fragments that ended beyond 9,216 bytes
+   * - 25
+     - STAT_FRAG_TIMEOUTS
+     - Datagrams discarded by the fragment timeout
+   * - 26
+     - STAT_FRAG_TABLE_FULL
+     - Fragments refused for want of a datagram descriptor
+   * - 27
+     - STAT_FRAG_POOL_EMPTY
+     - Fragments and datagrams refused blocks or leaf nodes by the pool
+   * - 28
+     - STAT_FRAG_SECOND_LAST
+     - Fragments dropped for a second or inconsistent end
+   * - 29
+     - STAT_FRAG_MALFORMED
+     - Fragments dropped for an empty payload or a length that is not a multiple of 8
    * - 32, 33
      - STAT_RX_PACKETS0, 1
      - Frames received on port 0, 1, oversize and MAC-error frames included
@@ -1098,12 +1128,24 @@ rest of their datagram is kept:
 * a first fragment (offset 0) whose payload is shorter than the TCP header it announces, or than
   20 bytes (``EVENT_FRAG_TINY``).
 
-A fragment that would make the datagram longer than 9,216 bytes of IP payload discards the whole
-datagram (``EVENT_FRAG_OVERSIZE``). A datagram that is not complete within ``FRAG_TIMEOUT`` ticks
-of its first fragment is discarded (``EVENT_FRAG_TIMEOUT``). A complete datagram has its TCP
-checksum checked and then enters the lookup as one TCP segment that arrived on the port of its
-completing fragment. It has no pass-through frame of its own. Its payload is always stored and
-drained, never cut through.
+* a second last fragment (MF clear) that does not overlap, a fragment that ends beyond the end
+  given by the last fragment, and a last fragment that ends before bytes already received
+  (``EVENT_FRAG_OVERLAP``, counted in ``STAT_FRAG_SECOND_LAST``),
+* a fragment whose blocks the pool refuses. A fragment that would open a datagram then opens
+  none. The pool raises ``EVENT_POOL_EMPTY`` once per run-out.
+
+A fragment with no payload, or with MF set and a payload length that is not a multiple of 8, is
+dropped and counted without an event. A first fragment whose TCP header the parser could not
+read counts as tiny. A fragment that would make the datagram longer than 9,216 bytes of IP
+payload discards the whole datagram (``EVENT_FRAG_OVERSIZE``). A datagram that is not complete
+within ``FRAG_TIMEOUT`` ticks of its first fragment is discarded (``EVENT_FRAG_TIMEOUT``) by the
+fragment table's own sweep, which runs while no fragment waits. A fragment whose datagram is found by its tag signature but whose exact key differs is
+dropped with ``EVENT_FRAG_TABLE_FULL``. A complete datagram has its TCP checksum checked and then
+enters the lookup as one TCP segment that arrived on the port of its completing fragment. A
+datagram that fails the check is discarded and counted under ``REASON_TCP_CHECKSUM``. A datagram
+whose leaf nodes the pool refuses is discarded and counted in ``STAT_FRAG_POOL_EMPTY``. A datagram
+has no pass-through frame of its own. Its payload is always stored and drained, never cut
+through. The checks, their order and the descriptor are given in :doc:`frag`.
 
 Aging
 ~~~~~

@@ -8,7 +8,9 @@ table and either sends a descriptor to the lookup pipeline or decides the verdic
 read-out engine then reads each frame from the ring exactly once. It sends the frame unchanged to
 the pass-through stream and, in the same read, sends the payload bytes selected by the verdict to
 the emit lane or the store engine, realigned to byte 0. The top instantiates the unit once per
-port with the parameter ``PORT``.
+port with the parameter ``PORT``. The parameter ``FRAG_PAYLOAD`` (default 0) enables the fragment
+payload stream and is set once cro_frag is connected. While it is 0 the ``pay_*`` signals of both
+descriptor ports stay idle.
 
 The unit accepts one 512-bit beat per cycle and reads one beat per cycle out of the ring, so
 back-to-back 65-byte frames (two beats each) pass without backpressure when the verdicts keep up.
@@ -41,7 +43,8 @@ Ports
      - TCP descriptors to the lookup pipeline, and slot re-reads
    * - ``frag``
      - ``cro_desc_if.parse``
-     - Fragment descriptors to cro_frag. The re-read side is tied off (``reread_ready`` is 0).
+     - Fragment descriptors and fragment payload to cro_frag. The re-read side is tied off
+       (``reread_ready`` is 0).
    * - ``verdict``
      - ``cro_verdict_if.parse``
      - Verdicts from the lookup pipeline, in pipeline order
@@ -61,7 +64,8 @@ Ports
 
 The testbench harness ``tb_cro_parse`` exposes the same signals as flat ports
 (``s_rx_*``, ``m_pt_*``, ``desc``, ``reread_*``, ``frag_*``, ``verdict*``, ``cut_*``,
-``store_*``, ``event_*``, ``stat_inc`` and ``stat_amount``) and contains nothing else.
+``store_*``, ``frag_pay_*``, ``event_*``, ``stat_inc`` and ``stat_amount``) and contains nothing
+else. It sets ``FRAG_PAYLOAD``.
 
 Frame acceptance
 ----------------
@@ -197,7 +201,13 @@ An IPv4 packet is a fragment when MF is set or its fragment offset is nonzero. A
 fragment when a fragment header has a nonzero offset or the M flag set. A fragment header with both
 zero (an atomic fragment) is ignored. A TCP fragment is passed through with ``REASON_FRAGMENT`` and
 ``flow_valid`` 0, its checksum is not checked, and its descriptor goes to the ``frag`` port with
-the fields below. Its payload is not sent to the ``cut`` or ``store`` port.
+the fields below. With ``FRAG_PAYLOAD`` set, read-out sends the fragment's IP packet, from the
+first byte of its IP header to the end of the IP packet, on the ``pay_*`` signals of the ``frag``
+port, packed from byte 0 in the same read as its pass-through beats. Every beat carries a
+``pay_meta_t`` with the IP header bytes in ``offset[7:0]``, the TCP data offset of a first
+fragment whose header passed the check (else 0) in ``offset[11:8]``, the stream length in
+``length``, the slot in ``plan`` and zero elsewhere. Fragment payloads leave in the arrival order
+of the port's fragments. The payload is never sent to the ``cut`` or ``store`` port.
 
 .. list-table::
    :header-rows: 1
@@ -292,9 +302,9 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
      - 256 x 385 bits
      - ``desc_t`` of every slot, written at the end of the parse, in a ``cro_ram_1r1w``
    * - Frame table
-     - 256 x 39 bits
-     - Ring start, frame length, payload start and the parser's reason code, in a
-       ``cro_ram_1r1w``
+     - 256 x 66 bits
+     - Ring start, frame length, payload start, the parser's reason code and the fragment stream
+       length, header length and TCP data offset, in a ``cro_ram_1r1w``
    * - Verdict FIFO
      - 256 x 121 bits
      - Verdicts in arrival order, in a ``cro_fifo`` on a RAM

@@ -172,6 +172,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``unit/buf/test_buf.py::test_buf``, ``::test_buf_small`` (proof configuration)
      - first_cycle_and_bump, exhaust_and_recover, quota_refusals, random_traffic,
        sustained_rate, alternating_without_thrash, pressure_hysteresis, reset_mid_traffic
+   * - cro_frag with cro_buf
+     - ``tb_cro_frag``
+     - ``unit/frag/test_frag.py::test_frag``, ``::test_frag_open_4096``
+     - first_cycle_after_reset, orders_ipv4_ipv6, drops_and_events, timeout,
+       datagram_9216_in_8_byte_fragments, full_pool, reset_mid_traffic, open_4096
    * - cro_emit
      - ``tb_cro_emit``
      - ``unit/emit/test_emit.py::test_emit``
@@ -187,7 +192,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        random_raw_traffic
 
 cro_seg with cro_buf will get a testbench of its own for the fill cases, the overlap policies and
-the segment-array invariants. cro_frag is tested at the top level only.
+the segment-array invariants. cro_frag is not yet connected at the top level, so its only
+simulation is ``tb_cro_frag`` (see :doc:`frag`).
 
 Top-level testbench
 -------------------
@@ -297,7 +303,7 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
        a_pipe_direct_alone, a_frag_direct_alone, a_one_read, a_read_needed
    * - cro_parse_readout_chk
      - a_bypass_room, a_ctx_room, a_beat_room, a_one_pick, a_pt_push_room, a_cut_push_room,
-       a_store_push_room, a_pop_pushes_pt, a_flush_single, a_flush_first
+       a_store_push_room, a_frag_push_room, a_pop_pushes_pt, a_flush_single, a_flush_first
    * - cro_tcpst_chk
      - a_valid_in_reset, a_latency, a_request_passes, a_write_back_packet,
        a_unchanged_without_write_back, a_no_write_back_without_record, a_recreate_deletes,
@@ -351,6 +357,13 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
      - a_pop_staged, a_push_owed, a_push_room, a_held_bound, a_one_push, a_alloc_taken
    * - cro_buf_free_chk
      - a_ready_closed, m_free_stable, m_free_kind, a_block_open, a_node_open, a_array_open
+   * - cro_frag_chk
+     - a_req_stable, a_req_source, a_reserve_stable, a_reserve_bound, a_free_stable,
+       a_wr_stable, a_rd_stable, a_pay_slot, a_no_overlap, a_coverage_monotonic,
+       a_coverage_count
+   * - cro_frag_tags_chk
+     - a_one_command, a_answer_expected, a_fresh_index, a_release_held, a_open_count,
+       a_list_bounds
    * - cro_csr_chk
      - a_quiet_in_reset, a_b_stable, a_r_stable, a_aw_stable, a_w_stable, a_ar_stable,
        a_aw_one, a_w_one, a_ar_one, a_b_after_aw_w, a_r_after_ar, a_resp_known,
@@ -486,8 +499,8 @@ The following parts of the verification flow do not exist yet:
   control output is known after reset from an all-X start has not been written.
 * Synthesis and layout. There is no configuration in ``syn/``, so ``make synth`` and
   ``make pnr`` fail and the SRAM target has no figure.
-* Fragment reassembly is not yet checked against scapy's ``defragment``. The tshark follow-TCP
-  check is in place.
+* Fragment reassembly is checked against scapy's ``defragment`` in the unit bench only, because
+  cro_frag is not connected at the top level. The tshark follow-TCP check is in place.
 
 Test plan
 ---------
@@ -635,13 +648,17 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        delivery), and stores refused when the pool is empty
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
-     - test: ``top/test_top_model.py::test_fragments_in_full_design`` (model only),
-       ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag exists).
-       planned: see R10; reassembled bytes compared with scapy's ``defragment``
+     - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,
+       datagram_9216_in_8_byte_fragments, timeout, full_pool, reset_mid_traffic),
+       ``::test_frag_open_4096``, reassembled bytes read back through the leaf chain and compared
+       with scapy's ``defragment``; ``top/test_top_model.py::test_fragments_in_full_design``
+       (model only), ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag
+       is connected)
    * - F32
      - cro_frag: overlapping and tiny first fragments dropped with an event
-     - planned: exact duplicate, partial overlap, tiny first fragment and oversize datagram,
-       each with its event and the rest of the datagram kept
+     - test: ``unit/frag/test_frag.py::test_frag`` (drops_and_events: exact duplicate,
+       partial overlap, tiny first fragments, oversize datagram, second last fragment and a
+       malformed length, each with its event or counter and the rest of the datagram kept)
    * - F33
      - cro_age: idle, half-open and close timeouts checked on access
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: expiry_classes);

@@ -1,0 +1,364 @@
+Fragment reassembly
+===================
+
+cro_frag collects the TCP fragments of both ports into datagrams of up to 9,216 bytes of IP
+payload and offers each complete datagram to the lookup pipeline as one TCP segment whose payload
+is already in DRAM. It holds up to 4,096 datagrams. Each open datagram has a 512-byte descriptor
+in the fragment region of DRAM, found through tags on chip. Fragment payload is written by offset
+into 256-byte pool blocks taken from cro_buf, and a complete datagram is handed on as a chain of
+leaf index nodes that lists its blocks in stream order, so cro_seg can drain it or link it into a
+segment array without copying it.
+
+The unit handles one fragment at a time. A fragment of an open datagram costs one descriptor read
+(two 4-beat reads, one DRAM round trip), the payload writes and an 8-beat descriptor write. A
+fragment that opens a datagram needs no read.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cro_cfg_if.unit``
+     - ``digest_key``, ``frag_timeout``, ``base_frag``, ``base_block_pool`` and
+       ``base_link_table`` are read
+   * - ``now``
+     - in, ``time_t``
+     - Current tick from the cro_age time base
+   * - ``frag[2]``
+     - ``cro_desc_if.frag``
+     - Fragment descriptors and fragment payload of port 0 and port 1. The re-read side is
+       driven idle.
+   * - ``frag_buf``
+     - ``cro_buf_if.client``
+     - Block and index-node reservations on the frag client port of cro_buf
+   * - ``frag_free``
+     - ``cro_free_if.source``
+     - Blocks returned to cro_buf
+   * - ``rd``, ``wr``
+     - ``cro_mem_rd_if.client``, ``cro_mem_wr_if.client``
+     - DRAM client ``CLIENT_FRAG``. Reads use tags 0 and 1, writes ask for no completion.
+   * - ``req``
+     - ``cro_req_if.source``
+     - Request slot ``REQUEST_FRAG`` of the lookup arbiter, ``SOURCE_FRAG``
+   * - ``req_desc``
+     - out, ``desc_t``
+     - Descriptor of the offered datagram, valid with ``req.valid``
+   * - ``event_out``
+     - ``cro_event_if.source``
+     - Event source ``EVENT_FRAG``
+   * - ``stat``
+     - ``cro_stat_if.source``, ``COUNT`` 11
+     - Counter increments, see `Events and counters`_
+   * - ``frag_used``
+     - out, 13 bits
+     - Open datagrams, ``status_t.frag_used``
+
+Top-level connection
+~~~~~~~~~~~~~~~~~~~~
+
+cro_frag is not yet instantiated in ``cro_tre``. It needs the connections below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - cro_frag port
+     - Connection in cro_tre
+   * - ``frag[p]``
+     - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p. Both instances must be
+       built with ``FRAG_PAYLOAD`` set, and the tie-offs of ``frag_bus[p].ready``,
+       ``reread_valid`` and ``reread_slot`` in cro_tre are removed.
+   * - ``frag_buf``, ``frag_free``
+     - The ``frag_buf`` and ``frag_free`` ports of cro_buf
+   * - ``rd``, ``wr``
+     - The ``CLIENT_FRAG`` read and write ports of cro_mem
+   * - ``req``, ``req_desc``
+     - Request slot ``REQUEST_FRAG`` of the lookup arbiter. The arbiter takes the packet fields
+       of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from ``req.req.detail``.
+   * - ``now``
+     - The tick count of cro_age
+   * - ``event_out``
+     - Event source ``EVENT_FRAG`` of cro_csr
+   * - ``stat``
+     - Increments 0 to 9 to ``STAT_FRAG_FRAGMENTS`` to ``STAT_FRAG_MALFORMED`` (indices 20 to
+       29), increment 10 to ``STAT_REASON_TCP_CHECKSUM``
+   * - ``frag_used``
+     - ``status_t.frag_used``
+
+Fragment hand-off
+-----------------
+
+The parser sends each TCP fragment's descriptor on the ``frag`` port (``valid``, ``ready``,
+``desc``) when it is parsed, and the fragment's bytes on the same interface's payload signals
+(``pay_valid``, ``pay_ready``, ``pay_data``, ``pay_keep``, ``pay_last``, ``pay_meta``) when the
+frame is read out of the ring. The payload is the IP packet from the first byte of its IP header
+to the end of the IP packet, packed from byte 0, so the exact addresses are read from the first
+beat. Descriptors and payloads of one port come in the same order.
+
+.. list-table:: Payload metadata of a fragment
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``offset[7:0]``
+     - Bytes of IP headers, the fixed header and every extension header up to and including the
+       fragment header
+   * - ``offset[11:8]``
+     - TCP data offset of a first fragment whose TCP header the parser could read, otherwise 0
+   * - ``length``
+     - Bytes in the stream
+   * - ``plan``
+     - Slot of the fragment, equal to ``desc.slot``
+   * - Other fields
+     - Zero
+
+The descriptor carries the identification, offset, MF flag, the L4 byte sum (``frag.l4_sum``),
+the payload length and, for a first fragment, the TCP header fields and the flow key with its
+ports. cro_frag takes a descriptor only when the first payload beat of the same port is present,
+and it holds that port's read-out until the payload has been taken. Pass-through of the fragment
+is not affected.
+
+Datagram table
+--------------
+
+A datagram is identified by its exact key: the address family, the source and destination
+addresses (128 bits each, IPv4 zero-extended) and the 32-bit identification. Every fragment that
+reaches cro_frag is TCP, so the protocol needs no field. The key (289 bits, taken from its most
+significant bit) is hashed with ``DIGEST_KEY`` into a 64-bit Toeplitz hash, with the same bit
+rule as the flow key hashes. Bits 63:48 select a row of table A and bits 47:32 a row of table B,
+each scaled to 640 rows (row = h x 640 / 2^16), and bits 23:0 are the tag signature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Store
+     - Size
+     - Contents
+   * - Tables A and B
+     - 2 x 640 x 4 ways
+     - Valid, signature, row in the other table, descriptor index and tick of the first
+       fragment (71 bits a way), in two ``cro_ram_1rw``
+   * - Stash
+     - 16 entries
+     - Valid, both rows, signature, descriptor index and tick, in flops
+   * - Free list
+     - 4,096 x 12 bits
+     - Freed descriptor indices, in a ``cro_ram_1rw``, behind a bump pointer that hands out
+       0 to 4,095 first
+
+The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
+less occupied of its two rows, table A on a tie. When both rows are full, each of the eight
+occupants is tried in turn and the first whose other row has a free way is moved there, freeing
+its way for the new tag. When all eight fail the tag goes to the stash. A datagram is refused
+(``EVENT_FRAG_TABLE_FULL``) when 4,096 are open or when the stash is full as well.
+
+A lookup reads both rows and compares the signatures of the eight ways and the stash entries. A
+hit is confirmed against the exact key in the descriptor once it has been read. If the key
+differs, the fragment belongs to a datagram whose signature collides with an open one in one of
+its rows, and it is refused as if the table were full. With 24-bit signatures this happens to
+about one new datagram in two million at full occupancy.
+
+The tag rows are cleared in the 640 cycles after reset. Descriptors taken in that time wait.
+
+Descriptor
+----------
+
+Descriptor i is 512 bytes at ``FRAG_BASE`` + 512i, written as 8 beats. Bit n of the descriptor is
+bit n mod 512 of beat n / 512. Fields are in ``frag_desc_t`` of ``cro_frag_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Beats
+     - Field
+     - Contents
+   * - 0, 1
+     - ``head``
+     - Exact key, flow key and direction of the first fragment, policy, TCP sequence and
+       acknowledgement numbers, flags, window, window-scale and timestamp options, TCP header
+       length, first-fragment and end-known flags, datagram length (end of the last fragment),
+       highest end received, units received and the ones-complement sum of the L4 bytes
+   * - 2 to 4
+     - ``coverage``
+     - 1,152 bits, bit u set when bytes 8u to 8u + 7 of the IP payload have been received
+   * - 5 to 7
+     - ``blocks``
+     - 36 entries of 32 bits (valid and block number). Entry b holds IP payload bytes 256b to
+       256b + 255.
+
+A new datagram's descriptor starts from zero in the unit and is written to DRAM only after its
+first fragment, so a reused index is never read before it has been written.
+
+Fragment handling
+-----------------
+
+The checks below are applied in order to every fragment, and the first that fails decides. A
+fragment that passes is accepted. For a new datagram the table is searched only after these
+checks pass, so a dropped fragment never opens a datagram.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Check
+     - Outcome
+     - Event and counter
+   * - Payload length 0, or MF set and a length that is not a multiple of 8
+     - Dropped, datagram kept
+     - None, ``STAT_FRAG_MALFORMED``
+   * - Offset 0 and a payload shorter than 20 bytes, or than the TCP header it announces, or a
+       TCP header the parser could not read
+     - Dropped, datagram kept
+     - ``EVENT_FRAG_TINY``, ``STAT_FRAG_TINY``
+   * - The fragment ends beyond 9,216 bytes
+     - Dropped, and an open datagram is discarded with its blocks
+     - ``EVENT_FRAG_OVERSIZE``, ``STAT_FRAG_OVERSIZE``
+   * - Any coverage unit of the fragment is already set, an exact duplicate included
+     - Dropped, datagram kept
+     - ``EVENT_FRAG_OVERLAP``, ``STAT_FRAG_OVERLAPS``
+   * - A second last fragment (MF clear while the end is known), a fragment ending beyond the
+       known end, or a last fragment ending before bytes already received
+     - Dropped, datagram kept
+     - ``EVENT_FRAG_OVERLAP``, ``STAT_FRAG_SECOND_LAST``
+   * - A new datagram finds no tag or descriptor
+     - Dropped
+     - ``EVENT_FRAG_TABLE_FULL``, ``STAT_FRAG_TABLE_FULL``
+   * - The blocks the fragment needs are refused by cro_buf
+     - Dropped, datagram kept, a new datagram is not opened
+     - ``EVENT_POOL_EMPTY`` from cro_buf once per run-out, ``STAT_FRAG_POOL_EMPTY``
+
+An accepted fragment reserves the blocks of its byte range that the datagram does not hold yet
+(at most 37, one reservation), writes its bytes into them at their IP payload offset, sets its
+coverage units, adds its L4 sum to the datagram's sum and, for offset 0, stores the TCP header
+fields. Each DRAM write covers one 64-byte beat of one block with byte strobes for the
+fragment's bytes only, so fragments sharing a beat do not disturb each other.
+
+Completion and the request
+--------------------------
+
+A datagram is complete when its end is known and its units received equal its length in units.
+Because fragment offsets are multiples of 8, the fragment sums add. The datagram passes its TCP
+checksum when the sum of the fragment sums, the address words, the protocol 6 and the datagram
+length folds to 0xFFFF. A failing datagram is discarded with its blocks and counted on
+increment 10 (``STAT_REASON_TCP_CHECKSUM`` at the top).
+
+A passing datagram with TCP payload reserves one leaf node (two above 31 blocks), writes the
+leaves to the link table and offers the request. Leaf entry j lists block j. The first entry
+starts at the end of the TCP header (``first`` is the header length), every other entry at byte
+0, and the last one ends at the datagram's end. ``span_offset`` counts from the first payload byte
+of the leaf. A datagram without TCP payload offers the request with no chain and frees its
+blocks. The descriptor and its tag are released after the request has been taken.
+
+.. list-table:: Request of a reassembled datagram
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Value
+   * - ``req.source``
+     - ``SOURCE_FRAG``
+   * - ``req.key``, ``req.dir``
+     - Flow key and direction of the first fragment
+   * - ``req.seq``
+     - Sequence number of the first fragment's TCP header
+   * - ``req.flow_id``
+     - 0
+   * - ``req.detail[20:0]``
+     - First leaf node (``frag_detail_t.leaf``)
+   * - ``req.detail[21]``
+     - The chain is valid, the datagram has TCP payload
+   * - ``req.detail[27:22]``
+     - Blocks listed in the chain, 1 to 36
+   * - ``req.detail[31:28]``
+     - Zero
+   * - ``req_desc``
+     - ``port`` of the completing fragment, ``slot`` 0, ``key``, ``dir``, ``seq``, ``ack``,
+       ``flags``, ``window``, option fields and ``policy`` of the first fragment,
+       ``payload_len`` the TCP payload bytes, ``payload_start`` 0, ``frag.is_fragment`` 1,
+       ``frag.ident``, and ``frag.l4_sum`` the L4 sum of the datagram
+
+The blocks and leaves of an offered chain belong to the receiver from the handshake on.
+
+Timeouts
+--------
+
+While no fragment is waiting, cro_frag sweeps its own table one position at a time: the 640 rows
+of table A, the 640 rows of table B and the 16 stash entries, then from the start again. A tag
+whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
+disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
+released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
+is read again until it has none. A position takes four cycles, and each expired datagram adds its
+descriptor read and its block frees, so an idle table is swept in about 5,200 cycles. The cro_age
+sweep does not visit fragments.
+
+Events and counters
+-------------------
+
+Fragment events carry flow ID 0 and direction 0, the identification in ``seq`` and the
+fragment fields in ``detail`` (offset in units in bits 12:0, length in units rounded up in bits
+23:13, MF in bit 24). The timeout event has detail 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Increment
+     - Register index
+     - Counts
+   * - 0
+     - 20, ``STAT_FRAG_FRAGMENTS``
+     - Fragments taken from either port
+   * - 1
+     - 21, ``STAT_FRAG_DATAGRAMS``
+     - Datagrams offered on the request slot
+   * - 2 to 9
+     - 22 to 29
+     - Overlaps, tiny first fragments, oversize fragments, timeouts, table-full refusals, pool
+       refusals (fragments and leaf nodes), second last fragments and malformed fragments
+   * - 10
+     - 4, ``STAT_REASON_TCP_CHECKSUM``
+     - Datagrams discarded for their checksum
+
+Reset
+-----
+
+Reset clears the state machines, the stash, the free list pointers and every valid, and the tag
+rows are cleared after it. Fragments and datagrams in flight are lost and nothing in the fragment
+region is read before it has been written again.
+
+Limits
+------
+
+* The unit handles one fragment at a time, about 150 cycles for a fragment of an open datagram
+  at a 120-cycle DRAM latency. A port whose read-out reaches a fragment waits until cro_frag
+  takes its payload.
+* The descriptor under work is held in about 2,700 flops.
+* The tags, stash and free list take about 410 kbit of on-chip storage, above the 200 kbit
+  planned for them. Nothing has been synthesized.
+
+Verification
+------------
+
+The testbench ``tb_cro_frag`` connects cro_frag to the real cro_buf. The cocotb bench
+(``dv/tests/unit/frag``) serves the three DRAM clients from one memory model with a 120-cycle
+latency and random ready, builds the fragments with scapy (``fragment`` and ``fragment6``),
+turns them into descriptors and payload streams with the parse model, and predicts every outcome
+with ``FragmentTable`` (``dv/model/cro_model/fragments.py``). Each reassembled datagram is read
+back from the memory model through its leaf chain and compared with scapy's ``defragment`` or
+``defragment6`` of the accepted fragments. ``cro_frag_chk`` and ``cro_frag_tags_chk`` are bound
+in every run. They check the request slot, reservation, free and DRAM handshakes, that a payload
+belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
+descriptor is released and matches its unit count, and that the free list never hands out a held
+index.

@@ -42,7 +42,7 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
 | Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built, unit tests; not yet connected at the top level |
 | Out-of-order buffering, segment arrays, drains (cro_seg) | not built |
-| IP fragment reassembly (cro_frag) | not built; fragments pass through with `REASON_FRAGMENT` |
+| IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built, unit tests; not yet connected at the top level, so fragments pass through with `REASON_FRAGMENT` only |
 | Aging sweep and pressure flush (cro_age, cro_age_sweep, cro_age_track) | built, unit tests; the sweep and the tracker are not yet connected in cro_tre |
 
 Until cro_seg exists, out-of-order payload is passed through with `REASON_NO_BUFFER` and in-order
@@ -99,7 +99,7 @@ an unexpected pass.
 | Issue | Reason |
 |---|---|
 | Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg is not built and cro_buf is not connected at the top level |
-| Fragments are passed through and never reassembled, and the parser does not yet store fragment payload (`test_fragment_delivery`) | cro_frag is not built |
+| Fragments are passed through and never reassembled (`test_fragment_delivery`) | cro_frag is built and unit-tested but not connected in cro_tre, and the parsers there are built without `FRAG_PAYLOAD` |
 | No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | cro_age_sweep and cro_age_track are built and unit-tested but not yet connected in cro_tre |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
