@@ -341,10 +341,11 @@ region is read before it has been written again.
 Limits
 ------
 
-* The unit handles one fragment at a time, about 150 cycles for a fragment of an open datagram
-  at a 120-cycle DRAM latency. A port whose read-out reaches a fragment waits until cro_frag
-  takes its payload.
-* The descriptor under work is held in about 2,700 flops.
+* The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
+  trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
+  is far below line rate and has not been measured. A port whose read-out reaches a fragment
+  waits until cro_frag takes its payload.
+* The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags, stash and free list take about 410 kbit of on-chip storage, above the 200 kbit
   planned for them. Nothing has been synthesized.
 
@@ -362,3 +363,41 @@ in every run. They check the request slot, reservation, free and DRAM handshakes
 belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
 descriptor is released and matches its unit count, and that the free list never hands out a held
 index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - cocotb test
+     - Checks
+     - Result
+   * - first_cycle_after_reset
+     - A fragment presented in the first cycle after reset, waiting out the tag clear
+     - pass
+   * - orders_ipv4_ipv6
+     - IPv4 and IPv6 datagrams of 60 to 3,000 bytes in order, reversed and shuffled, then 48
+       datagrams interleaved over both ports with backpressure
+     - pass
+   * - drops_and_events
+     - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, second last
+       fragment, malformed length, events, counters and returned blocks
+     - pass
+   * - timeout
+     - 20 incomplete datagrams expire by the sweep, blocks and descriptors returned
+     - pass
+   * - datagram_9216_in_8_byte_fragments
+     - A 9,216-byte datagram as a 40-byte first fragment and 1,147 fragments of 8 bytes in
+       random order over both ports
+     - pass
+   * - full_pool
+     - 256 pool blocks run out, fragments dropped with the pool's event, no block lost
+     - pass
+   * - reset_mid_traffic
+     - Reset under traffic on both ports, then new datagrams from the first cycle
+     - pass
+   * - open_4096
+     - 4,096 datagrams open at once, a 4,097th refused with ``EVENT_FRAG_TABLE_FULL``, then all
+       completed
+     - pass
+
+``test_frag`` runs the first seven and ``test_frag_open_4096`` the last, both with seed 12345.
