@@ -665,6 +665,17 @@ def header_variants(rng):
         frames.append((f"ipv6 fragment {index}", data))
     last_only = F.ipv4_fragments(bytes(rng.randbytes(60)), 3, ident=0x2468)[-1]
     frames.append(("ipv4 last fragment", last_only))
+
+    # fragment payload behind tags, long extension chains and a header the parser cannot read
+    for index, data in enumerate(F.ipv4_fragments(bytes(rng.randbytes(300)), 13, ident=0x3579,
+                                                  tags=("q", "ad"), options=[("MSS", 1400)])):
+        frames.append((f"tagged ipv4 fragment {index}", data))
+    for index, data in enumerate(F.ipv6_fragments(bytes(rng.randbytes(200)), 9, ident=0x2468ACE,
+                                                  ext=[F.IPv6ExtHdrHopByHop(), F.IPv6ExtHdrDestOpt(
+                                                      options=[F.PadN(optdata=b"\0" * 20)])])):
+        frames.append((f"ipv6 fragment behind options {index}", data))
+    frames.append(("ipv4 fragment short first", F.ipv4_fragments(
+        bytes(rng.randbytes(60)), 1, ident=0x1111)[0]))
     return frames
 
 
