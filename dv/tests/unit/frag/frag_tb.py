@@ -158,7 +158,21 @@ async def drops_and_events(dut):
     fragments.append(bench.send(bytes(odd)))
     fragments += [bench.send(frame) for frame in frames]
 
+    # a datagram whose bytes were changed in flight fails its tcp checksum and is discarded
+    frames = datagram_v6(rng, 0x308, 400, 10)
+    damaged = bytearray(frames[1])
+    damaged[-3] ^= 0x40
+    frames[1] = bytes(damaged)
+    bad = [bench.send(frame) for frame in frames]
+    fragments += bad
     await bench.drain()
+    key = bad[0].key
+    if bench.expected_done.pop(key, 0) == 1:
+        bench.done_fragments.pop(key)
+        bench.expected_stats["datagrams"] -= 1
+        bench.expected_stats["checksum"] += 1
+    else:
+        bench.error("the damaged datagram was not completed by the model")
     finish(bench, fragments)
     kinds = {event["kind"] for event in bench.events}
     assert {6 + 1, 8, 9} <= kinds
