@@ -380,7 +380,8 @@ index.
      - pass
    * - drops_and_events
      - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, second last
-       fragment, malformed length, events, counters and returned blocks
+       fragment, malformed length, a datagram failing its checksum, events, counters and
+       returned blocks
      - pass
    * - timeout
      - 20 incomplete datagrams expire by the sweep, blocks and descriptors returned
