@@ -2,64 +2,80 @@ module cro_frag_chk
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                req_valid,
-    input logic                req_ready,
-    input ctl_req_t            req,
-    input desc_t               req_desc,
-    input logic                reserve_valid,
-    input logic                reserve_ready,
-    input logic [5:0]          reserve_blocks,
-    input logic [2:0]          reserve_nodes,
-    input logic                free_valid,
-    input logic                free_ready,
-    input block_ptr_t          free_ptr,
-    input logic                wr_valid,
-    input logic                wr_ready,
-    input mem_addr_t           wr_addr,
-    input data_t               wr_data,
-    input keep_t               wr_strb,
-    input logic                rd_valid,
-    input logic                rd_ready,
-    input mem_addr_t           rd_addr,
-    input logic                commit,
-    input desc_index_t         commit_index,
-    input logic [UNITS-1:0]    commit_coverage,
-    input logic [UNIT_W-1:0]   commit_units,
-    input logic                accept,
-    input logic [UNITS-1:0]    accept_old,
-    input logic [UNITS-1:0]    accept_mask,
-    input logic                release_index,
-    input desc_index_t         release_desc,
-    input logic                pay_take,
-    input logic [7:0]          pay_plan,
-    input slot_t               desc_slot
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     req_valid,
+    input logic                     req_ready,
+    input ctl_req_t                 req,
+    input desc_t                    req_desc,
+    input logic                     reserve_valid,
+    input logic                     reserve_ready,
+    input logic        [       5:0] reserve_blocks,
+    input logic        [       2:0] reserve_nodes,
+    input logic                     free_valid,
+    input logic                     free_ready,
+    input block_ptr_t               free_ptr,
+    input logic                     wr_valid,
+    input logic                     wr_ready,
+    input mem_addr_t                wr_addr,
+    input data_t                    wr_data,
+    input keep_t                    wr_strb,
+    input logic                     rd_valid,
+    input logic                     rd_ready,
+    input mem_addr_t                rd_addr,
+    input logic                     commit,
+    input desc_index_t              commit_index,
+    input logic        [ UNITS-1:0] commit_coverage,
+    input logic        [UNIT_W-1:0] commit_units,
+    input logic                     accept,
+    input logic        [ UNITS-1:0] accept_old,
+    input logic        [ UNITS-1:0] accept_mask,
+    input logic                     release_index,
+    input desc_index_t              release_desc,
+    input logic                     pay_take,
+    input logic        [       7:0] pay_plan,
+    input slot_t                    desc_slot
 );
 
   // request slot, reservations, frees and dram requests hold until taken
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(req) && $stable(req_desc));
+      req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ) && $stable(
+      req_desc
+  ));
   a_req_source :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req.source == SOURCE_FRAG);
   a_reserve_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_valid && !reserve_ready |=> reserve_valid && $stable(reserve_blocks)
-      && $stable(reserve_nodes));
+      reserve_valid && !reserve_ready |=> reserve_valid && $stable(
+      reserve_blocks
+  ) && $stable(
+      reserve_nodes
+  ));
   a_reserve_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       reserve_valid |-> reserve_blocks <= 6'd39 && reserve_nodes <= 3'd2);
   a_free_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid && !free_ready |=> free_valid && $stable(free_ptr));
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_ptr
+  ));
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable(wr_addr) && $stable(wr_data)
-      && $stable(wr_strb));
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_strb
+  ));
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(rd_addr));
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_addr
+  ));
 
   // the payload taken belongs to the descriptor being handled
   a_pay_slot :
@@ -97,8 +113,9 @@ module cro_frag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       commit && known[commit_index] |-> (shadow[commit_index] & ~commit_coverage) == '0);
   a_coverage_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit |-> 32'(commit_units) == $countones(commit_coverage));
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> 32'(commit_units) == $countones(
+      commit_coverage
+  ));
 
 endmodule
 
@@ -127,7 +144,7 @@ bind cro_frag cro_frag_chk u_cro_frag_chk (
     .commit         (state == S_DESC_WRITE && beat == '0 && wr.req_ready),
     .commit_index   (dindex),
     .commit_coverage(d.coverage),
-    .commit_units   (d.head.units),
+    .commit_units   (d.head.unit_count),
     .accept         (state == S_UPDATE),
     .accept_old     (d.coverage),
     .accept_mask    (mask),

@@ -2,18 +2,18 @@ module cro_frag_tags_chk
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  cmd_valid,
-    input logic                  cmd_ready,
-    input tag_op_e               cmd_op,
-    input desc_index_t           cmd_desc,
-    input logic                  rsp_valid,
-    input logic                  rsp_found,
-    input desc_index_t           rsp_desc,
-    input logic [DESC_INDEX_W:0] open_count,
-    input logic [DESC_INDEX_W:0] bump,
-    input logic [DESC_INDEX_W:0] stack_count
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         cmd_valid,
+    input logic                         cmd_ready,
+    input tag_op_e                      cmd_op,
+    input desc_index_t                  cmd_desc,
+    input logic                         rsp_valid,
+    input logic                         rsp_found,
+    input desc_index_t                  rsp_desc,
+    input logic        [DESC_INDEX_W:0] open_count,
+    input logic        [DESC_INDEX_W:0] bump,
+    input logic        [DESC_INDEX_W:0] stack_count
 );
 
   tag_op_e op;
@@ -58,8 +58,7 @@ module cro_frag_tags_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_ready && cmd_op == TAG_REMOVE |-> held[cmd_desc]);
   a_open_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !waiting |-> open_count == held_count);
+  assert property (@(posedge clk) disable iff (!rst_n) !waiting |-> open_count == held_count);
   a_list_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
       bump <= (DESC_INDEX_W + 1)'(DESCRIPTORS) && stack_count <= bump);

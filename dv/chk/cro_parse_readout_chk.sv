@@ -45,8 +45,7 @@ module cro_parse_readout_chk (
   a_pop_pushes_pt :
   assert property (@(posedge clk) disable iff (!rst_n) beat_pop == pt_push);
   a_flush_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({cut_push, store_push, frag_push}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({cut_push, store_push, frag_push}));
   a_flush_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_pending && beat_pop |-> cut_push || store_push || frag_push);

@@ -2,20 +2,20 @@ module cro_frag
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           cro_cfg_if.unit                cfg,
-    input  time_t                         now,
-           cro_desc_if.frag               frag     [PORTS],
-           cro_buf_if.client              frag_buf,
-           cro_free_if.source             frag_free,
-           cro_mem_rd_if.client           rd,
-           cro_mem_wr_if.client           wr,
-           cro_req_if.source              req,
-    output desc_t                         req_desc,
-           cro_event_if.source            event_out,
-           cro_stat_if.source             stat,
-    output logic        [DESC_INDEX_W:0]  frag_used
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           cro_cfg_if.unit                       cfg,
+    input  time_t                                now,
+           cro_desc_if.frag                      frag     [PORTS],
+           cro_buf_if.client                     frag_buf,
+           cro_free_if.source                    frag_free,
+           cro_mem_rd_if.client                  rd,
+           cro_mem_wr_if.client                  wr,
+           cro_req_if.source                     req,
+    output desc_t                                req_desc,
+           cro_event_if.source                   event_out,
+           cro_stat_if.source                    stat,
+    output logic                [DESC_INDEX_W:0] frag_used
 );
 
   if ($bits(frag_desc_t) != DESC_BYTES * 8) begin : g_desc_size
@@ -59,11 +59,11 @@ module cro_frag
   frag_state_e state;
 
   // port inputs
-  logic  [PORTS-1:0] in_valid;
+  logic [PORTS-1:0] in_valid;
   desc_t [PORTS-1:0] in_desc;
-  logic  [PORTS-1:0] in_pay_valid;
+  logic [PORTS-1:0] in_pay_valid;
   data_t [PORTS-1:0] in_pay_data;
-  logic  [PORTS-1:0] in_pay_last;
+  logic [PORTS-1:0] in_pay_last;
   pay_meta_t [PORTS-1:0] in_pay_meta;
   logic take_desc;
   logic chosen;
@@ -158,7 +158,7 @@ module cro_frag
 
   always_ff @(posedge clk) begin
     logic [255:0] words;
-    logic [20:0] joined;
+    logic [ 20:0] joined;
     words = {key.src, key.dst};
     for (int q = 0; q < 8; q++) begin
       addr_quarter[q] <= 18'(words[64*(q/2)+32*(q%2)+:16]) + 18'(words[64*(q/2)+32*(q%2)+16+:16]);
@@ -278,14 +278,14 @@ module cro_frag
   logic [15:0] check_sum;
 
   always_comb begin
-    units_after = d.head.units + length_units;
+    units_after = d.head.unit_count + length_units;
     total_after = fd.frag.more ? d.head.total : frame_len_t'(end_bytes);
     end_after = d.head.end_known || !fd.frag.more;
     complete = end_after && units_after == UNIT_W'((15'(total_after) + 15'd7) >> 3);
     block_count = 6'((15'(d.head.total) + 15'd255) >> 8);
     leaf_count = block_count > LEAF_FULL ? 2'd2 : 2'd1;
     stream_bytes = d.head.total - frame_len_t'(d.head.hdr_len);
-    check_sum = add16(add16(d.head.sum, addr_sum), add16(16'd6, 16'(d.head.total)));
+    check_sum = add16(add16(d.head.l4_sum, addr_sum), add16(16'd6, 16'(d.head.total)));
   end
 
   // payload placement
@@ -326,75 +326,40 @@ module cro_frag
   logic [1:0][2:0] returned;
   logic [5:0] k;
 
-  function automatic logic [NODE_WORD_W-1:0] leaf_word(frag_block_t [FRAG_BLOCKS-1:0] table_in,
-                                                       frame_len_t total, logic [7:0] hdr_len,
-                                                       logic leaf, logic [4:0] word,
-                                                       node_ptr_t next, logic [5:0] blocks);
-    leaf_header_t header;
-    leaf_entry_t entry;
-    logic [5:0] j;
-    logic [5:0] count;
-    logic [15:0] stop;
-    count = leaf ? blocks - LEAF_FULL : (blocks > LEAF_FULL ? LEAF_FULL
-        : blocks);
-    if (word == '0) begin
-      header = '0;
-      header.count = LEAF_ENTRY_W'(count);
-      header.next = next;
-      header.next_valid = !leaf && blocks > LEAF_FULL;
-      return header;
-    end
-    j = 6'(word) - 6'd1 + (leaf ? LEAF_FULL : 6'd0);
-    entry = '0;
-    if (6'(word) <= count) begin
-      stop = 16'({j, 8'b0}) + 16'd256;
-      if (stop > 16'(total)) begin
-        stop = 16'(total);
-      end
-      entry.block = table_in[j].ptr;
-      entry.first = j == '0 ? hdr_len : '0;
-      entry.bytes = 9'(stop - 16'({j, 8'b0}) - 16'(entry.first));
-      if (leaf) begin
-        entry.span_offset = LEAF_SPAN_W'({j - LEAF_FULL, 8'b0});
-      end else if (j != '0) begin
-        entry.span_offset = LEAF_SPAN_W'(16'({j, 8'b0}) - 16'(hdr_len));
-      end
-    end
-    return entry;
-  endfunction
-
   data_t leaf_beat;
 
-  always_comb begin
-    for (int w = 0; w < 8; w++) begin
-      leaf_beat[NODE_WORD_W*w+:NODE_WORD_W] = leaf_word(d.blocks, d.head.total, d.head.hdr_len,
-                                                        beat[2], {beat[1:0], 3'(unsigned'(w))}, nodes[1],
-                                                        block_count);
-    end
-  end
+  cro_frag_leaf u_leaf (
+      .blocks     (d.blocks),
+      .total      (d.head.total),
+      .hdr_len    (d.head.hdr_len),
+      .block_count(block_count),
+      .beat       (beat),
+      .next       (nodes[1]),
+      .leaf_beat  (leaf_beat)
+  );
 
   // dram requests
   always_comb begin
     rd.req_valid = state == S_READ;
-    rd.req_addr = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
+    rd.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
     rd.req_beats = 2'd3;
-    rd.req_tag = mem_tag_t'(issued[0]);
+    rd.req_tag   = mem_tag_t'(issued[0]);
 
-    wr.req_ack = 1'b0;
-    wr.req_tag = '0;
+    wr.req_ack   = 1'b0;
+    wr.req_tag   = '0;
     wr.req_valid = 1'b0;
-    wr.req_addr = write_addr;
-    wr.req_data = write_data;
-    wr.req_strb = write_strb;
-    write_ready = 1'b0;
+    wr.req_addr  = write_addr;
+    wr.req_data  = write_data;
+    wr.req_strb  = write_strb;
+    write_ready  = 1'b0;
     if (state == S_WRITE) begin
       wr.req_valid = write_valid;
       write_ready  = wr.req_ready;
     end else if (state == S_DESC_WRITE) begin
       wr.req_valid = 1'b1;
-      wr.req_addr = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, beat, 6'b0};
-      wr.req_data = d_bits[{beat, 9'b0}+:DATA_W];
-      wr.req_strb = '1;
+      wr.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, beat, 6'b0};
+      wr.req_data  = d_bits[{beat, 9'b0}+:DATA_W];
+      wr.req_strb  = '1;
     end else if (state == S_LEAF_WRITE) begin
       wr.req_valid = 1'b1;
       wr.req_addr = cfg.cfg.base_link_table + {11'b0, nodes[beat[2]], 8'b0}
@@ -420,8 +385,7 @@ module cro_frag
     frag_buf.node_pop = state == S_NODE_POP;
     frag_buf.array_pop = 1'b0;
 
-    frag_free.valid = state == S_RELEASE && k < BLOCKS_END
-        && d.blocks[k].valid;
+    frag_free.valid = state == S_RELEASE && k < BLOCKS_END && d.blocks[k].valid;
     frag_free.kind = FREE_BLOCK;
     frag_free.ptr = d.blocks[k].ptr;
   end
@@ -467,7 +431,7 @@ module cro_frag
     req_desc.policy = d.head.policy;
     req_desc.frag.is_fragment = 1'b1;
     req_desc.frag.ident = d.head.key.ident;
-    req_desc.frag.l4_sum = d.head.sum;
+    req_desc.frag.l4_sum = d.head.l4_sum;
   end
 
   // events and counters
@@ -511,45 +475,45 @@ module cro_frag
     stat_next[FRAG_STAT_RECEIVED] = take_desc;
 
     if (state == S_VERIFY) begin
-        if (!sweeping && d.head.key != key) begin
-          event_next = 1'b1;
-          event_kind = EVENT_FRAG_TABLE_FULL;
-          stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-        end
+      if (!sweeping && d.head.key != key) begin
+        event_next = 1'b1;
+        event_kind = EVENT_FRAG_TABLE_FULL;
+        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
+      end
     end else if (state == S_READ_WAIT) begin
-        if (sweeping && returned[0] == 3'd4 && returned[1] == 3'd4) begin
-          event_next = 1'b1;
-          event_kind = EVENT_FRAG_TIMEOUT;
-          event_seq = d.head.key.ident;
-          event_detail = '0;
-          stat_next[FRAG_STAT_TIMEOUT] = 1'b1;
-        end
+      if (sweeping && returned[0] == 3'd4 && returned[1] == 3'd4) begin
+        event_next = 1'b1;
+        event_kind = EVENT_FRAG_TIMEOUT;
+        event_seq = d.head.key.ident;
+        event_detail = '0;
+        stat_next[FRAG_STAT_TIMEOUT] = 1'b1;
+      end
     end else if (state == S_JUDGE) begin
-        if (malformed) begin
-          stat_next[FRAG_STAT_MALFORMED] = 1'b1;
-        end else if (tiny) begin
-          event_next = 1'b1;
-          event_kind = EVENT_FRAG_TINY;
-          stat_next[FRAG_STAT_TINY] = 1'b1;
-        end else if (oversize) begin
-          event_next = 1'b1;
-          event_kind = EVENT_FRAG_OVERSIZE;
-          stat_next[FRAG_STAT_OVERSIZE] = 1'b1;
-        end else if (overlap) begin
-          event_next = 1'b1;
-          stat_next[FRAG_STAT_OVERLAP] = 1'b1;
-        end else if (bad_end) begin
-          event_next = 1'b1;
-          stat_next[FRAG_STAT_SECOND_LAST] = 1'b1;
-        end
+      if (malformed) begin
+        stat_next[FRAG_STAT_MALFORMED] = 1'b1;
+      end else if (tiny) begin
+        event_next = 1'b1;
+        event_kind = EVENT_FRAG_TINY;
+        stat_next[FRAG_STAT_TINY] = 1'b1;
+      end else if (oversize) begin
+        event_next = 1'b1;
+        event_kind = EVENT_FRAG_OVERSIZE;
+        stat_next[FRAG_STAT_OVERSIZE] = 1'b1;
+      end else if (overlap) begin
+        event_next = 1'b1;
+        stat_next[FRAG_STAT_OVERLAP] = 1'b1;
+      end else if (bad_end) begin
+        event_next = 1'b1;
+        stat_next[FRAG_STAT_SECOND_LAST] = 1'b1;
+      end
     end else if (state == S_INSERT) begin
-        if (tag_rsp_valid && !tag_rsp_found) begin
-          event_next = 1'b1;
-          event_kind = EVENT_FRAG_TABLE_FULL;
-          stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-        end
+      if (tag_rsp_valid && !tag_rsp_found) begin
+        event_next = 1'b1;
+        event_kind = EVENT_FRAG_TABLE_FULL;
+        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
+      end
     end else if (state == S_GRANT || state == S_NODE_GRANT) begin
-        stat_next[FRAG_STAT_POOL_EMPTY] = frag_buf.grant_valid && frag_buf.grant != RESERVE_OK;
+      stat_next[FRAG_STAT_POOL_EMPTY] = frag_buf.grant_valid && frag_buf.grant != RESERVE_OK;
     end else if (state == S_SUM) begin
       stat_next[FRAG_STAT_CHECKSUM] = check_sum != 16'hFFFF;
     end else if (state == S_OFFER) begin
@@ -571,7 +535,7 @@ module cro_frag
       returned <= '0;
     end else begin
       write_start <= 1'b0;
-      hash_start <= take_desc;
+      hash_start  <= take_desc;
       if (tag_cmd_valid) begin
         tag_sent <= 1'b1;
       end
@@ -632,7 +596,7 @@ module cro_frag
             write_start <= 1'b1;
           end
         end
-        S_MASK: state <= S_JUDGE;
+        S_MASK:  state <= S_JUDGE;
         S_JUDGE: begin
           if (malformed || tiny || overlap || bad_end || (oversize && is_new)) begin
             write_start <= 1'b1;
@@ -778,8 +742,7 @@ module cro_frag
     if (take_desc) begin
       fd <= in_desc[chosen];
       fmeta <= in_pay_meta[chosen];
-      key <= key_of(in_desc[chosen].key.is_ipv6, in_desc[chosen].frag.ident,
-                    in_pay_data[chosen]);
+      key <= key_of(in_desc[chosen].key.is_ipv6, in_desc[chosen].frag.ident, in_pay_data[chosen]);
     end
     if (hash_valid) begin
       hash_held <= hash;
@@ -809,7 +772,7 @@ module cro_frag
     end
     if (state == S_POP && k <= last_block && !d.blocks[k].valid) begin
       d.blocks[k].valid <= 1'b1;
-      d.blocks[k].ptr <= frag_buf.block_ptr;
+      d.blocks[k].ptr   <= frag_buf.block_ptr;
       d.blocks[k].spare <= '0;
     end
     if (state == S_RELEASE && k < BLOCKS_END && frag_free.ready) begin
@@ -817,8 +780,8 @@ module cro_frag
     end
     if (state == S_UPDATE) begin
       d.coverage <= d.coverage | mask;
-      d.head.sum <= add16(d.head.sum, fd.frag.l4_sum);
-      d.head.units <= units_after;
+      d.head.l4_sum <= add16(d.head.l4_sum, fd.frag.l4_sum);
+      d.head.unit_count <= units_after;
       d.head.total <= total_after;
       d.head.end_known <= end_after;
       if (end_bytes > 17'(d.head.max_end)) begin

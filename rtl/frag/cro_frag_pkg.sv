@@ -16,7 +16,7 @@ package cro_frag_pkg;
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
   typedef logic [TAG_SIG_W-1:0] tag_sig_t;
 
-  // one way of a tag row; alt is the row the entry would take in the other table
+  // one way of a tag row, alt being the row the entry would take in the other table
   typedef struct packed {
     logic        valid;
     tag_sig_t    sig;
@@ -89,35 +89,35 @@ package cro_frag_pkg;
 
   // beats 0 and 1 of a descriptor
   typedef struct packed {
-    logic [380:0]        spare;
-    logic [15:0]         sum;
-    logic [UNIT_W-1:0]   units;
-    frame_len_t          max_end;
-    frame_len_t          total;
-    logic                end_known;
-    logic                first_seen;
-    logic [7:0]          hdr_len;
-    ts_t                 ts_value;
-    logic                ts_present;
-    logic [3:0]          wscale;
-    logic                wscale_present;
-    logic [15:0]         window;
-    tcp_flags_t          flags;
-    seq_t                ack;
-    seq_t                seq;
-    policy_e             policy;
-    logic                dir;
-    flow_key_t           flow_key;
-    frag_key_t           key;
+    logic [380:0]      spare;
+    logic [15:0]       l4_sum;
+    logic [UNIT_W-1:0] unit_count;
+    frame_len_t        max_end;
+    frame_len_t        total;
+    logic              end_known;
+    logic              first_seen;
+    logic [7:0]        hdr_len;
+    ts_t               ts_value;
+    logic              ts_present;
+    logic [3:0]        wscale;
+    logic              wscale_present;
+    logic [15:0]       window;
+    tcp_flags_t        flags;
+    seq_t              ack;
+    seq_t              seq;
+    policy_e           policy;
+    logic              dir;
+    flow_key_t         flow_key;
+    frag_key_t         key;
   } frag_head_t;
 
   // 512-byte descriptor at FRAG_BASE + 512i, beat b in bits 512b+511 to 512b
   typedef struct packed {
-    logic [383:0]                       block_spare;
-    frag_block_t [FRAG_BLOCKS-1:0]      blocks;
-    logic [383:0]                       coverage_spare;
-    logic [UNITS-1:0]                   coverage;
-    frag_head_t                         head;
+    logic [383:0]                  block_spare;
+    frag_block_t [FRAG_BLOCKS-1:0] blocks;
+    logic [383:0]                  coverage_spare;
+    logic [UNITS-1:0]              coverage;
+    frag_head_t                    head;
   } frag_desc_t;
 
   // statistics increments
@@ -136,10 +136,10 @@ package cro_frag_pkg;
 
   // request detail of a reassembled datagram
   typedef struct packed {
-    logic [3:0]  spare;
-    logic [5:0]  blocks;
-    logic        chain_valid;
-    node_ptr_t   leaf;
+    logic [3:0] spare;
+    logic [5:0] blocks;
+    logic       chain_valid;
+    node_ptr_t  leaf;
   } frag_detail_t;
 
 endpackage

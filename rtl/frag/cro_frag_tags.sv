@@ -2,21 +2,21 @@ module cro_frag_tags
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  cmd_valid,
-    output logic                  cmd_ready,
-    input  tag_op_e               cmd_op,
-    input  tag_hash_t             cmd_hash,
-    input  tag_loc_t              cmd_loc,
-    input  desc_index_t           cmd_desc,
-    input  time_t                 now,
-    input  time_t                 timeout,
-    output logic                  rsp_valid,
-    output logic                  rsp_found,
-    output desc_index_t           rsp_desc,
-    output tag_loc_t              rsp_loc,
-    output logic [DESC_INDEX_W:0] open_count
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         cmd_valid,
+    output logic                         cmd_ready,
+    input  tag_op_e                      cmd_op,
+    input  tag_hash_t                    cmd_hash,
+    input  tag_loc_t                     cmd_loc,
+    input  desc_index_t                  cmd_desc,
+    input  time_t                        now,
+    input  time_t                        timeout,
+    output logic                         rsp_valid,
+    output logic                         rsp_found,
+    output desc_index_t                  rsp_desc,
+    output tag_loc_t                     rsp_loc,
+    output logic        [DESC_INDEX_W:0] open_count
 );
 
   localparam int SWEEP_POSITIONS = 2 * TAG_ROWS + FRAG_STASH;
@@ -216,7 +216,7 @@ module cro_frag_tags
       end
     end
     victim_in_b = victim >= VICTIM_B;
-    victim_now = victim_in_b ? row_b[victim[1:0]] : row_a[victim[1:0]];
+    victim_now  = victim_in_b ? row_b[victim[1:0]] : row_a[victim[1:0]];
     victim_home = victim_in_b ? hash.row_b : hash.row_a;
   end
 
@@ -319,7 +319,10 @@ module cro_frag_tags
           ram_b_we = 1'b1;
           ram_b_addr = victim_now.alt;
           ram_b_wdata = ram_b_rdata;
-          ram_b_wdata[free_way(ram_b_rdata)] = '{
+          ram_b_wdata[free_way(
+            ram_b_rdata
+          )] =
+          '{
               valid: 1'b1,
               sig: victim_now.sig,
               alt: victim_home,
@@ -332,7 +335,10 @@ module cro_frag_tags
           ram_a_we = 1'b1;
           ram_a_addr = victim_now.alt;
           ram_a_wdata = ram_a_rdata;
-          ram_a_wdata[free_way(ram_a_rdata)] = '{
+          ram_a_wdata[free_way(
+            ram_a_rdata
+          )] =
+          '{
               valid: 1'b1,
               sig: victim_now.sig,
               alt: victim_home,
@@ -342,9 +348,11 @@ module cro_frag_tags
         end
 
         // no room anywhere: the index goes back on the stack
-        if (victim == VICTIM_LAST && !stash_room
-            && (victim_in_b ? used(ram_a_rdata) == WAYS
-                : used(ram_b_rdata) == WAYS)) begin
+        if (victim == VICTIM_LAST && !stash_room && (victim_in_b ? used(
+                ram_a_rdata
+            ) == WAYS : used(
+                ram_b_rdata
+            ) == WAYS)) begin
           stack_req = 1'b1;
           stack_we = 1'b1;
           stack_addr = desc_index_t'(stack_count);
@@ -442,7 +450,7 @@ module cro_frag_tags
               TAG_LOOKUP: state <= T_LOOKUP;
               TAG_INSERT: begin
                 if (bump != LIST_SIZE) begin
-                  bump <= bump + 1'b1;
+                  bump  <= bump + 1'b1;
                   state <= T_ALLOC;
                 end else if (stack_count != '0) begin
                   stack_count <= stack_count - 1'b1;
@@ -465,8 +473,9 @@ module cro_frag_tags
                   state <= T_SWEEP;
                 end else begin
                   rsp_valid <= 1'b1;
-                  if (!(stash[sweep_stash].valid
-                        && expired(stash[sweep_stash].first_seen, now, timeout))) begin
+                  if (!(stash[sweep_stash].valid && expired(
+                          stash[sweep_stash].first_seen, now, timeout
+                      ))) begin
                     sweep_pos <= sweep_pos == SWEEP_LAST ? '0 : sweep_pos + 1'b1;
                   end
                 end
@@ -493,8 +502,7 @@ module cro_frag_tags
         end
         T_DISP_READ: state <= T_DISP_CHECK;
         T_DISP_CHECK: begin
-          if (victim_in_b ? used(ram_a_rdata) < WAYS : used(ram_b_rdata) < WAYS)
-          begin
+          if (victim_in_b ? used(ram_a_rdata) < WAYS : used(ram_b_rdata) < WAYS) begin
             state <= T_DISP_WRITE;
           end else if (victim == VICTIM_LAST) begin
             if (stash_room) begin
@@ -560,8 +568,9 @@ module cro_frag_tags
         rsp_desc  <= cmd_desc;
         rsp_loc   <= cmd_loc;
         if (cmd_op == TAG_SWEEP) begin
-          rsp_found <= stash[sweep_stash].valid
-              && expired(stash[sweep_stash].first_seen, now, timeout);
+          rsp_found <= stash[sweep_stash].valid && expired(
+              stash[sweep_stash].first_seen, now, timeout
+          );
           rsp_desc <= stash[sweep_stash].desc;
           rsp_loc <= '0;
           rsp_loc.in_stash <= 1'b1;
@@ -575,8 +584,8 @@ module cro_frag_tags
       end
       T_PLACE: begin
         rsp_found <= 1'b1;
-        rsp_desc <= new_desc;
-        rsp_loc <= '0;
+        rsp_desc  <= new_desc;
+        rsp_loc   <= '0;
         if (used_a < WAYS && (used_a <= used_b || used_b == WAYS)) begin
           rsp_loc.row <= hash.row_a;
           rsp_loc.way <= free_way(row_a);

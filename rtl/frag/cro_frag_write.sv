@@ -2,25 +2,25 @@ module cro_frag_write
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            start,
-    input  logic                            discard,
-    input  logic        [             15:0] first_byte,
-    input  logic        [             16:0] end_byte,
-    input  logic        [              7:0] header_bytes,
-    input  frag_block_t [FRAG_BLOCKS-1:0]   blocks,
-    input  mem_addr_t                       base_block_pool,
-    input  logic                            pay_valid,
-    output logic                            pay_ready,
-    input  data_t                           pay_data,
-    input  logic                            pay_last,
-    output logic                            wr_valid,
-    input  logic                            wr_ready,
-    output mem_addr_t                       wr_addr,
-    output data_t                           wr_data,
-    output keep_t                           wr_strb,
-    output logic                            done
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          start,
+    input  logic                          discard,
+    input  logic        [           15:0] first_byte,
+    input  logic        [           16:0] end_byte,
+    input  logic        [            7:0] header_bytes,
+    input  frag_block_t [FRAG_BLOCKS-1:0] blocks,
+    input  mem_addr_t                     base_block_pool,
+    input  logic                          pay_valid,
+    output logic                          pay_ready,
+    input  data_t                         pay_data,
+    input  logic                          pay_last,
+    output logic                          wr_valid,
+    input  logic                          wr_ready,
+    output mem_addr_t                     wr_addr,
+    output data_t                         wr_data,
+    output keep_t                         wr_strb,
+    output logic                          done
 );
 
   logic busy;
@@ -70,7 +70,7 @@ module cro_frag_write
     joined = {tail ? data_t'('0) : pay_data, previous};
     wr_data = DATA_W'(joined >> {shift, 3'b000});
     beat_number = first_out + out_index;
-    block = blocks[FRAG_BLOCK_W'(beat_number >> 2)].ptr;
+    block = blocks[FRAG_BLOCK_W'(beat_number>>2)].ptr;
     wr_addr = base_block_pool + {9'b0, block, 8'b0} + {32'b0, beat_number[1:0], 6'b0};
     low = out_index == '0 ? first_low : '0;
     high = out_index == out_count - 8'd1 ? last_high : 6'd63;

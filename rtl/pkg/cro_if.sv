@@ -134,16 +134,16 @@ endinterface
 interface cro_desc_if;
   import cro_pkg::*;
 
-  logic  valid;
-  logic  ready;
-  desc_t desc;
+  logic      valid;
+  logic      ready;
+  desc_t     desc;
 
   // re-read of a slot's descriptor, answered after a fixed latency
-  logic  reread_valid;
-  logic  reread_ready;
-  slot_t reread_slot;
-  logic  reread_rsp_valid;
-  desc_t reread_rsp_desc;
+  logic      reread_valid;
+  logic      reread_ready;
+  slot_t     reread_slot;
+  logic      reread_rsp_valid;
+  desc_t     reread_rsp_desc;
 
   // fragment payload from read-out, only on the frag port
   // slang lint_off unused-but-set-variable

@@ -415,14 +415,18 @@ class FragBench:
         return any(port.busy() for port in self.ports) or \
             not all(dram.idle() for dram in self.drams)
 
-    async def drain(self, limit=400000, quiet=400):
-        waited = 0
+    # cycle watchdog: the unit must take a fragment or offer a datagram every `limit` cycles
+    async def drain(self, limit=20000, quiet=400):
+        mark = (self.taken, len(self.completed))
+        idle = 0
         while self.busy():
             await self.step()
-            waited += 1
-            if waited > limit:
-                self.error(f"fragments not taken after {limit} cycles")
-                return
+            progress = (self.taken, len(self.completed))
+            idle = 0 if progress != mark else idle + 1
+            mark = progress
+            if idle > limit:
+                self.check()
+                raise AssertionError(f"cycle {self.cycle}: no fragment taken for {limit} cycles")
         await self.step(quiet)
 
     def reference(self, fragments):

@@ -196,6 +196,9 @@ async def timeout(dut):
         await bench.step(100)
         if int(dut.frag_used.value) == 0:
             break
+
+    # a further sweep of every row and stash entry finds nothing more to expire
+    await bench.step(7000)
     gone = set(bench.table.expire(bench.now, 3))
     idents = {fragment.key: fragment.ident for fragment in fragments}
     if gone != set(idents):
