@@ -402,3 +402,8 @@ index.
      - pass
 
 ``test_frag`` runs the first seven and ``test_frag_open_4096`` the last, both with seed 12345.
+
+The mutants of cro_frag are m027, m028 and m029 in ``dv/mutants/mutants.tsv``, drawn with
+``make mutants-draw UNIT=frag COUNT=3`` against ``unit/frag/test_frag.py::test_frag``. All three
+are killed by that test (``dv/mutants/run.py --only m027 m028 m029``). They are not enabled in CI.
+No formal proof, coverage run or synthesis of cro_frag has been made.
