@@ -396,12 +396,19 @@ index.
    * - reset_mid_traffic
      - Reset under traffic on both ports, then new datagrams from the first cycle
      - pass
+   * - stash_and_full_rows
+     - 26 IPv4 datagrams whose keys share both rows (built from the kernel of the hash), 8 in the
+       rows and 16 in the stash, the last two refused with ``EVENT_FRAG_TABLE_FULL``, the 24
+       then completed
+     - pass
    * - open_4096
      - 4,096 datagrams open at once, a 4,097th refused with ``EVENT_FRAG_TABLE_FULL``, then all
        completed
      - pass
 
-``test_frag`` runs the first seven and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs the first eight and ``test_frag_open_4096`` the last, both with seed 12345.
+The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
+reached only by the random keys of open_4096, and no test counts how often it happens.
 
 The mutants of cro_frag are m027, m028 and m029 in ``dv/mutants/mutants.tsv``, drawn with
 ``make mutants-draw UNIT=frag COUNT=3`` against ``unit/frag/test_frag.py::test_frag``. All three

@@ -176,7 +176,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``tb_cro_frag``
      - ``unit/frag/test_frag.py::test_frag``, ``::test_frag_open_4096``
      - first_cycle_after_reset, orders_ipv4_ipv6, drops_and_events, timeout,
-       datagram_9216_in_8_byte_fragments, full_pool, reset_mid_traffic, open_4096
+       datagram_9216_in_8_byte_fragments, full_pool, reset_mid_traffic, stash_and_full_rows,
+       open_4096
    * - cro_emit
      - ``tb_cro_emit``
      - ``unit/emit/test_emit.py::test_emit``

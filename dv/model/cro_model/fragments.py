@@ -198,3 +198,18 @@ class FragmentTable:
             (start + len(piece) - 1) // 256 for start, piece in entry.pieces.items()} | {
             block for start, piece in entry.pieces.items()
             for block in range(start // 256, (start + len(piece) - 1) // 256 + 1)})
+
+
+def frag_key_word(key):
+    """The 289-bit datagram key of cro_frag from (is_ipv6, source, destination, identification)."""
+    import ipaddress
+    is_ipv6, source, destination, ident = key
+    return (is_ipv6 << 288) | (int(ipaddress.ip_address(source)) << 160) | \
+        (int(ipaddress.ip_address(destination)) << 32) | ident
+
+
+def frag_rows(digest_key, key):
+    """Tag rows in tables A and B and the signature of a datagram key."""
+    from .toeplitz import toeplitz
+    value = toeplitz(digest_key, 384, frag_key_word(key), 289, 64)
+    return ((value >> 48) * 5) >> 9, (((value >> 32) & 0xFFFF) * 5) >> 9, value & 0xFFFFFF

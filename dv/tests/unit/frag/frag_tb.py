@@ -298,3 +298,80 @@ async def reset_mid_traffic(dut):
     finish(bench, fragments)
     assert len(bench.completed) == 10
 
+
+
+# ipv4 keys whose hashes agree in bits 63:32, found through the kernel of the linear hash over
+# the identification and source address bits
+def colliding_keys(digest_key, source, destination, count):
+    import ipaddress
+    from cro_model.toeplitz import toeplitz
+    base = int(ipaddress.ip_address(source))
+    width = 48
+
+    def contribution(bit):
+        if bit < 16:
+            word = 1 << bit
+        else:
+            word = 1 << (160 + bit - 16)
+        return toeplitz(digest_key, 384, word, 289, 64) >> 32
+
+    rows = []
+    for bit in range(width):
+        rows.append((contribution(bit), 1 << bit))
+    basis = []
+    pivots = {}
+    for value, combo in rows:
+        for pivot, (pivot_value, pivot_combo) in pivots.items():
+            if value >> pivot & 1:
+                value ^= pivot_value
+                combo ^= pivot_combo
+        if value:
+            pivot = value.bit_length() - 1
+            for other in list(pivots):
+                other_value, other_combo = pivots[other]
+                if other_value >> pivot & 1:
+                    pivots[other] = (other_value ^ value, other_combo ^ combo)
+            pivots[pivot] = (value, combo)
+        else:
+            basis.append(combo)
+    keys = []
+    for index in range(1, count + 1):
+        combo = 0
+        for position, vector in enumerate(basis):
+            if index >> position & 1:
+                combo ^= vector
+        ident = 0x4000 ^ (combo & 0xFFFF)
+        address = base ^ (combo >> 16)
+        keys.append((str(ipaddress.ip_address(address)), ident))
+    return keys
+
+
+@cocotb.test()
+async def stash_and_full_rows(dut):
+    from cro_model.fragments import frag_rows
+    bench = FragBench(dut, "stash", latency=40)
+    await bench.start()
+    rng = bench.rng
+    keys = colliding_keys(bench.cfg["digest_key"], V4[2], V4[3], 26)
+    rows = {frag_rows(bench.cfg["digest_key"], (0, source, V4[3], ident))[:2]
+            for source, ident in keys}
+    assert len(rows) == 1, "the keys do not share their rows"
+
+    # eight ways and sixteen stash entries hold 24 of them, and the last two are refused
+    bench.table.capacity = 24
+    seconds = []
+    fragments = []
+    for source, ident in keys:
+        packet = IP(src=source, dst=V4[3], id=ident) / segment(rng, 300)
+        frames = [bytes(ETHER / piece) for piece in fragment(packet, fragsize=160)]
+        fragments.append(bench.send(frames[0]))
+        seconds.append(frames[1:])
+    await bench.drain()
+    if int(dut.frag_used.value) != 24:
+        bench.error(f"{int(dut.frag_used.value)} datagrams open, expected 24")
+    bench.table.capacity = 4096
+    for frames in seconds[:24]:
+        fragments += [bench.send(frame) for frame in frames]
+    await bench.drain()
+    finish(bench, fragments)
+    assert len(bench.completed) == 24
