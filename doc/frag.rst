@@ -346,8 +346,9 @@ Limits
   is far below line rate and has not been measured. A port whose read-out reaches a fragment
   waits until cro_frag takes its payload.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
-* The tags, stash and free list take about 410 kbit of on-chip storage, above the 200 kbit
-  planned for them. Nothing has been synthesized.
+* By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
+  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. Nothing has been
+  synthesized.
 
 Verification
 ------------
