@@ -18,19 +18,12 @@ def fragment_detail(offset_units, length, more):
     return (offset_units & 0x1FFF) | ((-(-length // UNIT) & 0x7FF) << 13) | (more << 24)
 
 
-class Datagram:
-    def __init__(self, header):
-        self.header = header
-        self.pieces = {}
-        self.total = None
-
-
 class Reassembly:
     """IP fragment reassembly as the fragment table does it, feeding the model's lookup."""
 
     def __init__(self, model):
         self.model = model
-        self.open = {}
+        self.table = FragmentTable()
 
     def add(self, port, data, result, now, outcome):
         packet = Ether(data)
@@ -40,54 +33,20 @@ class Reassembly:
             key = (1, network.src, network.dst, header.id)
             offset_units, more, ident = header.offset, header.m, header.id
             payload = bytes(header.payload)
-            proto = header.nh
         else:
             network = packet[IP]
             key = (0, network.src, network.dst, network.id, network.proto)
             offset_units, more, ident = network.frag, int(network.flags.MF), network.id
             payload = bytes(network.payload)[:network.len - 4 * network.ihl]
-            proto = network.proto
         detail = fragment_detail(offset_units, len(payload), more)
-        start = offset_units * UNIT
-        stop = start + len(payload)
+        meta = getattr(result, "frag_meta", None)
+        data_offset = (meta["offset"] >> 8) & 0xF if meta else 0
 
-        datagram = self.open.get(key)
-        if datagram is None:
-            if len(self.open) >= 4096:
-                self.model._event(outcome, L.EVENT_FRAG_TABLE_FULL, None, 0, ident, detail)
-                return
-            datagram = self.open[key] = Datagram((network, proto))
-
-        if start == 0:
-            tcp_header = 4 * (payload[12] >> 4) if len(payload) > 12 else 0
-            if len(payload) < 20 or len(payload) < tcp_header:
-                self.model._event(outcome, L.EVENT_FRAG_TINY, None, 0, ident, detail)
-                return
-        if any(start < end and begin < stop for begin, (end, _) in datagram.pieces.items()):
-            self.model._event(outcome, L.EVENT_FRAG_OVERLAP, None, 0, ident, detail)
-            return
-        if stop > MAX_DATAGRAM:
-            self.model._event(outcome, L.EVENT_FRAG_OVERSIZE, None, 0, ident, detail)
-            del self.open[key]
-            return
-        datagram.pieces[start] = (stop, payload)
-        if not more:
-            datagram.total = stop
-        if datagram.total is None:
-            return
-
-        position = 0
-        body = bytearray()
-        for begin in sorted(datagram.pieces):
-            end, piece = datagram.pieces[begin]
-            if begin != position:
-                return
-            body += piece
-            position = end
-        if position != datagram.total:
-            return
-        del self.open[key]
-        self._complete(port, key, bytes(body), now)
+        verdict, entry = self.table.add(key, offset_units, more, payload, data_offset, now)
+        if verdict in OUTCOME_EVENTS:
+            self.model._event(outcome, OUTCOME_EVENTS[verdict], None, 0, ident, detail)
+        if verdict == COMPLETE:
+            self._complete(port, key, FragmentTable.body(entry), now)
 
     def _complete(self, port, key, body, now):
         if key[0]:
