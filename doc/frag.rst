@@ -343,8 +343,10 @@ Limits
 
 * The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
   trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
-  is far below line rate and has not been measured. A port whose read-out reaches a fragment
-  waits until cro_frag takes its payload.
+  is far below line rate. In datagram_9216_in_8_byte_fragments (1,148 fragments, 40-cycle DRAM
+  latency, 80% ready) the whole test, reset included, takes 228,795 ns, about 87,900 cycles or 77
+  cycles a fragment. A port whose read-out reaches a fragment waits until cro_frag takes its
+  payload.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
   16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. Nothing has been

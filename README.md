@@ -100,7 +100,7 @@ an unexpected pass.
 |---|---|
 | Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg is not built and cro_buf is not connected at the top level |
 | Fragments are passed through and never reassembled (`test_fragment_delivery`) | cro_frag is built and unit-tested but not connected in cro_tre, and the parsers there are built without `FRAG_PAYLOAD` |
-| cro_frag handles one fragment at a time, with a DRAM round trip for each fragment of an open datagram, and a port's read-out waits at a fragment until cro_frag takes its payload | the descriptor under work is read, changed and written back whole; the fragment rate has not been measured |
+| cro_frag handles one fragment at a time, with a DRAM round trip for each fragment of an open datagram, and a port's read-out waits at a fragment until cro_frag takes its payload | the descriptor under work is read, changed and written back whole; about 77 cycles a fragment at a 40-cycle DRAM latency in `unit/frag/test_frag.py::test_frag` (datagram_9216_in_8_byte_fragments) |
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned for fragment tags and the descriptor free list | 24-bit signatures and 24-bit first-fragment ticks are kept in every tag way |
 | No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | cro_age_sweep and cro_age_track are built and unit-tested but not yet connected in cro_tre |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
