@@ -134,16 +134,31 @@ endinterface
 interface cro_desc_if;
   import cro_pkg::*;
 
-  logic  valid;
-  logic  ready;
-  desc_t desc;
+  logic      valid;
+  logic      ready;
+  desc_t     desc;
 
   // re-read of a slot's descriptor, answered after a fixed latency
-  logic  reread_valid;
-  logic  reread_ready;
-  slot_t reread_slot;
-  logic  reread_rsp_valid;
-  desc_t reread_rsp_desc;
+  logic      reread_valid;
+  logic      reread_ready;
+  slot_t     reread_slot;
+  logic      reread_rsp_valid;
+  desc_t     reread_rsp_desc;
+
+  // fragment payload from read-out, only on the frag port
+  // slang lint_off unused-but-set-variable
+  // slang lint_off unassigned-variable
+  // slang lint_off unused-variable
+  // the descriptor port and a top without cro_frag leave these idle
+  logic      pay_valid;
+  logic      pay_ready;
+  data_t     pay_data;
+  keep_t     pay_keep;
+  logic      pay_last;
+  pay_meta_t pay_meta;
+  // slang lint_on unused-variable
+  // slang lint_on unassigned-variable
+  // slang lint_on unused-but-set-variable
 
   modport parse(
       output valid,
@@ -153,7 +168,13 @@ interface cro_desc_if;
       input reread_slot,
       output reread_ready,
       output reread_rsp_valid,
-      output reread_rsp_desc
+      output reread_rsp_desc,
+      output pay_valid,
+      output pay_data,
+      output pay_keep,
+      output pay_last,
+      output pay_meta,
+      input pay_ready
   );
 
   modport pipe(
@@ -167,6 +188,23 @@ interface cro_desc_if;
       input reread_rsp_desc
   );
 
+  modport frag(
+      input valid,
+      input desc,
+      output ready,
+      output reread_valid,
+      output reread_slot,
+      input reread_ready,
+      input reread_rsp_valid,
+      input reread_rsp_desc,
+      input pay_valid,
+      input pay_data,
+      input pay_keep,
+      input pay_last,
+      input pay_meta,
+      output pay_ready
+  );
+
   modport monitor(
       input valid,
       input ready,
@@ -175,7 +213,13 @@ interface cro_desc_if;
       input reread_ready,
       input reread_slot,
       input reread_rsp_valid,
-      input reread_rsp_desc
+      input reread_rsp_desc,
+      input pay_valid,
+      input pay_ready,
+      input pay_data,
+      input pay_keep,
+      input pay_last,
+      input pay_meta
   );
 endinterface
 

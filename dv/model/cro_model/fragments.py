@@ -18,19 +18,12 @@ def fragment_detail(offset_units, length, more):
     return (offset_units & 0x1FFF) | ((-(-length // UNIT) & 0x7FF) << 13) | (more << 24)
 
 
-class Datagram:
-    def __init__(self, header):
-        self.header = header
-        self.pieces = {}
-        self.total = None
-
-
 class Reassembly:
     """IP fragment reassembly as the fragment table does it, feeding the model's lookup."""
 
     def __init__(self, model):
         self.model = model
-        self.open = {}
+        self.table = FragmentTable()
 
     def add(self, port, data, result, now, outcome):
         packet = Ether(data)
@@ -40,54 +33,20 @@ class Reassembly:
             key = (1, network.src, network.dst, header.id)
             offset_units, more, ident = header.offset, header.m, header.id
             payload = bytes(header.payload)
-            proto = header.nh
         else:
             network = packet[IP]
             key = (0, network.src, network.dst, network.id, network.proto)
             offset_units, more, ident = network.frag, int(network.flags.MF), network.id
             payload = bytes(network.payload)[:network.len - 4 * network.ihl]
-            proto = network.proto
         detail = fragment_detail(offset_units, len(payload), more)
-        start = offset_units * UNIT
-        stop = start + len(payload)
+        meta = getattr(result, "frag_meta", None)
+        data_offset = (meta["offset"] >> 8) & 0xF if meta else 0
 
-        datagram = self.open.get(key)
-        if datagram is None:
-            if len(self.open) >= 4096:
-                self.model._event(outcome, L.EVENT_FRAG_TABLE_FULL, None, 0, ident, detail)
-                return
-            datagram = self.open[key] = Datagram((network, proto))
-
-        if start == 0:
-            tcp_header = 4 * (payload[12] >> 4) if len(payload) > 12 else 0
-            if len(payload) < 20 or len(payload) < tcp_header:
-                self.model._event(outcome, L.EVENT_FRAG_TINY, None, 0, ident, detail)
-                return
-        if any(start < end and begin < stop for begin, (end, _) in datagram.pieces.items()):
-            self.model._event(outcome, L.EVENT_FRAG_OVERLAP, None, 0, ident, detail)
-            return
-        if stop > MAX_DATAGRAM:
-            self.model._event(outcome, L.EVENT_FRAG_OVERSIZE, None, 0, ident, detail)
-            del self.open[key]
-            return
-        datagram.pieces[start] = (stop, payload)
-        if not more:
-            datagram.total = stop
-        if datagram.total is None:
-            return
-
-        position = 0
-        body = bytearray()
-        for begin in sorted(datagram.pieces):
-            end, piece = datagram.pieces[begin]
-            if begin != position:
-                return
-            body += piece
-            position = end
-        if position != datagram.total:
-            return
-        del self.open[key]
-        self._complete(port, key, bytes(body), now)
+        verdict, entry = self.table.add(key, offset_units, more, payload, data_offset, now)
+        if verdict in OUTCOME_EVENTS:
+            self.model._event(outcome, OUTCOME_EVENTS[verdict], None, 0, ident, detail)
+        if verdict == COMPLETE:
+            self._complete(port, key, FragmentTable.body(entry), now)
 
     def _complete(self, port, key, body, now):
         if key[0]:
@@ -102,3 +61,114 @@ class Reassembly:
             outcome.desc = result.desc
             self.model._lookup(result, port, now, outcome, datagram=True)
         self.model.counters[f"reason{outcome.reason}"] += 1
+
+
+# fragment table outcomes, in the order cro_frag checks them
+MALFORMED = "malformed"
+TINY = "tiny"
+OVERSIZE = "oversize"
+OVERLAP = "overlap"
+SECOND_LAST = "second_last"
+TABLE_FULL = "table_full"
+ACCEPTED = "accepted"
+COMPLETE = "complete"
+
+OUTCOME_EVENTS = {
+    TINY: L.EVENT_FRAG_TINY,
+    OVERSIZE: L.EVENT_FRAG_OVERSIZE,
+    OVERLAP: L.EVENT_FRAG_OVERLAP,
+    SECOND_LAST: L.EVENT_FRAG_OVERLAP,
+    TABLE_FULL: L.EVENT_FRAG_TABLE_FULL,
+}
+
+
+class TableEntry:
+    def __init__(self, first_seen):
+        self.first_seen = first_seen
+        self.units = set()
+        self.pieces = {}
+        self.total = None
+        self.max_end = 0
+        self.header = 0
+
+
+class FragmentTable:
+    """The datagram table of cro_frag: which fragments it keeps, drops or completes."""
+
+    def __init__(self, capacity=4096, limit=MAX_DATAGRAM):
+        self.capacity = capacity
+        self.limit = limit
+        self.open = {}
+
+    def add(self, key, offset_units, more, payload, data_offset, now=0):
+        length = len(payload)
+        start = offset_units * UNIT
+        stop = start + length
+        entry = self.open.get(key)
+        if length == 0 or (more and length % UNIT):
+            return MALFORMED, None
+        if offset_units == 0 and (length < 20 or data_offset == 0 or length < 4 * data_offset):
+            return TINY, None
+        if stop > self.limit:
+            if entry is not None:
+                del self.open[key]
+            return OVERSIZE, entry
+        units = set(range(offset_units, -(-stop // UNIT)))
+        if entry is not None:
+            if entry.units & units:
+                return OVERLAP, None
+            known = entry.total is not None
+            if (not more and known) or (known and stop > entry.total) or \
+                    (not more and stop < entry.max_end):
+                return SECOND_LAST, None
+        elif len(self.open) >= self.capacity:
+            return TABLE_FULL, None
+        else:
+            entry = self.open[key] = TableEntry(now)
+        entry.units |= units
+        entry.pieces[start] = payload
+        entry.max_end = max(entry.max_end, stop)
+        if offset_units == 0:
+            entry.header = 4 * data_offset
+        if not more:
+            entry.total = stop
+        if entry.total is not None and len(entry.units) == -(-entry.total // UNIT):
+            del self.open[key]
+            return COMPLETE, entry
+        return ACCEPTED, entry
+
+    def expire(self, now, timeout):
+        gone = [key for key, entry in self.open.items()
+                if timeout and ((now - entry.first_seen) % (1 << 24)) > timeout]
+        for key in gone:
+            del self.open[key]
+        return gone
+
+    @staticmethod
+    def body(entry):
+        data = bytearray(entry.total)
+        for start, piece in entry.pieces.items():
+            data[start:start + len(piece)] = piece
+        return bytes(data)
+
+    @staticmethod
+    def blocks(entry):
+        return sorted({start // 256 for start in entry.pieces} | {
+            (start + len(piece) - 1) // 256 for start, piece in entry.pieces.items()} | {
+            block for start, piece in entry.pieces.items()
+            for block in range(start // 256, (start + len(piece) - 1) // 256 + 1)})
+
+
+def frag_key_word(key):
+    """The 289-bit datagram key of cro_frag from (is_ipv6, source, destination, identification)."""
+    import ipaddress
+    is_ipv6, source, destination, ident = key
+    return (is_ipv6 << 288) | (int(ipaddress.ip_address(source)) << 160) | \
+        (int(ipaddress.ip_address(destination)) << 32) | ident
+
+
+def frag_rows(digest_key, key):
+    """Tag rows in tables A and B and the signature of a datagram key."""
+    from .toeplitz import toeplitz
+    value = toeplitz(digest_key, 384, frag_key_word(key), 289, 64)
+    return ((value >> 48) * 5) >> 9, (((value >> 32) & 0xFFFF) * 5) >> 9, value & 0xFFFFFF
