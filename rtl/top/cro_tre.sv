@@ -525,6 +525,8 @@ module cro_tre
     assign frag_bus[p].ready        = 1'b1;
     assign frag_bus[p].reread_valid = 1'b0;
     assign frag_bus[p].reread_slot  = '0;
+    assign frag_bus[p].pay_ready    = 1'b1;
+    assign desc_bus[p].pay_ready    = 1'b0;
     assign store_bus[p].ready       = 1'b1;
   end
 
