@@ -67,8 +67,9 @@ model:
 coverage:
 	@echo "coverage: not yet available: no coverage run, it joins once every unit runs at the top level"; exit 1
 
+# proofs on cro_buf at 16 numbers per kind, outside ci
 formal:
-	@echo "formal: not yet available: no SymbiYosys proofs in dv/formal"; exit 1
+	@CRO_BUILD=$(CURDIR)/$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 pnr:
 	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
