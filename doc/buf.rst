@@ -94,7 +94,9 @@ The top level uses the defaults. A cache holds rows of sixteen entries and needs
 rows, so the smallest cache is 64 entries. The configuration of the block ownership proof uses
 4-bit numbers (16 blocks, nodes and arrays), caches of 64 entries with marks 16 and 48, and
 staging queues of 8, 4 and 2. It elaborates in Yosys (``read_slang`` with these parameters on
-``tb_cro_buf``) and is simulated by ``test_buf_small``. The proof itself has not been written.
+``tb_cro_buf``), is simulated by ``test_buf_small`` and is the configuration of ``make formal``
+(see :doc:`verification`, Formal proofs). With 16 numbers per kind no stack can spill, so the proofs
+do not reach the DRAM side of the stacks.
 
 Reservations
 ------------
@@ -265,5 +267,6 @@ Grant latency, 39 blocks, empty staging queue                          43 cycles
 
 The mutants of cro_buf are m022, m023 and m024 in ``dv/mutants/mutants.tsv``. All three are killed
 by ``test_buf`` through bound assertions (``a_pressure_rise``, ``a_held_bound`` and
-``a_push_owed``). No formal proof, coverage run or synthesis of cro_buf has been made, and cro_buf
-is not yet connected in ``cro_tre``.
+``a_push_owed``). The answer and decision properties of cro_buf are proved by ``make formal``,
+and block ownership is checked there to a depth of 13 cycles. No coverage run or synthesis of
+cro_buf has been made, and cro_buf is not yet connected in ``cro_tre``.

@@ -351,6 +351,12 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
      - a_pop_staged, a_push_owed, a_push_room, a_held_bound, a_one_push, a_alloc_taken
    * - cro_buf_free_chk
      - a_ready_closed, m_free_stable, m_free_kind, a_block_open, a_node_open, a_array_open
+   * - cro_buf_pool_chk (cro_buf)
+     - a_answer, a_decide_held, a_stacks_on_chip (only where a spill cannot happen),
+       a_answer_wait
+   * - cro_buf_own_chk (in cro_buf_pool_chk, once per kind)
+     - a_pop_unheld, a_stage_reserved, a_granted_reserved, a_free_once, a_balance,
+       a_take_exact
    * - cro_csr_chk
      - a_quiet_in_reset, a_b_stable, a_r_stable, a_aw_stable, a_w_stable, a_ar_stable,
        a_aw_one, a_w_one, a_ar_one, a_b_after_aw_w, a_r_after_ar, a_resp_known,
@@ -372,6 +378,165 @@ fail with the property named in the script, so the run also shows that the prope
 models, their sizes, their results and what they leave out are described in :doc:`model`. Each
 counterexample is kept in ``dv/tests/cases/murphi`` and mapped to a simulation test in the test
 plan. The models are not part of CI and need the rumur package.
+
+Formal proofs
+-------------
+
+cro_buf is checked with SymbiYosys on ``tb_cro_buf`` in the configuration of ``test_buf_small``:
+4-bit numbers (16 blocks, 16 index nodes and 16 segment arrays), caches of 64 entries with marks
+16 and 48, and staging queues of 8, 4 and 2 entries. ``make formal`` runs ``dv/formal/run.sh``,
+which runs the tasks of ``dv/formal/cro_buf.sby`` three at a time (``JOBS``), each under a
+600-second limit, and fails unless every task ends in PASS. A timeout, an undecided induction and
+a missing status file all fail. Logs are placed under ``$CRO_BUILD/formal``. The target is not
+part of ``make ci``.
+
+The harness ``cro_buf_proof`` (``dv/formal``) is bound into cro_buf. It reads the unit's ports,
+the decision of ``cro_buf_reserve``, the staging queues, the free skid buffers and the ports of the
+three free stacks. For each kind it keeps one flag per number for the numbers a client holds
+(popped and not yet freed) and one for the numbers between a free port and their stack, and it
+counts the numbers reserved at each decision and granted at each answer. The environment is
+constrained as follows:
+
+* reset is asserted in the first cycle only,
+* the sizes are constant and at most 16 per kind, while the quota, the watermarks and the stack
+  bases are free,
+* a request is held stable until ``reserve_ready`` and asks for no more than its staging queues
+  hold,
+* a client pops only numbers of a grant it has received,
+* a free names a number that a client holds and that no other port presents in the same cycle,
+* the DRAM returns one beat for each accepted read and sends no write responses.
+
+The properties are checked on two models. The full model contains the three ``cro_free_stack``
+instances. In the cut model their outputs are replaced by Yosys ``cutpoint``, so each stack can
+offer any number in any cycle. A result on the cut model therefore holds for every stack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 18 16
+
+   * - Property
+     - Checks
+     - Task, engine
+     - Result
+   * - a_answer
+     - Each ``grant_valid`` answers the oldest decided request of its client, with the outcome of
+       that decision
+     - ``counts``, cut model, abc pdr
+     - proved (PDR)
+   * - a_decide_held
+     - A decision is taken only for a request that was accepted and not yet answered
+     - ``decide``, cut model, smtbmc yices, with the lemma ``a_waiting``
+     - proved by 2-induction
+   * - a_take_exact
+     - A refusal leaves the free count of each kind unchanged apart from frees taken by the
+       stack, and a grant subtracts exactly the numbers requested
+     - ``counts``
+     - proved (PDR)
+   * - a_pop_unheld
+     - A popped number is below the size, is held by no client, is not on its way back to the
+       stack and is not popped by the other client in the same cycle
+     - ``stack_blocks``, ``stack_nodes``, ``stack_arrays``, full model, abc bmc3
+     - bounded, 13 cycles
+   * - a_free_once
+     - A stack takes only a number that was freed at a port and not yet taken, so no number is
+       freed twice
+     - ``stack_*``
+     - bounded, 13 cycles
+   * - a_balance, a_counts
+     - The free count plus the numbers held, on their way back and reserved equals the size
+     - ``stack_*``
+     - bounded, 13 cycles
+   * - a_stack_alloc
+     - A stack offers only numbers it holds
+     - ``stack_*``
+     - bounded, 13 cycles
+   * - a_pop_staged, a_stage_reserved, a_granted_reserved
+     - A pop always finds its number staged, the staging queue and the numbers owed to it equal
+       the numbers reserved, and no client is granted more than was reserved for it
+     - ``stack_*``
+     - bounded, 13 cycles
+   * - a_stacks_on_chip
+     - No stack makes a DRAM access
+     - ``stack_*``
+     - bounded, 13 cycles
+   * - a_answer, a_decide_held, a_take_exact
+     - As above, on the full model
+     - ``stack_*``
+     - bounded, 13 cycles
+
+The run times below were measured by one ``make formal`` run with ``JOBS=3`` on a shared 8-core
+machine, under two minutes in total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 22 24 14
+
+   * - Task
+     - Model
+     - Engine
+     - Result
+     - Time
+   * - ``counts``
+     - cut
+     - abc pdr
+     - PASS, proved
+     - 32 s
+   * - ``decide``
+     - cut
+     - smtbmc yices
+     - PASS, 2-induction
+     - 4 s
+   * - ``stack_blocks``
+     - full, blocks only
+     - abc bmc3
+     - PASS, 13 cycles
+     - 100 s
+   * - ``stack_nodes``
+     - full, nodes only
+     - abc bmc3
+     - PASS, 13 cycles
+     - 78 s
+   * - ``stack_arrays``
+     - full, arrays only
+     - abc bmc3
+     - PASS, 13 cycles
+     - 49 s
+
+Each ``stack_*`` task uses one kind, with requests and frees of the other two kinds held at zero,
+so requests that mix kinds are covered only by the ``counts`` task. The bounded tasks start from
+reset and the pool opens in the third cycle. The cover task ``reach_blocks``, which ``make formal``
+does not run, reaches an exhausted pool of 16 blocks (``c_empty``) in cycle 6, but it found no
+trace up to cycle 14 in which a freed block is handed out again (``c_reuse``) before it was
+stopped after 7 minutes. A fault planted in ``a_pop_unheld`` that rejects number 0 fails
+``stack_arrays`` in cycle 8, at the first pop. The bound of 13 cycles therefore covers grants,
+pops, frees and exhaustion, and not the reuse of a freed number.
+
+The following is not proved:
+
+* Block ownership by induction. The ``ownership_*`` tasks of ``cro_buf.sby`` state the ownership
+  properties on the cut model for 2-induction. They assume the stack contract, the staging
+  properties and ``a_take_exact``, and add lemmas that place every number in exactly one of the
+  stack, a staging queue, a client and a free skid buffer, and that tie the running counts to the
+  flags. The induction step was not decided by yices or bitwuzla within 10 minutes, and without
+  the counting lemmas it fails on unreachable states, so ``make formal`` does not run these
+  tasks.
+* Spills and refills. A spill needs three cache rows of 16 entries and a full parked row, each
+  entry holding at least one number, so with marks of 16 and 48 a spill needs 65 distinct
+  numbers. No configuration with 16 numbers can reach the DRAM side of a stack, which
+  ``a_stacks_on_chip`` checks within the bound. A configuration that spills needs 7-bit numbers
+  and over a hundred cycles before its first spill, which is beyond these tasks. The DRAM
+  model therefore counts reads and holds no data, and spills and refills are covered only by the
+  unit tests.
+* Progress. No bound on the answer latency is proved. ``a_answer_wait`` in ``cro_buf_pool_chk``
+  checks in simulation that a waiting request is answered within 2 x ``STAGE_BLOCKS`` + 8 cycles
+  while both clients pop their granted numbers at once and no stack has DRAM traffic.
+* Illegal frees. cro_buf has no check for a free of a number that is not held, so the harness
+  allows only legal frees and nothing is proved about the others.
+
+Every property above except ``a_stack_alloc`` and ``a_counts`` is also written as concurrent SVA
+in ``cro_buf_pool_chk``, ``cro_buf_own_chk`` and (``a_pop_staged``) ``cro_buf_stage_chk``, which
+are bound in every simulation of cro_buf. These two and the induction lemmas are in the harness
+only, because they would scan a flag per number in every cycle of the full-size simulation.
 
 Mutants
 -------
@@ -468,7 +633,10 @@ and then calls ``make ci``.
    * - model
      - See `Murphi models`_
      - no
-   * - coverage, formal, synth, pnr
+   * - formal
+     - See `Formal proofs`_
+     - no
+   * - coverage, synth, pnr
      - Not available. Each target prints the reason and fails.
      - no
 
@@ -479,9 +647,9 @@ The following parts of the verification flow do not exist yet:
 
 * Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
   cover points below are planned unless marked as measured.
-* Formal. There is no ``dv/formal`` folder and no SymbiYosys proof. The ownership and
-  segment-array invariants are to be proved on cro_seg and cro_buf with four segments and 8-bit
-  sequence numbers, each property also written as SVA in the bound checkers.
+* Formal proofs of cro_seg. The segment-array invariants are to be proved with four segments
+  and 8-bit sequence numbers once cro_seg is built. Block ownership in cro_buf is bounded, not
+  proved by induction (see `Formal proofs`_).
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
 * Synthesis and layout. There is no configuration in ``syn/``, so ``make synth`` and

@@ -1,5 +1,6 @@
 [tasks]
 counts cut
+decide cut
 stack_blocks stack
 stack_nodes stack
 stack_arrays stack
@@ -10,6 +11,8 @@ reach_blocks reach
 
 [options]
 counts: mode prove
+decide: mode prove
+decide: depth 2
 stack: mode bmc
 stack: depth 13
 ownership: mode prove
@@ -19,12 +22,14 @@ reach: depth 18
 
 [engines]
 counts: abc pdr
+decide: smtbmc yices
 stack: abc bmc3
 ownership: smtbmc yices
 reach: smtbmc yices
 
 [script]
 counts: read_slang -D CRO_PROOF_CUT -D CRO_PROOF_COUNTS --top tb_cro_buf --allow-toplevel-iface-ports -G BLOCK_W=4 -G NODE_W=4 -G ARRAY_W=4 -G BLOCK_CACHE=64 -G BLOCK_REFILL=16 -G BLOCK_SPILL=48 -G SMALL_CACHE=64 -G SMALL_REFILL=16 -G SMALL_SPILL=48 -G STAGE_BLOCKS=8 -G STAGE_NODES=4 -G STAGE_ARRAYS=2 cro_pkg.sv cro_if.sv cro_ram_1r1w.sv cro_fifo.sv cro_skid.sv cro_arb_rr.sv cro_free_stack.sv cro_buf_pkg.sv cro_buf_stage.sv cro_buf_reserve.sv cro_buf_free.sv cro_buf_share.sv cro_buf.sv tb_cro_buf.sv cro_buf_proof_kind.sv cro_buf_proof_dram.sv cro_buf_proof.sv
+decide: read_slang -D CRO_PROOF_CUT -D CRO_PROOF_DECIDE --top tb_cro_buf --allow-toplevel-iface-ports -G BLOCK_W=4 -G NODE_W=4 -G ARRAY_W=4 -G BLOCK_CACHE=64 -G BLOCK_REFILL=16 -G BLOCK_SPILL=48 -G SMALL_CACHE=64 -G SMALL_REFILL=16 -G SMALL_SPILL=48 -G STAGE_BLOCKS=8 -G STAGE_NODES=4 -G STAGE_ARRAYS=2 cro_pkg.sv cro_if.sv cro_ram_1r1w.sv cro_fifo.sv cro_skid.sv cro_arb_rr.sv cro_free_stack.sv cro_buf_pkg.sv cro_buf_stage.sv cro_buf_reserve.sv cro_buf_free.sv cro_buf_share.sv cro_buf.sv tb_cro_buf.sv cro_buf_proof_kind.sv cro_buf_proof_dram.sv cro_buf_proof.sv
 stack_blocks: read_slang -D CRO_PROOF_KIND=0 -D CRO_PROOF_OWNERSHIP -D CRO_PROOF_STAGING -D CRO_PROOF_COUNTS --top tb_cro_buf --allow-toplevel-iface-ports -G BLOCK_W=4 -G NODE_W=4 -G ARRAY_W=4 -G BLOCK_CACHE=64 -G BLOCK_REFILL=16 -G BLOCK_SPILL=48 -G SMALL_CACHE=64 -G SMALL_REFILL=16 -G SMALL_SPILL=48 -G STAGE_BLOCKS=8 -G STAGE_NODES=4 -G STAGE_ARRAYS=2 cro_pkg.sv cro_if.sv cro_ram_1r1w.sv cro_fifo.sv cro_skid.sv cro_arb_rr.sv cro_free_stack.sv cro_buf_pkg.sv cro_buf_stage.sv cro_buf_reserve.sv cro_buf_free.sv cro_buf_share.sv cro_buf.sv tb_cro_buf.sv cro_buf_proof_kind.sv cro_buf_proof_dram.sv cro_buf_proof.sv
 stack_nodes: read_slang -D CRO_PROOF_KIND=1 -D CRO_PROOF_OWNERSHIP -D CRO_PROOF_STAGING -D CRO_PROOF_COUNTS --top tb_cro_buf --allow-toplevel-iface-ports -G BLOCK_W=4 -G NODE_W=4 -G ARRAY_W=4 -G BLOCK_CACHE=64 -G BLOCK_REFILL=16 -G BLOCK_SPILL=48 -G SMALL_CACHE=64 -G SMALL_REFILL=16 -G SMALL_SPILL=48 -G STAGE_BLOCKS=8 -G STAGE_NODES=4 -G STAGE_ARRAYS=2 cro_pkg.sv cro_if.sv cro_ram_1r1w.sv cro_fifo.sv cro_skid.sv cro_arb_rr.sv cro_free_stack.sv cro_buf_pkg.sv cro_buf_stage.sv cro_buf_reserve.sv cro_buf_free.sv cro_buf_share.sv cro_buf.sv tb_cro_buf.sv cro_buf_proof_kind.sv cro_buf_proof_dram.sv cro_buf_proof.sv
 stack_arrays: read_slang -D CRO_PROOF_KIND=2 -D CRO_PROOF_OWNERSHIP -D CRO_PROOF_STAGING -D CRO_PROOF_COUNTS --top tb_cro_buf --allow-toplevel-iface-ports -G BLOCK_W=4 -G NODE_W=4 -G ARRAY_W=4 -G BLOCK_CACHE=64 -G BLOCK_REFILL=16 -G BLOCK_SPILL=48 -G SMALL_CACHE=64 -G SMALL_REFILL=16 -G SMALL_SPILL=48 -G STAGE_BLOCKS=8 -G STAGE_NODES=4 -G STAGE_ARRAYS=2 cro_pkg.sv cro_if.sv cro_ram_1r1w.sv cro_fifo.sv cro_skid.sv cro_arb_rr.sv cro_free_stack.sv cro_buf_pkg.sv cro_buf_stage.sv cro_buf_reserve.sv cro_buf_free.sv cro_buf_share.sv cro_buf.sv tb_cro_buf.sv cro_buf_proof_kind.sv cro_buf_proof_dram.sv cro_buf_proof.sv

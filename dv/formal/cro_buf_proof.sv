@@ -241,6 +241,17 @@ module cro_buf_proof
     // every decision is answered once, in order, with its outcome
     a_answer :
     assert property (@(posedge clk) !live || !grant_valid[c] || answer_ok[c]);
+`endif
+`ifdef CRO_PROOF_DECIDE
+    logic waiting_ok;
+
+    // lemma for induction: each accepted request is held, decided or being answered
+    assign waiting_ok = 3'(outstanding[c]) == 3'(held_valid[c]) + 3'(answer_valid[c][0]) +
+        3'(answer_valid[c][1]) + 3'(grant_valid[c]) &&
+        (!answer_valid[c][1] || answer_valid[c][0]) && !(grant_valid[c] && answer_valid[c][1]);
+
+    a_waiting :
+    assert property (@(posedge clk) !live || waiting_ok);
     a_decide_held :
     assert property (@(posedge clk) !live || !decide[c] || outstanding[c] != '0);
 `endif

@@ -4,7 +4,7 @@ cd "$(dirname "$0")"
 
 out=$(realpath -m "${CRO_BUILD:-../../build}/formal")
 jobs=${JOBS:-3}
-tasks=(counts stack_blocks stack_nodes stack_arrays)
+tasks=(counts decide stack_blocks stack_nodes stack_arrays)
 
 # abc inside yosys can hang on a long TMPDIR
 export TMPDIR=/tmp

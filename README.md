@@ -64,9 +64,9 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
+| `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
 
-`make coverage`, `make formal`, `make synth` and `make pnr` are not set up yet and fail with a
-message saying so.
+`make coverage`, `make synth` and `make pnr` are not set up yet and fail with a message saying so.
 
 ## Measured results
 
@@ -115,5 +115,7 @@ an unexpected pass.
 | `EVENT_HANDLES_EMPTY` is checked only at the top level | the lookup unit bench does not model when the handles run out |
 | `cro_flow_table.sv` and `cro_fcache.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
-| No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
+| No synthesis, layout or coverage runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr` and `make coverage` are not set up |
+| Block ownership in cro_buf (no number handed out twice or freed twice, free counts balanced) is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks is not decided within 10 minutes, and 16 numbers cannot fill the rows a spill needs |
+| cro_buf does not flag a free of a number that is not held | the unit has no such check |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
