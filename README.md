@@ -64,9 +64,9 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
+| `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
 
-`make coverage`, `make formal`, `make synth` and `make pnr` are not set up yet and fail with a
-message saying so.
+`make coverage`, `make synth` and `make pnr` are not set up yet and fail with a message saying so.
 
 ## Measured results
 
@@ -119,5 +119,7 @@ an unexpected pass.
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip, so near 95% load a stash record takes several hundred cycles to place |
 | The largest pieces of lookup state still in flip-flops are the data write queues of the record cache (33 kbit), its dirty and pin bits (16 kbit), the write-back buffer (6 kbit), and the keys of the stash and the miss entries (10 kbit each). The found records and victim keys of the table engine (5.6 kbit) and the valid bits and replacement pointers of the cache (12 kbit) were moved into RAMs | a write queue takes two writes a cycle, and the dirty and pin bits are updated by write-backs and unpins in the same cycle as by the pipeline, which the RAM wrappers do not offer; the stash and miss-entry keys are compared with every lookup in one cycle |
-| No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
+| No layout or coverage runs; the coverage target is unmeasured | `make pnr` and `make coverage` are not set up |
+| Block ownership in cro_buf (no number handed out twice or freed twice, free counts balanced) is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks is not decided within 10 minutes, and 16 numbers cannot fill the rows a spill needs |
+| cro_buf does not flag a free of a number that is not held | the unit has no such check |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim, before `test_table_fill` was added | the top-level build, the top-level cases and the lookup-pipeline mutants dominate; `test_table_fill` alone ran for 8 to 15 minutes, most of it in the 2^12-bucket fill |
