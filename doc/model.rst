@@ -1,5 +1,5 @@
-Flow record protocol models
-===========================
+Protocol models
+===============
 
 The flow record of a connection can be held in four places at once: its home slot in DRAM (a
 way of a cuckoo bucket) or in the on-chip stash, a line of cro_fcache, the fcache write-back
@@ -352,3 +352,293 @@ What the models leave out
 - Progress in the message model is checked as deadlock freedom only. The liveness check that
   every request completes runs on the pipeline model, because rumur's liveness pass made the
   message model run past five minutes.
+
+Segment and drain model
+-----------------------
+
+``dv/murphi/seg_msg.m`` checks the protocol between the control half of cro_seg, its two store
+engines, cro_mem, cro_buf and a drain slot of cro_emit. The control half handles one packet, one
+drain-done report or one deletion in a step, as it does inside the flow's hazard window. Store
+plans, DRAM writes, publications, the lane and the slot move in separate steps, so every order of
+plan issue, drain reads and messages is explored. The model is run for both overlap policies.
+
+Contents
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Agent
+     - State in the model
+   * - Ingress
+     - packets of one or two bytes at any offset, on either port, with the original content or,
+       over buffered bytes, a second content; a flow is deleted at any time and the first flow
+       is replaced by a new one on the same tuple in the same step (internal rule 5)
+   * - cro_seg control
+     - segment arrays with in-order point, segments, drain state, stop and tail leaf, dying flag
+       and a queue of pending publications; the shadow of every leaf word it has planned
+   * - Store engines
+     - one per port, each issuing its plans in creation order; a plan is a list of byte writes,
+       compares and overwrites and a list of leaf-word writes, all handed to cro_mem in one step
+   * - cro_mem and DRAM
+     - block cells and leaf words; a write is visible to every later read once issued
+   * - cro_buf
+     - block and leaf pools, lowest free entry first, with the owner of every entry
+   * - Lane
+     - the cut-through queue, the delivered count and one side queue per direction
+   * - Drain slot
+     - the drain it popped, its stop, position, current leaf and its copy of that leaf; channels
+       for extends, finish and drain-done
+
+A byte value encodes its stream offset and content, and a freed block reads as zero. Messages that
+a state does not expect (an extend or finish for another drain, a drain-done for a drain that is
+not running, a pop of a drain that is not queued) are assertion failures.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Stream
+     - 4 bytes per flow (5 in the wide run)
+   * - Blocks and leaves
+     - blocks of 2 bytes, leaves of 2 entries, 6 of each in the pools
+   * - Segments
+     - 2 per array, 2 arrays
+   * - Plans
+     - 3 outstanding, at most 2 bytes and 5 leaf words each
+   * - Flows
+     - two flows on one tuple, one direction each, on lane 0; 3 packets for the first, 1 for the
+       second
+   * - Drain slots
+     - 1, with a ready list of 2
+   * - Lane
+     - cut-through queue of 3, side queue of 2
+
+Four bytes and two-byte blocks are the smallest stream that holds two segments, a drain and a
+merge of the draining head with the next segment. The root node is not modelled, because no
+drain reads it. Its words follow the rules of the leaf words.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Kind
+     - Meaning
+   * - every delivered byte is the winning stream byte
+     - assertion
+     - a byte reaches the scanner with the content of the first (first-wins) or last (last-wins)
+       packet that stored it, or of its cut-through packet
+   * - bytes are delivered in order, each once
+     - assertion
+     - the offsets of a direction rise by one, or jump over a gap
+   * - a gap covers only bytes that were never stored
+     - assertion
+     - a flush skips holes and nothing else
+   * - every stored byte is delivered
+     - assertion
+     - checked when every flow is deleted and every drain finished
+   * - a compare reads the buffered byte
+     - assertion
+     - a compare or overwrite reads the byte the previous plan over it wrote
+   * - an overlap walk reads the current index node
+     - assertion
+     - the leaf that leads to an overlapped byte holds every word planned for it
+   * - a drain finds an entry for every byte before its stop
+     - assertion
+     - the leaves a slot reads list every byte up to its stop
+   * - a drain reads and frees only blocks and leaves it owns
+     - assertion
+     - no read after free, no double free, no write by a plan into a freed block or leaf
+   * - every block and every index node is freed
+     - assertion
+     - checked when every flow is deleted and every drain finished
+   * - segments are sorted, disjoint and not adjacent
+     - invariant
+     - also against the in-order point and the drain's stop
+   * - deadlock
+     - rumur
+     - every state has a successor; the state in which everything is finished restarts the model
+
+Cover properties confirm a merge while the head segment drains, an ignored drain-done, a compare
+waiting for an earlier plan, a drain waiting for a burst in the side queue, a dying array draining
+while the new flow runs, and an extend merged into a queued drain.
+
+Rules
+~~~~~
+
+The following rules are part of the specification of cro_seg and its store engines. The model
+checks them as stated.
+
+1. A drain is pushed to its ready list, and an extend is sent to a slot or merged into a queued
+   drain, only once every store plan of its direction created before it has issued. This also
+   holds for a drain that has no plan of its own, such as one created by a cut-through fill or a
+   flush. Because plans of one direction are reported in creation order, waiting for the
+   direction's newest plan is enough.
+2. A store engine hands a plan's writes to cro_mem only once the direction's previous plan, if it
+   came on the other port, has issued. This holds for node words as well as for payload, because
+   two appends of one direction on different ports rewrite the same leaf header and tail entry.
+   Plans of one port need no wait, as cro_mem keeps the order of one client's writes to a block.
+3. The root and leaf reads that find overlapped bytes, the compare and the overwrite wait in the
+   same way (internal rule 4), so a look-up never sees index words or bytes that an earlier plan
+   has yet to write.
+4. cro_seg compares a drain-done report with its own stop, which includes appended bytes not yet
+   published. A report behind that stop is ignored, so a slot is never finished while a plan
+   still writes into its tail block.
+5. A slot takes an extend from the moment it pops the drain. Before the drain starts, the extend
+   only moves the stop, because the first leaf is read at the start.
+6. An in-order packet that overlaps the head segment is stored, not cut through, and the head
+   segment then becomes the drain. Only a fill that ends exactly at the head segment is cut
+   through.
+
+Results
+~~~~~~~
+
+The runs below are made by ``dv/murphi/run.sh seg_msg`` on a shared eight-core machine, with
+times that do not include compiling the generated C. The passing runs use two verifier threads.
+Each old variant is a copy of the model with one rule switched off and is run with one thread, so
+that it stops at the shortest failing trace, which is the one kept as a counterexample. It must
+fail with the property named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Variant
+     - Result
+     - States
+     - Time
+   * - seg_msg
+     - all rules, last-wins
+     - passes
+     - 2,204,336
+     - 88 s
+   * - seg_msg_first
+     - all rules, first-wins
+     - passes
+     - 2,017,134
+     - 73 s
+   * - seg_msg_wide
+     - all rules, last-wins, a stream of 5 bytes
+     - passes
+     - 7,096,999
+     - 158 s
+   * - seg_msg_pub0
+     - ``PUBLISH`` 0, published at the operation
+     - fails "a drain finds an entry for every byte before its stop"
+     - 10,131
+     - below 1 s
+   * - seg_msg_pub1
+     - ``PUBLISH`` 1, published once the operation's own plan has issued
+     - fails "a drain finds an entry for every byte before its stop"
+     - 39,904
+     - 1 s
+   * - seg_msg_pub3
+     - ``PUBLISH`` 3, pushes as rule 1, an extend after its own plan
+     - fails "a drain finds an entry for every byte before its stop"
+     - 889,848
+     - 25 s
+   * - seg_msg_norule4
+     - ``FIX_RULE4`` false
+     - fails "a compare reads the buffered byte"
+     - 11,205
+     - 1 s
+   * - seg_msg_nodeorder
+     - ``FIX_NODE_ORDER`` false
+     - fails "a drain finds an entry for every byte before its stop"
+     - 581,560
+     - 14 s
+   * - seg_msg_nowalk
+     - ``FIX_WALK`` false
+     - fails "an overlap walk reads the current index node"
+     - 60
+     - below 1 s
+   * - seg_msg_noside
+     - ``FIX_SIDE`` false
+     - fails "bytes are delivered in order, each once"
+     - 178,887
+     - 3 s
+   * - seg_msg_nogen
+     - ``FIX_GEN`` false
+     - fails "drain-done is for a running drain"
+     - 422,429
+     - 11 s
+   * - seg_msg_nodying
+     - ``FIX_DYING`` false
+     - fails "every block is freed"
+     - 8,373
+     - 1 s
+
+The run with a stream of five bytes is the only one in which an append fills a leaf and
+continues in a new one.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each counterexample is kept in ``dv/tests/cases/murphi/`` as the sequence of packets, plan issues
+and slot steps that fails, for the directed tests of cro_seg.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Failing sequence
+     - Rule
+   * - ``seg_push_before_issue.txt``
+     - A stored in-order packet becomes a drain, which is pushed and read before its plan issues.
+     - 1
+   * - ``seg_flush_push_order.txt``
+     - The flush of a deleted flow pushes its drain while the plan that stored the segment is
+       outstanding.
+     - 1
+   * - ``seg_merge_extend_order.txt``
+     - An append on port 1 merges the draining head with a segment whose plan on port 0 is
+       outstanding, and the extend is sent when the append's own plan issues.
+     - 1
+   * - ``seg_node_word_order.txt``
+     - Two plans of one direction on different ports issue out of order, and the older copy of a
+       leaf entry lands last.
+     - 2
+   * - ``seg_walk_stale_node.txt``
+     - An overlap look-up reads a leaf whose words an outstanding plan has yet to write.
+     - 3
+   * - ``seg_rule4_overwrite_order.txt``
+     - A last-wins compare on port 1 passes an overwrite of the same byte on port 0.
+     - 3, internal rule 4
+   * - ``seg_side_queue_start.txt``
+     - A drain starts while the cut-through packet before it waits in the side queue.
+     - internal rule 1
+   * - ``seg_done_generation.txt``
+     - A deleted flow's drain-done is applied to the new flow on the same tuple.
+     - drain-done matched by generation
+   * - ``seg_dying_array.txt``
+     - A deleted flow's array is freed while its drain waits to be pushed, and the drain's block
+       and leaf are never freed.
+     - dying arrays
+   * - ``seg_extend_before_start.txt``
+     - An extend reaches a slot that has popped its drain and waits for the cut-through count.
+     - 5
+
+The first draft of the model took extends only in a running slot and failed with
+``seg_extend_before_start.txt``. The side queue, generation and dying-array cases restate
+internal rule 1 and the deletion rules of :doc:`interface`, and are kept as regression runs.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Root nodes, the ninth-hole refusal beyond the second segment, refused reservations, quota and
+  pressure flushes other than the flush at deletion, FIN and abort, and skip in a drain's first
+  entry.
+- More than one direction per flow, a second lane and more than one drain slot.
+- Reads in flight in a slot. A slot reads a byte and delivers it in one step, and frees a block
+  as soon as its last byte is delivered, which is the earliest the protocol allows.
+- The coupling of the ring read-out between cut-through and store payload of one port.
+- The pipelines inside the control half and the store engine. The control half's read and write
+  of a segment array fall inside the flow's hazard window, which ``flow_pipe`` checks.
+- Wrap of sequence numbers and of the cut-through count.

@@ -1,21 +1,22 @@
 #!/bin/sh
-# usage: dv/murphi/run.sh [flow_msg|flow_pipe]...
+# usage: dv/murphi/run.sh [flow_msg|flow_pipe|seg_msg]...
 set -eu
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 src=$root/dv/murphi
-out=$root/build/model
+out=${CRO_BUILD:-$root/build}/model
 mkdir -p "$out"
 status=0
 
-# verify NAME MODEL EXPECTED: EXPECTED is "pass" or the invariant that must fail
+# verify NAME MODEL EXPECTED [THREADS]: EXPECTED is "pass" or the invariant that must fail
 verify() {
     name=$1
     model=$2
     expected=$3
+    threads=${4:-2}
     log=$out/$name.log
 
-    rumur --threads 2 --pack-state off "$model" -o "$out/$name.c" >/dev/null
+    rumur --threads "$threads" --pack-state off "$model" -o "$out/$name.c" >/dev/null
     cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
     start=$(date +%s)
@@ -56,7 +57,7 @@ variant() {
     echo "$out/$1_$2.m"
 }
 
-models=${*:-flow_msg flow_pipe}
+models=${*:-flow_msg flow_pipe seg_msg}
 for model in $models; do
     case $model in
     flow_msg)
@@ -75,6 +76,40 @@ for model in $models; do
         verify flow_pipe_window "$(variant flow_pipe window \
             's/^  FIX_WINDOW : true;/  FIX_WINDOW : false;/')" \
             "every request reads the newest record"
+        ;;
+    seg_msg)
+        verify seg_msg "$src/seg_msg.m" pass
+        verify seg_msg_first "$(variant seg_msg first \
+            's/^  LAST_WINS : true;/  LAST_WINS : false;/')" pass
+        verify seg_msg_wide "$(variant seg_msg wide \
+            's/^  UNITS : 4;/  UNITS : 5;/')" pass
+        verify seg_msg_pub0 "$(variant seg_msg pub0 \
+            's/^  PUBLISH : 2;/  PUBLISH : 0;/')" \
+            "a drain finds an entry for every byte before its stop" 1
+        verify seg_msg_pub1 "$(variant seg_msg pub1 \
+            's/^  PUBLISH : 2;/  PUBLISH : 1;/')" \
+            "a drain finds an entry for every byte before its stop" 1
+        verify seg_msg_pub3 "$(variant seg_msg pub3 \
+            's/^  PUBLISH : 2;/  PUBLISH : 3;/')" \
+            "a drain finds an entry for every byte before its stop" 1
+        verify seg_msg_norule4 "$(variant seg_msg norule4 \
+            's/^  FIX_RULE4 : true;/  FIX_RULE4 : false;/')" \
+            "a compare reads the buffered byte" 1
+        verify seg_msg_nodeorder "$(variant seg_msg nodeorder \
+            's/^  FIX_NODE_ORDER : true;/  FIX_NODE_ORDER : false;/')" \
+            "a drain finds an entry for every byte before its stop" 1
+        verify seg_msg_nowalk "$(variant seg_msg nowalk \
+            's/^  FIX_WALK : true;/  FIX_WALK : false;/')" \
+            "an overlap walk reads the current index node" 1
+        verify seg_msg_noside "$(variant seg_msg noside \
+            's/^  FIX_SIDE : true;/  FIX_SIDE : false;/')" \
+            "bytes are delivered in order, each once" 1
+        verify seg_msg_nogen "$(variant seg_msg nogen \
+            's/^  FIX_GEN : true;/  FIX_GEN : false;/')" \
+            "drain-done is for a running drain" 1
+        verify seg_msg_nodying "$(variant seg_msg nodying \
+            's/^  FIX_DYING : true;/  FIX_DYING : false;/')" \
+            "every block is freed" 1
         ;;
     *)
         echo "unknown model $model"
