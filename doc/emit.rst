@@ -1,13 +1,13 @@
 cro_emit
 ========
 
-``cro_emit`` delivers cut-through payload to the two scanner lanes. One instance holds both lanes
-and the context cache that they share. Each lane takes the realigned payload of its own port from
-the ring read-out, frames it into bursts of one direction and starts each burst with the
-direction's saved scanner context (context mode) or with the last bytes delivered on the direction
-(replay mode). Contexts and replay bytes live in one 64-byte slot per direction in DRAM, behind a
-256-entry write-back cache. Drain slots, which deliver stored data from ``cro_seg``, are not built
-yet. The drain ports are present, ``pop_ready`` is held low and no drain-done report is raised.
+``cro_emit`` delivers payload to the two scanner lanes. One instance holds both lanes, the drain
+slots of each lane and the context cache that the lanes share. Each lane takes the realigned
+cut-through payload of its own port from the ring read-out and the stored data of its drains from
+DRAM, frames both into bursts of one direction and starts each burst with the direction's saved
+scanner context (context mode) or with the last bytes delivered on the direction (replay mode).
+Contexts and replay bytes live in one 64-byte slot per direction in DRAM, behind a 256-entry
+write-through cache.
 
 Ports
 -----
@@ -17,15 +17,19 @@ Port               Type                         Use
 =================  ===========================  ==============================================
 clk, rst_n         logic                        Clock and synchronous active-low reset
 cfg                ``cfg_t``                    replay_mode, replay_length, quantum_bytes,
-                                                base_context
+                                                base_context, base_block_pool, base_link_table
 cut[2]             ``cro_pay_if.sink``          Cut-through payload of port l, packed from
                                                 byte 0, ``pay_meta_t`` on every beat
 notice[2]          ``cro_notice_if.lane``       One pulse per cut-through verdict, ahead of
                                                 its payload
-drain[2]           ``cro_drain_if.lane``        Ready-list pops from ``cro_seg`` (unused)
+drain[2]           ``cro_drain_if.lane``        Ready-list pops, extensions and finishes from
+                                                ``cro_seg``
 scan[2]            ``cro_axis_if.source``       Scanner lane, tuser ``scan_user_t``
 ctx[2]             ``cro_axis_if.sink``         Context returns, tuser ``ctx_user_t``
-done[2]            ``cro_req_if.source``        Drain-done reports (never valid yet)
+done[2]            ``cro_req_if.source``        Drain-done reports, ``SOURCE_DRAIN``
+drain_rd[2]        ``cro_mem_rd_if.client``     Leaf and block reads of lane l, clients
+                                                ``CLIENT_DRAIN0`` and ``CLIENT_DRAIN1``
+drain_free[2]      ``cro_free_if.source``       Blocks and leaf nodes freed by lane l's drains
 mem_rd, mem_wr     ``cro_mem_rd_if.client``,    Context slots, client ``CLIENT_CONTEXT``
                    ``cro_mem_wr_if.client``
 event_out          ``cro_event_if.source``      Never valid, no emit condition is an event
@@ -35,84 +39,97 @@ stat               ``cro_stat_if.source``       Counter increments, see `Statist
 Lane data path
 --------------
 
-A lane is built from the lane FIFO, a head register, a notice queue, the side queues, the burst
-former and the output register.
+A lane is built from the lane FIFO, a head register, a notice queue, the side queues, the drain
+unit, the burst former and the output register.
 
 The lane FIFO holds 128 beats of payload with their metadata (``cro_fifo`` over a
 ``cro_ram_1r1w``). Its output feeds a one-beat head register, so the beat after the head is
-visible at the FIFO output. The burst former uses that beat to decide whether a burst continues.
+visible at the FIFO output. The burst former uses that beat to decide whether a burst continues
+and to claim the next packet's burst early.
 
 Every notice is queued in order (256 entries, the size of a port's slot table) and popped when the
-first beat of its packet leaves the head register, so each packet carries the ``ctx_valid`` of its
-own verdict. The notice also starts a context prefetch in the cache.
+first beat of its packet leaves the head register. Each notice is also handed to the context cache,
+which allocates the direction's entry and starts its slot read (see `Context cache`_). The entry
+is held for the notice until its packet leaves the head.
 
-When the first beat of a packet reaches the head register, the lane looks up the packet's
-direction in the cache and does one of the following:
+A packet at the head waits until the cache has taken its notice. The lane then looks up the
+packet's direction in the cache and does one of the following:
 
 1. If a side queue is bound to the direction, the packet joins it.
-2. If the direction's entry is present, not being filled and not pinned by an earlier burst, the
-   packet is a candidate for a new burst and waits for the burst former.
-3. Otherwise the packet steps aside into a free side queue, which is then bound to the direction.
-   With no free side queue the head waits, which stalls the lane.
+2. If the direction's entry is present and neither being filled nor pinned, the packet is a
+   candidate for a new burst and waits for the burst former.
+3. If the entry is pinned by an earlier burst whose context has not yet returned, the packet steps
+   aside into a free side queue, which is then bound to the direction. With no free side queue the
+   head waits.
+4. Otherwise the entry is being filled, and the packet waits at the head for the slot read. Later
+   packets of the lane wait behind it, so cut-through payload leaves in lane order apart from the
+   side queues.
 
 The burst former starts a burst by claiming the direction's cache entry. The claim reads the slot
 data, pins the entry and returns the data one cycle later. The header beat is formed from the
 returned data and loaded into the output register in that same cycle, unless the scanner still
 holds the previous beat, in which case it waits in a header register. The packet's beats follow
-from the head register or from the side queue. A cut-through packet on a cached flow needs about
-six cycles from its first beat on ``cut`` to its first data beat on ``scan``. When the head
-register and the side queues both have a candidate, the two alternate.
+from the head register, from a side queue or from the drain unit. A cut-through packet on a cached
+flow needs about six cycles from its first beat on ``cut`` to its first data beat on ``scan``.
+
+When a burst fed from the head register ends and the next packet is already at the FIFO output,
+belongs to another direction, has its notice taken and its entry ready, and no side queue or drain
+is waiting, that packet is claimed in the cycle of the last beat. Its header follows the last beat
+directly, so a train of one-beat packets of different directions costs two output cycles per
+packet. Otherwise the burst former returns to idle and the head, the side queues and the drain unit
+take turns at the claim. After each claim the next turn goes to the source after the one granted.
 
 Bursts
 ------
 
-Every burst belongs to one direction and ends with tlast. At the last beat of each packet the
-burst continues when all of the following hold:
+Every burst belongs to one direction and ends with tlast. At the last beat of each packet (a drain
+beat counts as a packet of its own) the burst continues when all of the following hold:
 
-* the next packet of the same direction is already queued behind it, that is at the FIFO output
-  for a burst from the head register, or in the same side queue for a burst from a side queue;
+* the next data of the same direction is already queued behind it, that is at the FIFO output for a
+  burst from the head register, in the same side queue for a burst from a side queue, or issued to
+  DRAM by the same drain slot for a drain burst;
 * the packet does not carry end_of_stream or abort;
 * no other source of the lane is waiting, or the data bytes of the burst, this packet included,
   are still fewer than ``cfg.quantum_bytes``.
 
-An uncontested burst has no length limit and runs on for as long as its direction keeps the
-queue supplied. A contested burst ends with the packet in which it reaches the quantum, and then
-carries at most ``cfg.quantum_bytes`` bytes plus the rest of that packet. When another source
-starts to wait after the burst has passed the quantum, the burst ends with the packet in progress.
-A burst is never split inside a packet.
+For a burst from the head or a side queue the other source is a waiting drain beat. For a drain
+burst it is a cut-through candidate at the head or in a side queue. An uncontested burst has no
+length limit and runs on for as long as its source keeps it supplied. A contested burst ends with
+the packet or drain beat in which it reaches the quantum. When another source starts to wait after
+the burst has passed the quantum, the burst ends with the packet or beat in progress. A burst is
+never split inside a cut-through packet.
 
 ================  ==========================================================================
 tuser field       Data beats
 ================  ==========================================================================
-flow_id, dir      From ``pay_meta_t``
-offset            Packet offset plus the bytes already sent of the packet
-gap               ``pay_meta_t.gap`` on the first beat of the packet, otherwise 0
+flow_id, dir      From ``pay_meta_t``, or from the drain slot
+offset            Packet offset plus the bytes already sent of the packet, or the stream
+                  offset of the drain beat's first byte
+gap               ``pay_meta_t.gap`` on the first beat of the packet, or the drain's gap on its
+                  first beat, otherwise 0
 kind              ``BEAT_DATA``
 fresh             0
-end_of_stream     ``pay_meta_t.end_of_stream`` on the last beat of the packet, with tlast
-abort             ``pay_meta_t.abort`` on the last beat of the packet, with tlast
+end_of_stream     ``pay_meta_t.end_of_stream`` on the last beat of the packet, or the drain's
+                  flag on the beat that reaches its stop, with tlast
+abort             The same for abort
 ================  ==========================================================================
 
 A packet of length 0 (one beat, keep 0, last 1) is sent as a data beat with tkeep 0. It is
-expected only when it carries end_of_stream or abort.
+expected only when it carries end_of_stream or abort. A drain sends such a beat when its stream
+ends at a stop whose bytes were already delivered.
 
 Context mode
 ~~~~~~~~~~~~
 
 With ``cfg.replay_mode`` = 0 every burst starts with one ``BEAT_CONTEXT`` beat. tkeep is all ones
 and offset is that of the first data byte. tdata is the direction's slot, or zero with fresh set
-when the slot is empty. The slot counts as empty when any of the following holds:
-
-* the packet's notice had ``ctx_valid`` = 0;
-* the entry has not been written since it was allocated empty;
-* the entry holds replay data;
-* the entry belongs to another generation of the handle.
+when the slot is empty (see `Slot contents`_).
 
 The claim pins the entry and places the entry index in the lane's return queue (32 entries). A
 burst can start only while the return queue has room. Each beat accepted on ``ctx`` is paired with
-the oldest queued index and written into that entry, which sets it dirty and releases the pin.
-``ctx`` tuser is not checked. A return that arrives while no burst is queued is accepted and
-dropped. Returns pass through a two-beat buffer, so ``ctx.tready`` never depends on
+the oldest queued index and written into that entry, which releases the pin and writes the slot
+through to DRAM. ``ctx`` tuser is not checked. A return that arrives while no burst is queued is
+accepted and dropped. Returns pass through a two-beat buffer, so ``ctx.tready`` never depends on
 ``scan.tready``.
 
 A packet whose direction is pinned steps aside, so later directions pass it. When its return has
@@ -125,46 +142,139 @@ Replay mode
 With ``cfg.replay_mode`` = 1 a burst starts with one ``BEAT_REPLAY`` beat holding the last r
 delivered bytes of the direction, packed from byte 0, with offset equal to the first data offset
 minus r. r is the smaller of ``cfg.replay_length`` (values above 64 count as 64) and the number of
-replay-mode bytes delivered on the direction since the stream start, the last gap or the slot
-becoming empty. The beat is left out when r is 0, which includes every burst whose first data beat
-carries gap. No context return is expected. The lane keeps the last 64 delivered bytes of the burst
-in a shift register and writes them, with their count, into the entry when the burst ends. The
-count grows by the bytes of every data beat and saturates at 64, so r does not depend on where
-the beat boundaries fall.
+replay-mode bytes delivered on the direction since the stream start, the last gap or the last
+change of ``cfg.replay_mode``. The beat is left out when r is 0, which includes every burst whose
+first data beat carries gap. No context return is expected. The lane keeps the last 64 delivered
+bytes of the burst in a shift register and writes them, with their count, into the entry when the
+burst ends. The count grows by the bytes of every data beat and saturates at 64, so r does not
+depend on where the beat boundaries fall. A replay-mode burst ends only after the write-back of the
+lane's previous burst has been taken by the cache.
 
 The count is held in the cache tag only. An entry fetched from DRAM has no count, and the lane
 then takes the smaller of 64 and the first data offset. This is exact unless the direction had a
 gap or a mode change within its last 64 bytes before the entry was evicted.
 
+Slot contents
+~~~~~~~~~~~~~
+
+Whether a burst finds data in its direction's slot is decided by the cache tag whenever the
+direction's entry is present. The slot is empty when any of the following holds:
+
+* the entry has not been written since it was allocated empty;
+* the entry holds data of the other mode;
+* ``cfg.replay_mode`` has changed since the entry was written, also when the direction had no
+  burst in the other mode;
+* the entry belongs to another generation of the handle.
+
+The slot flag of a notice (``ctx_valid``) and of a drain (``drain_t.ctx_valid``) is read only when
+the direction's entry is absent. It then tells the cache that the slot in DRAM may hold data of
+this flow in the current mode. With the flag set the entry is filled from DRAM and counts as
+holding data of the current mode. With the flag clear no read is made and the entry is empty.
+Because the flag is decided at the verdict, a packet decided before a mode change and sent after
+it does not lose the history that the tag holds.
+
 Mode changes
 ~~~~~~~~~~~~
 
 ``cfg.replay_mode`` and ``cfg.replay_length`` are sampled when a burst is claimed, so a change
-applies from each direction's next burst and a burst in progress finishes in its old mode. Data
-written in the other mode is treated as empty.
+applies from each direction's next burst and a burst in progress finishes in its old mode. A change
+of ``cfg.replay_mode`` marks every cache entry empty in the cycle after it. A return or replay
+write-back of a burst claimed before the change is still written, and the mode recorded with it
+keeps it empty for bursts of the new mode.
 
 Side queues
 -----------
 
 Each lane has four side queues of 16 beats. A side queue is bound to one direction while it holds
-beats, while a burst reads from it, or while a packet is being moved into it. A full side queue
-stops the head register, so the lane FIFO and then ``cut.ready`` take up the backpressure.
+beats, while a burst reads from it, or while a packet is being moved into it. Only packets whose
+direction waits for a context return step aside. A full side queue stops the head register, so the
+lane FIFO and then ``cut.ready`` take up the backpressure.
 
 A side queue remembers the cache entry it waits for. The entry index is taken from the head
-lookup when the queue is bound and from the cache when a claim of the queue is refused. The cache
-reports for every entry whether it is present, not filling and not pinned, and a side queue with
-a known entry is a candidate only while that entry is ready. A side queue whose entry is unknown
-is always a candidate. The burst former tries the candidates round robin with a claim each cycle
-it is idle. A claim that finds no entry for the direction starts the allocation described below,
-so a side queue whose prefetch was dropped still gets its slot. A known entry can be evicted and
-reused by another direction, and the claim then fails and the queue learns the new index.
+lookup when the queue is bound and from the cache when a claim of the queue is refused. A side
+queue with a known entry is a candidate only while that entry is ready, and one whose entry is
+unknown is always a candidate. The burst former tries the candidates round robin. A claim that
+finds no entry for the direction starts an allocation, so a side queue whose entry was evicted
+after its return still gets its slot.
+
+Drain slots
+-----------
+
+Each lane has 16 drain slots, a fetch engine, a read ring and a piece queue
+(``cro_emit_drain``, ``cro_emit_fetch``, ``cro_emit_ring``). A free slot pops the lane's ready list
+and keeps the drain's direction, stop, flags and position (leaf, entry word, bytes of the entry
+already read, next sequence number). ``drain_t.entry`` names the leaf word of the first entry,
+1 to 31.
+
+A slot may start only when the lane has delivered at least ``cut_count`` cut-through packets
+(compared as 32-bit serial numbers) and no side queue is bound to its direction. The count is
+checked for every slot each cycle, and the side queues for the slot that the fetch engine is
+offered next.
+
+Fetch engine
+~~~~~~~~~~~~
+
+The fetch engine serves one slot at a time for one leaf, a turn, and takes the eligible slots
+round robin. A turn reads the slot's leaf (one four-beat read) and then issues one block read per
+cycle for the entries from the slot's position. Each read covers only the beats of the block that
+hold bytes to deliver, at most up to the stop. While a turn runs, the engine reads ahead into its
+second leaf buffer, either the leaf of the next eligible slot or, when no other slot waits, the
+slot's next leaf, so one direction moves from leaf to leaf without waiting for a leaf read.
+
+A leaf is used only up to the stop that was known when it was read. When a turn reaches that stop
+and the slot's stop has moved on through an extension, the engine reads the leaf again and
+continues. A turn also ends at the end of its leaf, and the slot then continues from the next leaf
+in a later turn.
+
+Every block read and every stream end is queued as a piece, in issue order (128 entries). Read
+data lands in the ring (128 beats, ``cro_ram_1r1w``) at the position its tag names, because
+responses of different reads can return in any order. Ring space is taken when a read is issued
+and returned as the lane reads each beat, so the ring never overflows and the DRAM response never
+waits. Leaf reads are tagged with the top eighth of the tag space and go to the leaf buffers.
+
+The ring is read in piece order. Each DRAM beat becomes one scanner data beat, shifted to byte 0,
+so a drain beat carries 1 to 64 bytes. Two output entries after the ring hold the beats the lane
+takes next.
+
+Frees
+~~~~~
+
+A block is freed when its last beat has been read from the ring, except the block holding the byte
+before the stop, which the slot keeps. When an extension makes a kept block a non-tail block, the
+block is freed by the read that covers its new bytes, or, when it gains none, by a piece placed
+behind its earlier read. A leaf is freed when its slot moves to the next leaf. The slot frees its
+kept block and its current leaf on finish, and only then becomes free. Block frees come first at
+the free port, then leaf frees, then finishes.
+
+Done, extend and finish
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When every piece up to the stop has been delivered, the slot sends a drain-done report with the
+stop as ``seq`` and the drain's segment array in ``detail`` bits 17:0, and waits. An extension that arrives at any time sets the new stop and flags, and a
+slot that had reached its old stop returns to the fetch engine. A report sent for the old stop is
+then ignored by ``cro_seg``, and the slot reports again at the new stop. A finish frees the kept
+block and the tail leaf.
+
+The stream end is sent with the data. When the drain or an extension carries end_of_stream or
+abort, the beat that reaches the stop carries the flag and tlast. When the stop's bytes were
+delivered before the flag arrived, the slot sends an empty data beat with the flag.
+
+Reads in flight
+~~~~~~~~~~~~~~~
+
+The lane takes one beat per cycle, and a full block is four beats, so one direction at the lane
+rate needs a block read every four cycles. At the 120-cycle DRAM latency of the test model the
+read ring sees a round trip of about 128 cycles from the release of a beat to the arrival of the
+read that reuses it, so the ring holds 128 beats, about 32 block reads in flight. Leaf reads are
+chained, one per 31 blocks (124 beats), and take one round trip each, which bounds one direction
+at about 124 / 131 of the lane rate.
 
 Context cache
 -------------
 
-The cache has 128 sets of two ways. The set of a direction is the XOR of the four 7-bit fields of
-its handle and the direction bit. The 512-bit data array is one ``cro_ram_1r1w`` of 256 words and
-the tags are flops.
+The cache has 32 sets of eight ways. The set of a direction is the XOR of the 5-bit fields of its
+handle and the direction bit. The 512-bit data array is split in two banks of 128 words by the low
+way bit, each a ``cro_ram_1r1w``, and the tags are flops.
 
 ==============  =====  ========================================================================
 Tag field       Bits   Meaning
@@ -172,7 +282,6 @@ Tag field       Bits   Meaning
 valid           1      The entry holds a direction
 filling         1      A slot read is outstanding
 busy            1      Pinned by a claimed burst until its return or replay write
-dirty           1      The data differs from the DRAM slot
 has_data        1      The data is a saved context or replay history
 mode            1      Mode in which the data was written
 count_known     1      The replay count is valid
@@ -181,45 +290,37 @@ handle, dir     23     The direction
 gen             10     Generation of the last claim or allocation
 ==============  =====  ========================================================================
 
-Allocations come from the notices (through a four-entry prefetch queue per lane, a full queue
-drops the hint) and from claims that find no entry. One is handled per cycle. An allocation that
-finds the direction already present does nothing. Otherwise it takes a free way, else the way
-named by the set's victim bit, else the other way, and only an entry that is neither busy nor
-filling is evicted. With both ways pinned the allocation is dropped and the lane claims again
-later. A new entry with ``ctx_valid`` = 1 is marked filling and its slot is read. One with
-``ctx_valid`` = 0 is ready at once and empty.
+Each entry also counts the notices that hold it, up to 512.
 
-The data array has one read and one write port. Reads serve claims first, alternating between the
-lanes, and the victim read of an eviction when no claim is granted. Slot read data is written in
-the cycle it returns, ahead of any update, because the DRAM response has no ready.
+Allocations come from the notices, through one queue per lane as deep as the notice queue, and
+from claims that find no entry. One is handled per cycle, and the sources take turns. An allocation
+that finds the direction present takes a hold on it. Otherwise it takes a free way, else the way
+named by the set's victim pointer, else another way, and only an entry that is neither busy, nor
+filling, nor held is evicted. A notice whose set has no such way is parked, one per lane, and the
+notices behind it go on. A second notice that finds no way waits at the head of its queue, and the
+lane head waits for a parked notice. A claim that finds no way is dropped and the lane claims again
+later. A new entry with the slot flag set is marked filling and its slot is read. One with the
+flag clear is ready at once and empty.
+
+Each bank serves one claim per cycle, so both lanes claim in one cycle when their entries lie in
+different banks. Each bank also takes one write per cycle. A fill always wins, because the DRAM
+response has no ready, and an update (context return or replay write-back) takes a bank that has
+no fill, the lanes alternating when both want the same bank.
 
 Slots in DRAM
 ~~~~~~~~~~~~~
 
-The slot of handle h and direction d is at ``cfg.base_context + (2h + d) x 64``. A dirty victim is
-written back and the new slot read through one four-entry command queue that is handled in order.
-The write-back and the read of one command address different slots and are offered together.
-A command leaves the queue only when both have been accepted, so a read never passes an older
-write-back, and ``cro_mem`` orders reads of a block behind accepted writes. A direction that is
-evicted and fetched again therefore reads its own write-back. Reads are single beats (``req_beats`` = 0) tagged with the cache index. Writes use all
-64 strobes and ask for no acknowledgement.
+The slot of handle h and direction d is at ``cfg.base_context + (2h + d) x 64``. Every update is
+written through to its slot, through one write queue per bank (eight entries each), so an eviction
+needs no write-back. Slot reads wait in an eight-entry queue until every write queued before them
+has been accepted by ``cro_mem``, which then orders the read behind the write of the same block. A
+direction that is evicted and fetched again therefore reads its last write. Reads are single beats
+(``req_beats`` = 0) tagged with the cache index. Writes use all 64 strobes and ask for no
+acknowledgement.
 
-Rotation
---------
-
-The lane rotates among its cut-through FIFO and its drain slots at burst boundaries. The input
-``other_source_waiting`` of ``cro_emit_lane`` is asserted while another source waits for the lane,
-and only then does a burst end at the quantum (see `Bursts`_). One source can therefore hold a contested lane for at
-most ``cfg.quantum_bytes`` bytes plus one packet before the others are offered it.
-
-The drain slots are not built, so the cut-through FIFO is the only source and the input is tied
-low in ``cro_emit``. A burst of a direction then continues across packets for as long as the next
-packet in the queue belongs to the same direction. The drain slots will drive the input when they
-are added.
-
-Each lane counts the cut-through packets it has delivered (last beat sent). The count is kept for
-the drain start rule, under which a drain starts only once its recorded count has been delivered
-and its direction has no side queue bound.
+With a notice every 2.6 cycles on each lane and a slot read of about 125 cycles, up to about 48
+reads per lane are in flight, each holding its entry. Up to about 100 of the 256 entries are then
+held, and the eight ways keep a set with every way held rare.
 
 Statistics
 ----------
@@ -230,75 +331,94 @@ counts.
 =====  ===========================  ===========================================================
 Index  Name                         Amount
 =====  ===========================  ===========================================================
-0, 1   Cut-through bytes, lane 0/1  Bytes of each data beat sent
-2, 3   Delivered bytes, lane 0/1    Bytes of each data beat sent (equal to 0, 1 until drains)
+0, 1   Cut-through bytes, lane 0/1  Bytes of each cut-through data beat sent
+2, 3   Delivered bytes, lane 0/1    Bytes of each data beat sent, cut-through and drain
 4, 5   Bursts, lane 0/1             1 per burst claimed
-6, 7   Context misses, lane 0/1     1 per packet that stepped aside because its entry was
-                                    absent or filling
+6, 7   Context misses, lane 0/1     1 per cut-through packet that waited at the lane head for
+                                    its slot read
 =====  ===========================  ===========================================================
 
 Reset
 -----
 
-All control state is reset synchronously. ``cut.ready`` and ``ctx.tready`` are low and
-``scan.tvalid``, ``mem_rd.req_valid`` and ``mem_wr.req_valid`` are gated low while ``rst_n`` is
-low. Contexts not yet returned and the cache contents are lost. Slot reads in flight are abandoned
-together with ``cro_mem``, which is reset with the block.
+All control state is reset synchronously. ``cut.ready``, ``ctx.tready`` and ``drain.pop_ready``
+are low, and ``scan.tvalid``, ``done.valid``, ``drain_free.valid`` and every read and write request
+are gated low while ``rst_n`` is low. Contexts not yet returned, the cache contents, the drain
+slots and their data are lost. Reads in flight are abandoned together with ``cro_mem``, which is
+reset with the block.
+
+Results
+-------
+
+The figures below were measured with the unit testbench (``dv/tests/unit/emit/test_emit.py::
+test_emit``), with the default quantum of 1,024 bytes, a return latency of 20 cycles, a DRAM latency
+of 120 cycles and a scanner that is always ready, unless a row says otherwise. The line-rate cases
+offer frames at 100 Gb/s on both lanes over 1,024 directions, most of which miss the cache. A case
+passes when the traffic is taken within 5% plus 300 cycles of its span and ``cut`` never stalls.
+
+==================  ===========  ==============  ============  ==============  ==============
+Frames              Mode         Offered cycles  Taken cycles  Stalls on cut   Case
+==================  ===========  ==============  ============  ==============  ==============
+65 to 1,518 B       context      17,765          17,908        0 and 0         directions_1024
+65 to 200 B         context      2,440           2,584         0 and 0         directions_1024
+                                                                               _short_frames
+65 B                context      2,190           2,367         0 and 0         directions_1024
+                                                                               _65_byte_frames
+65 B                replay       2,026           2,155         0 and 0         directions_1024
+                                                                               _65_byte_frames
+65 to 200 B         replay       2,350           2,475         0 and 0         directions_1024
+                                                                               _65_byte_frames
+==================  ===========  ==============  ============  ==============  ==============
+
+Trains of 300 frames of one direction (``single_direction_trains``) pass without a stall on
+``cut`` for 65-byte and 600-byte frames at return latencies of 20 and 100 cycles.
+
+=====================================================  ======================  ===============
+Drain figure                                           Measured                Case
+=====================================================  ======================  ===============
+One direction, 64 KiB, consecutive blocks              0.951 of lane rate      drain_single
+One direction, 64 KiB, scattered blocks                0.951 of lane rate      drain_single
+The same, DRAM returning due reads in any order        0.853 of lane rate      drain_single
+Worst in-order latency during a 1 MiB drain, 16        45 cycles (mean 10.3)   drain_rotation
+directions at a quarter of line rate
+=====================================================  ======================  ===============
+
+The DRAM model returns due reads oldest first unless a row says otherwise. A drain case passes
+when its data is taken within 5% plus 300 cycles of one beat per cycle. With reads returned in any
+order a read that returns late holds up the ring, while the response path carries no more than one
+beat per cycle, so those cycles are not made up.
 
 Limits
 ------
 
-In context mode the bursts of one direction follow each other with a context round trip in
-between, because each context beat carries the context returned for the previous burst. While the
-round trip is outstanding the packets of the direction collect in the lane FIFO or in a side
-queue, and the next burst takes all of them. A single direction at line rate is therefore carried
-without backpressure on ``cut``. The following results were measured with the unit testbench for
-trains of 300 frames on one lane, with the default quantum of 1,024 bytes and a scanner that is
-always ready.
-
-==========  ==============  ======  =================  ===============
-Frame       Return latency  Bursts  Cycles at scanner  Stalls on cut
-==========  ==============  ======  =================  ===============
-65 bytes    20 cycles       21      799                0
-65 bytes    100 cycles      6       826                0
-600 bytes   20 cycles       126     5,715              0
-600 bytes   100 cycles      30      5,719              0
-==========  ==============  ======  =================  ===============
-
-With many directions the context cache sets the limit. At 1,024 active directions most of them
-miss the cache, and every miss waits for a DRAM read in a side queue. Four side queues per lane
-cover about four concurrent misses. The following results were measured at line rate on both
-lanes with a return latency of 20 cycles and a DRAM latency of 120 cycles.
-
-================  ==============  ============  ===============  ==============
-Frames            Offered cycles  Taken cycles  Stalls on cut    Share of line
-================  ==============  ============  ===============  ==============
-65 to 1,518 B     17,765          17,894        0 and 0          100%
-65 to 200 B       2,417           7,695         4,396 and 5,051  31%
-================  ==============  ============  ===============  ==============
-
-The following limits also apply:
+The following limits apply:
 
 * The notice of a packet must arrive no later than the payload's first beat. The notice queue
   holds 256 notices and has no backpressure.
-* Once drain slots contest the lane, a burst ends at the quantum again, and a direction then gets
-  about ``cfg.quantum_bytes`` bytes plus one packet per context round trip. From the frame
-  spacing, a direction of 600-byte frames (546 bytes of payload) then needs a quantum of about
-  1.3 KB at a return latency of 20 cycles and about 5.5 KB at 100 cycles to keep line rate.
-* Directions waiting in side queues can collide in one cache set. When one way of the set is
-  pinned and two waiting directions share the other, each claim can evict the entry the other one
-  has just been given, so the two can starve each other. More side queues make such collisions
-  likely, which is why the count stays at four.
-* The replay count of an entry fetched back from DRAM is estimated as described in
-  `Replay mode`_, because the 64-byte slot has no room for it.
-* The data array has one read port, shared by claims of both lanes and victim reads.
+* A packet whose entry misses waits at the lane head for about the DRAM latency after its notice,
+  and the packets behind it wait too. The lane FIFO covers this at line rate, but a cached flow
+  behind a miss sees the miss's latency.
+* In context mode the bursts of one direction follow each other with a context round trip in
+  between. A contested direction gets about ``cfg.quantum_bytes`` bytes plus one packet per round
+  trip, so a direction of 600-byte frames needs a quantum of about 1.3 KB at a return latency of 20
+  cycles and about 5.5 KB at 100 cycles to keep line rate.
+* Drain slots take turns one leaf at a time, so a drain slot waits up to about 8 KB of another
+  slot's data before its own turn, while cut-through traffic rotates with the drains at the
+  quantum.
+* A slot read back from DRAM after a change of ``cfg.replay_mode`` and back, with no burst of the
+  direction in between, is taken as current when its slot flag is set, because the 64-byte slot
+  has no room for the mode or the replay count.
+* Every context return and replay write-back is a 64-byte DRAM write.
 
 Checks
 ------
 
-The bound checkers ``cro_emit_chk`` (per lane) and ``cro_emit_cache_chk`` assert AXI4-Stream
-stability on ``scan``, ready and valid low in reset, the bounds of the lane FIFO, notice queue and
-return queue, header beats first and never last, full tkeep on context beats, end_of_stream and
-abort only with tlast, the burst continuation and quantum rules of `Bursts`_, at most one
-context return per context-mode burst, offset order of the data of every direction, fills and
-updates only on entries that expect them, and one data-array read per cycle.
+The bound checkers ``cro_emit_chk`` (per lane), ``cro_emit_cache_chk``, ``cro_emit_drain_chk``
+and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability of the done, free
+and drain read requests, ready and valid low in reset, the bounds of the lane FIFO, notice queue,
+return queue, piece queue and output entries, header beats first and never last, full tkeep on
+context beats, end_of_stream and abort only with tlast, the burst continuation and quantum rules
+of `Bursts`_, at most one context return per context-mode burst, offset order of the data of every
+direction, fills and updates only on entries that expect them, one claim and one write per bank
+per cycle, no eviction of a held entry, no ring write over an unread beat, drain reads inside one
+block, one slot per direction and at most one slot named by an extension or finish.

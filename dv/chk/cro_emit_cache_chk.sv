@@ -10,12 +10,17 @@ module cro_emit_cache_chk
     input logic [LANES-1:0] update_valid,
     input logic [LANES-1:0] update_ready,
     input logic [LANES-1:0] update_busy,
-    input logic             ram_we,
-    input logic             ram_re,
-    input logic             alloc_do,
-    input logic             alloc_need_read,
-    input logic             cmd_valid,
-    input logic             cmd_space
+    input logic [      1:0] ram_we,
+    input logic [      1:0] ram_re,
+    input logic             fill_bank,
+    input logic [LANES-1:0] update_bank,
+    input logic [LANES-1:0] claim_bank,
+    input logic             read_valid,
+    input logic             read_space,
+    input logic [      1:0] write_valid,
+    input logic [      1:0] write_ready,
+    input logic             refs_held,
+    input logic             evict_held
 );
 
   // a fill lands only on an entry waiting for it
@@ -29,22 +34,29 @@ module cro_emit_cache_chk
         update_valid[l] && update_ready[l] |-> update_busy[l]);
   end
 
-  // one read and one write per cycle on the data ram
-  a_one_claim_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim_grant));
-  a_victim_read_alone :
+  // one read and one write per cycle on each data ram bank
+  a_claims_in_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_do && alloc_need_read |-> claim_grant == '0);
+      (claim_grant == '1) |-> (claim_bank[0] != claim_bank[1]));
+  a_updates_in_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_ready == '1) |-> (update_bank[0] != update_bank[1]));
   a_fill_not_delayed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid |-> ram_we && (update_ready == '0));
+      fill_valid |-> ram_we[fill_bank] && !(update_ready[0] && (update_bank[0] == fill_bank))
+      && !(update_ready[1] && (update_bank[1] == fill_bank)));
   a_no_read_without_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_re |-> (claim_grant != '0) || (alloc_do && alloc_need_read));
+  assert property (@(posedge clk) disable iff (!rst_n) ram_re != '0 |-> claim_grant != '0);
 
-  // the slot queue always has room for the command in flight
-  a_slot_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> $past(cmd_space));
+  // slot reads and write-throughs are offered only with room for them
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_space);
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_valid & ~write_ready) == '0);
+
+  // an entry that a waiting notice holds is never evicted
+  a_held_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(refs_held && evict_held));
 
 endmodule
 
@@ -61,8 +73,13 @@ bind cro_emit_cache cro_emit_cache_chk u_cro_emit_cache_chk (
     }),
     .ram_we(ram_we),
     .ram_re(ram_re),
-    .alloc_do(alloc_do),
-    .alloc_need_read(alloc_need_read),
-    .cmd_valid(cmd_valid),
-    .cmd_space(cmd_space)
+    .fill_bank(fill_bank),
+    .update_bank(update_bank),
+    .claim_bank({claim_way[1][0], claim_way[0][0]}),
+    .read_valid(read_valid),
+    .read_space(read_space),
+    .write_valid(write_valid),
+    .write_ready(write_ready),
+    .refs_held(refs[alloc_set][alloc_way] != '0),
+    .evict_held(alloc_do && tags[alloc_set][alloc_way].valid)
 );

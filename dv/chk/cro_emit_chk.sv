@@ -213,7 +213,7 @@ bind cro_emit_lane cro_emit_chk u_cro_emit_chk (
     .continue_burst      (continue_burst),
     .quantum_bytes       (quantum_bytes),
     .beat_bytes          (beat_bytes),
-    .other_source_waiting(other_source_waiting),
+    .other_source_waiting(contested),
     .fifo_count          (fifo_count),
     .outstanding_count   (outstanding_count)
 );

@@ -9,12 +9,14 @@ module cro_emit
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    cro_pay_if.sink      cut      [LANES],
-    cro_notice_if.lane   notice   [LANES],
-    cro_drain_if.lane    drain    [LANES],
-    cro_axis_if.source   scan     [LANES],
-    cro_axis_if.sink     ctx      [LANES],
-    cro_req_if.source    done     [LANES],
+    cro_pay_if.sink      cut       [LANES],
+    cro_notice_if.lane   notice    [LANES],
+    cro_drain_if.lane    drain     [LANES],
+    cro_axis_if.source   scan      [LANES],
+    cro_axis_if.sink     ctx       [LANES],
+    cro_req_if.source    done      [LANES],
+    cro_mem_rd_if.client drain_rd  [LANES],
+    cro_free_if.source   drain_free[LANES],
     cro_mem_rd_if.client mem_rd,
     cro_mem_wr_if.client mem_wr,
     cro_event_if.source  event_out,
@@ -28,10 +30,18 @@ module cro_emit
   logic [LANES-1:0] look_busy;
   cache_index_t [LANES-1:0] look_index;
   logic [CACHE_ENTRIES-1:0] entry_ready;
+  flow_id_t [LANES-1:0] ahead_flow_id;
+  logic [LANES-1:0] ahead_dir;
+  logic [LANES-1:0] ahead_ready;
   logic [LANES-1:0] prefetch_valid;
   flow_id_t [LANES-1:0] prefetch_flow_id;
   logic [LANES-1:0] prefetch_dir;
   logic [LANES-1:0] prefetch_ctx_valid;
+  logic [LANES-1:0] prefetch_done;
+  logic [LANES-1:0] parked_valid;
+  notice_seq_t [LANES-1:0] parked_seq;
+  logic [LANES-1:0] release_valid;
+  cache_index_t [LANES-1:0] release_index;
   logic [LANES-1:0] claim_valid;
   flow_id_t [LANES-1:0] claim_flow_id;
   logic [LANES-1:0] claim_dir;
@@ -40,7 +50,7 @@ module cro_emit
   logic [LANES-1:0] claim_present;
   cache_index_t [LANES-1:0] claim_index;
   logic [LANES-1:0] rsp_valid;
-  data_t rsp_data;
+  data_t [LANES-1:0] rsp_data;
   logic [LANES-1:0] rsp_fresh;
   logic [LANES-1:0] rsp_mode;
   logic [LANES-1:0] rsp_count_known;
@@ -55,26 +65,49 @@ module cro_emit
 
   logic [LANES-1:0][31:0] delivered_packets;
   logic [LANES-1:0] stat_bytes_inc;
+  logic [LANES-1:0] stat_cut;
   count_t [LANES-1:0] stat_bytes;
   logic [LANES-1:0] stat_burst_inc;
   logic [LANES-1:0] stat_miss_inc;
 
-  // drain slots will raise this while one waits for its lane, and until then the cut-through
-  // queue is the only source, so its bursts never end at the quantum
-  logic [LANES-1:0] drain_waiting;
-
-  assign drain_waiting = '0;
-
   // lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     scan_user_t scan_user;
+    logic drain_valid;
+    beat_t drain_beat;
+    logic drain_more;
+    logic drain_ctx_valid;
+    logic drain_pop;
+    logic [SIDE_QUEUES-1:0] side_bound;
+    flow_id_t [SIDE_QUEUES-1:0] side_flow_id;
+    logic [SIDE_QUEUES-1:0] side_dir;
+
+    cro_emit_drain u_drain (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .base_block_pool  (cfg.base_block_pool),
+        .base_link_table  (cfg.base_link_table),
+        .delivered_packets(delivered_packets[l]),
+        .side_bound       (side_bound),
+        .side_flow_id     (side_flow_id),
+        .side_dir         (side_dir),
+        .drain            (drain[l]),
+        .done             (done[l]),
+        .mem_rd           (drain_rd[l]),
+        .free             (drain_free[l]),
+        .beat_valid       (drain_valid),
+        .beat             (drain_beat),
+        .beat_more        (drain_more),
+        .beat_ctx_valid   (drain_ctx_valid),
+        .beat_pop         (drain_pop)
+    );
 
     cro_emit_lane u_lane (
         .clk                 (clk),
         .rst_n               (rst_n),
         .replay_length       (cfg.replay_length),
         .quantum_bytes       (cfg.quantum_bytes),
-        .other_source_waiting(drain_waiting[l]),
+        .other_source_waiting(drain_valid),
         .cut_valid           (cut[l].valid),
         .cut_ready           (cut[l].ready),
         .cut_data            (cut[l].data),
@@ -85,6 +118,14 @@ module cro_emit
         .notice_flow_id      (notice[l].flow_id),
         .notice_dir          (notice[l].dir),
         .notice_ctx_valid    (notice[l].ctx_valid),
+        .drain_valid         (drain_valid),
+        .drain_beat          (drain_beat),
+        .drain_more          (drain_more),
+        .drain_ctx_valid     (drain_ctx_valid),
+        .drain_pop           (drain_pop),
+        .side_bound          (side_bound),
+        .side_flow_id        (side_flow_id),
+        .side_dir            (side_dir),
         .scan_tvalid         (scan[l].tvalid),
         .scan_tready         (scan[l].tready),
         .scan_tdata          (scan[l].tdata),
@@ -101,10 +142,18 @@ module cro_emit
         .look_busy           (look_busy[l]),
         .look_index          (look_index[l]),
         .entry_ready         (entry_ready),
+        .ahead_flow_id       (ahead_flow_id[l]),
+        .ahead_dir           (ahead_dir[l]),
+        .ahead_ready         (ahead_ready[l]),
         .prefetch_valid      (prefetch_valid[l]),
         .prefetch_flow_id    (prefetch_flow_id[l]),
         .prefetch_dir        (prefetch_dir[l]),
         .prefetch_ctx_valid  (prefetch_ctx_valid[l]),
+        .prefetch_done       (prefetch_done[l]),
+        .parked_valid        (parked_valid[l]),
+        .parked_seq          (parked_seq[l]),
+        .release_valid       (release_valid[l]),
+        .release_index       (release_index[l]),
         .claim_valid         (claim_valid[l]),
         .claim_flow_id       (claim_flow_id[l]),
         .claim_dir           (claim_dir[l]),
@@ -113,7 +162,7 @@ module cro_emit
         .claim_present       (claim_present[l]),
         .claim_index         (claim_index[l]),
         .rsp_valid           (rsp_valid[l]),
-        .rsp_data            (rsp_data),
+        .rsp_data            (rsp_data[l]),
         .rsp_fresh           (rsp_fresh[l]),
         .rsp_mode            (rsp_mode[l]),
         .rsp_count_known     (rsp_count_known[l]),
@@ -127,28 +176,24 @@ module cro_emit
         .update_count        (update_count[l]),
         .delivered_packets   (delivered_packets[l]),
         .stat_bytes_inc      (stat_bytes_inc[l]),
+        .stat_cut            (stat_cut[l]),
         .stat_bytes          (stat_bytes[l]),
         .stat_burst_inc      (stat_burst_inc[l]),
         .stat_miss_inc       (stat_miss_inc[l])
     );
 
-    assign scan[l].tuser      = scan_user;
-
-    // drain slots are not built yet, so nothing is popped and nothing is reported done
-    assign drain[l].pop_ready = 1'b0;
-    assign done[l].valid      = 1'b0;
-    assign done[l].req        = '0;
+    assign scan[l].tuser = scan_user;
   end
 
   // context cache and slots
-  logic cmd_valid;
-  logic cmd_space;
-  logic cmd_write;
-  dir_key_t cmd_write_key;
-  data_t cmd_write_data;
-  logic cmd_read;
-  dir_key_t cmd_read_key;
-  cache_index_t cmd_read_index;
+  logic read_valid;
+  logic read_space;
+  dir_key_t read_key;
+  cache_index_t read_index;
+  logic [WRITE_QUEUES-1:0] write_valid;
+  logic [WRITE_QUEUES-1:0] write_ready;
+  dir_key_t [WRITE_QUEUES-1:0] write_key;
+  data_t [WRITE_QUEUES-1:0] write_data;
   logic fill_valid;
   cache_index_t fill_index;
   data_t fill_data;
@@ -164,10 +209,18 @@ module cro_emit
       .look_busy         (look_busy),
       .look_index        (look_index),
       .entry_ready       (entry_ready),
+      .ahead_flow_id     (ahead_flow_id),
+      .ahead_dir         (ahead_dir),
+      .ahead_ready       (ahead_ready),
       .prefetch_valid    (prefetch_valid),
       .prefetch_flow_id  (prefetch_flow_id),
       .prefetch_dir      (prefetch_dir),
       .prefetch_ctx_valid(prefetch_ctx_valid),
+      .prefetch_done     (prefetch_done),
+      .parked_valid      (parked_valid),
+      .parked_seq        (parked_seq),
+      .release_valid     (release_valid),
+      .release_index     (release_index),
       .claim_valid       (claim_valid),
       .claim_flow_id     (claim_flow_id),
       .claim_dir         (claim_dir),
@@ -188,36 +241,36 @@ module cro_emit
       .update_data       (update_data),
       .update_mode       (update_mode),
       .update_count      (update_count),
-      .cmd_valid         (cmd_valid),
-      .cmd_space         (cmd_space),
-      .cmd_write         (cmd_write),
-      .cmd_write_key     (cmd_write_key),
-      .cmd_write_data    (cmd_write_data),
-      .cmd_read          (cmd_read),
-      .cmd_read_key      (cmd_read_key),
-      .cmd_read_index    (cmd_read_index),
+      .read_valid        (read_valid),
+      .read_space        (read_space),
+      .read_key          (read_key),
+      .read_index        (read_index),
+      .write_valid       (write_valid),
+      .write_ready       (write_ready),
+      .write_key         (write_key),
+      .write_data        (write_data),
       .fill_valid        (fill_valid),
       .fill_index        (fill_index),
       .fill_data         (fill_data)
   );
 
   cro_emit_slot u_slot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .base_context  (cfg.base_context),
-      .cmd_valid     (cmd_valid),
-      .cmd_space     (cmd_space),
-      .cmd_write     (cmd_write),
-      .cmd_write_key (cmd_write_key),
-      .cmd_write_data(cmd_write_data),
-      .cmd_read      (cmd_read),
-      .cmd_read_key  (cmd_read_key),
-      .cmd_read_index(cmd_read_index),
-      .mem_rd        (mem_rd),
-      .mem_wr        (mem_wr),
-      .fill_valid    (fill_valid),
-      .fill_index    (fill_index),
-      .fill_data     (fill_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .base_context(cfg.base_context),
+      .read_valid  (read_valid),
+      .read_space  (read_space),
+      .read_key    (read_key),
+      .read_index  (read_index),
+      .write_valid (write_valid),
+      .write_ready (write_ready),
+      .write_key   (write_key),
+      .write_data  (write_data),
+      .mem_rd      (mem_rd),
+      .mem_wr      (mem_wr),
+      .fill_valid  (fill_valid),
+      .fill_index  (fill_index),
+      .fill_data   (fill_data)
   );
 
   // no emit condition is rare enough to be an event
@@ -233,7 +286,7 @@ module cro_emit
       stat_inc <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        stat_inc[STAT_CUT_BYTES+l]       <= stat_bytes_inc[l];
+        stat_inc[STAT_CUT_BYTES+l]       <= stat_bytes_inc[l] && stat_cut[l];
         stat_inc[STAT_DELIVERED_BYTES+l] <= stat_bytes_inc[l];
         stat_inc[STAT_BURSTS+l]          <= stat_burst_inc[l];
         stat_inc[STAT_CONTEXT_MISSES+l]  <= stat_miss_inc[l];
@@ -255,15 +308,12 @@ module cro_emit
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  // drain inputs, done ready, notice stream-end flags and the packet counts wait for the drain slots
+  // the notice stream-end flags are carried by the payload, and ctx tuser is not checked
   logic [LANES-1:0] unused;
 
   for (genvar l = 0; l < LANES; l++) begin : g_unused
-    assign unused[l] = (^delivered_packets[l]) ^ drain[l].pop_valid ^ (^drain[l].pop)
-        ^ drain[l].extend_valid ^ drain[l].extend_dir ^ (^drain[l].extend_flow_id)
-        ^ (^drain[l].extend_stop) ^ drain[l].extend_end_of_stream ^ drain[l].extend_abort
-        ^ drain[l].finish_valid ^ drain[l].finish_dir ^ (^drain[l].finish_flow_id) ^ done[l].ready ^ notice[l].end_of_stream ^ notice[l].abort
-        ^ (^ctx[l].tkeep) ^ ctx[l].tlast ^ (^ctx[l].tuser);
+    assign unused[l] = notice[l].end_of_stream ^ notice[l].abort ^ (^ctx[l].tkeep) ^ ctx[l].tlast
+        ^ (^ctx[l].tuser);
   end
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable

@@ -14,10 +14,20 @@ module cro_emit_cache
     output cache_index_t [        LANES-1:0] look_index,
     output logic         [CACHE_ENTRIES-1:0] entry_ready,
 
-    input logic     [LANES-1:0] prefetch_valid,
-    input flow_id_t [LANES-1:0] prefetch_flow_id,
-    input logic     [LANES-1:0] prefetch_dir,
-    input logic     [LANES-1:0] prefetch_ctx_valid,
+    input  flow_id_t [LANES-1:0] ahead_flow_id,
+    input  logic     [LANES-1:0] ahead_dir,
+    output logic     [LANES-1:0] ahead_ready,
+
+    input  logic        [LANES-1:0] prefetch_valid,
+    input  flow_id_t    [LANES-1:0] prefetch_flow_id,
+    input  logic        [LANES-1:0] prefetch_dir,
+    input  logic        [LANES-1:0] prefetch_ctx_valid,
+    output logic        [LANES-1:0] prefetch_done,
+    output logic        [LANES-1:0] parked_valid,
+    output notice_seq_t [LANES-1:0] parked_seq,
+
+    input logic         [LANES-1:0] release_valid,
+    input cache_index_t [LANES-1:0] release_index,
 
     input  logic         [LANES-1:0] claim_valid,
     input  flow_id_t     [LANES-1:0] claim_flow_id,
@@ -27,7 +37,7 @@ module cro_emit_cache
     output logic         [LANES-1:0] claim_present,
     output cache_index_t [LANES-1:0] claim_index,
     output logic         [LANES-1:0] rsp_valid,
-    output data_t                    rsp_data,
+    output data_t        [LANES-1:0] rsp_data,
     output logic         [LANES-1:0] rsp_fresh,
     output logic         [LANES-1:0] rsp_mode,
     output logic         [LANES-1:0] rsp_count_known,
@@ -41,28 +51,29 @@ module cro_emit_cache
     input  logic         [LANES-1:0] update_mode,
     input  count_t       [LANES-1:0] update_count,
 
-    output logic         cmd_valid,
-    input  logic         cmd_space,
-    output logic         cmd_write,
-    output dir_key_t     cmd_write_key,
-    output data_t        cmd_write_data,
-    output logic         cmd_read,
-    output dir_key_t     cmd_read_key,
-    output cache_index_t cmd_read_index,
+    output logic         read_valid,
+    input  logic         read_space,
+    output dir_key_t     read_key,
+    output cache_index_t read_index,
+
+    output logic     [WRITE_QUEUES-1:0] write_valid,
+    input  logic     [WRITE_QUEUES-1:0] write_ready,
+    output dir_key_t [WRITE_QUEUES-1:0] write_key,
+    output data_t    [WRITE_QUEUES-1:0] write_data,
 
     input logic         fill_valid,
     input cache_index_t fill_index,
     input data_t        fill_data
 );
 
-  localparam int PREFETCH_DEPTH = 4;
+  localparam int PREFETCH_DEPTH = NOTICE_DEPTH;
   localparam int ALLOC_SOURCES = 2 * LANES;
+  localparam int REFS_W = $clog2(NOTICE_DEPTH * LANES + 1);
 
   typedef struct packed {
     logic     valid;
     logic     filling;
     logic     busy;
-    logic     dirty;
     logic     has_data;
     logic     mode;
     logic     count_known;
@@ -78,7 +89,10 @@ module cro_emit_cache
   } alloc_req_t;
 
   tag_t tags[CACHE_SETS][CACHE_WAYS];
-  logic [CACHE_SETS-1:0] victim_way;
+  logic [CACHE_SETS-1:0][CACHE_WAY_W-1:0] victim_way;
+
+  // notices whose packets have not yet left the lane head hold their entry
+  logic [REFS_W-1:0] refs[CACHE_SETS][CACHE_WAYS];
 
   function automatic dir_key_t key_of(handle_t handle, logic dir);
     return '{handle: handle, dir: dir};
@@ -104,6 +118,24 @@ module cro_emit_cache
           look_index[l]   = {look_set, CACHE_WAY_W'(unsigned'(w))};
           look_busy[l]    = tags[look_set][w].busy;
           look_ready[l]   = !tags[look_set][w].busy && !tags[look_set][w].filling;
+        end
+      end
+    end
+  end
+
+  // lookups for the packet behind each lane head
+  for (genvar l = 0; l < LANES; l++) begin : g_ahead
+    cache_set_t ahead_set;
+
+    assign ahead_set = set_of(ahead_flow_id[l].handle, ahead_dir[l]);
+
+    always_comb begin
+      ahead_ready[l] = 1'b0;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        if (tags[ahead_set][w].valid && (tags[ahead_set][w].key == key_of(
+                ahead_flow_id[l].handle, ahead_dir[l]
+            ))) begin
+          ahead_ready[l] = !tags[ahead_set][w].busy && !tags[ahead_set][w].filling;
         end
       end
     end
@@ -152,12 +184,14 @@ module cro_emit_cache
     assign claim_index[l]   = {claim_set[l], claim_way[l]};
   end
 
-  // read port: claims first, alternating between lanes
+  // read ports: one claim per bank, lanes alternating where both want the same bank
   always_comb begin
     claim_grant = '0;
     if (claim_ok[claim_priority]) begin
       claim_grant[claim_priority] = 1'b1;
-    end else if (claim_ok[!claim_priority]) begin
+    end
+    if (claim_ok[!claim_priority] && !(claim_grant[claim_priority]
+        && (claim_way[claim_priority][0] == claim_way[!claim_priority][0]))) begin
       claim_grant[!claim_priority] = 1'b1;
     end
   end
@@ -170,7 +204,7 @@ module cro_emit_cache
     end
   end
 
-  // prefetch queues, a full queue drops the hint
+  // prefetch queues, one entry per notice in the lane, so no hint is dropped
   logic [LANES-1:0] prefetch_out_valid;
   logic [LANES-1:0] prefetch_out_ready;
   alloc_req_t [LANES-1:0] prefetch_out;
@@ -196,11 +230,26 @@ module cro_emit_cache
 
     // slang lint_off unused-but-set-variable
     /* verilator lint_off UNUSEDSIGNAL */
-    // a full queue simply drops the hint
+    // the queue is as deep as the notice queue, and the checker reads its state
     logic unused;
     assign unused = in_ready ^ (|count);
     /* verilator lint_on UNUSEDSIGNAL */
     // slang lint_on unused-but-set-variable
+  end
+
+  // a notice that finds every way of its set held is parked, one per lane, so the notices
+  // behind it are not held up; the parked one and the queue head are offered in turn
+  logic [LANES-1:0] park_turn;
+  logic [LANES-1:0] offer_parked;
+  logic [LANES-1:0] offer_valid;
+  alloc_req_t [LANES-1:0] parked_req;
+  alloc_req_t [LANES-1:0] offer;
+  notice_seq_t [LANES-1:0] queue_seq;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_offer
+    assign offer_parked[l] = parked_valid[l] && (park_turn[l] || !prefetch_out_valid[l]);
+    assign offer_valid[l]  = prefetch_out_valid[l] || parked_valid[l];
+    assign offer[l]        = offer_parked[l] ? parked_req[l] : prefetch_out[l];
   end
 
   // allocation: absent claims before prefetches
@@ -210,7 +259,7 @@ module cro_emit_cache
   logic alloc_advance;
   alloc_req_t alloc;
 
-  assign alloc_request = {prefetch_out_valid, claim_absent};
+  assign alloc_request = {offer_valid, claim_absent};
 
   cro_arb_rr #(
       .N(ALLOC_SOURCES)
@@ -231,7 +280,7 @@ module cro_emit_cache
           ctx_valid: claim_ctx_valid[alloc_index[0]]
       };
     end else begin
-      alloc = prefetch_out[alloc_index[0]];
+      alloc = offer[alloc_index[0]];
     end
   end
 
@@ -239,15 +288,12 @@ module cro_emit_cache
   dir_key_t alloc_key;
   logic alloc_valid;
   logic alloc_hit;
+  logic [CACHE_WAY_W-1:0] alloc_hit_way;
   logic alloc_found;
   logic [CACHE_WAY_W-1:0] alloc_way;
-  logic alloc_need_read;
-  logic alloc_need_cmd;
   logic alloc_do;
   logic [CACHE_WAYS-1:0] way_free;
   logic [CACHE_WAYS-1:0] way_evictable;
-  logic cmd_pending;
-  logic cmd_space_ok;
 
   assign alloc_valid = alloc_request != '0;
   assign alloc_set   = set_of(alloc.flow_id.handle, alloc.dir);
@@ -255,11 +301,12 @@ module cro_emit_cache
 
   always_comb begin
     alloc_hit = 1'b0;
+    alloc_hit_way = '0;
     for (int w = 0; w < CACHE_WAYS; w++) begin
       way_free[w] = !tags[alloc_set][w].valid;
       // an entry claimed in this cycle is about to turn busy
       way_evictable[w] = tags[alloc_set][w].valid && !tags[alloc_set][w].busy
-          && !tags[alloc_set][w].filling;
+          && !tags[alloc_set][w].filling && (refs[alloc_set][w] == '0);
       for (int l = 0; l < LANES; l++) begin
         if (claim_grant[l] && (claim_set[l] == alloc_set)
             && (claim_way[l] == CACHE_WAY_W'(unsigned'(w)))) begin
@@ -268,6 +315,7 @@ module cro_emit_cache
       end
       if (tags[alloc_set][w].valid && (tags[alloc_set][w].key == alloc_key)) begin
         alloc_hit = 1'b1;
+        alloc_hit_way = CACHE_WAY_W'(unsigned'(w));
       end
     end
 
@@ -292,62 +340,121 @@ module cro_emit_cache
     end
   end
 
-  assign alloc_need_read = tags[alloc_set][alloc_way].valid && tags[alloc_set][alloc_way].dirty;
-  assign alloc_need_cmd = alloc_need_read || alloc.ctx_valid;
-  assign alloc_do = alloc_valid && !alloc_hit && alloc_found
-      && !(alloc_need_read && (claim_grant != '0)) && !(alloc_need_cmd && !cmd_space_ok);
+  // every write reaches DRAM when it is made, so an eviction needs no write-back
+  assign alloc_do = alloc_valid && !alloc_hit && alloc_found && !(alloc.ctx_valid && !read_space);
 
-  // a miss with every way pinned is dropped, the lane claims again later
-  assign alloc_advance = alloc_valid && (alloc_hit || !alloc_found || alloc_do);
+  // a claim that finds every way held is dropped and the lane claims again later, while a
+  // notice waits for a way, and the arbiter moves on meanwhile so the other lane is not held up
+  logic alloc_taken;
+  logic alloc_prefetch;
+
+  assign alloc_taken = alloc_valid && (alloc_hit || alloc_do);
+  assign alloc_prefetch = alloc_index >= $clog2(ALLOC_SOURCES)'(unsigned'(LANES));
+  assign alloc_advance = alloc_valid;
+
+  logic [LANES-1:0] park;
 
   for (genvar l = 0; l < LANES; l++) begin : g_prefetch_pop
-    assign prefetch_out_ready[l] = alloc_advance && alloc_select[LANES+l];
+    assign park[l] = alloc_valid && alloc_select[LANES+l] && !offer_parked[l] && !parked_valid[l]
+        && !alloc_hit && !alloc_found;
+    assign prefetch_out_ready[l] = alloc_select[LANES+l] && !offer_parked[l]
+        && (alloc_taken || park[l]);
+    assign prefetch_done[l] = prefetch_out_ready[l];
   end
 
-  // the slot queue keeps room for the command still waiting for its victim data
-  assign cmd_space_ok = cmd_space;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked_valid <= '0;
+      park_turn    <= '0;
+      queue_seq    <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (park[l]) begin
+          parked_valid[l] <= 1'b1;
+        end else if (alloc_taken && alloc_select[LANES+l] && offer_parked[l]) begin
+          parked_valid[l] <= 1'b0;
+        end
+        if (alloc_valid && alloc_select[LANES+l]) begin
+          park_turn[l] <= !park_turn[l];
+        end
+        if (prefetch_out_ready[l]) begin
+          queue_seq[l] <= queue_seq[l] + notice_seq_t'(1);
+        end
+      end
+    end
+  end
 
-  // data ram
-  logic ram_we;
-  cache_index_t ram_waddr;
-  data_t ram_wdata;
-  logic ram_re;
-  cache_index_t ram_raddr;
-  data_t ram_rdata;
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (park[l]) begin
+        parked_req[l] <= prefetch_out[l];
+        parked_seq[l] <= queue_seq[l];
+      end
+    end
+  end
 
-  cro_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(CACHE_ENTRIES)
-  ) u_data (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re   (ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
-  );
+  // data ram in two banks by the low way bit, each with a read port for claims and a write
+  // port for a fill or an update
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = CACHE_ENTRIES / BANKS;
 
-  // write port: fills cannot wait, updates alternate between lanes
+  typedef logic [CACHE_INDEX_W-2:0] bank_addr_t;
+
+  logic [BANKS-1:0] ram_we;
+  bank_addr_t [BANKS-1:0] ram_waddr;
+  data_t [BANKS-1:0] ram_wdata;
+  logic [BANKS-1:0] ram_re;
+  bank_addr_t [BANKS-1:0] ram_raddr;
+  data_t [BANKS-1:0] ram_rdata;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    cro_ram_1r1w #(
+        .WIDTH(DATA_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_data (
+        .clk  (clk),
+        .we   (ram_we[b]),
+        .waddr(ram_waddr[b]),
+        .wdata(ram_wdata[b]),
+        .re   (ram_re[b]),
+        .raddr(ram_raddr[b]),
+        .rdata(ram_rdata[b])
+    );
+  end
+
+  // fills cannot wait, each bank takes an update when it has no fill, lanes alternating where
+  // both want one bank, and every update is written through
   logic update_priority;
+  logic fill_bank;
+  logic [LANES-1:0] update_bank;
+  logic [LANES-1:0] update_open;
+
+  assign fill_bank = fill_index[0];
 
   always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      update_bank[l] = update_index[l][0];
+      update_open[l] = update_valid[l] && write_ready[update_bank[l]]
+          && !(fill_valid && (fill_bank == update_bank[l]));
+    end
     update_ready = '0;
-    ram_we       = 1'b0;
-    ram_waddr    = fill_index;
-    ram_wdata    = fill_data;
-    if (fill_valid) begin
-      ram_we = 1'b1;
-    end else if (update_valid[update_priority]) begin
+    if (update_open[update_priority]) begin
       update_ready[update_priority] = rst_n;
-    end else if (update_valid[!update_priority]) begin
+    end
+    if (update_open[!update_priority] && !(update_ready[update_priority]
+        && (update_bank[update_priority] == update_bank[!update_priority]))) begin
       update_ready[!update_priority] = rst_n;
     end
-    for (int l = 0; l < LANES; l++) begin
-      if (update_ready[l]) begin
-        ram_we    = 1'b1;
-        ram_waddr = update_index[l];
-        ram_wdata = update_data[l];
+    for (int b = 0; b < BANKS; b++) begin
+      ram_we[b]    = fill_valid && (fill_bank == 1'(unsigned'(b)));
+      ram_waddr[b] = bank_addr_t'(fill_index >> 1);
+      ram_wdata[b] = fill_data;
+      for (int l = 0; l < LANES; l++) begin
+        if (update_ready[l] && (update_bank[l] == 1'(unsigned'(b)))) begin
+          ram_we[b]    = 1'b1;
+          ram_waddr[b] = bank_addr_t'(update_index[l] >> 1);
+          ram_wdata[b] = update_data[l];
+        end
       end
     end
   end
@@ -355,30 +462,30 @@ module cro_emit_cache
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       update_priority <= 1'b0;
-    end else if (update_valid != '0 && !fill_valid) begin
+    end else if (update_ready != '0) begin
       update_priority <= !update_priority;
     end
   end
 
   always_comb begin
-    ram_re    = 1'b0;
-    ram_raddr = {alloc_set, alloc_way};
-    for (int l = 0; l < LANES; l++) begin
-      if (claim_grant[l]) begin
-        ram_re    = 1'b1;
-        ram_raddr = {claim_set[l], claim_way[l]};
+    for (int b = 0; b < BANKS; b++) begin
+      ram_re[b]    = 1'b0;
+      ram_raddr[b] = bank_addr_t'({claim_set[0], claim_way[0]} >> 1);
+      for (int l = 0; l < LANES; l++) begin
+        if (claim_grant[l] && (claim_way[l][0] == 1'(unsigned'(b)))) begin
+          ram_re[b]    = 1'b1;
+          ram_raddr[b] = bank_addr_t'({claim_set[l], claim_way[l]} >> 1);
+        end
       end
-    end
-    if (alloc_do && alloc_need_read) begin
-      ram_re = 1'b1;
     end
   end
 
   // claim responses
   logic [LANES-1:0] claim_fresh;
 
+  // a present entry decides by its own tag, the notice's slot flag only sets up a new entry
   for (genvar l = 0; l < LANES; l++) begin : g_fresh
-    assign claim_fresh[l] = !claim_ctx_valid[l] || !tags[claim_set[l]][claim_way[l]].has_data
+    assign claim_fresh[l] = !tags[claim_set[l]][claim_way[l]].has_data
         || (tags[claim_set[l]][claim_way[l]].mode != replay_mode)
         || (tags[claim_set[l]][claim_way[l]].gen != claim_flow_id[l].gen);
   end
@@ -403,29 +510,19 @@ module cro_emit_cache
     end
   end
 
-  assign rsp_data = ram_rdata;
+  logic [LANES-1:0] rsp_bank;
 
-  // slot command, pushed once the victim data is out of the ram
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_pending <= 1'b0;
-    end else begin
-      cmd_pending <= alloc_do && alloc_need_cmd;
+    for (int l = 0; l < LANES; l++) begin
+      if (claim_grant[l]) begin
+        rsp_bank[l] <= claim_way[l][0];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (alloc_do) begin
-      cmd_write      <= alloc_need_read;
-      cmd_write_key  <= tags[alloc_set][alloc_way].key;
-      cmd_read       <= alloc.ctx_valid;
-      cmd_read_key   <= alloc_key;
-      cmd_read_index <= {alloc_set, alloc_way};
-    end
+  for (genvar l = 0; l < LANES; l++) begin : g_rsp_data
+    assign rsp_data[l] = ram_rdata[rsp_bank[l]];
   end
-
-  assign cmd_valid      = cmd_pending;
-  assign cmd_write_data = ram_rdata;
 
   // tag state
   cache_set_t [LANES-1:0] update_set;
@@ -439,6 +536,36 @@ module cro_emit_cache
     assign {update_set[l], update_way[l]} = update_index[l];
   end
 
+  // slot reads for new entries, slot writes for every update
+  assign read_valid = alloc_do && alloc.ctx_valid;
+  assign read_key   = alloc_key;
+  assign read_index = {alloc_set, alloc_way};
+
+  always_comb begin
+    for (int q = 0; q < WRITE_QUEUES; q++) begin
+      write_valid[q] = 1'b0;
+      write_key[q]   = tags[update_set[0]][update_way[0]].key;
+      write_data[q]  = update_data[0];
+      for (int l = 0; l < LANES; l++) begin
+        if (update_ready[l] && update_valid[l] && (update_bank[l] == 1'(unsigned'(q)))) begin
+          write_valid[q] = 1'b1;
+          write_key[q]   = tags[update_set[l]][update_way[l]].key;
+          write_data[q]  = update_data[l];
+        end
+      end
+    end
+  end
+
+  // a change of mode empties every slot, also one whose direction had no burst in the other mode
+  logic mode_seen;
+  logic mode_changed;
+
+  assign mode_changed = replay_mode != mode_seen;
+
+  always_ff @(posedge clk) begin
+    mode_seen <= replay_mode;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < CACHE_SETS; s++) begin
@@ -446,7 +573,6 @@ module cro_emit_cache
           tags[s][w].valid   <= 1'b0;
           tags[s][w].filling <= 1'b0;
           tags[s][w].busy    <= 1'b0;
-          tags[s][w].dirty   <= 1'b0;
         end
       end
       victim_way <= '0;
@@ -456,7 +582,6 @@ module cro_emit_cache
             valid: 1'b1,
             filling: alloc.ctx_valid,
             busy: 1'b0,
-            dirty: 1'b0,
             has_data: alloc.ctx_valid,
             mode: replay_mode,
             count_known: 1'b0,
@@ -464,7 +589,7 @@ module cro_emit_cache
             key: alloc_key,
             gen: alloc.flow_id.gen
         };
-        victim_way[alloc_set] <= !alloc_way;
+        victim_way[alloc_set] <= alloc_way + CACHE_WAY_W'(unsigned'(1));
       end
 
       for (int l = 0; l < LANES; l++) begin
@@ -484,6 +609,51 @@ module cro_emit_cache
       if (fill_valid) begin
         tags[fill_set][fill_way].filling <= 1'b0;
       end
+
+      if (mode_changed) begin
+        for (int s = 0; s < CACHE_SETS; s++) begin
+          for (int w = 0; w < CACHE_WAYS; w++) begin
+            tags[s][w].has_data <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // entry references: one per notice taken, returned when its packet leaves the lane head
+  cache_set_t [LANES-1:0] release_set;
+  logic [LANES-1:0][CACHE_WAY_W-1:0] release_way;
+  cache_set_t refer_set;
+  logic [CACHE_WAY_W-1:0] refer_way;
+  logic refer;
+
+  assign refer = alloc_taken && alloc_prefetch;
+  assign refer_set = alloc_set;
+  assign refer_way = alloc_hit ? alloc_hit_way : alloc_way;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_release
+    assign {release_set[l], release_way[l]} = release_index[l];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          refs[s][w] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          refs[s][w] <= refs[s][w]
+              + REFS_W'(refer && (refer_set == cache_set_t'(s))
+                        && (refer_way == CACHE_WAY_W'(unsigned'(w))))
+              - REFS_W'(release_valid[0] && (release_set[0] == cache_set_t'(s))
+                        && (release_way[0] == CACHE_WAY_W'(unsigned'(w))))
+              - REFS_W'(release_valid[1] && (release_set[1] == cache_set_t'(s))
+                        && (release_way[1] == CACHE_WAY_W'(unsigned'(w))));
+        end
+      end
     end
   end
 
@@ -491,7 +661,6 @@ module cro_emit_cache
     tag_t result;
     result             = entry;
     result.busy        = 1'b0;
-    result.dirty       = 1'b1;
     result.has_data    = 1'b1;
     result.mode        = mode;
     result.count_known = 1'b1;

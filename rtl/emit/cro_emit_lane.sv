@@ -20,6 +20,16 @@ module cro_emit_lane
     input logic     notice_dir,
     input logic     notice_ctx_valid,
 
+    input  logic  drain_valid,
+    input  beat_t drain_beat,
+    input  logic  drain_more,
+    input  logic  drain_ctx_valid,
+    output logic  drain_pop,
+
+    output logic     [SIDE_QUEUES-1:0] side_bound,
+    output flow_id_t [SIDE_QUEUES-1:0] side_flow_id,
+    output logic     [SIDE_QUEUES-1:0] side_dir,
+
     output logic       scan_tvalid,
     input  logic       scan_tready,
     output data_t      scan_tdata,
@@ -38,11 +48,20 @@ module cro_emit_lane
     input  logic                             look_busy,
     input  cache_index_t                     look_index,
     input  logic         [CACHE_ENTRIES-1:0] entry_ready,
+    output flow_id_t                         ahead_flow_id,
+    output logic                             ahead_dir,
+    input  logic                             ahead_ready,
 
-    output logic     prefetch_valid,
-    output flow_id_t prefetch_flow_id,
-    output logic     prefetch_dir,
-    output logic     prefetch_ctx_valid,
+    output logic        prefetch_valid,
+    output flow_id_t    prefetch_flow_id,
+    output logic        prefetch_dir,
+    output logic        prefetch_ctx_valid,
+    input  logic        prefetch_done,
+    input  logic        parked_valid,
+    input  notice_seq_t parked_seq,
+
+    output logic         release_valid,
+    output cache_index_t release_index,
 
     output logic         claim_valid,
     output flow_id_t     claim_flow_id,
@@ -68,6 +87,7 @@ module cro_emit_lane
 
     output logic   [31:0] delivered_packets,
     output logic          stat_bytes_inc,
+    output logic          stat_cut,
     output count_t        stat_bytes,
     output logic          stat_burst_inc,
     output logic          stat_miss_inc
@@ -173,79 +193,106 @@ module cro_emit_lane
   logic side_bind;
   logic [SIDE_W-1:0] side_bind_queue;
   logic [SIDE_QUEUES-1:0] side_hold;
-  logic [SIDE_QUEUES-1:0] side_bound;
-  flow_id_t [SIDE_QUEUES-1:0] side_flow_id;
-  logic [SIDE_QUEUES-1:0] side_dir;
   logic [SIDE_QUEUES-1:0] side_more;
   logic [SIDE_QUEUES-1:0] side_valid;
   logic [SIDE_QUEUES-1:0] side_pop;
   beat_t [SIDE_QUEUES-1:0] side_beat;
   logic [SIDE_QUEUES-1:0] side_ctx_valid;
+  logic side_matched;
+  logic side_any_free;
+  logic [SIDE_W-1:0] match_queue;
+  logic [SIDE_W-1:0] free_queue;
+  logic ahead_side;
+  logic side_pick_valid;
+  logic [SIDE_W-1:0] side_pick;
+  logic side_pass;
+  logic claim_refused;
 
   cro_emit_side u_side (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .push_valid    (side_push_valid),
-      .push_queue    (side_push_queue),
-      .push_beat     (head_beat),
-      .push_ctx_valid(notice_head_ctx_valid),
-      .push_ready    (side_push_ready),
-      .bind_valid    (side_bind),
-      .bind_queue    (side_bind_queue),
-      .bind_flow_id  (head_beat.meta.flow_id),
-      .bind_dir      (head_beat.meta.dir),
-      .hold          (side_hold),
-      .bound         (side_bound),
-      .bound_flow_id (side_flow_id),
-      .bound_dir     (side_dir),
-      .more          (side_more),
-      .out_valid     (side_valid),
-      .out_ready     (side_pop),
-      .out_beat      (side_beat),
-      .out_ctx_valid (side_ctx_valid)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid     (side_push_valid),
+      .push_queue     (side_push_queue),
+      .push_beat      (head_beat),
+      .push_ctx_valid (notice_head_ctx_valid),
+      .push_ready     (side_push_ready),
+      .bind_valid     (side_bind),
+      .bind_queue     (side_bind_queue),
+      .bind_flow_id   (head_beat.meta.flow_id),
+      .bind_dir       (head_beat.meta.dir),
+      .bind_present   (look_present),
+      .bind_index     (look_index),
+      .ahead_flow_id  (fifo_beat.meta.flow_id),
+      .ahead_dir      (fifo_beat.meta.dir),
+      .head_match     (side_matched),
+      .match_queue    (match_queue),
+      .any_free       (side_any_free),
+      .free_queue     (free_queue),
+      .ahead_match    (ahead_side),
+      .entry_ready    (entry_ready),
+      .refused        (claim_refused),
+      .refused_present(claim_present),
+      .refused_index  (claim_index),
+      .pass           (side_pass),
+      .pick_valid     (side_pick_valid),
+      .pick           (side_pick),
+      .hold           (side_hold),
+      .bound          (side_bound),
+      .bound_flow_id  (side_flow_id),
+      .bound_dir      (side_dir),
+      .more           (side_more),
+      .out_valid      (side_valid),
+      .out_ready      (side_pop),
+      .out_beat       (side_beat),
+      .out_ctx_valid  (side_ctx_valid)
   );
 
   // head routing
   route_e route;
   logic [SIDE_W-1:0] route_queue;
-  logic [SIDE_QUEUES-1:0] side_match;
-  logic [SIDE_QUEUES-1:0] side_free;
-  logic side_matched;
-  logic side_any_free;
-  logic [SIDE_W-1:0] match_queue;
-  logic [SIDE_W-1:0] free_queue;
   logic head_decide;
   logic head_step_aside;
   logic head_candidate;
+  logic head_waited;
+  logic [$clog2(NOTICE_DEPTH+1)-1:0] notices_taken;
+  notice_seq_t head_seq;
 
   assign look_flow_id = head_beat.meta.flow_id;
-  assign look_dir     = head_beat.meta.dir;
+  assign look_dir = head_beat.meta.dir;
 
-  always_comb begin
-    side_match  = '0;
-    side_free   = '0;
-    match_queue = '0;
-    free_queue  = '0;
-    for (int s = SIDE_QUEUES - 1; s >= 0; s--) begin
-      side_match[s] = side_bound[s] && (side_flow_id[s] == head_beat.meta.flow_id)
-          && (side_dir[s] == head_beat.meta.dir);
-      side_free[s] = !side_bound[s];
-      if (side_match[s]) begin
-        match_queue = SIDE_W'(unsigned'(s));
+  // a new packet at the head joins its side queue, steps aside while its direction waits for a
+  // context return, or waits in lane order for its slot read and then for a claim
+  assign head_decide = head_valid && head_first && (route == ROUTE_NONE) && notice_head_valid
+      && (notices_taken != '0) && !(parked_valid && (parked_seq == head_seq));
+  assign head_step_aside = head_decide && !side_matched && look_busy && side_any_free;
+  assign head_candidate = head_decide && !side_matched && look_ready;
+
+  // notices the cache has taken, each holding its entry until the packet leaves the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notices_taken <= '0;
+      head_seq      <= '0;
+      head_waited   <= 1'b0;
+    end else begin
+      if (notice_pop) begin
+        head_seq <= head_seq + notice_seq_t'(1);
       end
-      if (side_free[s]) begin
-        free_queue = SIDE_W'(unsigned'(s));
+      notices_taken <= notices_taken + $bits(
+          notices_taken
+      )'(prefetch_done) - $bits(
+          notices_taken
+      )'(notice_pop);
+      if (notice_pop) begin
+        head_waited <= 1'b0;
+      end else if (head_valid && head_first && (route == ROUTE_NONE) && notice_head_valid
+          && !side_matched && !look_ready && !look_busy) begin
+        head_waited <= 1'b1;
       end
     end
   end
 
-  assign side_matched = side_match != '0;
-  assign side_any_free = side_free != '0;
-
-  // a new packet at the head either joins its side queue, steps aside, or waits for a claim
-  assign head_decide = head_valid && head_first && (route == ROUTE_NONE) && notice_head_valid;
-  assign head_step_aside = head_decide && !side_matched && !look_ready && side_any_free;
-  assign head_candidate = head_decide && !side_matched && look_ready;
+  assign release_valid = notice_pop;
+  assign release_index = look_index;
 
   always_comb begin
     side_push_valid = 1'b0;
@@ -264,14 +311,11 @@ module cro_emit_lane
     end
   end
 
-  // entry each side queue waits for, learned from the head lookup or a refused claim
-  logic [SIDE_QUEUES-1:0] side_known;
-  cache_index_t [SIDE_QUEUES-1:0] side_index;
-  logic claim_refused;
 
   // burst former
   burst_e state;
   logic burst_side;
+  logic burst_drain;
   logic [SIDE_W-1:0] burst_queue;
   flow_id_t burst_flow_id;
   logic burst_dir;
@@ -287,13 +331,14 @@ module cro_emit_lane
   keep_t header_keep;
   scan_user_t header_user;
 
-  logic prefer_side;
-  logic [SIDE_W-1:0] side_pointer;
-  logic [SIDE_QUEUES-1:0] side_can;
-  logic side_pick_valid;
-  logic [SIDE_W-1:0] side_pick;
+  logic [1:0] prefer;
   logic pick_main;
   logic pick_side;
+  logic pick_drain;
+  logic pick_ahead;
+  logic drain_candidate;
+  logic drain_known;
+  cache_index_t drain_index;
   logic claim_room;
 
   logic outstanding_in_ready;
@@ -301,49 +346,80 @@ module cro_emit_lane
 
   assign claim_room = (state == BURST_IDLE) && outstanding_in_ready && !update_replay_valid;
 
+  // the packet behind the head is claimed as the head's burst ends, so back-to-back bursts of
+  // different directions leave no idle cycle; only while no side queue or drain is waiting
+  logic burst_closing;
+
+  assign ahead_flow_id = fifo_beat.meta.flow_id;
+  assign ahead_dir = fifo_beat.meta.dir;
+
+  assign pick_ahead = burst_closing && !burst_side && !burst_drain && fifo_valid && ahead_ready
+      && !ahead_side && notice_head_valid && (notices_taken != '0) && outstanding_in_ready
+      && !(parked_valid && (parked_seq == head_seq))
+      && !side_pick_valid && !drain_candidate
+      && ((fifo_beat.meta.flow_id != burst_flow_id) || (fifo_beat.meta.dir != burst_dir));
+
+  // the head, the side queues and the drains take turns at the claim
+  assign drain_candidate = drain_valid && (!drain_known || entry_ready[drain_index]);
+
   always_comb begin
-    side_can = '0;
-    for (int s = 0; s < SIDE_QUEUES; s++) begin
-      side_can[s] = side_bound[s] && side_valid[s]
-          && (!side_known[s] || entry_ready[side_index[s]]);
-    end
-    side_pick_valid = 1'b0;
-    side_pick       = side_pointer;
-    for (int k = SIDE_QUEUES - 1; k >= 0; k--) begin
-      if (side_can[side_pointer+SIDE_W'(unsigned'(k))]) begin
-        side_pick_valid = 1'b1;
-        side_pick       = side_pointer + SIDE_W'(unsigned'(k));
-      end
+    pick_main  = 1'b0;
+    pick_side  = 1'b0;
+    pick_drain = 1'b0;
+    if (claim_room) begin
+      case (prefer)
+        2'd1: begin
+          pick_side  = side_pick_valid;
+          pick_drain = !side_pick_valid && drain_candidate;
+          pick_main  = !side_pick_valid && !drain_candidate && head_candidate;
+        end
+        2'd2: begin
+          pick_drain = drain_candidate;
+          pick_main  = !drain_candidate && head_candidate;
+          pick_side  = !drain_candidate && !head_candidate && side_pick_valid;
+        end
+        default: begin
+          pick_main  = head_candidate;
+          pick_side  = !head_candidate && side_pick_valid;
+          pick_drain = !head_candidate && !side_pick_valid && drain_candidate;
+        end
+      endcase
     end
   end
 
-  assign pick_main = claim_room && head_candidate && !(prefer_side && side_pick_valid);
-  assign pick_side = claim_room && !pick_main && side_pick_valid;
   assign claim_refused = pick_side && !claim_grant;
+  assign side_pass = (state == BURST_IDLE) && !claim_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      side_known <= '0;
-    end else if (side_bind) begin
-      side_known[side_bind_queue] <= look_present;
-    end else if (claim_refused) begin
-      side_known[side_pick] <= claim_present;
+      drain_known <= 1'b0;
+    end else if (pick_drain && !claim_grant) begin
+      drain_known <= claim_present;
+    end else if (drain_pop || claim_grant) begin
+      drain_known <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (side_bind) begin
-      side_index[side_bind_queue] <= look_index;
-    end else if (claim_refused) begin
-      side_index[side_pick] <= claim_index;
+    if (pick_drain && !claim_grant) begin
+      drain_index <= claim_index;
     end
   end
 
   always_comb begin
-    claim_valid     = pick_main || pick_side;
+    claim_valid     = pick_main || pick_side || pick_drain || pick_ahead;
     claim_flow_id   = head_beat.meta.flow_id;
     claim_dir       = head_beat.meta.dir;
     claim_ctx_valid = notice_head_ctx_valid;
+    if (pick_ahead) begin
+      claim_flow_id = fifo_beat.meta.flow_id;
+      claim_dir     = fifo_beat.meta.dir;
+    end
+    if (pick_drain) begin
+      claim_flow_id   = drain_beat.meta.flow_id;
+      claim_dir       = drain_beat.meta.dir;
+      claim_ctx_valid = drain_ctx_valid;
+    end
     if (pick_side) begin
       claim_flow_id   = side_beat[side_pick].meta.flow_id;
       claim_dir       = side_beat[side_pick].meta.dir;
@@ -365,10 +441,21 @@ module cro_emit_lane
   data_t  history_next;
   count_t history_count_next;
   logic   quantum_left;
+  logic   cut_waiting;
+  logic   contested;
 
-  assign source_beat = burst_side ? side_beat[burst_queue] : head_beat;
-  assign source_valid = burst_side ? side_valid[burst_queue] :
-      (head_valid && (route == ROUTE_DIRECT) && (notice_head_valid || !head_first));
+  always_comb begin
+    if (burst_drain) begin
+      source_beat  = drain_beat;
+      source_valid = drain_valid;
+    end else if (burst_side) begin
+      source_beat  = side_beat[burst_queue];
+      source_valid = side_valid[burst_queue];
+    end else begin
+      source_beat  = head_beat;
+      source_valid = head_valid && (route == ROUTE_DIRECT) && (notice_head_valid || !head_first);
+    end
+  end
 
   logic o_valid;
   data_t o_data;
@@ -376,11 +463,13 @@ module cro_emit_lane
   logic o_last;
   scan_user_t o_user;
 
-  assign load_ok       = !o_valid || scan_tready;
-  assign data_load     = (state == BURST_STREAM) && source_valid && load_ok;
-  assign beat_bytes    = count_t'($countones(source_beat.keep));
+  assign load_ok = !o_valid || scan_tready;
+  // a replay-mode burst ends only once the write-back of the one before has left
+  assign data_load     = (state == BURST_STREAM) && source_valid && load_ok
+      && !(update_replay_valid && burst_mode && end_of_packet && !continue_burst);
+  assign beat_bytes = count_t'($countones(source_beat.keep));
   assign end_of_packet = source_beat.last;
-  assign stream_end    = source_beat.meta.end_of_stream || source_beat.meta.abort;
+  assign stream_end = source_beat.meta.end_of_stream || source_beat.meta.abort;
 
   logic side_matched_next;
 
@@ -397,10 +486,13 @@ module cro_emit_lane
   assign continue_main = fifo_valid && (fifo_beat.meta.flow_id == burst_flow_id)
       && (fifo_beat.meta.dir == burst_dir) && !side_matched_next;
   // the quantum only ends a burst while another source of the lane waits for it
-  assign quantum_left = !other_source_waiting
-      || ((quantum_used + 17'(beat_bytes)) < {1'b0, quantum_bytes});
-  assign continue_source = burst_side ? side_more[burst_queue] : continue_main;
+  assign cut_waiting = head_candidate || side_pick_valid;
+  assign contested = burst_drain ? cut_waiting : other_source_waiting;
+  assign quantum_left = !contested || ((quantum_used + 17'(beat_bytes)) < {1'b0, quantum_bytes});
+  assign continue_source = burst_drain ? drain_more :
+      burst_side ? side_more[burst_queue] : continue_main;
   assign continue_burst = !stream_end && quantum_left && continue_source;
+  assign burst_closing = data_load && end_of_packet && !continue_burst;
 
   // replay history, reset by a gap
   always_comb begin
@@ -464,22 +556,21 @@ module cro_emit_lane
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state        <= BURST_IDLE;
-      burst_side   <= 1'b0;
-      prefer_side  <= 1'b0;
-      side_pointer <= '0;
+      state       <= BURST_IDLE;
+      burst_side  <= 1'b0;
+      burst_drain <= 1'b0;
+      prefer      <= '0;
     end else begin
       case (state)
         BURST_IDLE: begin
           if (claim_grant) begin
-            state      <= BURST_WAIT;
-            burst_side <= pick_side;
+            state       <= BURST_WAIT;
+            burst_side  <= pick_side;
+            burst_drain <= pick_drain;
+            prefer      <= pick_main ? 2'd1 : pick_side ? 2'd2 : 2'd0;
           end else begin
-            // alternate so that a waiting side queue cannot hold off the head
-            prefer_side <= !prefer_side;
-            if (side_pick_valid) begin
-              side_pointer <= side_pick + SIDE_W'(unsigned'(1));
-            end
+            // rotate so that no waiting source can hold off the others
+            prefer <= (prefer == 2'd2) ? 2'd0 : prefer + 2'd1;
           end
         end
         BURST_WAIT: begin
@@ -492,8 +583,10 @@ module cro_emit_lane
           end
         end
         BURST_STREAM: begin
-          if (data_load && end_of_packet && !continue_burst) begin
-            state <= BURST_IDLE;
+          if (burst_closing) begin
+            state       <= claim_grant ? BURST_WAIT : BURST_IDLE;
+            burst_side  <= 1'b0;
+            burst_drain <= 1'b0;
           end
         end
         default: state <= BURST_IDLE;
@@ -503,12 +596,15 @@ module cro_emit_lane
 
   always_ff @(posedge clk) begin
     if (claim_grant) begin
-      burst_queue   <= side_pick;
+      burst_queue <= side_pick;
       burst_flow_id <= claim_flow_id;
-      burst_dir     <= claim_dir;
-      burst_offset  <= pick_side ? side_beat[side_pick].meta.offset : head_beat.meta.offset;
-      burst_gap     <= pick_side ? side_beat[side_pick].meta.gap : head_beat.meta.gap;
-      quantum_used  <= '0;
+      burst_dir <= claim_dir;
+      burst_offset  <= pick_drain ? drain_beat.meta.offset :
+          pick_side ? side_beat[side_pick].meta.offset :
+          pick_ahead ? fifo_beat.meta.offset : head_beat.meta.offset;
+      burst_gap     <= pick_drain ? drain_beat.meta.gap :
+          pick_side ? side_beat[side_pick].meta.gap :
+          pick_ahead ? fifo_beat.meta.gap : head_beat.meta.gap;
     end
     if (state == BURST_WAIT) begin
       burst_mode <= rsp_mode;
@@ -525,7 +621,9 @@ module cro_emit_lane
     end
 
     // saturate past any quantum, because an uncontested burst has no length limit
-    if (data_load && !quantum_used[16]) begin
+    if (claim_grant) begin
+      quantum_used <= '0;
+    end else if (data_load && !quantum_used[16]) begin
       quantum_used <= quantum_used + 17'(beat_bytes);
     end
   end
@@ -544,10 +642,11 @@ module cro_emit_lane
       route       <= ROUTE_NONE;
       route_queue <= '0;
     end else begin
-      if (pick_main && claim_grant) begin
+      if ((pick_main || pick_ahead) && claim_grant) begin
         route <= ROUTE_DIRECT;
       end else if (head_take && head_beat.last) begin
-        route <= (data_load && !burst_side && continue_burst) ? ROUTE_DIRECT : ROUTE_NONE;
+        route <= (data_load && !burst_side && !burst_drain && continue_burst) ? ROUTE_DIRECT :
+            ROUTE_NONE;
       end else if (head_take && (route == ROUTE_NONE)) begin
         route       <= ROUTE_SIDE;
         route_queue <= side_push_queue;
@@ -555,7 +654,8 @@ module cro_emit_lane
     end
   end
 
-  assign head_take = (side_push_valid && side_push_ready) || (data_load && !burst_side);
+  assign head_take = (side_push_valid && side_push_ready) || (data_load && !burst_side && !burst_drain);
+  assign drain_pop = data_load && burst_drain;
 
   always_comb begin
     side_pop = '0;
@@ -619,110 +719,65 @@ module cro_emit_lane
   assign scan_tlast  = o_last;
   assign scan_tuser  = o_user;
 
-  // replay write-back at the end of a replay-mode burst
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      update_replay_valid <= 1'b0;
-    end else if (data_load && end_of_packet && !continue_burst && burst_mode) begin
-      update_replay_valid <= 1'b1;
-    end else if (update_ready) begin
-      update_replay_valid <= 1'b0;
-    end
-  end
-
-  data_t  update_replay_data;
-  count_t update_replay_count;
-
-  always_ff @(posedge clk) begin
-    if (data_load && end_of_packet && !continue_burst) begin
-      update_replay_data  <= history_next;
-      update_replay_count <= history_count_next;
-    end
-  end
-
-  // context returns, paired with bursts in order
+  // replay write-back and context returns
   logic outstanding_valid;
-  cache_index_t outstanding_index;
   logic [$clog2(OUTSTANDING+1)-1:0] outstanding_count;
-  logic return_valid;
   logic return_pop;
-  data_t return_data;
-  logic [1:0] return_count;
 
-  cro_fifo #(
-      .WIDTH(CACHE_INDEX_W),
-      .DEPTH(OUTSTANDING)
-  ) u_outstanding (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_valid && !rsp_mode),
-      .in_ready (outstanding_in_ready),
-      .in_data  (rsp_index),
-      .out_valid(outstanding_valid),
-      .out_ready(return_pop && outstanding_valid),
-      .out_data (outstanding_index),
-      .count    (outstanding_count)
+  cro_emit_return u_return (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .burst_end           (data_load && end_of_packet && !continue_burst),
+      .burst_replay        (burst_mode),
+      .burst_index         (burst_index),
+      .history             (history_next),
+      .history_count       (history_count_next),
+      .rsp_valid           (rsp_valid),
+      .rsp_mode            (rsp_mode),
+      .rsp_index           (rsp_index),
+      .ctx_tvalid          (ctx_tvalid),
+      .ctx_tready          (ctx_tready),
+      .ctx_tdata           (ctx_tdata),
+      .update_replay_valid (update_replay_valid),
+      .outstanding_in_ready(outstanding_in_ready),
+      .outstanding_valid   (outstanding_valid),
+      .outstanding_count   (outstanding_count),
+      .return_pop          (return_pop),
+      .update_valid        (update_valid),
+      .update_ready        (update_ready),
+      .update_index        (update_index),
+      .update_data         (update_data),
+      .update_mode         (update_mode),
+      .update_count        (update_count)
   );
-
-  cro_fifo #(
-      .WIDTH(DATA_W),
-      .DEPTH(2)
-  ) u_return (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ctx_tvalid),
-      .in_ready (ctx_tready),
-      .in_data  (ctx_tdata),
-      .out_valid(return_valid),
-      .out_ready(return_pop),
-      .out_data (return_data),
-      .count    (return_count)
-  );
-
-  // a return with no burst waiting for it is dropped
-  assign return_pop = return_valid && !update_replay_valid && (!outstanding_valid || update_ready);
-
-  always_comb begin
-    if (update_replay_valid) begin
-      update_valid = 1'b1;
-      update_index = burst_index;
-      update_data  = update_replay_data;
-      update_mode  = 1'b1;
-      update_count = update_replay_count;
-    end else begin
-      update_valid = return_valid && outstanding_valid;
-      update_index = outstanding_index;
-      update_data  = return_data;
-      update_mode  = 1'b0;
-      update_count = '0;
-    end
-  end
 
   // counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delivered_packets <= '0;
       stat_bytes_inc    <= 1'b0;
+      stat_cut          <= 1'b0;
       stat_bytes        <= '0;
       stat_burst_inc    <= 1'b0;
       stat_miss_inc     <= 1'b0;
     end else begin
-      if (data_load && end_of_packet) begin
+      if (data_load && end_of_packet && !burst_drain) begin
         delivered_packets <= delivered_packets + 32'd1;
       end
       stat_bytes_inc <= data_load && (beat_bytes != '0);
+      stat_cut       <= !burst_drain;
       stat_bytes     <= beat_bytes;
       stat_burst_inc <= claim_grant;
-      stat_miss_inc  <= head_step_aside && side_push_ready && !look_busy;
+      stat_miss_inc  <= notice_pop && head_waited;
     end
   end
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy counts are read by the checker
+  // occupancy counts and the return handshake are read by the checker
   logic unused;
-  assign unused = notice_in_ready ^ (^fifo_count) ^ (^notice_count)
-      ^ (^outstanding_count) ^ (^return_count);
+  assign unused = notice_in_ready ^ (^fifo_count) ^ (^notice_count) ^ (^outstanding_count)
+      ^ outstanding_valid ^ return_pop;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 

@@ -2,14 +2,17 @@ package cro_emit_pkg;
   import cro_pkg::*;
 
   // context cache geometry
-  localparam int CACHE_WAYS = 2;
-  localparam int CACHE_SETS = 128;
+  localparam int CACHE_WAYS = 8;
+  localparam int CACHE_SETS = 32;
   localparam int CACHE_ENTRIES = CACHE_WAYS * CACHE_SETS;
   localparam int CACHE_INDEX_W = $clog2(CACHE_ENTRIES);
   localparam int CACHE_SET_W = $clog2(CACHE_SETS);
   localparam int CACHE_WAY_W = $clog2(CACHE_WAYS);
 
   typedef logic [CACHE_INDEX_W-1:0] cache_index_t;
+
+  // the data ram is split in two banks by the low way bit, each with its own slot write queue
+  localparam int WRITE_QUEUES = 2;
   typedef logic [CACHE_SET_W-1:0] cache_set_t;
 
   // replay history length in bytes, 0 to 64
@@ -24,6 +27,75 @@ package cro_emit_pkg;
   localparam int SIDE_DEPTH = 16;
   localparam int SIDE_W = $clog2(SIDE_QUEUES);
   localparam int OUTSTANDING = 32;
+
+  // notices of a lane, numbered in order
+  localparam int NOTICE_SEQ_W = $clog2(NOTICE_DEPTH) + 1;
+
+  typedef logic [NOTICE_SEQ_W-1:0] notice_seq_t;
+
+  // drain slots and the read ring behind them
+  localparam int DRAIN_SLOTS = 16;
+  localparam int DRAIN_SLOT_W = $clog2(DRAIN_SLOTS);
+  localparam int DRAIN_RING_BEATS = 128;
+  localparam int DRAIN_RING_W = $clog2(DRAIN_RING_BEATS);
+  localparam int DRAIN_PIECES = 128;
+
+  // read tags below the ring size name a ring beat, the top eighth of the tag space a leaf buffer
+  localparam int LEAF_TAG_W = 3;
+  localparam logic [LEAF_TAG_W-1:0] LEAF_TAG = '1;
+  localparam int LEAF_GEN_W = MEM_TAG_W - LEAF_TAG_W - 1;
+
+  typedef logic [DRAIN_SLOT_W-1:0] drain_slot_t;
+  typedef logic [DRAIN_RING_W-1:0] drain_ring_t;
+
+  function automatic drain_ring_t ring_add(drain_ring_t base, logic [2:0] step);
+    logic [DRAIN_RING_W:0] sum;
+    sum = {1'b0, base} + {{(DRAIN_RING_W - 2) {1'b0}}, step};
+    return (sum >= (DRAIN_RING_W + 1)'(unsigned'(DRAIN_RING_BEATS))) ?
+        drain_ring_t'(sum - (DRAIN_RING_W + 1)'(unsigned'(DRAIN_RING_BEATS))) : drain_ring_t'(sum);
+  endfunction
+  typedef logic [8:0] block_bytes_t;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_READY  = 2'd1,
+    SLOT_FETCH  = 2'd2,
+    SLOT_ISSUED = 2'd3
+  } slot_state_e;
+
+  // where a drain slot stands in its leaf chain
+  typedef struct packed {
+    node_ptr_t         leaf;
+    leaf_entry_index_t word;
+    block_bytes_t      skip;
+    seq_t              cur;
+    seq_t              delta;
+    logic              gap;
+    logic              tail_kept;
+    block_ptr_t        tail_block;
+  } drain_pos_t;
+
+  typedef enum logic [1:0] {
+    PIECE_DATA = 2'd0,
+    PIECE_END  = 2'd1,
+    PIECE_FREE = 2'd2
+  } piece_e;
+
+  // one block read, stream end or deferred free, queued in issue order
+  typedef struct packed {
+    piece_e      kind;
+    drain_slot_t slot;
+    logic [1:0]  beats;
+    logic [5:0]  first;
+    logic [6:0]  last;
+    seq_t        offset;
+    logic        gap;
+    logic        reaches_stop;
+    logic        end_of_stream;
+    logic        aborted;
+    logic        free;
+    block_ptr_t  block;
+  } piece_t;
 
   // statistics counter indices
   localparam int STAT_CUT_BYTES = 0;
@@ -49,11 +121,17 @@ package cro_emit_pkg;
   } dir_key_t;
 
   // cache set of a direction, handle bits folded so that consecutive handles spread
+  localparam int SET_FOLDS = (HANDLE_W + CACHE_SET_W - 1) / CACHE_SET_W;
+
   function automatic cache_set_t set_of(handle_t handle, logic dir);
-    logic [4*CACHE_SET_W-1:0] wide;
-    wide = (4 * CACHE_SET_W)'(handle);
-    return wide[0+:CACHE_SET_W] ^ wide[CACHE_SET_W+:CACHE_SET_W]
-        ^ wide[2*CACHE_SET_W+:CACHE_SET_W] ^ wide[3*CACHE_SET_W+:CACHE_SET_W] ^ CACHE_SET_W'(dir);
+    logic [SET_FOLDS*CACHE_SET_W-1:0] wide;
+    cache_set_t set;
+    wide = (SET_FOLDS * CACHE_SET_W)'(handle);
+    set  = CACHE_SET_W'(dir);
+    for (int f = 0; f < SET_FOLDS; f++) begin
+      set = set ^ wide[f*CACHE_SET_W+:CACHE_SET_W];
+    end
+    return set;
   endfunction
 
   // last 64 bytes of the history followed by the first bytes of a beat

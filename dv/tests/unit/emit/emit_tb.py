@@ -7,8 +7,9 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from cro_model import layout as L
 from cro_model.dram import ClientDram, Memory
-from cro_model.emit_model import EmitModel, Packet, flow_id_word, slot_address
+from cro_model.emit_model import DrainRun, EmitModel, Packet, flow_id_word, slot_address
 from cro_model.scanner_model import ScannerLane
+from drain_side import BASE_BLOCK_POOL, BASE_LINK_TABLE, Chain, DrainPort, Pool
 
 CLOCK_PS = 2604
 BASE_CONTEXT = 0x40_0000_0000
@@ -58,7 +59,8 @@ async def new_bench(dut, name, **options):
 
 class EmitBench:
     def __init__(self, dut, name, replay_mode=0, replay_length=64, quantum=1024, ctx_latency=20,
-                 scan_ready=1.0, mem_ready=0.8, dram_latency=120, notice_lead=(0, 6)):
+                 scan_ready=1.0, mem_ready=0.8, dram_latency=120, notice_lead=(0, 6),
+                 drain_latency=120, drain_rd_rate=1.0, drain_free_rate=1.0, done_rate=1.0):
         self.dut = dut
         self.name = name
         self.rng = random.Random(name)
@@ -74,9 +76,14 @@ class EmitBench:
         self.epoch = {}
         self.stats = [0] * STATS
         self.delivered = []
+        self.mode_changes = []
+        self.initial_mode = replay_mode
+        self.notices = [0, 0]
 
         self.cfg = {"enable": 1, "replay_mode": replay_mode, "replay_length": replay_length,
-                    "quantum_bytes": quantum, "base_context": BASE_CONTEXT, "policy_table": []}
+                    "quantum_bytes": quantum, "base_context": BASE_CONTEXT,
+                    "base_block_pool": BASE_BLOCK_POOL, "base_link_table": BASE_LINK_TABLE,
+                    "policy_table": []}
         self.cfg_changed = True
         self.model = EmitModel()
         self.scanners = [ScannerLane(dut, lane, f"{name}:scan{lane}", ready_rate=scan_ready,
@@ -88,6 +95,10 @@ class EmitBench:
         self.dram = ClientDram(dut, "mem_", self.memory, f"{name}:dram", latency=dram_latency,
                                rd_rate=mem_ready, wr_rate=mem_ready)
         self.lanes = [LaneSource(dut, lane) for lane in range(2)]
+        self.drains = [DrainPort(dut, lane, self.memory, f"{name}:drain{lane}",
+                                 latency=drain_latency, rd_rate=drain_rd_rate,
+                                 free_rate=drain_free_rate, done_rate=done_rate)
+                       for lane in range(2)]
         self.seen = None
         dut.rst_n.value = 0
 
@@ -107,6 +118,8 @@ class EmitBench:
         problems = list(self.errors) + self.model.errors + self.dram.errors
         for scanner in self.scanners:
             problems += scanner.errors
+        for port in self.drains:
+            problems += port.errors
         assert not problems, "\n".join(problems[:REPORT_LIMIT])
 
     # stimulus
@@ -132,8 +145,17 @@ class EmitBench:
 
     # per-cycle step
 
+    def epoch_of(self, burst):
+        # the burst's mode tells which side of a nearby change its claim fell on
+        mode = int(burst.mode == "replay")
+        epoch = 0 if mode == self.initial_mode else None
+        for index, (cycle, value) in enumerate(self.mode_changes, start=1):
+            if value == mode and cycle <= burst.start:
+                epoch = index
+        return epoch
+
     def _burst(self, burst):
-        self.model.burst(burst, self.cfg["replay_length"])
+        self.model.burst(burst, self.cfg["replay_length"], self.epoch_of(burst))
 
     def _data(self, lane, key, beat, offset, count):
         self.delivered.append((beat.cycle, lane, key, offset))
@@ -145,6 +167,8 @@ class EmitBench:
         for scanner in self.scanners:
             scanner.edge(cycle, in_reset)
         self.dram.edge(cycle, in_reset)
+        for port in self.drains:
+            port.edge(cycle, in_reset)
         seen = self.seen
         self.seen = None
         if in_reset:
@@ -152,7 +176,10 @@ class EmitBench:
             if self.reset_edges == 1:
                 for lane in self.lanes:
                     lane.reset_state()
+                for port in self.drains:
+                    port.forget()
                 self.model.forget()
+                self.notices = [0, 0]
         elif seen is not None:
             self._apply(seen)
 
@@ -164,6 +191,10 @@ class EmitBench:
             self.first_cycle = cycle
         self.dut.rst_n.value = self.rst_n
         if self.cfg_changed:
+            if self.mode_changes is not None and self.first_cycle is not None:
+                modes = [value for _, value in self.mode_changes] or [self.initial_mode]
+                if self.cfg["replay_mode"] != modes[-1]:
+                    self.mode_changes.append((cycle, self.cfg["replay_mode"]))
             self.write_cfg()
             self.cfg_changed = False
 
@@ -190,6 +221,8 @@ class EmitBench:
                 packet.ctx_valid = int(self.epoch.get(packet.key) == mode)
                 self.epoch[packet.key] = mode
                 packet.notice_cycle = cycle
+                self.notices[lane.lane] += 1
+                packet.notice_count = self.notices[lane.lane]
                 notice["flow_id"].value = packet.flow_id
                 notice["dir"].value = packet.dir
                 notice["ctx_valid"].value = packet.ctx_valid
@@ -238,6 +271,8 @@ class EmitBench:
         for scanner in self.scanners:
             scanner.sample(self.cycle)
         self.dram.sample()
+        for port in self.drains:
+            port.sample()
         self.seen = ready
         if stat_inc:
             for index in range(STATS):
@@ -266,7 +301,8 @@ class EmitBench:
     def busy(self):
         return any(lane.current or lane.noticed or lane.unnoticed for lane in self.lanes) or \
             bool(self.model.outstanding()) or \
-            not all(scanner.idle() for scanner in self.scanners)
+            not all(scanner.idle() for scanner in self.scanners) or \
+            not all(port.idle() for port in self.drains)
 
     async def drain(self, limit=20000):
         waited = 0
@@ -283,9 +319,11 @@ class EmitBench:
     def check_stats(self):
         for lane in range(2):
             scanner = self.scanners[lane]
-            if self.stats[lane] != scanner.data_bytes or self.stats[2 + lane] != scanner.data_bytes:
+            cut = sum(len(packet.payload) for packet in self.sent if packet.lane == lane)
+            if self.stats[lane] != cut or self.stats[2 + lane] != scanner.data_bytes:
                 self.error(f"lane {lane}: byte counters {self.stats[lane]} and "
-                           f"{self.stats[2 + lane]}, scanner saw {scanner.data_bytes}")
+                           f"{self.stats[2 + lane]}, expected {cut} cut through and "
+                           f"{scanner.data_bytes} seen by the scanner")
             if self.stats[4 + lane] != len(scanner.bursts):
                 self.error(f"lane {lane}: burst counter {self.stats[4 + lane]}, scanner saw "
                            f"{len(scanner.bursts)} bursts")
@@ -535,15 +573,27 @@ async def directions_1024(dut):
     await directions_1024_run(dut, "dirs1024", (("65 to 1,518", (65, 1518), 1400),))
 
 
-# known issue: short frames over 1,024 directions miss the context cache faster than the
-# side queues can cover, so the lane falls below line rate
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def directions_1024_short_frames(dut):
     await directions_1024_run(dut, "dirs1024short", (("65 to 200", (65, 200), 1000),))
 
 
-async def directions_1024_run(dut, name, phases):
-    bench = await new_bench(dut, name, ctx_latency=20, scan_ready=1.0, mem_ready=1.0)
+@cocotb.test()
+async def directions_1024_65_byte_frames(dut):
+    failures = []
+    for replay_mode, phases in ((0, (("65", (65, 65), 1500),)),
+                                (1, (("65", (65, 65), 1500), ("65 to 200", (65, 200), 1000)))):
+        try:
+            await directions_1024_run(dut, f"dirs1024_65_{replay_mode}", phases,
+                                      replay_mode=replay_mode)
+        except AssertionError as failure:
+            failures.append(f"replay mode {replay_mode}: {failure}")
+    assert not failures, "\n".join(failures)
+
+
+async def directions_1024_run(dut, name, phases, replay_mode=0):
+    bench = await new_bench(dut, name, ctx_latency=20, scan_ready=1.0, mem_ready=1.0,
+                            replay_mode=replay_mode)
     await bench.start()
     rng = bench.rng
     keys = set()
@@ -569,18 +619,19 @@ async def directions_1024_run(dut, name, phases):
     for label, frames, packets in phases:
         result = await line_rate_phase(bench, rest, lanes, offsets, packets, frames)
         results[label] = result
-        dut._log.info(f"1,024 directions, frames of {label} bytes: {result['offered']} beats "
+        dut._log.info(f"1,024 directions, {'replay' if replay_mode else 'context'} mode, frames "
+                      f"of {label} bytes: {result['offered']} beats "
                       f"offered at line rate over {result['span']:.0f} cycles "
                       f"({result['rate'][0]:.2f} and {result['rate'][1]:.2f} beats per cycle), "
                       f"delivered in {result['took']} cycles, cut stalled {result['stalls']} "
                       f"cycles, {result['misses']} context misses")
 
-    for key in first:
+    for key in first if not replay_mode else ():
         if bench.memory.line(slot_of(key)) != bench.model.slots[key].context:
             bench.error(f"slot of flow {key[0]:#x} dir {key[1]} does not hold its last context")
     written = {addr for _, addr, _, _ in bench.dram.write_log}
-    stale = [key for key in rest
-             if bench.memory.line(slot_of(key)) != bench.model.slots[key].context]
+    stale = [key for key in rest if not replay_mode and
+             bench.memory.line(slot_of(key)) != bench.model.slots[key].context]
     never = sum(1 for key in stale if slot_of(key) not in written)
     dut._log.info(f"{len(rest) - len(stale)} of {len(rest)} slots in DRAM hold their last "
                   f"context, {len(stale)} do not ({never} never written), "
@@ -594,7 +645,8 @@ async def directions_1024_run(dut, name, phases):
     await finish(bench)
     for label, result in results.items():
         assert result["took"] <= result["span"] * 1.05 + 300 and not any(result["stalls"]), \
-            f"1,024 directions, frames of {label} bytes: line-rate traffic of " \
+            f"1,024 directions, {'replay' if replay_mode else 'context'} mode, frames of {label} " \
+            f"bytes: line-rate traffic of " \
             f"{result['span']:.0f} cycles took {result['took']} cycles, cut stalled " \
             f"{result['stalls']} cycles"
 
@@ -630,3 +682,554 @@ async def reset_mid_traffic(dut):
     await finish(bench, stats=False)
     dut._log.info(f"after reset: first beats accepted in cycles "
                   f"{[packet.accepted for packet in packets]}, first cycle {first_cycle}")
+
+
+# drains
+
+
+def flow_fields(flow_id):
+    return {"gen": flow_id >> L.HANDLE_W, "handle": flow_id & ((1 << L.HANDLE_W) - 1)}
+
+
+class DrainJob:
+    """One drain of a direction, followed from pop to finish."""
+
+    def __init__(self, bench, lane, key, chain, offset, start_byte=0, gap=False, end=None,
+                 cut_count=None, ctx_valid=None, finish_delay=(2, 12)):
+        self.bench = bench
+        self.lane = lane
+        self.key = key
+        self.chain = chain
+        self.offset = offset
+        self.start_byte = start_byte
+        self.end = end
+        self.finish_delay = finish_delay
+        self.extending = False
+        self.finished = None
+        self.dones = []
+        self.ignored = 0
+        self.index = len(bench.jobs)
+        bench.jobs.append(self)
+        leaf, word, skip = chain.position(start_byte)
+        self.start_seq = (chain.start_seq + start_byte) & 0xFFFFFFFF
+        self.stop_seq = chain.end_seq
+        if ctx_valid is None:
+            ctx_valid = int(bench.epoch.get(key) == bench.cfg["replay_mode"])
+        bench.epoch[key] = bench.cfg["replay_mode"]
+        self.drain = {
+            "flow_id": flow_fields(key[0]), "dir": key[1], "seg_ptr": 0, "leaf": leaf,
+            "entry": word, "skip": skip, "start": self.start_seq, "stop": self.stop_seq,
+            "offset": offset, "cut_count": bench.notices[lane] if cut_count is None else cut_count,
+            "gap": int(gap), "end_of_stream": int(end == "end_of_stream"),
+            "abort": int(end == "abort"), "dying": 0, "ctx_valid": ctx_valid,
+        }
+        self.run = bench.model.add_drain(DrainRun(self.index, key[0], key[1], offset,
+                                                  chain.data[start_byte:], gap, ctx_valid))
+        if end:
+            bench.model.end_drain(key, end, offset + len(chain.data) - start_byte, self.index)
+
+    def stop_offset(self):
+        return self.offset + ((self.stop_seq - self.start_seq) & 0xFFFFFFFF)
+
+    def extend(self, payload, delay=0, end=None):
+        """Append bytes to the chain and publish the new stop."""
+        old = self.stop_offset()
+        self.chain.append(payload)
+        self.stop_seq = self.chain.end_seq
+        if payload:
+            self.bench.model.add_drain(DrainRun(self.index, self.key[0], self.key[1], old,
+                                                payload, False, 0))
+        if end:
+            self.end = end
+            self.bench.model.end_drain(self.key, end, self.stop_offset(), self.index)
+        port = self.bench.drains[self.lane]
+        port.extend(self.bench.cycle + delay, self.key[0], self.key[1], self.stop_seq,
+                    int(end == "end_of_stream"), int(end == "abort"))
+
+    def on_done(self, cycle, seq):
+        self.dones.append((cycle, seq))
+        if seq != self.stop_seq or self.extending:
+            self.ignored += 1
+            return
+        self.finished = cycle + self.bench.rng.randint(*self.finish_delay)
+        self.bench.drains[self.lane].finish(self.finished, self.key[0], self.key[1])
+
+
+def attach_jobs(bench):
+    bench.jobs = []
+
+    def on_done(port, cycle, source, flow_id, direction, seq):
+        if source != L.SOURCE_DRAIN:
+            bench.error(f"drain-done with source {source}")
+        live = [job for job in bench.jobs if job.lane == port.lane and
+                job.key == (flow_id, direction) and job.finished is None]
+        if len(live) != 1:
+            bench.error(f"drain-done for flow {flow_id:#x} dir {direction} matches {len(live)} "
+                        f"drains")
+            return
+        live[0].on_done(cycle, seq)
+
+    for port in bench.drains:
+        port.on_done = on_done
+
+
+def check_frees(bench, jobs):
+    """Every block and leaf of a finished drain freed once, the tail only after the finish."""
+    for lane in range(2):
+        port = bench.drains[lane]
+        seen = {}
+        for cycle, kind, ptr in port.free_log:
+            seen.setdefault((kind, ptr), []).append(cycle)
+        owned = set()
+        for job in (job for job in jobs if job.lane == lane):
+            owned.update(("block", block) for block in job.chain.blocks)
+            owned.update(("node", node) for node in job.chain.nodes)
+            first_block = job.chain.position(job.start_byte)
+            if job.finished is None:
+                bench.error(f"drain {job.index}: never finished")
+                continue
+            tail_block = job.chain.leaves[-1][1][-1][0]
+            tail_leaf = job.chain.nodes[-1]
+            skipped = set()
+            done = 0
+            for node, entries in job.chain.leaves:
+                for block, _, count in entries:
+                    if done + count <= job.start_byte:
+                        skipped.add(block)
+                    done += count
+            for block in job.chain.blocks:
+                if block in skipped:
+                    continue
+                cycles = seen.get((0, block), [])
+                if len(cycles) != 1:
+                    bench.error(f"drain {job.index}: block {block} freed {len(cycles)} times")
+                    continue
+                if block == tail_block and cycles[0] < job.finished:
+                    bench.error(f"drain {job.index}: tail block {block} freed in cycle "
+                                f"{cycles[0]}, before the finish in {job.finished}")
+                returns = port.return_log.get(BASE_BLOCK_POOL + block * 256, [])
+                if not returns or max(returns) >= cycles[0]:
+                    bench.error(f"drain {job.index}: block {block} freed in cycle {cycles[0]} "
+                                f"before its data returned ({returns[-1:] or 'never read'})")
+            first_leaf = first_block[0]
+            live = False
+            for node in job.chain.nodes:
+                live = live or node == first_leaf
+                if not live:
+                    continue
+                cycles = seen.get((1, node), [])
+                if len(cycles) != 1:
+                    bench.error(f"drain {job.index}: leaf {node} freed {len(cycles)} times")
+                elif node == tail_leaf and cycles[0] < job.finished:
+                    bench.error(f"drain {job.index}: tail leaf {node} freed before the finish")
+        kinds = {0: "block", 1: "node"}
+        for (kind, ptr), cycles in seen.items():
+            if (kinds.get(kind), ptr) not in owned:
+                bench.error(f"lane {lane}: free of {kinds.get(kind, kind)} {ptr} that no drain "
+                            f"owns")
+
+
+def drain_span(bench, key):
+    cycles = [cycle for cycle, _, seen, _ in bench.delivered if seen == key]
+    return (min(cycles), max(cycles)) if cycles else (None, None)
+
+
+async def run_jobs(bench, limit=60000):
+    await bench.drain(limit=limit)
+    left = bench.model.outstanding()
+    if left:
+        bench.error(f"{len(left)} directions not delivered: {left}")
+
+
+def chain_for(bench, pool, length, seq=None, first_byte=0, fill=256):
+    seq = bench.rng.getrandbits(32) if seq is None else seq
+    chain = Chain(bench.memory, pool, seq, first_byte=first_byte, fill=fill)
+    chain.append(bench.rng.randbytes(length))
+    return chain
+
+
+@cocotb.test()
+async def drain_single(dut):
+    rates = []
+    failures = []
+    for scattered, shuffle in ((False, False), (True, False), (True, True)):
+        name = ("scattered" if scattered else "consecutive") + (", any order" if shuffle else "")
+        bench = await new_bench(dut, f"drain_{name}", scan_ready=1.0)
+        bench.drains[0].shuffle = shuffle
+        attach_jobs(bench)
+        await bench.start()
+        pool = Pool(bench.rng, scattered=scattered)
+        key = bench.direction()
+        chain = chain_for(bench, pool, 64 * 1024)
+        job = DrainJob(bench, 0, key, chain, 0, end="end_of_stream")
+        bench.drains[0].offer(job.drain)
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, [job])
+        first, last = drain_span(bench, key)
+        rate = len(chain.data) / 64 / (last - first + 1)
+        rates.append(rate)
+        port = bench.drains[0]
+        dut._log.info(f"{name} blocks: {len(chain.data)} bytes in {last - first + 1} cycles at the "
+                      f"scanner, {rate:.3f} of the lane rate, {port.reads_issued} reads, up to "
+                      f"{port.max_in_flight} in flight, {len(bench.scanners[0].bursts)} bursts")
+        bench.check()
+        # the lane rate, with the tolerance of the line-rate cases; a DRAM that returns due reads
+        # in any order is reported only
+        beats = len(chain.data) // 64
+        if not shuffle and last - first + 1 > beats * 1.05 + 300:
+            failures.append(f"{name} blocks: {beats} beats took {last - first + 1} cycles")
+    assert not failures, "\n".join(failures)
+
+
+async def noticed(bench, limit=20000):
+    waited = 0
+    while any(lane.unnoticed for lane in bench.lanes):
+        await bench.step()
+        waited += 1
+        if waited > limit:
+            bench.error(f"notices still waiting after {limit} cycles")
+            bench.check()
+
+
+def cut_train(bench, lane, key, offset, count, start, sizes=(1, 300)):
+    time = float(start)
+    for _ in range(count):
+        length = bench.rng.randint(*sizes)
+        bench.packet(lane, key, offset, length, int(time))
+        offset += length
+        time += frame_gap(length + HEADER_BYTES)
+    return offset
+
+
+@cocotb.test()
+async def drain_skip_gap(dut):
+    failures = []
+    for mode in (0, 1):
+        bench = await new_bench(dut, f"drain_skip_gap{mode}", replay_mode=mode, replay_length=40,
+                                scan_ready=0.8)
+        attach_jobs(bench)
+        await bench.start()
+        rng = bench.rng
+        pool = Pool(rng, scattered=bool(mode))
+        keys = [bench.direction() for _ in range(8)]
+        offsets = {}
+        for index, key in enumerate(keys):
+            offsets[key] = cut_train(bench, index & 1, key, 0, rng.randint(0, 4), 20 + 7 * index)
+        await noticed(bench)
+        jobs = []
+        for index, key in enumerate(keys):
+            gap = index % 3 == 1
+            chain = chain_for(bench, pool, rng.randint(1, 3000), first_byte=rng.randrange(0, 200),
+                              fill=rng.choice((256, 256, 130, 64)))
+            start_byte = rng.choice((0, 0, rng.randrange(len(chain.data))))
+            offset = offsets[key] + (rng.randint(1, 500) if gap else 0)
+            job = DrainJob(bench, index & 1, key, chain, offset, start_byte=start_byte, gap=gap)
+            bench.drains[index & 1].offer(job.drain, bench.cycle + rng.randint(0, 30))
+            offsets[key] = job.stop_offset()
+            jobs.append(job)
+        # more cut-through traffic of the same directions after their drains
+        await run_jobs(bench)
+        check_frees(bench, jobs)
+        await finish(bench)
+        dut._log.info(f"mode {mode}: {len(jobs)} drains, {bench.model.bursts} bursts, "
+                      f"{sum(len(job.chain.data) - job.start_byte for job in jobs)} drained bytes")
+        try:
+            bench.check()
+        except AssertionError as failure:
+            failures.append(f"mode {mode}: {failure}")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def drain_extend(dut):
+    bench = await new_bench(dut, "drain_extend", scan_ready=0.9, done_rate=0.7)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+
+    # extended while running
+    running = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 20000), 0)
+    bench.drains[0].offer(running.drain)
+    for _ in range(3):
+        await bench.step(rng.randint(60, 150))
+        running.extend(rng.randbytes(rng.randint(1, 5000)))
+
+    # extended while its done report waits, so cro_seg ignores the report
+    waiting = DrainJob(bench, 1, bench.direction(), chain_for(bench, pool, 3000, fill=200), 0)
+    waiting.rounds = 2
+
+    # done report accepted and ignored, extension sent some cycles later
+    ignored = DrainJob(bench, 1, bench.direction(), chain_for(bench, pool, 700), 0)
+    ignored.rounds = 2
+
+    # extension that only adds the end of the stream
+    ending = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 900), 0)
+    ending.rounds = 1
+
+    def extend_on_done(job, delay, end=None, size=(1, 2000)):
+        plain = job.on_done
+
+        def on_done(cycle, seq):
+            if job.rounds and seq == job.stop_seq:
+                job.rounds -= 1
+                job.dones.append((cycle, seq))
+                job.ignored += 1
+                job.extend(b"" if end else rng.randbytes(rng.randint(*size)),
+                           delay=delay, end=end if not job.rounds else None)
+                return
+            plain(cycle, seq)
+        job.on_done = on_done
+
+    extend_on_done(waiting, 0)
+    extend_on_done(ignored, 40)
+    ending.rounds = 1
+    plain_ending = ending.on_done
+
+    def end_on_done(cycle, seq):
+        if ending.rounds and seq == ending.stop_seq:
+            ending.rounds = 0
+            ending.ignored += 1
+            ending.extend(b"", delay=5, end="end_of_stream")
+            return
+        plain_ending(cycle, seq)
+    ending.on_done = end_on_done
+
+    for job in (waiting, ignored, ending):
+        bench.drains[job.lane].offer(job.drain, bench.cycle + 5)
+    await run_jobs(bench)
+    await bench.step(40)
+    jobs = [running, waiting, ignored, ending]
+    check_frees(bench, jobs)
+    for job in jobs:
+        dut._log.info(f"drain {job.index}: {len(job.chain.data)} bytes, done reports "
+                      f"{[seq - job.start_seq & 0xFFFFFFFF for _, seq in job.dones]}, "
+                      f"{job.ignored} ignored")
+    if running.ignored:
+        bench.error("the drain extended while running reported done before its final stop")
+    for job in (waiting, ignored, ending):
+        if not job.ignored:
+            bench.error(f"drain {job.index}: no done report was ignored")
+    bench.check()
+
+
+@cocotb.test()
+async def drain_end(dut):
+    bench = await new_bench(dut, "drain_end", scan_ready=0.85)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng)
+    jobs = []
+    for lane, end in ((0, "end_of_stream"), (1, "abort"), (0, "abort"), (1, "end_of_stream")):
+        chain = chain_for(bench, pool, rng.randint(100, 1500))
+        job = DrainJob(bench, lane, bench.direction(), chain, 0, end=end)
+        jobs.append(job)
+    # nothing left to deliver, only the end of the stream
+    for lane, end in ((0, "end_of_stream"), (1, "abort")):
+        chain = chain_for(bench, pool, 300)
+        job = DrainJob(bench, lane, bench.direction(), chain, 0, start_byte=300, end=end)
+        jobs.append(job)
+    for job in jobs:
+        bench.drains[job.lane].offer(job.drain, bench.cycle + rng.randint(0, 40))
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, jobs)
+    for scanner in bench.scanners:
+        closed = {key: stream.closed for key, stream in scanner.streams.items() if stream.closed}
+        dut._log.info(f"lane {scanner.lane}: streams ended {sorted(closed.values())}")
+    ends = sum(1 for scanner in bench.scanners for stream in scanner.streams.values()
+               if stream.closed)
+    if ends != len(jobs):
+        bench.error(f"{ends} streams ended, expected {len(jobs)}")
+    bench.check()
+
+
+@cocotb.test()
+async def drain_barrier(dut):
+    bench = await new_bench(dut, "drain_barrier", ctx_latency=150, scan_ready=1.0)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng)
+
+    # the direction's last packet is still queued behind other traffic when its drain arrives
+    queued = bench.direction()
+    others = [bench.direction() for _ in range(4)]
+    time = 30
+    for index in range(6):
+        for other in others:
+            bench.packet(0, other, index * 1400, 1400, time)
+            time += 8
+    bench.packet(0, queued, 0, 500, time)
+    await noticed(bench)
+    late = DrainJob(bench, 0, queued, chain_for(bench, pool, 2000), 500)
+    bench.drains[0].offer(late.drain)
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, [late])
+    cut_done = max(cycle for cycle, _, key, offset in bench.delivered
+                   if key == queued and offset < 500)
+    drain_first = min(cycle for cycle, _, key, offset in bench.delivered
+                      if key == queued and offset >= 500)
+    dut._log.info(f"queued direction: last cut-through beat in cycle {cut_done}, first drain "
+                  f"beat in {drain_first}")
+    if drain_first <= cut_done:
+        bench.error("a drain overtook cut-through data of its direction")
+    bench.check()
+
+    # packets wait in side queues for their contexts while later ones pass them
+    bench = await new_bench(dut, "drain_barrier_side", ctx_latency=700, scan_ready=1.0)
+    attach_jobs(bench)
+    await bench.start()
+    pool = Pool(bench.rng)
+    jobs = []
+    aside_all = []
+    for _ in range(6):
+        aside = [bench.direction() for _ in range(4)]
+        aside_all += aside
+        start = bench.cycle + 20
+        for index, key in enumerate(aside):
+            bench.packet(1, key, 0, 100, start + 3 * index)
+            bench.packet(1, key, 100, 100, start + 40 + 3 * index)
+        passing = [bench.direction() for _ in range(8)]
+        for index, key in enumerate(passing):
+            bench.packet(1, key, 0, 200, start + 60 + 10 * index)
+        await noticed(bench)
+        for key in aside:
+            job = DrainJob(bench, 1, key, chain_for(bench, pool, 1000), 200)
+            bench.drains[1].offer(job.drain)
+            jobs.append(job)
+        # later packets lift the delivered count past the drains' counts
+        later = [bench.direction() for _ in range(8)]
+        for index, key in enumerate(later):
+            bench.packet(1, key, 0, 200, bench.cycle + 10 + 10 * index)
+        await bench.step(bench.rng.randint(200, 900))
+    aside = aside_all
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, jobs)
+    for key in aside:
+        cut_done = max(cycle for cycle, _, seen, offset in bench.delivered
+                       if seen == key and offset < 200)
+        drain_first = min(cycle for cycle, _, seen, offset in bench.delivered
+                          if seen == key and offset >= 200)
+        if drain_first <= cut_done:
+            bench.error(f"flow {key[0]:#x}: drain overtook its side-queued packet")
+    dut._log.info(f"side-queued directions: drains started after their packets, "
+                  f"{len(bench.scanners[1].bursts)} bursts")
+    bench.check()
+
+
+@cocotb.test()
+async def drain_rotation(dut):
+    bench = await new_bench(dut, "drain_rotation", ctx_latency=20, scan_ready=1.0)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    big = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 1 << 20), 0)
+    bench.drains[0].offer(big.drain, bench.cycle + 5)
+    keys = [bench.direction() for _ in range(16)]
+    offsets = {key: 0 for key in keys}
+    time = float(bench.cycle + 300)
+    packets = []
+    while time < bench.cycle + 15000:
+        key = rng.choice(keys)
+        length = rng.randint(1, 600)
+        packets.append(bench.packet(0, key, offsets[key], length, int(time)))
+        offsets[key] += length
+        time += frame_gap(length + HEADER_BYTES) * 4
+    await run_jobs(bench, limit=80000)
+    await bench.step(40)
+    check_frees(bench, [big])
+    first_seen = {}
+    for cycle, _, key, offset in bench.delivered:
+        first_seen.setdefault((key, offset), cycle)
+    start, end = drain_span(bench, big.key)
+    waits = [first_seen[(packet.key, packet.offset)] - packet.accepted for packet in packets
+             if start <= packet.accepted <= end]
+    scanner = bench.scanners[0]
+    drain_bursts = [burst for burst in scanner.bursts if burst.key == big.key]
+    longest = max(sum(bin(beat.keep).count("1") for beat in burst.beats)
+                  for burst in drain_bursts)
+    dut._log.info(f"1 MiB drain over {end - start + 1} cycles "
+                  f"({(1 << 20) / 64 / (end - start + 1):.3f} of the lane rate) with "
+                  f"{len(waits)} cut-through packets: worst in-order latency {max(waits)} cycles, "
+                  f"mean {sum(waits) / len(waits):.1f}; {len(drain_bursts)} drain bursts, the "
+                  f"longest {longest} bytes")
+    starved = [packet.index for packet in packets if start <= packet.accepted <= end and
+               first_seen[(packet.key, packet.offset)] > end]
+    if starved:
+        bench.error(f"cut-through packets {starved[:8]} waited for the end of the drain")
+    bench.check()
+
+
+@cocotb.test()
+async def drain_backpressure(dut):
+    bench = await new_bench(dut, "drain_backpressure", scan_ready=0.5, ctx_latency=30,
+                            drain_rd_rate=0.6, drain_free_rate=0.4, done_rate=0.5)
+    for port in bench.drains:
+        port.jitter = 40
+        port.shuffle = True
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    keys = [bench.direction() for _ in range(12)]
+    lanes = {key: index & 1 for index, key in enumerate(keys)}
+    mixed_traffic(bench, keys, 60, sizes=(1, 400), lanes=lanes)
+    await noticed(bench)
+    jobs = []
+    offsets = {key: sum(len(packet.payload) for packet in bench.sent if packet.key == key)
+               for key in keys}
+    # more drains than slots, so pops wait
+    for index in range(40):
+        key = bench.direction()
+        lane = index & 1
+        chain = chain_for(bench, pool, rng.randint(1, 6000), first_byte=rng.randrange(256),
+                          fill=rng.choice((256, 200)))
+        job = DrainJob(bench, lane, key, chain, 0, end=rng.choice((None, "end_of_stream")))
+        bench.drains[lane].offer(job.drain)
+        jobs.append(job)
+    mixed_traffic(bench, keys, 80, sizes=(1, 400), start=bench.cycle + 100, lanes=lanes,
+                  offsets=offsets)
+    await run_jobs(bench, limit=120000)
+    await bench.step(60)
+    check_frees(bench, jobs)
+    dut._log.info(f"{len(jobs)} drains under backpressure, {bench.model.bursts} bursts, "
+                  f"{sum(port.reads_issued for port in bench.drains)} reads")
+    await finish(bench)
+
+
+@cocotb.test()
+async def drain_reset(dut):
+    bench = await new_bench(dut, "drain_reset", scan_ready=0.8)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    for index in range(6):
+        job = DrainJob(bench, index & 1, bench.direction(), chain_for(bench, pool, 20000), 0)
+        bench.drains[index & 1].offer(job.drain)
+    await bench.step(rng.randint(300, 600))
+    bench.reset(5)
+    await bench.step(8)
+    for port in bench.drains:
+        port.free_log.clear()
+        port.return_log.clear()
+        if not int(port.sig["pop_ready"].value):
+            bench.error(f"lane {port.lane}: no free drain slot after reset")
+    bench.jobs.clear()
+    jobs = []
+    for index in range(6):
+        job = DrainJob(bench, index & 1, bench.direction(), chain_for(bench, pool, 5000), 0,
+                       end="end_of_stream")
+        bench.drains[index & 1].offer(job.drain)
+        jobs.append(job)
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, jobs)
+    dut._log.info(f"after reset: {len(jobs)} drains delivered, {bench.model.bursts} bursts")
+    bench.check()
