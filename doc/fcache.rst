@@ -165,7 +165,8 @@ A request may create when it is a port or frag packet and either is a SYN withou
 queue.
 
 Every request sent to cro_tcpst with a line is entered in the list of lines in use, and its
-write-back from dispatch removes it in the same order. The write-back marks the line dirty and
+write-back from dispatch removes the entry of the written set and way. Dispatch completes requests
+that wait for cro_seg out of order, so write-backs may come in any order. The write-back marks the line dirty and
 queues its data.
 
 Miss entries

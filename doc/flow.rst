@@ -306,9 +306,12 @@ Dispatch
 
 The results of cro_tcpst enter a 16-entry queue in cro_tcpst order. cro_fcache sends a request to
 cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so the queue
-never overflows. The head of the queue is completed in one cycle once it has what it needs:
+never overflows. A head whose ``seg_op`` is not ``SEG_NONE`` sends its segment operation, tagged
+with the index of a free wait slot, and moves into that slot (eight slots), so the queue goes on
+while cro_seg works. Results return by tag in any order. One item is completed a cycle: a waiting
+item whose result has returned, else the head of the queue if it has no segment operation. The
+item is completed once it has what it needs:
 
-* the result of its segment operation, if it has one;
 * a new flow ID, if it was created again by cro_tcpst (``recreate``) or in its line by
   cro_fcache;
 * a free verdict register on its port, if it is a port packet;
@@ -331,26 +334,32 @@ counts. Every request is released, whether or not it had a record.
        sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
-       Without a record ``flow_id`` and ``dir`` are zero. ``plan`` is zero.
+       Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the
+       result's, and so is the reason when cro_tcpst gave ``REASON_NONE``. ``plan`` is the
+       result's for ``ACTION_STORE`` and zero otherwise. ``end_of_stream`` is also set by a cut
+       FIN that cro_seg reports.
    * - Event
      - The event of cro_tcpst. A packet refused for want of a handle raises
        ``EVENT_HANDLES_EMPTY`` in place of ``EVENT_TABLE_FULL``, once until a deleted flow
        returns a handle. Later refusals in that time raise no event.
    * - Notice
      - Packets with ``ACTION_CUT``, on the lane of the direction, one cycle after dispatch.
-       ``ctx_valid`` comes from the record as cro_tcpst received it.
+       ``ctx_valid`` comes from the record as cro_tcpst received it. Each lane counts its
+       notices from reset (32 bits, wrapping).
    * - Segment operation
-     - Every ``seg_op`` except ``SEG_NONE`` and ``SEG_DATA``, one at a time. The result's
+     - Every ``seg_op`` except ``SEG_NONE``, as described in :doc:`seg`. The result's
        ``seg_ptr``, ``seg_valid`` and ``next_seq`` replace those of the sender's direction, except
        after ``SEG_DELETE``. ``port`` and ``slot`` name the packet in its ring, and are zero for
-       an operation of a control request (``SEG_DRAIN_END``, ``SEG_FLUSH``).
+       an operation of a control request (``SEG_DRAIN_END``, ``SEG_FLUSH``). ``flow_id`` is the
+       record's, or the request's own for ``SEG_DRAIN_END``. ``cut_count`` is the notice count of
+       the direction's lane.
+   * - Cut-through count
+     - A result with ``count_needed`` sends the notice number of its packet to cro_seg one cycle
+       after dispatch.
    * - Returned handle
-     - A deleted flow returns its handle with the generation incremented
-
-Until cro_seg exists, payload that cro_tcpst would store is not stored. The action becomes
-``ACTION_NONE`` with ``REASON_OTHER_LANE`` for an in-order or partly old packet that arrived on the
-other port, and ``REASON_NO_BUFFER`` otherwise. No ``SEG_DATA`` operation is sent, and the reason
-is counted like any other.
+     - A deleted flow returns its handle with the generation incremented, unless the result holds
+       it (``hold_handle``). cro_seg returns a held handle later, and dispatch queues it behind its
+       own.
 
 Flow IDs
 --------
@@ -418,6 +427,5 @@ The RTL differs from the pipeline model of :doc:`model` in three places, with th
 Known limitations
 -----------------
 
-* One segment operation is in flight at a time.
 * A displacement moves one victim at most.
 * ``now`` is an input of cro_fcache, which builds the cro_tcpst request.

@@ -14,7 +14,9 @@ pass-through stream with its flow ID.
    flow
    fcache
    tcpst
+   seg
    mem
+   buf
    emit
    csr
    model

@@ -743,7 +743,9 @@ into the shadow register.
      - Bytes in data beats on lane 0, 1, cut-through and drained together
    * - 40
      - STAT_FCACHE_HITS
-     - Lookups that found their record in the record cache
+     - Lookups that found their record in the record cache. Every request that reaches the
+       record cache counts here or in STAT_FCACHE_MISSES once: packets, reassembled datagrams,
+       drain-done reports, age probes and flushes.
    * - 41
      - STAT_FCACHE_MISSES
      - Lookups that started or joined a record fetch
@@ -1037,8 +1039,9 @@ reaches the first segment, the first segment becomes deliverable and is drained 
 Stored bytes are held in 256-byte pool blocks. A new segment starts at the beginning of a block,
 bytes appended to a segment continue in the free space of its last block, and bytes prepended to
 a segment are placed so that they end at a block boundary. Bytes that fill the hole between two
-segments are appended to the first of them. A direction's block count, which the quota limits, is
-the number of blocks holding its buffered or queued bytes.
+segments are appended to the first of them. A direction's block count is the number of blocks
+holding its buffered or queued bytes. The quota limits only the blocks of segments that start after
+the in-order point, because queued and flushed bytes are bounded by the pressure flush.
 
 Where a packet overlaps bytes already buffered, the overlapped bytes are compared and any
 difference raises ``EVENT_RETRANS_DIFFER``. The packet's policy then decides. Under first-wins
@@ -1047,7 +1050,7 @@ packet's bytes replace the buffered ones in place. This holds whatever the depth
 bytes in the segment. A reassembled datagram that overlaps buffered bytes is resolved in the same
 way. Bytes before the in-order point are trimmed without a compare.
 
-When a store would raise a direction's block count above ``DIR_QUOTA``, the direction is flushed
+When a store would raise those blocks above ``DIR_QUOTA``, the direction is flushed
 first (``EVENT_QUOTA_FLUSH``). Its segments are delivered in order with a gap marker over each hole,
 its in-order point moves to the end of the last segment, and the packet is then handled against the
 new in-order point. When the number of free pool blocks falls below ``LOW_WATERMARK``, directions
@@ -1060,7 +1063,8 @@ packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave 
 later flush marks as a gap. In-order bytes lost this way are skipped, so the in-order point moves
 past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY`` and
 ``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
-store.
+store. The pool, the index nodes and the segment arrays count separately, and a resource runs out
+again only after a store has obtained some of it since its last event.
 
 Fragments
 ~~~~~~~~~
@@ -1126,8 +1130,9 @@ which it reaches ``EMIT_QUANTUM`` data bytes. Its beats are:
    * - REPLAY (2)
      - Replay mode only, the first beat when present. It carries the last r bytes delivered on the
        direction, where r is the smaller of ``SCAN.REPLAY_LENGTH`` and the bytes delivered in replay
-       mode since the stream start, the last gap or the last mode change. offset is that of the first
-       replay byte. The beat is left out when r is 0.
+       mode since the stream start, the last gap or the last change of SCAN.MODE, also when the
+       direction had no burst in the other mode. offset is that of the first replay byte. The beat
+       is left out when r is 0.
    * - DATA (0)
      - Stream bytes, 1 to 64 per beat, packed from byte 0. The last beat of a direction's final
        burst may carry no bytes (tkeep zero) when it only ends the stream.
@@ -1407,11 +1412,22 @@ unit chapters as those are written.
    have no depth bound and last-wins applies at any depth. A segment therefore holds at most 961
    blocks, which caps ``DIR_QUOTA``. A direction whose root node is full is flushed as if it had
    reached its quota.
-4. An overlap compare or in-place overwrite waits until every earlier store plan that covers the
-   same bytes has issued its writes to cro_mem. Only the waiting direction is parked.
+4. An overlap compare or in-place overwrite, and the index-node reads that find its bytes, wait
+   until every earlier store plan that covers the same bytes or writes those nodes has issued its
+   writes to cro_mem. Only the waiting direction is parked.
 5. An initial SYN on a reset or closed flow deletes the old flow and creates the new one, with a
    new handle and generation, in one pipeline operation, so the reconnect is tracked and scanned
    even while the old flow's drains finish.
 6. When a reassembled datagram overlaps buffered bytes, the overlapped bytes are compared. Where the
    buffered bytes win (first-wins), they are copied into the datagram's blocks before those are
    linked. The blocks that the datagram's blocks replace are then freed.
+7. A drain is pushed to its ready list, and an extension published to it, only once every store
+   plan of its direction created before the push or extension has issued its writes. A store plan
+   whose direction's previous plan arrived on the other port hands none of its writes to cro_mem,
+   index-node words included, before that plan has issued.
+8. The slot flag of a cut-through notice (``ctx_valid``) and of a drain (``drain_t.ctx_valid``)
+   tells cro_emit that the direction's context slot in DRAM may hold data of the flow written in
+   the mode current at the verdict (the record's ``ctx_valid``, with ``ctx_replay`` equal to
+   ``SCAN.MODE``). cro_emit reads it only when the direction's entry is not in its context cache.
+   A present entry decides by its own tag, so a packet decided before a mode change and sent after
+   it keeps the direction's history.

@@ -6,6 +6,8 @@
 -f rtl/tcpst/tcpst.f
 -f rtl/emit/emit.f
 -f rtl/mem/mem.f
+-f rtl/buf/buf.f
+-f rtl/seg/seg.f
 -f rtl/csr/csr.f
 -f rtl/age/age.f
 -f rtl/top/top.f

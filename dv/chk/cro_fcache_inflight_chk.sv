@@ -11,8 +11,7 @@ module cro_fcache_inflight_chk
     input logic        [  INFLIGHT-1:0] used,
     input fcache_set_t                  line_set[INFLIGHT],
     input way_t                         line_way[INFLIGHT],
-    input logic        [INFLIGHT_W-1:0] head,
-    input logic        [INFLIGHT_W-1:0] tail
+    input logic        [  INFLIGHT-1:0] pop_match
 );
 
   logic present;
@@ -30,11 +29,11 @@ module cro_fcache_inflight_chk
   a_line_once :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !present);
 
-  // a write-back always has a line in use, and the list never overflows
+  // a write-back always names a line in flight, and the table never overflows
   a_pop_used :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> used[head]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> $onehot(pop_match));
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !used[tail] || pop && head == tail);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !(&used));
 
 endmodule
 
@@ -47,7 +46,6 @@ bind cro_fcache_inflight cro_fcache_inflight_chk u_cro_fcache_inflight_chk (
     .pop     (pop),
     .used    (used),
     .line_set(line_set),
-    .line_way(line_way),
-    .head    (head),
-    .tail    (tail)
+    .line_way (line_way),
+    .pop_match(pop_match)
 );

@@ -16,6 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/cro_if.sv"
 // every build imports the whole package and uses only its own part of it
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cro_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cro_csr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/seg/cro_seg_pkg.sv"
 
 // reserved c++ word
 // abort is the name of a scanner tuser field in the specification, and the

@@ -14,6 +14,7 @@ slang_waivers=(
   -Wno-unused-def
   -Wno-unused-package-parameter
   -Wno-unused-package-typedef
+  -Wno-unused-package-subroutine
 )
 
 report() {

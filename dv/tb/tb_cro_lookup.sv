@@ -217,6 +217,17 @@ module tb_cro_lookup
   assign seg_op = seg_bus.op;
   assign seg_bus.res_valid = seg_res_valid;
   assign seg_bus.res = seg_res;
+  assign seg_bus.handle_valid = 1'b0;
+  assign seg_bus.handle_id = '0;
+
+  // drain counts and handle returns have no segment store behind them here
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seg_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+  assign seg_side = ^{seg_bus.count_valid, seg_bus.count_seg_ptr, seg_bus.count_cut_count,
+                      seg_bus.handle_ready};
 
   assign event_valid = event_bus.valid;
   assign event_data = event_bus.event_data;

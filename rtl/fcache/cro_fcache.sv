@@ -326,6 +326,8 @@ module cro_fcache
       .push_set(d_op.set),
       .push_way(d_way),
       .pop     (writeback.valid),
+      .pop_set (writeback.set),
+      .pop_way (writeback.way),
       .busy_set(t_op.set),
       .busy    (busy)
   );

@@ -4,12 +4,14 @@ module cro_fcache_inflight
 (
     input  logic        clk,
     input  logic        rst_n,
-    // a line handed to cro_tcpst, and its write-back in the same order
+    // a line between its data read and its write-back
     input  logic        push,
     input  fcache_set_t push_set,
     input  way_t        push_way,
+    // write-backs may come in any order, so each names its line
     input  logic        pop,
-    // lines of one set in use
+    input  fcache_set_t pop_set,
+    input  way_t        pop_way,
     input  fcache_set_t busy_set,
     output way_mask_t   busy
 );
@@ -17,8 +19,8 @@ module cro_fcache_inflight
   logic        [  INFLIGHT-1:0] used;
   fcache_set_t                  line_set[INFLIGHT];
   way_t                         line_way[INFLIGHT];
-  logic        [INFLIGHT_W-1:0] head;
-  logic        [INFLIGHT_W-1:0] tail;
+  logic        [INFLIGHT_W-1:0] free_index;
+  logic        [  INFLIGHT-1:0] pop_match;
 
   always_comb begin
     busy = '0;
@@ -29,27 +31,34 @@ module cro_fcache_inflight
     end
   end
 
+  // first free entry, and the entry of the written-back line
+  always_comb begin
+    free_index = '0;
+    for (int i = INFLIGHT - 1; i >= 0; i--) begin
+      if (!used[i]) begin
+        free_index = INFLIGHT_W'(unsigned'(i));
+      end
+    end
+    for (int i = 0; i < INFLIGHT; i++) begin
+      pop_match[i] = pop && used[i] && line_set[i] == pop_set && line_way[i] == pop_way;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used <= '0;
-      head <= '0;
-      tail <= '0;
     end else begin
+      used <= used & ~pop_match;
       if (push) begin
-        used[tail] <= 1'b1;
-        tail       <= tail + INFLIGHT_W'(1'b1);
-      end
-      if (pop) begin
-        used[head] <= 1'b0;
-        head       <= head + INFLIGHT_W'(1'b1);
+        used[free_index] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (push) begin
-      line_set[tail] <= push_set;
-      line_way[tail] <= push_way;
+      line_set[free_index] <= push_set;
+      line_way[free_index] <= push_way;
     end
   end
 

@@ -39,10 +39,15 @@ module cro_flow_dispatch
     input  logic                            seg_op_ready,
     output seg_op_t                         seg_op,
     input  logic                            seg_res_valid,
-    // only the segment array and the in-order point go into the record
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_res_t                        seg_res,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            seg_count_valid,
+    output seg_ptr_t                        seg_count_seg_ptr,
+    output logic         [            31:0] seg_count_cut_count,
+    input  logic                            seg_handle_valid,
+    output logic                            seg_handle_ready,
+    input  flow_id_t                        seg_handle_id,
     // flow ids
     input  logic                            alloc_valid,
     input  logic                            alloc_empty,
@@ -69,11 +74,9 @@ module cro_flow_dispatch
 
   localparam int ITEM_W = $bits(item_t);
 
-  typedef enum logic [1:0] {
-    SEG_IDLE,
-    SEG_WAIT,
-    SEG_DONE
-  } seg_state_e;
+  // items whose segment operation is out wait here for the result
+  localparam int WAITS = 8;
+  localparam int WAIT_W = $clog2(WAITS);
 
   lookup_e                          side_lookup     [TCPST_LATENCY];
   logic         [              1:0] side_way        [TCPST_LATENCY];
@@ -84,10 +87,23 @@ module cro_flow_dispatch
   item_t                            push_item;
   logic                             pop;
 
-  seg_state_e                       seg_state;
-  seg_ptr_t                         seg_ptr;
-  logic                             seg_valid;
-  seq_t                             seg_next_seq;
+  logic         [        WAITS-1:0] wait_used;
+  logic         [        WAITS-1:0] wait_done;
+  item_t                            wait_item       [WAITS];
+  seg_res_t                         wait_res        [WAITS];
+  logic                             wait_free;
+  logic         [       WAIT_W-1:0] wait_free_index;
+  logic                             wait_any;
+  logic         [       WAIT_W-1:0] wait_index;
+  logic                             issue;
+  logic                             from_wait;
+  item_t                            cur;
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_res_t                         cur_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             cur_valid;
+  logic                             cur_has_res;
+  logic         [        LANES-1:0][31:0] lane_notices;
   logic                             packet;
   logic                             port_packet;
   logic                             holds_line;
@@ -98,6 +114,7 @@ module cro_flow_dispatch
   logic                             handles_out;
   logic                             raise_event;
   logic                             reuse;
+  logic                             hold;
   logic                             ready_verdict;
   logic                             ready_free;
   logic                             pre;
@@ -167,47 +184,97 @@ module cro_flow_dispatch
 
   assign space = SPACE_W'(unsigned'(DISPATCH_DEPTH)) - occupancy;
 
-  // what the head needs
-  assign packet = is_port(head.out.req.source) || head.out.req.source == SOURCE_FRAG;
-  assign port_packet = is_port(head.out.req.source);
-  assign holds_line = head.lookup == LOOKUP_FOUND || head.lookup == LOOKUP_CREATED;
-  assign need_seg = !(head.out.seg_op inside {SEG_NONE, SEG_DATA});
-  // a fresh refusal was made for want of a handle
-  assign no_handle = head.fresh && head.lookup == LOOKUP_REFUSED;
+  // a segment operation takes the head into a wait slot until its result returns
+  assign need_seg = head.out.seg_op != SEG_NONE;
 
-  // a recreated flow takes the next generation of its own handle when the stack is empty
-  assign reuse = head.out.recreate && !alloc_valid && alloc_empty;
-  assign need_alloc = (head.out.recreate || (head.fresh && holds_line)) && !reuse;
-  assign need_free = head.out.delete_flow && !reuse;
-  assign record_dir = head.out.dir;
-  assign old_flow_id = head.out.record.fields.flow_id;
+  // An offered operation keeps its tag and notice number while it waits, though a slot may free up
+  // and other items may send notices meanwhile. The flow has no other item here, so its own order
+  // with the lane is kept.
+  logic              offer_held;
+  logic [WAIT_W-1:0] offer_index;
+  logic [      31:0] offer_cut_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+    end else begin
+      offer_held <= seg_op_valid && !seg_op_ready;
+    end
+    offer_index     <= wait_free_index;
+    offer_cut_count <= seg_op.cut_count;
+  end
+
+  always_comb begin
+    wait_free       = 1'b0;
+    wait_free_index = '0;
+    wait_any        = 1'b0;
+    wait_index      = '0;
+    for (int w = WAITS - 1; w >= 0; w--) begin
+      if (!wait_used[w] && !offer_held) begin
+        wait_free       = 1'b1;
+        wait_free_index = WAIT_W'(unsigned'(w));
+      end
+      if (wait_used[w] && wait_done[w]) begin
+        wait_any   = 1'b1;
+        wait_index = WAIT_W'(unsigned'(w));
+      end
+    end
+    if (offer_held) begin
+      wait_free       = 1'b1;
+      wait_free_index = offer_index;
+    end
+  end
+
+  assign issue = head_valid && need_seg && wait_free && seg_op_ready;
+
+  // the item completed this cycle: a waiting one with its result, else the head
+  assign from_wait   = wait_any;
+  assign cur         = from_wait ? wait_item[wait_index] : head;
+  assign cur_res     = wait_res[wait_index];
+  assign cur_has_res = from_wait;
+  assign cur_valid   = from_wait || (head_valid && !need_seg);
+
+  // what the item needs
+  assign packet = is_port(cur.out.req.source) || cur.out.req.source == SOURCE_FRAG;
+  assign port_packet = is_port(cur.out.req.source);
+  assign holds_line = cur.lookup == LOOKUP_FOUND || cur.lookup == LOOKUP_CREATED;
+  // a fresh refusal was made for want of a handle
+  assign no_handle = cur.fresh && cur.lookup == LOOKUP_REFUSED;
+
+  // a recreated flow takes the next generation of its own handle when the stack is empty,
+  // unless the old flow's arrays still hold it
+  assign hold = cur_has_res && cur_res.hold_handle;
+  assign reuse = cur.out.recreate && !alloc_valid && alloc_empty && !hold;
+  assign need_alloc = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
+  assign need_free = cur.out.delete_flow && !reuse && !hold;
+  assign record_dir = cur.out.dir;
+  assign old_flow_id = cur.out.record.fields.flow_id;
   assign next_flow_id = '{gen: old_flow_id.gen + gen_t'(1'b1), handle: old_flow_id.handle};
   assign new_flow_id = reuse ? next_flow_id : flow_id_t'(alloc_id);
 
-  // no segment store yet: payload that must be stored is refused
+  // the segment result decides what happens to stored payload
   always_comb begin
-    action = head.out.action;
-    reason = head.out.reason;
-    if (head.out.action == ACTION_STORE) begin
-      action = ACTION_NONE;
+    action = cur.out.action;
+    reason = cur.out.reason;
+    if (cur_has_res && cur.out.seg_op == SEG_DATA) begin
+      action = cur_res.action;
       if (reason == REASON_NONE) begin
-        if ((head.out.pkt_class inside {CLASS_IN_ORDER, CLASS_PARTLY_OLD}) &&
-            head.out.req.desc.port != head.out.lane) begin
-          reason = REASON_OTHER_LANE;
-        end else begin
-          reason = REASON_NO_BUFFER;
-        end
+        reason = cur_res.reason;
       end
     end
   end
 
   always_comb begin
-    record    = head.out.record;
+    record    = cur.out.record;
     dir_state = record_dir ? record.fields.dir1 : record.fields.dir0;
-    if (seg_state == SEG_DONE && head.out.seg_op != SEG_DELETE) begin
-      dir_state.seg_ptr   = seg_ptr;
-      dir_state.seg_valid = seg_valid;
-      dir_state.next_seq  = seg_next_seq;
+    if (cur_has_res && cur.out.seg_op != SEG_DELETE) begin
+      dir_state.seg_ptr   = cur_res.seg_ptr;
+      dir_state.seg_valid = cur_res.seg_valid;
+      dir_state.next_seq  = cur_res.next_seq;
+      // a held fin passed by the in-order point ends the direction as a cut fin does
+      if (cur_res.fin_reached) begin
+        dir_state.state = TCP_CLOSED;
+      end
     end
     if (need_alloc || reuse) begin
       record.fields.flow_id = new_flow_id;
@@ -215,7 +282,7 @@ module cro_flow_dispatch
 
     // the lane saves a context or replay bytes for every direction that carried payload
     if (holds_line && record.fields.valid &&
-        (head.out.action == ACTION_CUT || head.out.action == ACTION_STORE)) begin
+        (cur.out.action == ACTION_CUT || cur.out.action == ACTION_STORE)) begin
       dir_state.ctx_valid  = 1'b1;
       dir_state.ctx_replay = replay_mode;
     end
@@ -228,101 +295,109 @@ module cro_flow_dispatch
 
   // the verdict register of the port must be free
   assign verdict_hold = verdict_valid & ~verdict_ready;
-  assign ready_verdict = !port_packet || !verdict_hold[head.out.req.port];
+  assign ready_verdict = !port_packet || !verdict_hold[cur.out.req.port];
   assign ready_free = !need_free || free_fifo_ready;
-  assign pre = head_valid && (!need_seg || seg_state == SEG_DONE) && (!need_alloc || alloc_valid);
+  assign pre = cur_valid && (!need_alloc || alloc_valid);
   assign fire = pre && ready_verdict && ready_free && release_ready;
-  assign pop = fire;
+  assign pop = (fire && !from_wait) || issue;
 
   assign release_valid = fire;
-  assign release_key = head.out.req.key;
+  assign release_key = cur.out.req.key;
   assign alloc_take = fire && need_alloc;
-  assign fresh_done = fire && head.fresh && holds_line;
+  assign fresh_done = fire && cur.fresh && holds_line;
 
-  // segment store operation, one at a time
+  // wait slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seg_state <= SEG_IDLE;
+      wait_used <= '0;
+      wait_done <= '0;
     end else begin
-      case (seg_state)
-        SEG_IDLE: begin
-          if (head_valid && need_seg && seg_op_ready) begin
-            seg_state <= SEG_WAIT;
-          end
-        end
-        SEG_WAIT: begin
-          if (seg_res_valid) begin
-            seg_state <= SEG_DONE;
-          end
-        end
-        SEG_DONE: begin
-          if (fire) begin
-            seg_state <= SEG_IDLE;
-          end
-        end
-        default: seg_state <= SEG_IDLE;
-      endcase
+      if (issue) begin
+        wait_used[wait_free_index] <= 1'b1;
+        wait_done[wait_free_index] <= 1'b0;
+      end
+      if (seg_res_valid) begin
+        wait_done[seg_res.tag[WAIT_W-1:0]] <= 1'b1;
+      end
+      if (fire && from_wait) begin
+        wait_used[wait_index] <= 1'b0;
+        wait_done[wait_index] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seg_state == SEG_WAIT && seg_res_valid) begin
-      seg_ptr      <= seg_res.seg_ptr;
-      seg_valid    <= seg_res.seg_valid;
-      seg_next_seq <= seg_res.next_seq;
+    if (issue) begin
+      wait_item[wait_free_index] <= head;
+    end
+    if (seg_res_valid) begin
+      wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
     end
   end
 
-
-  assign seg_op_valid = head_valid && need_seg && seg_state == SEG_IDLE;
+  assign seg_op_valid = head_valid && need_seg && wait_free;
   always_comb begin
-    seg_op = '0;
-    seg_op.op = head.out.seg_op;
-    seg_op.flow_id = old_flow_id;
-    seg_op.dir = record_dir;
-    seg_op.port = head.out.req.port;
-    seg_op.slot = head.out.req.slot;
-    seg_op.lane = head.out.lane;
-    seg_op.seg_ptr   = record_dir ? head.out.record.fields.dir1.seg_ptr :
-                                    head.out.record.fields.dir0.seg_ptr;
-    seg_op.seg_valid = record_dir ? head.out.record.fields.dir1.seg_valid :
-                                    head.out.record.fields.dir0.seg_valid;
-    seg_op.next_seq  = record_dir ? head.out.record.fields.dir1.next_seq :
-                                    head.out.record.fields.dir0.next_seq;
-    seg_op.seq = head.out.seq;
-    seg_op.length = head.out.length;
-    seg_op.fin = head.out.req.desc.flags.fin;
-    seg_op.policy = head.out.req.desc.policy;
-    seg_op.detail = head.out.req.ctl.detail;
+    seg_op                = '0;
+    seg_op.op             = head.out.seg_op;
+    seg_op.tag            = seg_tag_t'(wait_free_index);
+    seg_op.flow_id        = head.out.req.source == SOURCE_DRAIN ? head.out.req.ctl.flow_id :
+        head.out.record.fields.flow_id;
+    seg_op.dir            = head.out.dir;
+    seg_op.port           = head.out.req.port;
+    seg_op.slot           = head.out.req.slot;
+    seg_op.lane           = head.out.lane;
+    seg_op.seg_ptr        = head.out.dir ? head.out.record.fields.dir1.seg_ptr :
+                                           head.out.record.fields.dir0.seg_ptr;
+    seg_op.seg_valid      = head.out.dir ? head.out.record.fields.dir1.seg_valid :
+                                           head.out.record.fields.dir0.seg_valid;
+    seg_op.next_seq       = head.out.dir ? head.out.record.fields.dir1.next_seq :
+                                           head.out.record.fields.dir0.next_seq;
+    seg_op.isn            = head.out.dir ? head.out.record.fields.dir1.isn :
+                                           head.out.record.fields.dir0.isn;
+    seg_op.peer_seg_ptr   = head.out.dir ? head.out.record.fields.dir0.seg_ptr :
+                                           head.out.record.fields.dir1.seg_ptr;
+    seg_op.peer_seg_valid = head.out.dir ? head.out.record.fields.dir0.seg_valid :
+                                           head.out.record.fields.dir1.seg_valid;
+    seg_op.seq            = head.out.seq;
+    seg_op.length         = head.out.length;
+    seg_op.fin            = head.out.req.desc.flags.fin && is_port(head.out.req.source);
+    seg_op.policy         = head.out.req.desc.policy;
+    seg_op.ctx_valid      = (head.out.dir ? head.out.record.fields.dir1.ctx_valid :
+                                            head.out.record.fields.dir0.ctx_valid) &&
+        ((head.out.dir ? head.out.record.fields.dir1.ctx_replay :
+                         head.out.record.fields.dir0.ctx_replay) == replay_mode);
+    seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
+    seg_op.detail         = head.out.req.ctl.detail;
   end
 
   // write-back of the line
   assign wb_valid  = fire && holds_line;
-  assign wb_set    = head.out.req.set;
-  assign wb_way    = head.way;
+  assign wb_set    = cur.out.req.set;
+  assign wb_way    = cur.way;
   assign wb_record = record;
-  assign wb_delete = head.out.delete_flow && !head.out.recreate;
-  assign wb_key    = head.out.req.key;
+  assign wb_delete = cur.out.delete_flow && !cur.out.recreate;
+  assign wb_key    = cur.out.req.key;
 
   // verdicts
   always_comb begin
     next_verdict               = '0;
-    next_verdict.slot          = head.out.req.slot;
+    next_verdict.slot          = cur.out.req.slot;
     next_verdict.flow_valid    = record.fields.valid;
     next_verdict.flow_id       = record.fields.valid ? record.fields.flow_id : '0;
-    next_verdict.dir           = record.fields.valid && head.out.dir;
+    next_verdict.dir           = record.fields.valid && cur.out.dir;
     next_verdict.reason        = reason;
     next_verdict.action        = action;
-    next_verdict.lane          = head.out.lane;
-    next_verdict.offset        = head.out.offset;
-    next_verdict.trim          = action == ACTION_NONE ? '0 : head.out.trim;
-    next_verdict.length        = action == ACTION_NONE ? '0 : head.out.length;
-    next_verdict.end_of_stream = head.out.end_of_stream;
-    next_verdict.abort         = head.out.abort;
+    next_verdict.lane          = cur.out.lane;
+    next_verdict.offset        = cur.out.offset;
+    next_verdict.trim          = action == ACTION_NONE ? '0 : cur.out.trim;
+    next_verdict.length        = action == ACTION_NONE ? '0 : cur.out.length;
+    next_verdict.end_of_stream = cur.out.end_of_stream || (cur_has_res && cur_res.end_of_stream);
+    next_verdict.abort         = cur.out.abort;
+    next_verdict.plan          = (cur_has_res && action == ACTION_STORE) ? cur_res.plan : '0;
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_verdict
-    assign verdict_load[p] = fire && port_packet && head.out.req.port == 1'(unsigned'(p));
+    assign verdict_load[p] = fire && port_packet && cur.out.req.port == 1'(unsigned'(p));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -341,14 +416,19 @@ module cro_flow_dispatch
     end
   end
 
-  // cut-through notice to the direction's lane
+  // cut-through notice to the direction's lane, numbered per lane for the drain start rule
+  logic notice;
+  assign notice = fire && packet && action == ACTION_CUT;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       notice_valid <= '0;
+      lane_notices <= '0;
     end else begin
       notice_valid <= '0;
-      if (fire && packet && action == ACTION_CUT) begin
-        notice_valid[head.out.lane] <= 1'b1;
+      if (notice) begin
+        notice_valid[cur.out.lane] <= 1'b1;
+        lane_notices[cur.out.lane] <= lane_notices[cur.out.lane] + 1'b1;
       end
     end
   end
@@ -356,26 +436,47 @@ module cro_flow_dispatch
   always_ff @(posedge clk) begin
     if (fire) begin
       notice_flow_id <= record.fields.flow_id;
-      notice_dir <= head.out.dir;
-      notice_ctx_valid <= (record_dir ? head.out.record.fields.dir1.ctx_valid :
-          head.out.record.fields.dir0.ctx_valid) && ((record_dir ?
-          head.out.record.fields.dir1.ctx_replay : head.out.record.fields.dir0.ctx_replay) ==
+      notice_dir <= cur.out.dir;
+      notice_ctx_valid <= (record_dir ? cur.out.record.fields.dir1.ctx_valid :
+          cur.out.record.fields.dir0.ctx_valid) && ((record_dir ?
+          cur.out.record.fields.dir1.ctx_replay : cur.out.record.fields.dir0.ctx_replay) ==
           replay_mode);
-      notice_end_of_stream <= head.out.end_of_stream;
-      notice_abort <= head.out.abort;
+      notice_end_of_stream <= next_verdict.end_of_stream;
+      notice_abort <= cur.out.abort;
     end
   end
 
-  // deleted handles come back with the next generation
+  // a drain created by a cut fill learns the fill's notice number
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_count_valid <= 1'b0;
+    end else begin
+      seg_count_valid <= fire && cur_has_res && cur_res.count_needed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seg_count_seg_ptr   <= cur_res.seg_ptr;
+    seg_count_cut_count <= lane_notices[cur.out.lane] + 32'(notice);
+  end
+
+  // deleted handles come back with the next generation, from here or after the flow's arrays
+  logic     free_push;
+  flow_id_t free_push_id;
+
+  assign free_push = (fire && need_free) || (seg_handle_valid && free_fifo_ready);
+  assign free_push_id = (fire && need_free) ? next_flow_id : seg_handle_id;
+  assign seg_handle_ready = free_fifo_ready && !(fire && need_free);
+
   cro_fifo #(
       .WIDTH(HANDLE_PTR_W),
       .DEPTH(4)
   ) u_free (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fire && need_free),
+      .in_valid (free_push),
       .in_ready (free_fifo_ready),
-      .in_data  (next_flow_id),
+      .in_data  (free_push_id),
       .out_valid(free_valid),
       .out_ready(free_ready),
       .out_data (free_id),
@@ -383,12 +484,13 @@ module cro_flow_dispatch
   );
 
   // handles empty, raised once until a handle comes back
-  assign raise_event = no_handle ? packet && !handles_out : head.out.event_valid;
+  assign raise_event = no_handle ? packet && !handles_out :
+      cur.out.event_valid || (cur_has_res && cur_res.event_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       handles_out <= 1'b0;
-    end else if (fire && need_free) begin
+    end else if (free_push) begin
       handles_out <= 1'b0;
     end else if (fire && no_handle && packet) begin
       handles_out <= 1'b1;
@@ -405,8 +507,8 @@ module cro_flow_dispatch
     end else begin
       event_valid <= fire && raise_event;
       count_created <= fire && packet && record.fields.valid &&
-          (head.lookup == LOOKUP_CREATED || head.out.recreate);
-      count_deleted <= fire && head.out.delete_flow;
+          (cur.lookup == LOOKUP_CREATED || cur.out.recreate);
+      count_deleted <= fire && cur.out.delete_flow;
       count_reason <= '0;
       if (fire && packet) begin
         count_reason[5'(reason)] <= 1'b1;
@@ -416,11 +518,12 @@ module cro_flow_dispatch
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      event_data <= head.out.event_data;
+      event_data <= (cur.out.event_valid || !cur_has_res) ? cur.out.event_data :
+          cur_res.event_data;
       if (no_handle) begin
         event_data.kind <= EVENT_HANDLES_EMPTY;
       end
-      if ((need_alloc || reuse) && head.out.event_data.kind != EVENT_TABLE_FULL) begin
+      if ((need_alloc || reuse) && cur.out.event_data.kind != EVENT_TABLE_FULL) begin
         event_data.flow_id <= new_flow_id;
       end
 

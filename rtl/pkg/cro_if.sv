@@ -445,15 +445,49 @@ endinterface
 interface cro_seg_if;
   import cro_pkg::*;
 
-  logic     op_valid;
-  logic     op_ready;
-  seg_op_t  op;
-  logic     res_valid;
-  seg_res_t res;
+  logic        op_valid;
+  logic        op_ready;
+  seg_op_t     op;
+  logic        res_valid;
+  seg_res_t    res;
 
-  modport pipe(output op_valid, output op, input op_ready, input res_valid, input res);
+  // cut-through count of a drain created by a cut fill, sent when its verdict leaves
+  logic        count_valid;
+  seg_ptr_t    count_seg_ptr;
+  logic [31:0] count_cut_count;
 
-  modport seg(input op_valid, input op, output op_ready, output res_valid, output res);
+  // handle of a deleted flow, returned once its last dying array is freed
+  logic        handle_valid;
+  logic        handle_ready;
+  flow_id_t    handle_id;
+
+  modport pipe(
+      output op_valid,
+      output op,
+      input op_ready,
+      input res_valid,
+      input res,
+      output count_valid,
+      output count_seg_ptr,
+      output count_cut_count,
+      input handle_valid,
+      input handle_id,
+      output handle_ready
+  );
+
+  modport seg(
+      input op_valid,
+      input op,
+      output op_ready,
+      output res_valid,
+      output res,
+      input count_valid,
+      input count_seg_ptr,
+      input count_cut_count,
+      output handle_valid,
+      output handle_id,
+      input handle_ready
+  );
 endinterface
 
 // all-or-nothing reservation, then one pointer pop per cycle and resource
@@ -467,6 +501,10 @@ interface cro_buf_if;
   logic                              reserve_array;
   logic                              reserve_quota;
   logic       [       BLOCK_PTR_W:0] reserve_dir_blocks;
+  flow_id_t                          reserve_flow_id;
+  logic                              reserve_dir;
+  seq_t                              reserve_seq;
+  frame_len_t                        reserve_length;
   logic                              grant_valid;
   reserve_e                          grant;
   logic                              block_pop;
@@ -485,6 +523,10 @@ interface cro_buf_if;
       output reserve_array,
       output reserve_quota,
       output reserve_dir_blocks,
+      output reserve_flow_id,
+      output reserve_dir,
+      output reserve_seq,
+      output reserve_length,
       input grant_valid,
       input grant,
       output block_pop,
@@ -504,6 +546,10 @@ interface cro_buf_if;
       input reserve_array,
       input reserve_quota,
       input reserve_dir_blocks,
+      input reserve_flow_id,
+      input reserve_dir,
+      input reserve_seq,
+      input reserve_length,
       output grant_valid,
       output grant,
       input block_pop,

@@ -424,8 +424,13 @@ package cro_pkg;
   } tcpst_out_t;
 
   // segment store request and result
+  localparam int SEG_TAG_W = 4;
+
+  typedef logic [SEG_TAG_W-1:0] seg_tag_t;
+
   typedef struct packed {
     seg_op_e     op;
+    seg_tag_t    tag;
     flow_id_t    flow_id;
     logic        dir;
     logic        port;
@@ -434,21 +439,31 @@ package cro_pkg;
     seg_ptr_t    seg_ptr;
     logic        seg_valid;
     seq_t        next_seq;
+    seq_t        isn;
+    seg_ptr_t    peer_seg_ptr;
+    logic        peer_seg_valid;
     seq_t        seq;
     frame_len_t  length;
     logic        fin;
     policy_e     policy;
+    logic        ctx_valid;
+    logic [31:0] cut_count;
     logic [31:0] detail;
   } seg_op_t;
 
   typedef struct packed {
+    seg_tag_t tag;
     seg_ptr_t seg_ptr;
     logic     seg_valid;
     seq_t     next_seq;
     action_e  action;
+    reason_e  reason;
     plan_t    plan;
     logic     gap;
     logic     end_of_stream;
+    logic     count_needed;
+    logic     hold_handle;
+    logic     fin_reached;
     logic     event_valid;
     event_t   event_data;
   } seg_res_t;
@@ -507,6 +522,7 @@ package cro_pkg;
     logic              end_of_stream;
     logic              abort;
     logic              dying;
+    logic              ctx_valid;
   } drain_t;
 
   // buffer resources returned to cro_buf

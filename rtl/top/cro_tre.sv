@@ -141,6 +141,10 @@ module cro_tre
   logic                    table_ready;
   logic  [ STASH_W:0]      stash_used;
   logic  [HANDLE_W:0]      free_handles;
+  logic  [BLOCK_PTR_W:0]   free_blocks;
+  logic  [21:0]            free_nodes;
+  logic  [SEG_PTR_W:0]     free_seg_arrays;
+  logic                    pressure;
   logic  [ PORTS-1:0][1:0] mem_error;
 
   // slang lint_off unused-but-set-variable
@@ -187,6 +191,13 @@ module cro_tre
   cro_tcpst_if tcpst_bus ();
   cro_wb_if wb_bus ();
   cro_seg_if seg_bus ();
+  cro_buf_if seg_pool_bus ();
+  cro_buf_if frag_pool_bus ();
+  cro_free_if seg_free_bus ();
+  cro_free_if frag_free_bus ();
+  cro_free_if drain_free_bus[LANES] ();
+  cro_track_if track_bus ();
+  cro_stat_if #(.COUNT(cro_buf_pkg::BUF_STATS)) buf_stat ();
   cro_mem_rd_if rd[MEM_CLIENTS] ();
   cro_mem_wr_if wr[MEM_CLIENTS] ();
   cro_axi_if axi[PORTS] ();
@@ -416,11 +427,52 @@ module cro_tre
       .drain    (drain_bus),
       .scan     (scan),
       .ctx      (ctx),
-      .done     (done_bus),
+      .done      (done_bus),
+      .drain_rd  (rd[CLIENT_DRAIN0:CLIENT_DRAIN1]),
+      .drain_free(drain_free_bus),
       .mem_rd   (rd[CLIENT_CONTEXT]),
       .mem_wr   (wr[CLIENT_CONTEXT]),
       .event_out(event_bus[EVENT_EMIT]),
       .stat     (emit_stat)
+  );
+
+  // out-of-order buffering
+  cro_seg u_seg (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .cfg      (cfg_bus.cfg),
+      .seg      (seg_bus),
+      .store    (store_bus),
+      .pool     (seg_pool_bus),
+      .free     (seg_free_bus),
+      .drain    (drain_bus),
+      .track    (track_bus),
+      .array_rd (rd[CLIENT_SEG]),
+      .array_wr (wr[CLIENT_SEG]),
+      .store_rd (rd[CLIENT_STORE0:CLIENT_STORE1]),
+      .store_wr (wr[CLIENT_STORE0:CLIENT_STORE1]),
+      .event_out(event_bus[EVENT_SEG])
+  );
+
+  cro_buf u_buf (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .cfg            (cfg_bus.cfg),
+      .seg_buf        (seg_pool_bus),
+      .frag_buf       (frag_pool_bus),
+      .seg_free       (seg_free_bus),
+      .frag_free      (frag_free_bus),
+      .drain_free     (drain_free_bus),
+      .block_rd       (rd[CLIENT_BLOCK_STACK]),
+      .block_wr       (wr[CLIENT_BLOCK_STACK]),
+      .seg_stack_rd   (rd[CLIENT_SEG_STACK]),
+      .seg_stack_wr   (wr[CLIENT_SEG_STACK]),
+      .event_out      (event_bus[EVENT_BUF]),
+      .stat           (buf_stat),
+      .free_blocks    (free_blocks),
+      .free_nodes     (free_nodes),
+      .free_seg_arrays(free_seg_arrays),
+      .pressure       (pressure)
   );
 
   // dram access
@@ -493,29 +545,35 @@ module cro_tre
     cfg_bus.status.table_ready  = table_ready;
     cfg_bus.status.stash_used   = stash_used;
     cfg_bus.status.free_handles = free_handles;
+    cfg_bus.status.free_blocks = free_blocks;
+    cfg_bus.status.free_nodes = free_nodes;
+    cfg_bus.status.free_seg_arrays = free_seg_arrays;
+    cfg_bus.status.pressure = pressure;
   end
 
-  // fragments, segment store, block pool and sweep are not built: their ports are held idle
+  // fragments and the sweep are not built: their ports are held idle
   for (genvar p = 0; p < PORTS; p++) begin : g_idle_port
     assign frag_bus[p].ready        = 1'b1;
     assign frag_bus[p].reread_valid = 1'b0;
     assign frag_bus[p].reread_slot  = '0;
-    assign store_bus[p].ready       = 1'b1;
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_idle_lane
-    assign drain_bus[l].pop_valid            = 1'b0;
-    assign drain_bus[l].pop                  = '0;
-    assign drain_bus[l].extend_valid         = 1'b0;
-    assign drain_bus[l].extend_dir           = 1'b0;
-    assign drain_bus[l].extend_flow_id       = '0;
-    assign drain_bus[l].extend_stop          = '0;
-    assign drain_bus[l].extend_end_of_stream = 1'b0;
-    assign drain_bus[l].extend_abort         = 1'b0;
-    assign drain_bus[l].finish_valid         = 1'b0;
-    assign drain_bus[l].finish_flow_id       = '0;
-    assign drain_bus[l].finish_dir           = 1'b0;
-  end
+  assign frag_pool_bus.reserve_valid      = 1'b0;
+  assign frag_pool_bus.reserve_blocks     = '0;
+  assign frag_pool_bus.reserve_nodes      = '0;
+  assign frag_pool_bus.reserve_array      = 1'b0;
+  assign frag_pool_bus.reserve_quota      = 1'b0;
+  assign frag_pool_bus.reserve_dir_blocks = '0;
+  assign frag_pool_bus.reserve_flow_id    = '0;
+  assign frag_pool_bus.reserve_dir        = 1'b0;
+  assign frag_pool_bus.reserve_seq        = '0;
+  assign frag_pool_bus.reserve_length     = '0;
+  assign frag_pool_bus.block_pop          = 1'b0;
+  assign frag_pool_bus.node_pop           = 1'b0;
+  assign frag_pool_bus.array_pop          = 1'b0;
+  assign frag_free_bus.valid              = 1'b0;
+  assign frag_free_bus.kind               = FREE_BLOCK;
+  assign frag_free_bus.ptr                = '0;
 
   assign request_bus[REQUEST_FRAG].valid      = 1'b0;
   assign request_bus[REQUEST_FRAG].req        = '0;
@@ -526,13 +584,9 @@ module cro_tre
   assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
   assign request_bus[REQUEST_SEG_FLUSH].req   = '0;
 
-  assign seg_bus.op_ready                     = 1'b1;
-  assign seg_bus.res_valid                    = 1'b0;
-  assign seg_bus.res                          = '0;
 
   for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_idle_client
-    if (c != CLIENT_FCACHE && c != CLIENT_TABLE && c != CLIENT_CONTEXT &&
-        c != CLIENT_HANDLE_STACK) begin : g_idle
+    if (c == CLIENT_FRAG || c == CLIENT_SWEEP) begin : g_idle
       assign rd[c].req_valid = 1'b0;
       assign rd[c].req_addr  = '0;
       assign rd[c].req_beats = '0;
@@ -544,16 +598,22 @@ module cro_tre
       assign wr[c].req_ack   = 1'b0;
       assign wr[c].req_tag   = '0;
     end
+
+    // drain slots only read
+    if (c == CLIENT_DRAIN0 || c == CLIENT_DRAIN1) begin : g_read_only
+      assign wr[c].req_valid = 1'b0;
+      assign wr[c].req_addr  = '0;
+      assign wr[c].req_data  = '0;
+      assign wr[c].req_strb  = '0;
+      assign wr[c].req_ack   = 1'b0;
+      assign wr[c].req_tag   = '0;
+    end
   end
 
-  assign event_bus[EVENT_SEG].valid       = 1'b0;
-  assign event_bus[EVENT_SEG].event_data  = '0;
   assign event_bus[EVENT_FRAG].valid      = 1'b0;
   assign event_bus[EVENT_FRAG].event_data = '0;
   assign event_bus[EVENT_AGE].valid       = 1'b0;
   assign event_bus[EVENT_AGE].event_data  = '0;
-  assign event_bus[EVENT_BUF].valid       = 1'b0;
-  assign event_bus[EVENT_BUF].event_data  = '0;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -562,6 +622,11 @@ module cro_tre
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
-  assign idle_sink = ^{seg_bus.op_valid, seg_bus.op, drain_bus[0].pop_ready, drain_bus[1].pop_ready};
+  // block counts wait for cro_age's largest-flow table, pool counters for their register slots
+  assign idle_sink = ^{frag_pool_bus.reserve_ready, frag_pool_bus.grant_valid, frag_pool_bus.grant,
+                       frag_pool_bus.block_ptr, frag_pool_bus.node_ptr, frag_pool_bus.array_ptr,
+                       frag_pool_bus.pressure, frag_free_bus.ready, track_bus.valid,
+                       track_bus.flow_id, track_bus.dir, track_bus.blocks, buf_stat.inc,
+                       buf_stat.amount};
 
 endmodule

@@ -447,8 +447,11 @@ class LookupModel:
         return self.handles.free_count()
 
 
+SEG_TAG_W = 4
+
 seg_op_t = L.Struct("seg_op_t", [
     ("op", 3),
+    ("tag", SEG_TAG_W),
     ("flow_id", L.flow_id_t),
     ("dir", 1),
     ("port", 1),
@@ -457,21 +460,31 @@ seg_op_t = L.Struct("seg_op_t", [
     ("seg_ptr", L.SEG_PTR_W),
     ("seg_valid", 1),
     ("next_seq", L.SEQ_W),
+    ("isn", L.SEQ_W),
+    ("peer_seg_ptr", L.SEG_PTR_W),
+    ("peer_seg_valid", 1),
     ("seq", L.SEQ_W),
     ("length", L.FRAME_LEN_W),
     ("fin", 1),
     ("policy", 1),
+    ("ctx_valid", 1),
+    ("cut_count", 32),
     ("detail", 32),
 ])
 
 seg_res_t = L.Struct("seg_res_t", [
+    ("tag", SEG_TAG_W),
     ("seg_ptr", L.SEG_PTR_W),
     ("seg_valid", 1),
     ("next_seq", L.SEQ_W),
     ("action", 2),
+    ("reason", L.REASON_W),
     ("plan", L.PLAN_W),
     ("gap", 1),
     ("end_of_stream", 1),
+    ("count_needed", 1),
+    ("hold_handle", 1),
+    ("fin_reached", 1),
     ("event_valid", 1),
     ("event_data", L.event_t),
 ])

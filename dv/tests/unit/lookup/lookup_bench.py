@@ -439,9 +439,13 @@ class LookupBench:
         if op["op"] in (L.SEG_DRAIN_END, L.SEG_FLUSH) and (op["port"] or op["slot"]):
             self.failures.add(f"cycle {self.cycle}: control segment operation names port "
                               f"{op['port']} slot {op['slot']}")
+        # the bench has no segment store: stored payload is refused as the model expects
         result = seg_res_t.zero()
-        result.update(seg_ptr=op["seg_ptr"], seg_valid=op["seg_valid"], next_seq=op["next_seq"],
-                      action=L.ACTION_NONE)
+        result.update(tag=op["tag"], seg_ptr=op["seg_ptr"], seg_valid=op["seg_valid"],
+                      next_seq=op["next_seq"], action=L.ACTION_NONE)
+        if op["op"] == L.SEG_DATA:
+            in_order = op["seq"] == op["next_seq"]
+            result["reason"] = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
         self.seg_results.append((self.cycle + SEG_LATENCY, result))
 
     # waiting
@@ -514,12 +518,16 @@ class LookupBench:
 
     def check_seg_ops(self):
         expected = {}
+        # a drain-done operation names the drain's flow, not the record's
         for op, ident in self.expected_seg_ops:
-            item = (op, None if ident is None else ident.value)
+            item = (op, None if ident is None or op == L.SEG_DRAIN_END else ident.value)
             expected[item] = expected.get(item, 0) + 1
         seen = {}
         for op in self.seg_ops:
-            item = (op["op"], L.flow_id_t.pack(op["flow_id"]))
+            if op["op"] == L.SEG_DATA:
+                continue
+            item = (op["op"], None if op["op"] == L.SEG_DRAIN_END else
+                    L.flow_id_t.pack(op["flow_id"]))
             seen[item] = seen.get(item, 0) + 1
         if expected != seen:
             self.failures.add(f"seg ops differ: expected {sorted(expected.items())[:6]}, "

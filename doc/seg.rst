@@ -1,0 +1,863 @@
+cro_seg
+=======
+
+``cro_seg`` holds the out-of-order state of every TCP direction that has buffered data. A
+direction with buffered data owns a segment array, a 256-byte entry in the segment-array region
+with up to eight segments behind holes and the head segment being drained, kept sorted, disjoint
+and non-adjacent. The payload
+of a segment is held in 256-byte pool blocks from ``cro_buf``, listed in leaf index nodes of 31
+block entries below one root node per segment (internal rules 2 and 3 of :doc:`interface`).
+
+The unit has two halves. The control half (``cro_seg_ctrl``) takes the segment operations of
+dispatch, decides the case of each packet against the direction's segments, reserves the blocks
+and nodes it needs, writes a store plan and returns the result that dispatch writes into the flow
+record. It also keeps the drain ready lists, publishes extensions, finishes drains and flushes
+directions. The store engine (``cro_seg_store``) reads the plans, writes payload and node words to
+DRAM, compares overlapped bytes and reports each plan as issued.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 52
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``cfg``
+     - ``cfg_t``
+     - ``base_seg_array``
+   * - ``seg``
+     - ``cro_seg_if.seg``
+     - Segment operations from dispatch, their results, cut-through counts and returned handles
+   * - ``store[2]``
+     - ``cro_pay_if.sink``
+     - Payload of ``ACTION_STORE`` verdicts from each port's ring read-out, ``pay_meta_t.plan``
+       on every beat
+   * - ``pool``
+     - ``cro_buf_if.client``
+     - Reservations and pointer pops
+   * - ``free``
+     - ``cro_free_if.source``
+     - Root nodes and segment arrays returned to ``cro_buf``
+   * - ``drain[2]``
+     - ``cro_drain_if.seg``
+     - Ready-list pops, extensions and finishes of each lane's drain slots
+   * - ``track``
+     - ``cro_track_if.seg``
+     - Block count of a direction after every operation that changes it
+   * - ``array_rd``, ``array_wr``
+     - ``cro_mem_*_if.client``
+     - ``CLIENT_SEG``: segment-array fills and write-backs
+   * - ``store_rd[2]``, ``store_wr[2]``
+     - ``cro_mem_*_if.client``
+     - ``CLIENT_STORE0`` and ``CLIENT_STORE1``: payload, node words and overlap look-ups of the
+       store engine, one pair per port
+   * - ``event_out``
+     - ``cro_event_if.source``
+     - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH``, ``EVENT_PRESSURE_FLUSH`` and the store
+       engine's ``EVENT_RETRANS_DIFFER``
+
+The parameters are ``SEGMENTS`` (holes per direction, 8), ``SEQ_BITS`` (width of the sequence
+arithmetic of the case decision, 32) and ``LINES`` (segment-array cache lines, 32).
+``cro_seg_ctrl`` also has ``READY_DEPTH`` (on-chip ready list per lane, 64) and ``STORES`` (1, or 0
+to refuse every store). ``cro_seg`` holds the control half (sources in ``rtl/seg/ctrl.f``) and the
+store engine, and merges their events, those of the control half first. The proof
+configuration uses four segments and 8-bit sequence numbers, in which the case decision compares
+the low eight bits of every sequence number relative to the in-order point.
+
+Operations
+----------
+
+Dispatch sends an operation for every request whose ``seg_op`` is not ``SEG_NONE``, tagged with
+the index of the wait slot that holds the request (``seg_op_t.tag``). ``cro_seg`` accepts one
+operation per cycle and answers each once, with the same tag. Answers of different flows may
+return in any order. Apart from drain-done reports, one flow never has two operations in
+``cro_seg``, because every operation completes inside its flow's hazard window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Operation
+     - Handling
+   * - ``SEG_DATA``
+     - A packet of a direction that has a segment array, or whose payload must be stored.
+       ``seq`` and ``length`` are the kept bytes after cro_tcpst's trim.
+   * - ``SEG_DRAIN_END``
+     - A drain slot reached ``seq``. The slot puts the drain's ``seg_ptr`` in ``detail`` bits
+       17:0, and ``flow_id`` is the drain's own flow ID, so the report is matched by
+       generation. The request carries no flow key, so it is not ordered with the packets of its
+       flow.
+   * - ``SEG_FLUSH``
+     - Pressure flush of ``dir``, raising ``EVENT_PRESSURE_FLUSH`` when bytes were waiting behind a
+       hole (the flush moved the in-order point)
+   * - ``SEG_FLUSH_ALL``
+     - Valid RST: both directions are flushed and their streams end with abort
+   * - ``SEG_DELETE``
+     - Deletion: both directions are flushed with abort and their arrays die
+   * - ``SEG_DATAGRAM``
+     - Not handled (no fragment reassembly). Answered with the record's fields unchanged.
+
+Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``, ``isn``,
+``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
+carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
+lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
+
+The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
+action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
+and ``fin_reached``. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
+reason of a ``SEG_DATA`` packet with the result's. ``fin_reached`` is set when the in-order point
+has passed a held FIN, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
+for a FIN that is cut through. An offered operation keeps its tag and ``cut_count`` until
+cro_seg takes it. A ``SEG_DRAIN_END`` for an array that the record no
+longer names returns the record's own fields.
+
+.. list-table:: Reasons of a SEG_DATA result
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Reason
+     - When
+   * - ``REASON_NONE``
+     - Cut through or stored
+   * - ``REASON_OTHER_LANE``
+     - Stored in-order bytes that arrived on the port that is not the direction's lane
+   * - ``REASON_NO_BUFFER``
+     - A ninth hole, a refused reservation, a quota flush that left bytes of the packet on both
+       sides of the new in-order point, or a plan longer than 63 items (about 9 KB of new bytes
+       in one packet)
+   * - ``REASON_OLD_DATA``
+     - Every byte of the packet lies before the in-order point that its quota flush set
+
+Cut-through counts
+~~~~~~~~~~~~~~~~~~
+
+A drain created by a packet that is itself cut through (a fill) must count that packet, whose
+notice number is known only when dispatch issues the verdict. Such a result has ``count_needed``
+set, and dispatch sends the notice number of the packet on ``count_valid``, ``count_seg_ptr`` and
+``count_cut_count`` in the cycle after the verdict. The drain waits in ``DRAIN_WAIT`` until the
+count arrives. Every other drain takes ``cut_count`` from the operation that creates it, which
+already counts every cut-through packet of its direction.
+
+Cases
+-----
+
+The case of a ``SEG_DATA`` packet [s, e) is decided against the in-order point n and the
+segments, all compared relative to n. A segment is touched when it overlaps the packet or is
+adjacent to it. Segments wholly before n (queued for a drain) are never touched, except the
+segment that ends exactly at n, which in-order bytes extend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Case
+     - Outcome
+   * - Narrow
+     - In order (s = n), no drain queued or running, the packet arrived on the lane's port, no
+       gap is pending (``delivered`` = n) and e is at or before the first segment: cut through,
+       n moves to e.
+   * - Fill
+     - As narrow, with e equal to the first segment's start: cut through, then the first segment
+       becomes the head drain and n moves to its end. A packet that overlaps the first segment is
+       stored instead, so that its overlapped bytes are compared.
+   * - Prepend
+     - The packet touches the start of a segment: new bytes are placed in new blocks that end at
+       a block boundary, listed in one or two new leaves ahead of the segment's first leaf.
+   * - Append
+     - The packet touches the end of a segment: new bytes fill the free room of its last block,
+       then new blocks from offset 0 in its last leaf, with a new leaf every 31 blocks.
+   * - Merge
+     - The packet touches two or more segments: each hole is appended to the segment before it,
+       the last leaf of that segment is linked to the first leaf of the next, and the next
+       segment's root entries are copied into the merged root. A merge into the draining head
+       segment extends its drain.
+   * - New segment
+     - The packet touches nothing: a new root and leaf, blocks from offset 0.
+
+A packet that touches nothing when the direction already has eight holes (segments other than a
+draining head) is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). In-order bytes lost this
+way are skipped: n moves to e and ``delivered`` stays, so the next delivered byte carries a gap.
+The eight holes and a draining head take at most nine entries. A quota flush can leave further
+flushed segments queued, and a packet that finds all nine entries used is refused in the same way.
+
+Overlapped bytes become ``ITEM_COMPARE`` items under first-wins and ``ITEM_OVERWRITE`` items under
+last-wins, one per touched segment, with the segment's root. Bytes before n never reach
+``cro_seg`` because cro_tcpst trims them.
+
+Reservation
+~~~~~~~~~~~
+
+A store reserves its blocks, nodes and, for a direction without an array, one segment array in
+one ``cro_buf`` request with ``reserve_quota`` set. ``reserve_dir_blocks`` is the quota count,
+the blocks of the segments that start after the in-order point. Segments that are queued, draining
+or flushed do not count, because the pool pressure flush bounds them. The counts are exact: the plan
+builder pops exactly the reserved pointers. A refusal stores nothing.
+
+``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves, flushes the direction
+(``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is
+raised only when the flush moved the in-order point. A packet that starts at or after the new
+in-order point then goes through the array pipe again as a new operation and is decided against
+the flushed array, whose quota count is now zero. A packet wholly before the new point is answered
+with ``REASON_OLD_DATA``, and one that straddles it is handled as refused. A packet that alone
+exceeds the quota is refused without a flush. The other refusals
+(``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
+refusals against the current one.
+
+Drains
+------
+
+The head segment drains once it starts at or before the in-order point. Creating the drain sets
+``draining`` on entry 0, moves n to the segment's end and records the drain's gap, end of stream
+(the held FIN is at the segment's end) and abort (the direction is aborting and this is its last
+segment). The drain is pushed to its lane's ready list when every plan of the direction created
+before it has been reported and its cut-through count is known, and stays in ``DRAIN_WAIT`` until
+then.
+
+Each lane has a ready list of 64 arrays on chip and a queue of four drains read from their
+arrays. Arrays pushed while the on-chip list is full, or while earlier ones wait in DRAM, are
+threaded through ``ready_next`` of their headers: the tail's header is written with the new array
+(a link request through the array pipe) and the head is read back when the on-chip list has room
+(an unlink request), one link request per lane at a time. A push therefore never waits for a pop,
+and pops run from the on-chip list. Arrays that wait to be threaded sit in a queue of 16 per lane,
+and operations, commits, reports and counts are admitted only while it has room. Link and unlink
+requests, which empty that queue, are not held by it. A pop
+reads the array through the array pipe, forms ``drain_t`` from the header and the head segment
+(start, the published stop, the first leaf, entry 1, skip 0) and marks the drain running. The
+queue in front of the slots is searched by every extension. An extension of a drain behind the
+offered one updates it in place and is not sent. The offered drain never changes while it waits,
+so its extension is held in a pending register per lane and sent once the slot has popped the
+drain, in a cycle in which the lane's extension port carries nothing else.
+
+Bytes that extend the draining segment raise the drain's stop at once, and its published stop
+when the plan that wrote them is reported. Publishing a running drain sends an extension with the
+published stop. Reports of one direction arrive in creation order, and a report never lowers the
+published stop.
+
+A drain-done report is matched by flow ID and direction, and finishes the drain only when it names
+the drain's current stop and that stop is published. Otherwise it is ignored and the slot waits
+for the extension. Finishing sends ``finish``, frees the segment's root, lowers the block count
+by the segment's blocks and removes entry 0. The next drain is then created if the new head
+segment is deliverable or the direction is being flushed.
+
+Flushes and deletion
+~~~~~~~~~~~~~~~~~~~~
+
+A flush moves n to the end of the last segment and sets ``flushing``. The segments then drain one
+after another, each pushed after the previous one finishes, with a gap marker over every hole.
+In-order bytes that arrive meanwhile extend the last flushed segment and move n with it. A hole
+opened after the flush is not part of it, and ``flushing`` clears when the last flushed segment
+has drained. A drain that reaches a held FIN ends its stream with end_of_stream, never with
+abort.
+``SEG_FLUSH_ALL`` and ``SEG_DELETE`` handle the sender's array and then, in a second pass, the
+peer's, and set ``aborting``, so the last drain of each direction ends its stream with abort. A
+running drain of the last segment is extended with abort. ``SEG_DELETE`` also sets ``dying``. The
+result of a deletion with a dying array has ``hold_handle`` set, and dispatch then keeps the
+handle. ``cro_seg`` counts the dying arrays of each deleted flow (16 flows at a time) and returns
+the handle with its next generation on ``handle_valid`` when the last one is freed. The first
+pass of a deletion counts the peer's array in advance, and the second pass withdraws that count
+without returning the handle when the peer's array turns out to be empty, so the handle cannot
+come back between the passes.
+
+An array is returned when it holds no segment, no drain is queued or running, no gap is pending,
+no FIN is held unended and every plan has been reported, by whichever request leaves it so. The
+record may then still name the array. A freed array keeps its cache line with a cleared header
+(``live`` 0), so an operation whose record names an array that is no longer its own (``live``
+clear, or another flow ID or direction) is handled as for a direction without an array, and its
+result clears ``seg_valid``. A FIN without payload at the record's in-order point is then cut
+through with end_of_stream and takes no new array.
+
+Drain-done reports are not ordered with their flow's packets. While the plan builder holds an
+operation of a direction (``building`` set in the header), a drain-done report, flush or deletion
+of that direction goes round the array pipe again until the commit clears it, because each of
+them changes the segments that the commit is about to write.
+
+Array pipe
+----------
+
+Every request that reads or writes a segment array goes through one pipe of three stages. Stage 0
+picks one request a cycle in the priority order fill, eviction, commit, second pass, retry,
+cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line and stalls
+while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line, decides
+the case and applies the request. Stage 3 writes the line and registers the results, pushes,
+extensions, finishes, frees and events. Stages 2 and 3 never stall, so an operation is admitted
+only while the plan builder, the ready lists, the park queue and the free queues have room for
+everything in flight. A commit that flushed for the quota also waits for an empty second-pass
+queue, because it may go round again.
+
+The dying table holds 16 flows. A deletion whose first pass finds fewer than two free entries
+changes nothing and goes round the second-pass queue until an entry is released. Drain-done
+operations, pops, reports and counts never wait for the table, so the drains of the dying arrays
+finish and release their entries while the deletion waits.
+
+The cache is direct-mapped by the array number. A request whose array is not in its line parks
+in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
+eight fetch slots, one slot per line at a time, so a request whose line is being fetched waits at
+the head of the queue. A slot first evicts the line's array through the array pipe, which
+invalidates the line in pipe order, and writes it back (four beats on ``CLIENT_SEG``) if it was
+dirty, then reads the wanted array (one four-beat read, tagged with the slot), fills the line and
+sends the request again. One eviction at a time holds the write-back buffer. A slot judges its
+line only once no request in stages 1 and 2 holds that line, so an install or write already in the
+pipe is never overtaken by the fill. A new array is installed in its line without a read.
+
+Plan builder
+~~~~~~~~~~~~
+
+Operations that store bytes leave the pipe for the plan builder. It reserves (one request to
+``cro_buf`` at a time), then builds the plan one item a cycle, popping each pointer in the cycle
+that uses it, and finally sends a commit back through the pipe with the new segments. The commit
+merges them into the current line, so reports and pops that changed the header in the meantime
+are kept. The reservation of the next operation overlaps the building of the current one.
+
+Store plans
+-----------
+
+Every packet that ``cro_seg`` accepts for storing gets one plan. The verdict carries the plan's
+index (``plan_t``), and so does ``pay_meta_t.plan`` on every beat of the packet's store payload.
+A plan consists of a head in the plan table and a run of consecutive items in the item ring.
+Plans are allocated in the order ``cro_seg`` creates them, from a ring of 256 entries, and items
+from a ring of 1,024. An entry of either ring is reused only after it and every older entry have
+been reported issued, so the order of creation is also given by a plan's 9-bit ring position
+(``plan_seq_t``).
+
+.. list-table:: plan_head_t
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``flow_id``, ``dir``
+     - Direction of the packet, for ``EVENT_RETRANS_DIFFER``
+   * - ``array``
+     - Segment array of the direction
+   * - ``seq``, ``length``
+     - Sequence number of the first payload byte on the store stream, and the bytes on it
+   * - ``policy``
+     - Overlap policy of the packet
+   * - ``overlap``
+     - The plan has ``ITEM_COMPARE`` or ``ITEM_OVERWRITE`` items
+   * - ``first``, ``items``
+     - Index of the first item in the item ring, and the number of items (1 to 63)
+   * - ``after_valid``, ``after``
+     - Ring position of the direction's previous plan, valid when that plan had not been
+       reported issued when this one was created
+
+.. list-table:: plan_item_t
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Meaning
+   * - ``ITEM_WRITE``
+     - New bytes: ``bytes`` (1 to 256) payload bytes from stream offset ``src`` are written to
+       ``entry.block`` at byte ``offset``, and ``entry`` is written to word ``word`` of leaf
+       ``leaf``. ``entry`` already counts the new bytes.
+   * - ``ITEM_COMPARE``
+     - First-wins overlap: ``bytes`` payload bytes from ``src`` are compared with the buffered
+       bytes from sequence number ``seq`` on, found through root node ``root``. The buffered bytes
+       are kept.
+   * - ``ITEM_OVERWRITE``
+     - Last-wins overlap: as ``ITEM_COMPARE``, and the payload bytes then replace the buffered
+       ones in place.
+   * - ``ITEM_WORD``
+     - Word ``word`` of node ``node`` is written with ``value`` (leaf headers, root entries and
+       root headers).
+   * - ``ITEM_COPY``
+     - Words 1 to ``count`` of root ``from`` are copied to words ``at`` to ``at + count - 1`` of
+       root ``to``. Used when a packet merges two segments.
+
+An overlap item is resolved against the index as it was before the plan. A plan's own node
+words describe only new bytes, and the root that a merge copies from is not freed before the plan
+is issued, so the store engine may issue the plan's writes and look-ups in any order. An overlap
+item may cross block and leaf boundaries. Bytes of the stream that no item names (old bytes after
+a flush moved the in-order point) are dropped.
+
+``cro_seg`` acts on a report only once the plan's store has been committed to the segment array,
+because the store engine can read and report a plan before the array pipe has written the array
+that names it. The store engine reports a plan as issued on ``issued_valid`` once every write of
+every item,
+payload and node words alike, has been accepted by ``cro_mem``. The rules it follows are:
+
+1. An overlap item of a plan waits until the plan named by ``after`` is done (internal rule 4).
+   Only the waiting direction is held back, so the engine buffers the plan's payload or parks it
+   while other directions go on.
+2. A plan is reported only after its ``after`` plan is done, so plans of one direction are
+   reported in the order they were created.
+3. A plan is done when its ring position is older than ``plan_oldest`` or its bit of
+   ``plan_issued`` is set (``cro_seg_pkg::plan_done``).
+4. Every overlapped byte is compared. A difference anywhere in a plan raises one
+   ``EVENT_RETRANS_DIFFER`` with the flow, the direction, the sequence number of the first
+   overlapped byte, the overlapped byte count in bits 13:0 of the detail and the policy in bit 14.
+
+``cro_seg`` acts on a report as follows. Drains that cover bytes of the plan are pushed to their
+ready list, extensions that cover them are sent, and a root that a merge copied from is freed.
+Blocks are never freed by ``cro_seg``. A drain slot frees them after reading.
+
+.. list-table:: Store engine ports of the plan table
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``plan_read_valid``, ``plan_read_plan``
+     - in
+     - Read of a plan head, answered on ``plan_read_head`` in the next cycle
+   * - ``item_read_valid``, ``item_read_index``
+     - in
+     - Read of an item, answered on ``item_read_data`` in the next cycle
+   * - ``issued_valid``, ``issued_ready``, ``issued_plan``
+     - in, out, in
+     - Issue report of one plan
+   * - ``plan_issued``
+     - out
+     - One bit per ring entry, set from the report until the entry is allocated again
+   * - ``plan_oldest``
+     - out
+     - Ring position of the oldest plan not yet reclaimed
+
+DRAM clients
+~~~~~~~~~~~~
+
+``CLIENT_SEG`` belongs to the control half and carries only segment-array fills and write-backs.
+Payload writes, node words, node copies and the root and leaf reads of overlap look-ups use the
+store client of the port the packet arrived on (``CLIENT_STORE0`` or ``CLIENT_STORE1``), so a
+plan's report covers its node words as well as its payload.
+
+Store engine
+------------
+
+``cro_seg_store`` holds one engine per port (``cro_seg_store_port``) and shares the plan-table
+read ports, the issue report and the event output between them, granting each in turn. An engine
+takes the store payload of its port, runs the plans of its packets in stream order and hands every
+write to its own cro_mem client. The engines of the two ports run independently, except that a
+plan may wait for a plan of the other port.
+
+Each engine has three parts:
+
+* The payload buffer holds up to 256 beats in two RAM banks of even and odd beats, so that any two
+  neighbouring beats are read in one cycle. A packet is handed on once its last beat is in. A read
+  returns 64 payload bytes from any byte address of the packet, rotated out of the two beats, and
+  is what realigns payload bytes to block offsets.
+* The head stage reads the plan head of each complete packet and places it in one of four slots.
+  Slots are reported in the order they were filled.
+* The run stage executes one plan at a time, reading its items two ahead. Items may come in any
+  order, because every item addresses the payload by its own ``src``.
+
+The payload buffer is ``cro_seg_store_buffer``, the slots and reports are kept by
+``cro_seg_store_slots``, the root search of an overlap walk is ``cro_seg_store_root`` and the
+returns of its block reads are handled by ``cro_seg_store_return``. The sources are listed in
+``rtl/seg/store.f``.
+
+Items
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Execution
+   * - ``ITEM_WRITE``
+     - One write beat per 64-byte part of the block that the piece covers (1 to 4), with the
+       strobes of the piece's bytes. The leaf entry goes into the pending node beat.
+   * - ``ITEM_WORD``
+     - The word goes into the pending node beat.
+   * - ``ITEM_COPY``
+     - A 4-beat read of root ``from``, shifted by ``at - 1`` words and written to root ``to`` with
+       the strobes of words ``at`` to ``at + count - 1`` (1 to 4 beats).
+   * - ``ITEM_COMPARE``, ``ITEM_OVERWRITE``
+     - The overlap walk below.
+
+The pending node beat collects leaf entries and node words while they fall in the same 64-byte
+line, so the entries of consecutive blocks of a leaf cost one write beat between them. It is
+written when a word of another line arrives, before a copy or a walk, and at the latest while the
+next plan starts. It counts as a write of the plan that filled it.
+
+An overlap walk reads the root (4 beats) and takes the entry with the greatest start at or before
+the first overlapped byte. Root entries are not sorted, and only entries less than 2^13 bytes
+before the byte take part, because a leaf spans less than that. The walk then reads the leaf and
+marks every entry that holds overlapped bytes. Each marked entry becomes one read of the beats of
+its block that hold those bytes, with up to four reads in flight (tags 0 to 3; node reads use tag
+128). Bytes past the end of the leaf start the search again from the root already read. Every
+returned beat is compared byte by byte with the realigned payload, and under
+``ITEM_OVERWRITE`` it is written back with the payload bytes and the strobes of the overlapped
+bytes. A returned beat never waits, because room in the write queue is reserved for it when its
+read is issued.
+
+Order and waits
+~~~~~~~~~~~~~~~
+
+``after`` names the direction's previous plan. Plans of one port are handed to cro_mem in stream
+order, and cro_mem keeps the order of one client's writes and puts a read behind every write it
+has accepted, so only a previous plan of the other port, or writes that are still queued, can be
+missed. The engine therefore waits as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Plan
+     - Runs once
+   * - Without overlap items, ``after`` taken by this engine
+     - at once
+   * - Without overlap items, ``after`` from the other port
+     - ``after`` is done. No write of the plan, node words included, is issued before.
+   * - With overlap items
+     - ``after`` is done, wherever it came from, so the root and leaf reads and the compares see
+       every earlier write (internal rule 4)
+   * - ``ITEM_COPY``
+     - its root read waits until ``after`` is done
+
+The waiting plan holds the run stage of its port, so later stored packets of that port, of any
+direction, wait behind it. The port's store stream keeps taking beats while the payload buffer has
+room for 256 beats and the packet queue for 16 packets, and the ring read-out of other packets
+stalls only once these are full. A wait lasts until the other engine has issued one older plan,
+and that engine never waits for a younger one, so waits cannot form a cycle.
+
+A plan is reported on ``issued_valid`` once all its items have run, every write beat has been
+accepted by cro_mem and every block read has returned. Plans are reported in the order the engine
+took them. A plan whose compares found a difference first raises ``EVENT_RETRANS_DIFFER`` with the
+fields given in the store plan rules above. Its payload space is released with the report.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Port
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - logic
+     - Clock and synchronous active-low reset
+   * - ``base_block_pool``, ``base_link_table``
+     - ``mem_addr_t``
+     - Region bases from ``cfg_t``
+   * - ``store[2]``
+     - ``cro_pay_if.sink``
+     - Store payload of each port, ``pay_meta_t.plan`` on every beat
+   * - plan-table signals
+     - see the table of store plans
+     - Head and item reads, issue reports, ``plan_issued`` and ``plan_oldest``
+   * - ``event_valid``, ``event_ready``, ``event_data``
+     - logic, ``event_t``
+     - ``EVENT_RETRANS_DIFFER``, to be merged into the unit's event output
+   * - ``store_rd[2]``, ``store_wr[2]``
+     - ``cro_mem_*_if.client``
+     - ``CLIENT_STORE0`` and ``CLIENT_STORE1``. Writes ask for no completion.
+
+.. list-table:: Storage of one engine
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Structure
+     - Entries
+     - Bits
+   * - Payload buffer (RAM, two banks)
+     - 256 beats
+     - 2 x 128 x 512
+   * - Packet queue
+     - 16
+     - 16 x 24
+   * - Write queue (RAM)
+     - 32 beats
+     - 32 x 618
+   * - Plan slots
+     - 4
+     - heads and counters, about 4 x 240
+   * - Root and leaf of a walk or copy
+     - 2 nodes
+     - 2 x 2,048 flip-flops
+
+Throughput
+~~~~~~~~~~
+
+A port's engine hands at most one write beat a cycle to cro_mem. Packets of 1,024 bytes stored as
+four whole blocks of one leaf, with cro_mem, the plan table and the event queue never stalling,
+were taken at 0.776 beats a cycle (``dv/tests/unit/seg_store/test_seg_store.py``,
+``stream_rate``). Each such plan needs 16 data beats and one node beat, and about four cycles
+pass between plans.
+
+Checks and testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``cro_seg_store_chk`` is bound to every engine. It asserts that requests and reports hold until
+taken, that a read stays within one block, that plans are reported in the order the engine took
+them and only by that engine, that a plan runs only after its wait and writes only while it runs
+(a pending node beat of the plan before excepted), that node reads wait for ``after``, that block
+returns match a read in flight, that the write queue never overflows and that no count drops below
+zero.
+
+``tb_cro_seg_store`` holds ``cro_seg_store`` alone. ``dv/tests/unit/seg_store`` plays the plan
+table and a DRAM that returns reads after 8 to 200 cycles in any order, and checks the DRAM image,
+the events and the reports against a reference that applies each plan in creation order. Its
+tests are ``piece_layouts`` (pieces at every offset, length and source alignment, items in random
+order, both ports), ``backpressure`` (the same with cro_mem, the plan table and the event queue
+mostly stalled), ``compare_and_overwrite`` (equal and differing compares and overwrites across
+blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
+``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
+``root_copy``, ``reset_mid_traffic`` and ``stream_rate``.
+
+Segment array
+-------------
+
+A segment array is the image of ``seg_array_t`` in 256 bytes: bit b of the image is bit b mod 8 of
+byte b / 8, so word w holds bits 64w + 63 to 64w, little-endian. The header takes bits 307:0 and
+entry k bits 308 + 192k + 191 to 308 + 192k, for k from 0 to 8. Bits 2047:2036 are zero.
+The first ``count`` entries are valid, in ascending sequence order. A segment ends at
+``start + length``.
+
+.. list-table:: Header (seg_header_t)
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 307:276
+     - ``flow_id``
+     - Flow ID of the direction, used to match drain-done reports
+   * - 275
+     - ``dir``
+     - Record direction
+   * - 274
+     - ``lane``
+     - Lane of the direction
+   * - 273:242
+     - ``isn``
+     - Initial sequence number, for the stream offset of a drain
+   * - 241:210
+     - ``next_seq``
+     - In-order point, returned in every result
+   * - 209:206
+     - ``count``
+     - Valid entries, including a draining head segment
+   * - 205:182
+     - ``blocks``
+     - Blocks holding buffered or queued bytes, reported to cro_age
+   * - 181
+     - ``fin_valid``
+     - A FIN is held
+   * - 180:149
+     - ``fin_seq``
+     - Sequence number of the held FIN
+   * - 148:147
+     - ``drain``
+     - ``DRAIN_NONE`` 0, ``DRAIN_WAIT`` 1, ``DRAIN_QUEUED`` 2 or ``DRAIN_RUNNING`` 3
+   * - 146:115
+     - ``drain_published``
+     - Stop that the slot may read up to
+   * - 114
+     - ``published_end_of_stream``
+     - The published stop ends the stream at a FIN
+   * - 113
+     - ``published_abort``
+     - The published stop ends the stream with abort
+   * - 112
+     - ``drain_plan_valid``
+     - The drain waits for ``drain_plan`` to be reported
+   * - 111:103
+     - ``drain_plan``
+     - Ring position of the plan the drain waits for
+   * - 102:71
+     - ``delivered``
+     - Sequence number up to which bytes are delivered or queued for a drain
+   * - 70
+     - ``drain_gap``
+     - The drain starts with a gap marker
+   * - 69
+     - ``drain_end_of_stream``
+     - The drain ends at the held FIN
+   * - 68
+     - ``drain_abort``
+     - The drain ends the stream with abort
+   * - 67
+     - ``drain_counted``
+     - ``drain_cut_count`` is known
+   * - 66:35
+     - ``drain_cut_count``
+     - Cut-through count of the drain (internal rule 1)
+   * - 34
+     - ``flushing``
+     - The direction is being flushed
+   * - 33
+     - ``aborting``
+     - The last flushed drain ends the stream with abort
+   * - 32
+     - ``ended``
+     - The stream has ended
+   * - 31
+     - ``dying``
+     - The flow was deleted, the array is freed after its last drain
+   * - 30
+     - ``ctx_valid``
+     - The direction has a saved scanner context
+   * - 29
+     - ``live``
+     - The array belongs to ``flow_id`` and ``dir`` (clear once freed)
+   * - 28
+     - ``building``
+     - The plan builder holds an operation of the direction
+   * - 27:10
+     - ``ready_next``
+     - Next array of the lane's ready list in DRAM
+   * - 9
+     - ``last_plan_valid``
+     - A plan of the direction has not been reported
+   * - 8:0
+     - ``last_plan``
+     - Ring position of the direction's last plan
+
+.. list-table:: Entry k (seg_entry_t), bits relative to 308 + 192k
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 191
+     - ``draining``
+     - The segment is being drained (entry 0 only)
+   * - 190:181
+     - ``blocks``
+     - Blocks of the segment
+   * - 180:149
+     - ``start``
+     - Sequence number of the first byte
+   * - 148:131
+     - ``length``
+     - Bytes in the segment
+   * - 130:110
+     - ``root``
+     - Root node
+   * - 109:105
+     - ``root_count``
+     - Leaves listed in the root
+   * - 104:84
+     - ``head_leaf``
+     - First leaf
+   * - 83:63
+     - ``tail_leaf``
+     - Last leaf
+   * - 62:58
+     - ``tail_count``
+     - Entries in the last leaf
+   * - 57:53
+     - ``tail_root_word``
+     - Word of the root that lists the last leaf
+   * - 52:40
+     - ``tail_span``
+     - Bytes covered by the last leaf
+   * - 39:17
+     - ``tail_block``
+     - Last block
+   * - 16:9
+     - ``tail_first``
+     - Offset of the first valid byte of the last block
+   * - 8:0
+     - ``tail_bytes``
+     - Valid bytes of the last block
+
+The DRAM copy is current only for arrays that are not in the cache. A line is written back when
+it is evicted, so a testbench that reads arrays from DRAM sees each array as it was at its last
+eviction. The index nodes follow :doc:`interface` and are written by the store engine: leaf word 0
+is ``leaf_header_t``, leaf words 1 to 31 ``leaf_entry_t``, root word 0 the number of leaves in bits
+4:0 and root words 1 to 31 ``root_entry_t``. A root's entries are not sorted: a prepend adds its
+leaves at the end, and a look-up takes the entry with the greatest start at or before the byte.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Checker
+     - Properties
+   * - ``cro_seg_front_chk``
+     - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry
+       0 drains and a drain state other than none has it; a pop takes a queued drain; a request
+       answers or goes to the plan builder, never both.
+   * - ``cro_seg_back_chk``
+     - Pops stay within the granted reservation and all are taken before the commit; one
+       reservation at a time; reservation and plan allocation hold until taken; items follow the
+       allocation.
+   * - ``cro_seg_plan_chk``
+     - A report names an allocated plan not yet reported; the ring holds at most 256 plans;
+       handshakes hold.
+
+Testbench
+---------
+
+``tb_cro_seg`` holds ``cro_seg_ctrl`` with ``cro_buf`` and exposes the plan table, the drain ports
+and three DRAM clients. ``dv/tests/unit/seg`` drives it with a DRAM model, a stand-in for the store
+engine that reads every plan and reports it after a set delay, and drain slots that report
+drain-done after a set delay and again after every extension. Expected actions, reasons,
+in-order points, written and compared byte counts and drains come from a small model of the rules
+above in the test. Every pop and extension is checked
+against the plans the stand-in has reported: it may cover only bytes whose plans have issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence
+   * - ``five_cases``
+     - New segment, prepend, append, merge, narrow, fill, and a last-wins overlap
+   * - ``ninth_hole``
+     - Eight holes, a ninth refused with its event, then a packet joining two segments
+   * - ``merge_racing_drain``
+     - A merge into the running head drain whose plan issues after the slot's drain-done at the
+       old stop (``seg_merge_extend_order``), and the same merge while the drain is offered to a
+       busy lane, sent as an extension after the pop
+   * - ``dying_array``
+     - Deletion with a running drain, the last drain with abort, the handle returned last
+   * - ``dying_table_full``
+     - Eighteen flows deleted while their drains run, more than the dying table holds, and
+       every handle and array returned
+   * - ``quota_flush``
+     - A store over ``DIR_QUOTA``: flush with gaps, then the packet stored behind the new
+       in-order point, and a packet continuing the last flushed segment stored in order
+   * - ``stale_array``
+     - Drain-done reports without a record, the emptied array freed, and a packet and then a
+       payload-less FIN whose record still names it
+   * - ``murphi_push_before_issue``
+     - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
+   * - ``murphi_flush_push_order``
+     - ``seg_flush_push_order``: a deletion's flush drain waits for the outstanding plan
+   * - ``murphi_done_generation``
+     - ``seg_done_generation``: a deleted flow's drain-done never touches the new flow
+   * - ``murphi_dying_queued``
+     - ``seg_dying_array``: a flow deleted while its drain is queued
+   * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
+     - Twenty directions of one lane queue a drain each while the slots take none, so the list
+       spills to the arrays in DRAM, and every drain is then popped exactly once
+
+The counterexamples ``seg_node_word_order``, ``seg_walk_stale_node`` and
+``seg_rule4_overwrite_order`` concern the store engine, and ``seg_side_queue_start`` and
+``seg_extend_before_start`` the drain slots, so they have no test here. The plan items are
+checked for byte counts and block bounds, not for the node words they write.
+
+Limitations
+-----------
+
+* The unit testbench drives the control half with a stand-in for the store engine. The two halves
+  run together only at the top level.
+* A parked request whose line is being fetched holds back the parked requests behind it.
+* cro_age's pressure flush enters the lookup pipeline by flow key, and neither ``seg_op_t`` nor
+  ``cro_track_if`` carries the key yet, so a pressure flush finds no record.
+* A packet that straddles the in-order point set by its own quota flush is refused rather than
+  trimmed.
+* ``SEG_DATAGRAM`` is not handled.
+* A recreate's ``SEG_DELETE`` cannot name the old flow's arrays, because cro_tcpst returns the new
+  record.
+* Timing of the case decision (stage 2) and of the plan builder has not been measured.

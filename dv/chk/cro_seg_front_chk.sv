@@ -1,0 +1,87 @@
+module cro_seg_front_chk
+  import cro_pkg::*;
+  import cro_seg_pkg::*;
+#(
+    parameter int SEGMENTS = SEG_ENTRIES
+) (
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ram_we,
+    input seg_array_t ram_wdata,
+    input logic       s2_valid,
+    input seg_req_t   s2_req,
+    input logic       answer,
+    input logic       hand_over,
+    input logic       pop_out,
+    input seg_array_t image,
+    input logic       res_valid,
+    input logic       build_valid
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  function automatic logic seq_lt(seq_t a, seq_t b);
+    seq_t difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
+
+  // every written array is sorted, disjoint and non-adjacent, and no segment is empty
+  logic ordered;
+
+  always_comb begin
+    ordered = ram_wdata.header.count <= SEG_COUNT_W'(unsigned'(SEGMENTS + 1));
+    for (int k = 0; k <= SEGMENTS; k++) begin
+      if (SEG_COUNT_W'(unsigned'(k)) < ram_wdata.header.count) begin
+        if (ram_wdata.entries[k].length == '0) begin
+          ordered = 1'b0;
+        end
+        if (k < SEGMENTS && SEG_COUNT_W'(unsigned'(k + 1)) < ram_wdata.header.count &&
+            !seq_lt(seg_stop(ram_wdata.entries[k]), ram_wdata.entries[k+1].start)) begin
+          ordered = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_array_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ordered);
+
+  // only the head segment drains, and a direction has one drain
+  a_draining_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we && ram_wdata.header.count > 1 |-> !ram_wdata.entries[1].draining);
+  a_drain_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_we && ram_wdata.header.drain == DRAIN_NONE |->
+      ram_wdata.header.count == '0 || !ram_wdata.entries[0].draining);
+
+  // a pop takes a queued drain only
+  a_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && pop_out |-> s2_req.kind == REQ_POP && image.header.drain == DRAIN_QUEUED);
+
+  // an operation either answers or goes to the plan builder, never both
+  a_answer_or_build :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> !(answer && hand_over));
+  a_result_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(res_valid && build_valid));
+
+endmodule
+
+bind cro_seg_front cro_seg_front_chk #(
+    .SEGMENTS(SEGMENTS)
+) u_cro_seg_front_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ram_we     (ram_we),
+    .ram_wdata  (ram_wdata),
+    .s2_valid   (s2_valid),
+    .s2_req     (s2_req),
+    .answer     (answer),
+    .hand_over  (hand_over),
+    .pop_out    (pop_out),
+    .image      (image),
+    .res_valid  (res_valid),
+    .build_valid(build_valid)
+);

@@ -1,0 +1,3 @@
+dv/chk/cro_seg_front_chk.sv
+dv/chk/cro_seg_back_chk.sv
+dv/chk/cro_seg_plan_chk.sv

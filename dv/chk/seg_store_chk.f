@@ -1,0 +1,1 @@
+dv/chk/cro_seg_store_chk.sv

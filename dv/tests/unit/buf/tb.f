@@ -1,0 +1,1 @@
+dv/tb/tb_cro_buf.sv

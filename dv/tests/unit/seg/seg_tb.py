@@ -1,0 +1,434 @@
+import cocotb
+from cocotb.clock import Clock
+
+from cro_model import layout as L
+from seg_bench import (ACTION_CUT, ACTION_NONE, ACTION_STORE, ITEM_COMPARE, ITEM_COPY,
+                       ITEM_OVERWRITE, ITEM_WRITE, SegBench, SegModel)
+
+ISN = 999
+BASE = ISN + 1
+
+
+async def setup(dut, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 2604, unit="ps").start())
+    start = {name: kwargs.pop(name) for name in ("quota", "pool_blocks") if name in kwargs}
+    bench = SegBench(dut, **kwargs)
+    await bench.start(**start)
+    cocotb.start_soon(bench.run())
+    await bench.cycles(20)
+    return bench
+
+
+def check_store(bench, direction, model, seq, length, port=None, fin=0, policy=0, result=None):
+    """Compare one result with the model, and the plan's items with the bytes it must move."""
+    expect = model.data(seq, length, direction.lane if port is None else port, bool(fin))
+    where = f"packet {seq - BASE}+{length}"
+    bench.check(result["action"] == expect["action"],
+                f"{where}: action {result['action']}, expected {expect['action']}")
+    bench.check(result["reason"] == expect["reason"],
+                f"{where}: reason {result['reason']}, expected {expect['reason']}")
+    bench.check(result["next_seq"] == expect["next_seq"] & 0xFFFFFFFF,
+                f"{where}: next_seq {result['next_seq'] - BASE}, expected "
+                f"{expect['next_seq'] - BASE}")
+    return expect
+
+
+def check_plan(bench, result, expect, policy=0):
+    items = bench.plan_items(result["plan"])
+    if items is None:
+        bench.check(False, f"plan {result['plan']} was never read")
+        return []
+    written = sum(item["bytes"] for item in items if item["kind"] == ITEM_WRITE)
+    overlap_kind = ITEM_OVERWRITE if policy else ITEM_COMPARE
+    overlapped = sum(item["bytes"] for item in items if item["kind"] == overlap_kind)
+    bench.check(written == expect["new"],
+                f"plan {result['plan']}: {written} bytes written, expected {expect['new']}")
+    bench.check(overlapped == expect["overlap"],
+                f"plan {result['plan']}: {overlapped} bytes compared, expected "
+                f"{expect['overlap']}")
+    for item in items:
+        if item["kind"] == ITEM_WRITE:
+            entry = item["entry"]
+            bench.check(item["offset"] + item["bytes"] <= 256,
+                        f"plan {result['plan']}: write past the end of block {entry['block']}")
+            bench.check(entry["first"] <= item["offset"] and
+                        item["offset"] + item["bytes"] <= entry["first"] + entry["bytes"],
+                        f"plan {result['plan']}: write outside its leaf entry")
+    return items
+
+
+def check_drains(bench, expected):
+    seen = [(d["start"] - BASE, d["stop"] - BASE, d["gap"]) for d in bench.drains]
+    wanted = [(d["start"] - BASE, d["stop"] - BASE, d["gap"]) for d in expected]
+    bench.check(seen == wanted, f"drains {seen}, expected {wanted}")
+
+
+def finish(bench):
+    if bench.failures:
+        raise AssertionError(f"{len(bench.failures)} failures\n  " + "\n  ".join(bench.failures))
+
+
+@cocotb.test()
+async def five_cases(dut):
+    bench = await setup(dut)
+    direction = bench.direction(flow=0x10, dir=0, isn=ISN, lane=0)
+    model = SegModel(BASE, lane=0)
+    drains = []
+
+    async def send(offset, length, port=None, policy=0, fin=0):
+        result = await bench.data(direction, BASE + offset, length, port=port, policy=policy,
+                                  fin=fin)
+        expect = check_store(bench, direction, model, BASE + offset, length, port, fin,
+                             policy, result)
+        if expect["drain"]:
+            drains.append(expect["drain"])
+        return result, expect
+
+    # a new segment, then a packet prepended and one appended to it
+    stored, expect_new = await send(1000, 200)
+    prepended, expect_pre = await send(900, 100)
+    appended, expect_append = await send(1200, 300)
+    await bench.quiet()
+    check_plan(bench, stored, expect_new)
+    items = check_plan(bench, prepended, expect_pre)
+    writes = [item for item in items if item["kind"] == ITEM_WRITE]
+    bench.check(writes and writes[-1]["offset"] + writes[-1]["bytes"] == 256,
+                "prepended bytes do not end at a block boundary")
+    check_plan(bench, appended, expect_append)
+
+    # a second segment, and a packet that fills the hole between them: a merge
+    second, expect_second = await send(1700, 100)
+    merged, expect_merge = await send(1500, 200, policy=0)
+    await bench.quiet()
+    check_plan(bench, second, expect_second)
+    items = check_plan(bench, merged, expect_merge)
+    bench.check(any(item["kind"] == ITEM_COPY for item in items), "merge without a root copy")
+
+    # narrow, then fill: both cut through, and the head segment drains after the fill
+    narrow, _ = await send(0, 400)
+    bench.check(narrow["action"] == ACTION_CUT, "narrow packet not cut through")
+    fill, _ = await send(400, 500)
+    bench.check(fill["action"] == ACTION_CUT and fill["count_needed"],
+                "fill packet not cut through with a drain waiting for its count")
+    await bench.quiet()
+    check_drains(bench, drains)
+    bench.check(bench.finishes, "the drain never finished")
+
+    # a retransmission overlapping a new segment, under last-wins
+    overlap_seg, expect_overlap = await send(2000, 100)
+    retrans, expect_retrans = await send(1950, 100, policy=1)
+    await bench.quiet()
+    check_plan(bench, retrans, expect_retrans, policy=1)
+    finish(bench)
+
+
+@cocotb.test()
+async def ninth_hole(dut):
+    bench = await setup(dut)
+    direction = bench.direction(flow=0x20, dir=1, isn=ISN, lane=1)
+    model = SegModel(BASE, lane=1)
+    for index in range(8):
+        result = await bench.data(direction, BASE + 100 + 200 * index, 50)
+        check_store(bench, direction, model, BASE + 100 + 200 * index, 50, result=result)
+    result = await bench.data(direction, BASE + 2000, 50)
+    expect = check_store(bench, direction, model, BASE + 2000, 50, result=result)
+    bench.check(expect["ninth"], "model did not see a ninth hole")
+    await bench.quiet()
+    kinds = [event["kind"] for event in bench.events]
+    bench.check(kinds == [L.EVENT_NINTH_HOLE], f"events {kinds}, expected one ninth hole")
+
+    # in-order bytes on the other port start a drain, which is no hole
+    result = await bench.data(direction, BASE, 50, port=0)
+    check_store(bench, direction, model, BASE, 50, port=0, result=result)
+    bench.check(result["action"] == ACTION_STORE,
+                "in-order bytes with eight holes buffered were not stored")
+
+    # a packet that joins two segments still fits
+    result = await bench.data(direction, BASE + 150, 150)
+    check_store(bench, direction, model, BASE + 150, 150, result=result)
+    await bench.quiet()
+    kinds = [event["kind"] for event in bench.events]
+    bench.check(kinds == [L.EVENT_NINTH_HOLE], f"events {kinds}, expected one ninth hole")
+    finish(bench)
+
+
+@cocotb.test()
+async def merge_racing_drain(dut):
+    # a drain-done report at the old stop reaches cro_seg before the merging plan is issued
+    bench = await setup(dut, store_delay=300, drain_delay=100)
+    direction = bench.direction(flow=0x30, dir=0, isn=ISN, lane=0)
+    model = SegModel(BASE, lane=0)
+    drains = []
+    for offset, length in ((1000, 300), (1500, 200)):
+        result = await bench.data(direction, BASE + offset, length)
+        check_store(bench, direction, model, BASE + offset, length, result=result)
+    await bench.quiet()
+
+    # the fill starts the head drain; once it runs, a packet merges the next segment into it
+    result = await bench.data(direction, BASE, 1000)
+    expect = check_store(bench, direction, model, BASE, 1000, result=result)
+    drains.append(expect["drain"])
+    while not bench.drains:
+        await bench.cycles(1)
+    result = await bench.data(direction, BASE + 1300, 200)
+    expect = check_store(bench, direction, model, BASE + 1300, 200, result=result)
+    bench.check("extend" in expect, "model saw no extension")
+    await bench.quiet(timeout=40000)
+    check_drains(bench, drains)
+    stops = [extend["stop"] - BASE for extend in bench.extends]
+    bench.check(stops == [1700], f"extensions {stops}, expected one to 1700")
+    bench.check(len(bench.finishes) == 1, f"{len(bench.finishes)} finishes, expected 1")
+
+    # the same merge while the drain is still queued is folded into the drain itself
+    bench.drains.clear()
+    bench.extends.clear()
+    other = bench.direction(flow=0x31, dir=1, isn=ISN, lane=1)
+    model = SegModel(BASE, lane=1)
+    for offset, length in ((1000, 300), (1500, 200)):
+        result = await bench.data(other, BASE + offset, length)
+        check_store(bench, other, model, BASE + offset, length, result=result)
+    await bench.quiet()
+    bench.pops_held = True
+    result = await bench.data(other, BASE, 1000)
+    check_store(bench, other, model, BASE, 1000, result=result)
+    result = await bench.data(other, BASE + 1300, 200)
+    check_store(bench, other, model, BASE + 1300, 200, result=result)
+    await bench.quiet()
+    bench.pops_held = False
+    await bench.quiet(timeout=40000)
+    # the offered drain stays as it is and takes the merge as an extension once popped
+    seen = [(d["start"] - BASE, d["stop"] - BASE) for d in bench.drains]
+    stops = [d["stop"] - BASE for d in bench.drains] + [e["stop"] - BASE for e in bench.extends]
+    bench.check([start for start, _ in seen] == [1000] and max(stops) == 1700,
+                f"drains {seen}, extensions {stops}, expected one drain of 1000 to 1700")
+    finish(bench)
+
+
+@cocotb.test()
+async def dying_array(dut):
+    bench = await setup(dut, drain_delay=300)
+    direction = bench.direction(flow=0x40, dir=0, isn=ISN, lane=0)
+    peer = bench.direction(flow=0x40, dir=1, isn=ISN, lane=0)
+    for offset in (1000, 2000):
+        await bench.data(direction, BASE + offset, 100)
+    await bench.data(direction, BASE, 1000)
+    await bench.cycles(100)
+    free_arrays = int(dut.free_seg_arrays.value)
+
+    # the flow is deleted while its head drain runs
+    done = bench.op(direction, L.SEG_DELETE, peer=peer)
+    result = await bench.wait(done)
+    bench.check(result["hold_handle"], "a deleted flow with a running drain returned its handle")
+    await bench.quiet(timeout=60000)
+    kinds = [(d["start"] - BASE, d["stop"] - BASE, d["gap"], d["abort"], d["dying"])
+             for d in bench.drains]
+    bench.check(kinds[-1][3] == 1, f"last drain {kinds[-1]} does not end the stream with abort")
+    bench.check(len(bench.handles) == 1, f"{len(bench.handles)} handles returned, expected 1")
+    if bench.handles:
+        bench.check(bench.handles[0]["handle"] == 0x40 and bench.handles[0]["gen"] == 1,
+                    f"handle {bench.handles[0]} returned, expected 0x40 generation 1")
+    await bench.cycles(200)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays + 1,
+                "the dying array was not returned")
+    finish(bench)
+
+
+@cocotb.test()
+async def dying_table_full(dut):
+    # more deletions than the dying table holds, each with a running drain
+    bench = await setup(dut, drain_delay=1500)
+    flows = [0x80 + index for index in range(18)]
+    directions = []
+    for flow in flows:
+        direction = bench.direction(flow=flow, dir=0, isn=ISN, lane=flow & 1)
+        directions.append((direction, bench.direction(flow=flow, dir=1, isn=ISN, lane=flow & 1)))
+        await bench.data(direction, BASE, 100, port=1 - (flow & 1))
+    await bench.cycles(200)
+    free_arrays = int(dut.free_seg_arrays.value)
+
+    done = [bench.op(direction, L.SEG_DELETE, peer=peer) for direction, peer in directions]
+    for index, item in enumerate(done):
+        result = await bench.wait(item)
+        bench.check(result["hold_handle"], f"deletion {index} returned its handle at once")
+    await bench.quiet(timeout=200000)
+    returned = sorted(handle["handle"] for handle in bench.handles)
+    bench.check(returned == flows, f"handles returned {[hex(h) for h in returned]}")
+    await bench.cycles(200)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays + len(flows),
+                "dying arrays were not returned")
+    finish(bench)
+
+
+@cocotb.test()
+async def quota_flush(dut):
+    bench = await setup(dut, quota=3)
+
+    # an out-of-order packet over the quota: flush, then stored behind the new in-order point
+    direction = bench.direction(flow=0x50, dir=1, isn=ISN, lane=1)
+    for offset in (1000, 1400):
+        await bench.data(direction, BASE + offset, 200)
+    result = await bench.data(direction, BASE + 2000, 600)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                f"packet after the quota flush not stored: {result}")
+    bench.check(result["next_seq"] == BASE + 1600,
+                f"in-order point {result['next_seq'] - BASE}, expected 1600 after the flush")
+    await bench.quiet(timeout=40000)
+    kinds = [event["kind"] for event in bench.events]
+    bench.check(kinds == [L.EVENT_QUOTA_FLUSH], f"events {kinds}, expected one quota flush")
+    seen = [(d["start"] - BASE, d["stop"] - BASE, d["gap"]) for d in bench.drains]
+    bench.check(seen == [(1000, 1200, 1), (1400, 1600, 1)], f"flush drains {seen}")
+
+    # the packet that continues the last segment is stored in order behind the flush
+    other = bench.direction(flow=0x51, dir=0, isn=ISN, lane=0)
+    for offset in (1000, 1400):
+        await bench.data(other, BASE + offset, 200)
+    result = await bench.data(other, BASE + 1600, 600, port=1)
+    bench.check(result["action"] == ACTION_STORE and result["next_seq"] == BASE + 2200,
+                f"continuing packet after the quota flush: {result}")
+    await bench.quiet(timeout=40000)
+    kinds = [event["kind"] for event in bench.events]
+    bench.check(kinds == [L.EVENT_QUOTA_FLUSH] * 2, f"events {kinds}, expected two quota flushes")
+    stops = [d["stop"] - BASE for d in bench.drains if d["flow_id"]["handle"] == 0x51]
+    stops += [e["stop"] - BASE for e in bench.extends
+              if L.flow_id_t.unpack(e["flow"])["handle"] == 0x51]
+    bench.check(max(stops, default=0) == 2200, f"delivered up to {max(stops, default=0)}, "
+                "expected 2200")
+    finish(bench)
+
+
+@cocotb.test()
+async def stale_array(dut):
+    # drain-done reports find no record, so the array is freed behind the record's back
+    bench = await setup(dut)
+    bench.drain_end_record = False
+    direction = bench.direction(flow=0x60, dir=0, isn=ISN, lane=0)
+    free_arrays = int(dut.free_seg_arrays.value)
+    result = await bench.data(direction, BASE + 1000, 100)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                "out-of-order packet not stored in a new array")
+    result = await bench.data(direction, BASE, 1000)
+    bench.check(result["action"] == ACTION_CUT, "fill packet not cut through")
+    await bench.quiet()
+    bench.check(len(bench.finishes) == 1, f"{len(bench.finishes)} finishes, expected 1")
+    await bench.cycles(50)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays,
+                "the emptied array was not returned")
+    bench.check(direction.seg_valid == 1, "the record lost its array without a result")
+
+    # the record still names the freed array: the packet is handled as for no array
+    result = await bench.data(direction, BASE + 1100, 100)
+    bench.check(result["action"] == ACTION_CUT and not result["seg_valid"] and
+                result["next_seq"] == BASE + 1200,
+                f"packet on a freed array: {result}")
+
+    # a payload-less fin at the in-order point ends the stream without an array
+    direction.seg_valid = 1
+    result = await bench.data(direction, BASE + 1200, 0, fin=1)
+    bench.check(result["action"] == ACTION_CUT and result["end_of_stream"] and
+                not result["seg_valid"] and result["fin_reached"] and
+                result["next_seq"] == BASE + 1201, f"fin on a freed array: {result}")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_push_before_issue(dut):
+    # seg_push_before_issue: an in-order packet stored because it came on the other port
+    bench = await setup(dut, store_delay=400)
+    direction = bench.direction(flow=0x70, dir=0, isn=ISN, lane=0)
+    model = SegModel(BASE, lane=0)
+    result = await bench.data(direction, BASE, 100, port=1)
+    check_store(bench, direction, model, BASE, 100, port=1, result=result)
+    await bench.cycles(100)
+    bench.check(not bench.drains, "the drain was pushed before its plan was issued")
+    await bench.quiet(timeout=20000)
+    seen = [(d["start"] - BASE, d["stop"] - BASE) for d in bench.drains]
+    bench.check(seen == [(0, 100)], f"drains {seen}, expected one of 0 to 100")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_flush_push_order(dut):
+    # seg_flush_push_order: a deletion flushes a segment whose plan is still outstanding
+    bench = await setup(dut, store_delay=400)
+    direction = bench.direction(flow=0x71, dir=0, isn=ISN, lane=0)
+    peer = bench.direction(flow=0x71, dir=1, isn=ISN, lane=0)
+    await bench.data(direction, BASE + 1, 1)
+    done = bench.op(direction, L.SEG_DELETE, peer=peer)
+    result = await bench.wait(done)
+    bench.check(result["hold_handle"], "the deleted flow's handle was not held")
+    await bench.cycles(100)
+    bench.check(not bench.drains, "the flush drain was pushed before the plan was issued")
+    await bench.quiet(timeout=20000)
+    seen = [(d["start"] - BASE, d["stop"] - BASE, d["gap"], d["abort"], d["dying"])
+            for d in bench.drains]
+    bench.check(seen == [(1, 2, 1, 1, 1)], f"drains {seen}, expected one gap drain with abort")
+    bench.check(len(bench.handles) == 1, f"{len(bench.handles)} handles returned, expected 1")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_done_generation(dut):
+    # seg_done_generation: the drain-done of a deleted flow never touches the new flow
+    bench = await setup(dut, drain_delay=400)
+    old = bench.direction(flow=0x72, dir=0, isn=ISN, lane=0)
+    old_peer = bench.direction(flow=0x72, dir=1, isn=ISN, lane=0)
+    await bench.data(old, BASE + 1000, 100)
+    await bench.data(old, BASE, 1000)
+    while not bench.drains:
+        await bench.cycles(1)
+    old_array = bench.drains[0]["seg_ptr"]
+    result = await bench.wait(bench.op(old, L.SEG_DELETE, peer=old_peer))
+    bench.check(result["hold_handle"], "the deleted flow's handle was not held")
+
+    # the new connection on the same tuple, generation 1 of the same handle
+    new = bench.direction(flow=(1 << 22) | 0x72, dir=0, isn=ISN, lane=0)
+    await bench.data(new, BASE + 1000, 100)
+    new_array = new.seg_ptr
+    bench.check(new_array != old_array, "the new flow got the dying array")
+
+    # a drain-done with the old flow ID but naming the new array changes nothing
+    stray = bench.op(old, L.SEG_DRAIN_END, seq=BASE + 1100, flow=0x72, detail=new_array)
+    await bench.wait(stray)
+    await bench.quiet(timeout=40000)
+    finished = [(f["flow"], f["dir"]) for f in bench.finishes]
+    bench.check(finished == [(0x72, 0)], f"finishes {finished}, expected the old flow's only")
+    bench.check(len(bench.handles) == 1 and bench.handles[0]["gen"] == 1,
+                f"handles returned {bench.handles}")
+
+    # the new flow's segment is still there: a fill drains it
+    result = await bench.data(new, BASE, 1000)
+    bench.check(result["action"] == ACTION_CUT, "the new flow's fill was not cut through")
+    await bench.quiet(timeout=40000)
+    last = bench.drains[-1]
+    bench.check((L.flow_id_t.pack(last["flow_id"]), last["start"] - BASE, last["stop"] - BASE)
+                == ((1 << 22) | 0x72, 1000, 1100), f"new flow's drain {last}")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_dying_queued(dut):
+    # seg_dying_array: a flow deleted while its drain is still queued
+    bench = await setup(dut)
+    direction = bench.direction(flow=0x73, dir=1, isn=ISN, lane=1)
+    peer = bench.direction(flow=0x73, dir=0, isn=ISN, lane=1)
+    free_arrays = int(dut.free_seg_arrays.value)
+    bench.pops_held = True
+    await bench.data(direction, BASE + 500, 100)
+    await bench.data(direction, BASE, 500)
+    await bench.cycles(100)
+    result = await bench.wait(bench.op(direction, L.SEG_DELETE, peer=peer))
+    bench.check(result["hold_handle"], "the handle was returned while the drain was queued")
+    await bench.cycles(200)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays - 1,
+                "the array was freed while its drain was queued")
+    bench.pops_held = False
+    await bench.quiet(timeout=40000)
+    # the drain was offered to the lane before the deletion, which reaches it as an extension
+    seen = [(d["start"] - BASE, d["stop"] - BASE) for d in bench.drains]
+    aborts = [d["abort"] for d in bench.drains] + [e["abort"] for e in bench.extends]
+    bench.check(seen == [(500, 600)] and aborts[-1] == 1,
+                f"drains {seen}, abort flags {aborts}, expected one drain ending with abort")
+    await bench.cycles(100)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays, "the dying array was not freed")
+    bench.check(len(bench.handles) == 1, f"{len(bench.handles)} handles returned, expected 1")
+    finish(bench)

@@ -1,0 +1,715 @@
+module cro_seg_back
+  import cro_pkg::*;
+  import cro_seg_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    // operations from the array pipe
+    input  logic                              build_valid,
+    input  seg_build_t                        build,
+    output logic                              room,
+    // reservations and pointer pops
+    output logic                              reserve_valid,
+    input  logic                              reserve_ready,
+    output logic       [RESERVE_BLOCKS_W-1:0] reserve_blocks,
+    output logic       [ RESERVE_NODES_W-1:0] reserve_nodes,
+    output logic                              reserve_array,
+    output logic                              reserve_quota,
+    output logic       [       BLOCK_PTR_W:0] reserve_dir_blocks,
+    output flow_id_t                          reserve_flow_id,
+    output logic                              reserve_dir,
+    output seq_t                              reserve_seq,
+    output frame_len_t                        reserve_length,
+    input  logic                              grant_valid,
+    input  reserve_e                          grant,
+    output logic                              block_pop,
+    input  block_ptr_t                        block_ptr,
+    output logic                              node_pop,
+    input  node_ptr_t                         node_ptr,
+    output logic                              array_pop,
+    input  seg_ptr_t                          array_ptr,
+    // plan ring
+    output logic                              alloc_valid,
+    input  logic                              alloc_ready,
+    input  plan_t                             alloc_plan,
+    input  plan_seq_t                         alloc_seq,
+    input  item_index_t                       alloc_first,
+    output logic                              item_valid,
+    output plan_item_t                        item,
+    output logic                              head_valid,
+    output plan_t                             head_plan,
+    output plan_head_t                        head,
+    output logic                              root_free_valid,
+    input  logic                              root_free_ready,
+    output plan_seq_t                         root_free_plan,
+    output node_ptr_t                         root_free_node,
+    // finished stores back into the array pipe
+    output logic                              commit_valid,
+    output seg_commit_t                       commit,
+    input  logic                              commit_ready,
+    input  logic                              commit_done
+);
+
+  localparam int BUILD_DEPTH = 8;
+
+  typedef enum logic [1:0] {
+    R_IDLE,
+    R_ASK,
+    R_WAIT,
+    R_DONE
+  } r_state_e;
+
+  typedef enum logic [4:0] {
+    G_IDLE,
+    G_ALLOC,
+    G_OVERLAP,
+    G_NEW_ROOT,
+    G_NEW_LEAF,
+    G_PRE_LEAF,
+    G_PRE_BLOCK,
+    G_PRE_HEADER,
+    G_PRE_ROOT,
+    G_RUN,
+    G_ROOM,
+    G_BLOCK,
+    G_LEAF_HEADER,
+    G_LEAF_ROOT,
+    G_LINK_HEADER,
+    G_LINK_ROOT,
+    G_LINK_COPY,
+    G_FINAL_HEADER,
+    G_FINAL_ROOT,
+    G_FINAL_COUNT,
+    G_HEAD,
+    G_COMMIT,
+    G_WAIT
+  } g_state_e;
+
+  // operations wait here for their reservation
+  logic                          fifo_valid;
+  logic                          fifo_pop;
+  seg_build_t                    fifo_head;
+  logic [$clog2(BUILD_DEPTH+1)-1:0] fifo_count;
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  cro_fifo #(
+      .WIDTH($bits(seg_build_t)),
+      .DEPTH(BUILD_DEPTH)
+  ) u_builds (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (build),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_head),
+      .count    (fifo_count)
+  );
+
+  // the array pipe can have three operations on their way
+  assign room = fifo_count <= ($clog2(BUILD_DEPTH+1))'(unsigned'(BUILD_DEPTH - 3));
+
+  // reservation
+  r_state_e       r_state;
+  store_outcome_e r_outcome;
+  logic           r_needs;
+  logic           g_idle;
+
+  // the quota counts only segments behind a hole, so flushed and queued bytes are left out
+  function automatic logic [BLOCK_PTR_W:0] quota_blocks(seq_t next_seq,
+                                                        logic [SEG_COUNT_W-1:0] count,
+                                                        seg_entry_t [ARRAY_ENTRIES-1:0] entries);
+    logic [BLOCK_PTR_W:0] sum;
+    seq_t                 distance;
+    sum = '0;
+    for (int e = 0; e < ARRAY_ENTRIES; e++) begin
+      distance = next_seq - entries[e].start;
+      if (SEG_COUNT_W'(unsigned'(e)) < count && distance[SEQ_W-1]) begin
+        sum = sum + (BLOCK_PTR_W + 1)'(entries[e].blocks);
+      end
+    end
+    return sum;
+  endfunction
+
+  assign r_needs = fifo_head.decision.blocks != '0 || fifo_head.decision.nodes != '0 ||
+      fifo_head.new_array;
+
+  assign reserve_valid      = r_state == R_ASK;
+  assign reserve_blocks     = fifo_head.decision.blocks;
+  assign reserve_nodes      = fifo_head.decision.nodes;
+  assign reserve_array      = fifo_head.new_array;
+  assign reserve_quota      = 1'b1;
+  assign reserve_dir_blocks = quota_blocks(fifo_head.header.next_seq, fifo_head.header.count,
+                                           fifo_head.entries);
+  assign reserve_flow_id    = fifo_head.op.flow_id;
+  assign reserve_dir        = fifo_head.op.dir;
+  assign reserve_seq        = fifo_head.op.seq;
+  assign reserve_length     = fifo_head.op.length;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_state <= R_IDLE;
+    end else begin
+      case (r_state)
+        R_IDLE: begin
+          if (fifo_valid) begin
+            r_state <= (fifo_head.decision.root_full || !r_needs) ? R_DONE : R_ASK;
+          end
+        end
+        R_ASK: begin
+          if (reserve_ready) begin
+            r_state <= R_WAIT;
+          end
+        end
+        R_WAIT: begin
+          if (grant_valid) begin
+            r_state <= R_DONE;
+          end
+        end
+        R_DONE: begin
+          if (g_idle) begin
+            r_state <= R_IDLE;
+          end
+        end
+        default: r_state <= R_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_state == R_IDLE) begin
+      r_outcome <= fifo_head.decision.root_full ? STORE_FLUSHED : STORE_DONE;
+    end else if (r_state == R_WAIT && grant_valid) begin
+      r_outcome <= grant == RESERVE_OK ? STORE_DONE :
+          grant == RESERVE_QUOTA ? STORE_FLUSHED : STORE_REFUSED;
+    end
+  end
+
+  assign fifo_pop = r_state == R_DONE && g_idle;
+
+  // plan builder
+  g_state_e                     g_state;
+  g_state_e                     g_after;
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_build_t                   g;
+  seg_entry_t                   n;
+  /* verilator lint_on UNUSEDSIGNAL */
+  store_outcome_e               g_outcome;
+  seg_ptr_t                     g_array;
+  seg_entry_t                   m;
+  logic [SEG_INDEX_W:0]         k;
+  frame_len_t                   run_left;
+  frame_len_t                   src;
+  logic                         root_dirty;
+  logic                         tail_dirty;
+  logic                         g_plan_valid;
+  plan_t                        g_plan;
+  plan_seq_t                    g_plan_seq;
+  item_index_t                  g_first;
+  logic [PLAN_ITEMS_W-1:0]      g_items;
+  logic                         g_overlap;
+  logic [RESERVE_BLOCKS_W-1:0]  g_blocks;
+  node_ptr_t                    leaf_next;
+  node_ptr_t                    pre_leaf;
+  node_ptr_t                    pre_first_leaf;
+  leaf_entry_index_t            pre_count;
+  logic [LEAF_SPAN_W-1:0]       pre_span;
+  seq_t                         pre_start;
+  logic [RESERVE_BLOCKS_W-1:0]  pre_left;
+  logic                         pre_head;
+  logic [BLOCK_COUNT_W-1:0]     pre_head_bytes;
+  seg_entry_t [ARRAY_ENTRIES-1:0] final_entries;
+  logic [SEG_COUNT_W-1:0]       final_count;
+
+  logic [BLOCK_COUNT_W-1:0]     tail_room;
+  logic [BLOCK_COUNT_W-1:0]     take_room;
+  logic [BLOCK_COUNT_W-1:0]     take_block;
+  logic                         emit;
+  plan_item_t                   emit_item;
+
+  assign g_idle = g_state == G_IDLE;
+  assign n = g.entries[k[SEG_INDEX_W-1:0]+1'b1];
+  assign tail_room = BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - (BLOCK_COUNT_W'(m.tail_first) + m.tail_bytes);
+  assign take_room = (run_left > FRAME_LEN_W'(tail_room)) ? tail_room : BLOCK_COUNT_W'(run_left);
+  assign take_block = (run_left > FRAME_LEN_W'(unsigned'(BLOCK_BYTES))) ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
+      BLOCK_COUNT_W'(run_left);
+
+  function automatic logic [NODE_WORD_W-1:0] leaf_header(leaf_entry_index_t count, node_ptr_t next,
+                                                         logic next_valid);
+    leaf_header_t word;
+    word            = '0;
+    word.count      = count;
+    word.next       = next;
+    word.next_valid = next_valid;
+    return word;
+  endfunction
+
+  function automatic logic [NODE_WORD_W-1:0] root_word(node_ptr_t leaf, seq_t start,
+                                                       leaf_entry_index_t count);
+    root_entry_t word;
+    word       = '0;
+    word.leaf  = leaf;
+    word.start = start;
+    word.count = count;
+    return word;
+  endfunction
+
+  function automatic plan_item_t word_item(node_ptr_t node, node_word_t index,
+                                           logic [NODE_WORD_W-1:0] value);
+    plan_item_t result;
+    result                 = '0;
+    result.kind            = ITEM_WORD;
+    result.body.word.node  = node;
+    result.body.word.word  = index;
+    result.body.word.value = value;
+    return result;
+  endfunction
+
+  function automatic plan_item_t write_item(node_ptr_t leaf, node_word_t index, block_ptr_t block,
+                                            logic [BLOCK_OFFSET_W-1:0] first,
+                                            logic [BLOCK_COUNT_W-1:0] bytes,
+                                            logic [LEAF_SPAN_W-1:0] span,
+                                            logic [BLOCK_OFFSET_W-1:0] offset,
+                                            logic [BLOCK_COUNT_W-1:0] count, frame_len_t from);
+    plan_item_t result;
+    result                               = '0;
+    result.kind                          = ITEM_WRITE;
+    result.body.write.leaf               = leaf;
+    result.body.write.word               = index;
+    result.body.write.entry.block        = block;
+    result.body.write.entry.first        = first;
+    result.body.write.entry.bytes        = bytes;
+    result.body.write.entry.span_offset  = span;
+    result.body.write.offset             = offset;
+    result.body.write.bytes              = count;
+    result.body.write.src                = from;
+    return result;
+  endfunction
+
+  // the items of each step
+  always_comb begin
+    emit      = 1'b0;
+    emit_item = '0;
+    block_pop = 1'b0;
+    node_pop  = 1'b0;
+    array_pop = 1'b0;
+    root_free_valid = 1'b0;
+    case (g_state)
+      G_IDLE: begin
+        array_pop = r_state == R_DONE && r_outcome == STORE_DONE && fifo_head.new_array;
+      end
+      G_OVERLAP: begin
+        if (g.decision.overlap_valid[k[SEG_INDEX_W-1:0]]) begin
+          emit = 1'b1;
+          emit_item.kind = g.op.policy == POLICY_LAST_WINS ? ITEM_OVERWRITE : ITEM_COMPARE;
+          emit_item.body.overlap.root  = g.entries[k[SEG_INDEX_W-1:0]].root;
+          emit_item.body.overlap.seq   = g.op.seq +
+              seq_t'(g.decision.overlap_src[k[SEG_INDEX_W-1:0]]);
+          emit_item.body.overlap.bytes = g.decision.overlap_len[k[SEG_INDEX_W-1:0]];
+          emit_item.body.overlap.src   = g.decision.overlap_src[k[SEG_INDEX_W-1:0]];
+        end
+      end
+      G_NEW_ROOT, G_NEW_LEAF, G_PRE_LEAF: begin
+        node_pop = 1'b1;
+      end
+      G_PRE_BLOCK: begin
+        if (pre_left != '0 && pre_count != leaf_entry_index_t'(LEAF_ENTRIES)) begin
+          block_pop = 1'b1;
+          emit      = 1'b1;
+          emit_item = write_item(pre_leaf, node_word_t'(pre_count) + 1'b1, block_ptr,
+                                 pre_head ? BLOCK_OFFSET_W'(BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - pre_head_bytes) : '0,
+                                 pre_head ? pre_head_bytes : BLOCK_COUNT_W'(BLOCK_BYTES),
+                                 pre_span,
+                                 pre_head ? BLOCK_OFFSET_W'(BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - pre_head_bytes) : '0,
+                                 pre_head ? pre_head_bytes : BLOCK_COUNT_W'(BLOCK_BYTES), src);
+        end
+      end
+      G_PRE_HEADER: begin
+        emit = 1'b1;
+        if (pre_left == '0) begin
+          emit_item = word_item(pre_leaf, '0, leaf_header(pre_count, m.head_leaf, 1'b1));
+        end else begin
+          node_pop  = 1'b1;
+          emit_item = word_item(pre_leaf, '0, leaf_header(pre_count, node_ptr, 1'b1));
+        end
+      end
+      G_PRE_ROOT: begin
+        emit      = 1'b1;
+        emit_item = word_item(m.root, node_word_t'(m.root_count) + 1'b1,
+                              root_word(pre_leaf, pre_start, pre_count));
+      end
+      G_ROOM: begin
+        if (run_left != '0 && tail_room != '0) begin
+          emit      = 1'b1;
+          emit_item = write_item(m.tail_leaf, node_word_t'(m.tail_count), m.tail_block,
+                                 m.tail_first, m.tail_bytes + take_room,
+                                 m.tail_span - LEAF_SPAN_W'(m.tail_bytes),
+                                 BLOCK_OFFSET_W'(9'(m.tail_first) + m.tail_bytes), take_room,
+                                 src);
+        end
+      end
+      G_BLOCK: begin
+        if (run_left != '0 && m.tail_count != leaf_entry_index_t'(LEAF_ENTRIES)) begin
+          block_pop = 1'b1;
+          emit      = 1'b1;
+          emit_item = write_item(m.tail_leaf, node_word_t'(m.tail_count) + 1'b1, block_ptr, '0,
+                                 take_block, m.tail_span, '0, take_block, src);
+        end
+      end
+      G_LEAF_HEADER: begin
+        node_pop  = 1'b1;
+        emit      = 1'b1;
+        emit_item = word_item(m.tail_leaf, '0, leaf_header(m.tail_count, node_ptr, 1'b1));
+      end
+      G_LEAF_ROOT, G_LINK_ROOT, G_FINAL_ROOT: begin
+        emit      = 1'b1;
+        emit_item = word_item(m.root, m.tail_root_word,
+                              root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
+      end
+      G_LINK_HEADER: begin
+        emit      = 1'b1;
+        emit_item = word_item(m.tail_leaf, '0, leaf_header(m.tail_count, n.head_leaf, 1'b1));
+      end
+      G_LINK_COPY: begin
+        root_free_valid = 1'b1;
+        emit            = root_free_ready;
+        emit_item.kind  = ITEM_COPY;
+        emit_item.body.copy.from  = n.root;
+        emit_item.body.copy.to    = m.root;
+        emit_item.body.copy.at    = node_word_t'(m.root_count) + 1'b1;
+        emit_item.body.copy.count = n.root_count;
+      end
+      G_FINAL_HEADER: begin
+        emit      = tail_dirty;
+        emit_item = word_item(m.tail_leaf, '0, leaf_header(m.tail_count, '0, 1'b0));
+      end
+      G_FINAL_COUNT: begin
+        emit      = root_dirty;
+        emit_item = word_item(m.root, '0, NODE_WORD_W'(m.root_count));
+      end
+      G_ALLOC, G_RUN, G_HEAD, G_COMMIT, G_WAIT: begin
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign item_valid     = emit;
+  assign item           = emit_item;
+  assign alloc_valid    = g_state == G_ALLOC;
+  assign root_free_plan = g_plan_seq;
+  assign root_free_node = n.root;
+
+  // the array after the store: the new segment inserted, or the touched ones merged into one
+  always_comb begin
+    final_entries = g.entries;
+    final_count   = g.header.count;
+    if (!g.decision.touch_any) begin
+      if (g.decision.insert == '0) begin
+        final_entries[0] = m;
+      end
+      for (int i = 1; i < ARRAY_ENTRIES; i++) begin
+        if (SEG_COUNT_W'(unsigned'(i)) > g.decision.insert) begin
+          final_entries[i] = g.entries[i-1];
+        end else if (SEG_COUNT_W'(unsigned'(i)) == g.decision.insert) begin
+          final_entries[i] = m;
+        end
+      end
+      final_count = g.header.count + 1'b1;
+    end else begin
+      for (int i = 0; i < ARRAY_ENTRIES; i++) begin
+        if (SEG_INDEX_W'(unsigned'(i)) == g.decision.first) begin
+          final_entries[i] = m;
+        end else if (i > int'(g.decision.first)) begin
+          if (i + int'(g.decision.last) - int'(g.decision.first) < ARRAY_ENTRIES) begin
+            final_entries[i] = g.entries[i+int'(g.decision.last)-int'(g.decision.first)];
+          end else begin
+            final_entries[i] = '0;
+          end
+        end
+      end
+      final_count = g.header.count - (g.decision.last - g.decision.first);
+    end
+  end
+
+  // steps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      g_state <= G_IDLE;
+    end else begin
+      case (g_state)
+        G_IDLE: begin
+          if (r_state == R_DONE) begin
+            if (r_outcome != STORE_DONE || fifo_head.op.length == '0) begin
+              g_state <= G_COMMIT;
+            end else begin
+              g_state <= G_ALLOC;
+            end
+          end
+        end
+        G_ALLOC: begin
+          if (alloc_ready) begin
+            g_state <= g.decision.touch_any ? G_OVERLAP : G_NEW_ROOT;
+          end
+        end
+        G_OVERLAP: begin
+          if (k[SEG_INDEX_W-1:0] == g.decision.last) begin
+            g_state <= g.decision.pre_len != '0 ? G_PRE_LEAF : G_RUN;
+          end
+        end
+        G_NEW_ROOT: g_state <= G_NEW_LEAF;
+        G_NEW_LEAF: g_state <= G_ROOM;
+        G_PRE_LEAF: g_state <= G_PRE_BLOCK;
+        G_PRE_BLOCK: begin
+          if (pre_left == '0 || pre_count == leaf_entry_index_t'(LEAF_ENTRIES)) begin
+            g_state <= G_PRE_HEADER;
+          end
+        end
+        G_PRE_HEADER: g_state <= G_PRE_ROOT;
+        G_PRE_ROOT: g_state <= pre_left == '0 ? G_RUN : G_PRE_BLOCK;
+        G_RUN: g_state <= G_ROOM;
+        G_ROOM: g_state <= G_BLOCK;
+        G_BLOCK: begin
+          if (run_left == '0) begin
+            g_state <= g_after;
+          end else if (m.tail_count == leaf_entry_index_t'(LEAF_ENTRIES)) begin
+            g_state <= G_LEAF_HEADER;
+          end
+        end
+        G_LEAF_HEADER: g_state <= G_LEAF_ROOT;
+        G_LEAF_ROOT: g_state <= G_BLOCK;
+        G_LINK_HEADER: g_state <= G_LINK_ROOT;
+        G_LINK_ROOT: g_state <= G_LINK_COPY;
+        G_LINK_COPY: begin
+          if (root_free_ready) begin
+            g_state <= G_RUN;
+          end
+        end
+        G_FINAL_HEADER: g_state <= tail_dirty ? G_FINAL_ROOT : G_FINAL_COUNT;
+        G_FINAL_ROOT: g_state <= G_FINAL_COUNT;
+        G_FINAL_COUNT: g_state <= G_HEAD;
+        G_HEAD: g_state <= G_COMMIT;
+        G_COMMIT: begin
+          if (commit_ready) begin
+            g_state <= G_WAIT;
+          end
+        end
+        G_WAIT: begin
+          if (commit_done) begin
+            g_state <= G_IDLE;
+          end
+        end
+        default: g_state <= G_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      g_items <= g_items + 1'b1;
+    end
+    if (emit && emit_item.kind inside {ITEM_COMPARE, ITEM_OVERWRITE}) begin
+      g_overlap <= 1'b1;
+    end
+    if (block_pop) begin
+      g_blocks <= g_blocks + 1'b1;
+    end
+
+    case (g_state)
+      G_IDLE: begin
+        g            <= fifo_head;
+        g_outcome    <= r_outcome;
+        g_array      <= fifo_head.new_array ? array_ptr : fifo_head.array;
+        g_plan_valid <= 1'b0;
+        g_items      <= '0;
+        g_overlap    <= 1'b0;
+        g_blocks     <= '0;
+        root_dirty   <= 1'b0;
+        tail_dirty   <= 1'b0;
+        k            <= {1'b0, fifo_head.decision.first};
+        m            <= fifo_head.entries[fifo_head.decision.first];
+      end
+      G_ALLOC: begin
+        g_plan       <= alloc_plan;
+        g_plan_seq   <= alloc_seq;
+        g_first      <= alloc_first;
+        g_plan_valid <= alloc_ready;
+      end
+      G_OVERLAP: begin
+        if (k[SEG_INDEX_W-1:0] == g.decision.last) begin
+          k <= {1'b0, g.decision.first};
+        end else begin
+          k <= k + 1'b1;
+        end
+      end
+      G_NEW_ROOT: begin
+        m                <= '0;
+        m.root           <= node_ptr;
+        m.root_count     <= leaf_entry_index_t'(1);
+        m.tail_root_word <= node_word_t'(1);
+        m.start          <= g.op.seq;
+        m.tail_bytes     <= BLOCK_COUNT_W'(BLOCK_BYTES);
+        root_dirty       <= 1'b1;
+      end
+      G_NEW_LEAF: begin
+        m.head_leaf <= node_ptr;
+        m.tail_leaf <= node_ptr;
+        tail_dirty  <= 1'b1;
+        run_left    <= g.op.length;
+        src         <= '0;
+        g_after     <= G_FINAL_HEADER;
+      end
+      G_PRE_LEAF: begin
+        pre_leaf       <= node_ptr;
+        pre_first_leaf <= node_ptr;
+        pre_count      <= '0;
+        pre_span       <= '0;
+        pre_start      <= g.op.seq;
+        pre_left       <= RESERVE_BLOCKS_W'(((FRAME_LEN_W + 1)'(g.decision.pre_len) + (FRAME_LEN_W + 1)'(8'hff)) >> 8);
+        pre_head       <= 1'b1;
+        pre_head_bytes <= g.decision.pre_len[7:0] == '0 ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
+            BLOCK_COUNT_W'(g.decision.pre_len[7:0]);
+        src            <= '0;
+      end
+      G_PRE_BLOCK: begin
+        if (block_pop) begin
+          pre_count <= pre_count + 1'b1;
+          pre_span  <= pre_span + LEAF_SPAN_W'(emit_item.body.write.bytes);
+          src       <= src + FRAME_LEN_W'(emit_item.body.write.bytes);
+          pre_left  <= pre_left - 1'b1;
+          pre_head  <= 1'b0;
+          m.blocks  <= m.blocks + 1'b1;
+        end
+      end
+      G_PRE_HEADER: begin
+        leaf_next <= node_ptr;
+      end
+      G_PRE_ROOT: begin
+        m.root_count <= m.root_count + 1'b1;
+        root_dirty   <= 1'b1;
+        if (pre_left == '0) begin
+          m.start     <= g.op.seq;
+          m.length    <= m.length + SEG_LENGTH_W'(g.decision.pre_len);
+          m.head_leaf <= pre_first_leaf;
+        end else begin
+          pre_leaf  <= leaf_next;
+          pre_start <= pre_start + seq_t'(pre_span);
+          pre_count <= '0;
+          pre_span  <= '0;
+        end
+      end
+      G_RUN: begin
+        if (k[SEG_INDEX_W-1:0] < g.decision.last) begin
+          run_left <= g.decision.gap_len[k[SEG_INDEX_W-1:0]];
+          src      <= FRAME_LEN_W'(seg_stop(g.entries[k[SEG_INDEX_W-1:0]]) - g.op.seq);
+          g_after  <= G_LINK_HEADER;
+        end else begin
+          run_left <= g.decision.post_len;
+          src      <= g.op.length - g.decision.post_len;
+          g_after  <= G_FINAL_HEADER;
+        end
+      end
+      G_ROOM: begin
+        if (emit) begin
+          m.tail_bytes <= m.tail_bytes + take_room;
+          m.tail_span  <= m.tail_span + LEAF_SPAN_W'(take_room);
+          m.length     <= m.length + SEG_LENGTH_W'(take_room);
+          run_left     <= run_left - FRAME_LEN_W'(take_room);
+          src          <= src + FRAME_LEN_W'(take_room);
+        end
+      end
+      G_BLOCK: begin
+        if (block_pop) begin
+          m.tail_count <= m.tail_count + 1'b1;
+          m.tail_span  <= m.tail_span + LEAF_SPAN_W'(take_block);
+          m.tail_block <= block_ptr;
+          m.tail_first <= '0;
+          m.tail_bytes <= take_block;
+          m.blocks     <= m.blocks + 1'b1;
+          m.length     <= m.length + SEG_LENGTH_W'(take_block);
+          run_left     <= run_left - FRAME_LEN_W'(take_block);
+          src          <= src + FRAME_LEN_W'(take_block);
+          tail_dirty   <= 1'b1;
+        end
+      end
+      G_LEAF_HEADER: begin
+        leaf_next <= node_ptr;
+      end
+      G_LEAF_ROOT: begin
+        m.tail_leaf      <= leaf_next;
+        m.tail_count     <= '0;
+        m.tail_span      <= '0;
+        m.root_count     <= m.root_count + 1'b1;
+        m.tail_root_word <= node_word_t'(m.root_count) + 1'b1;
+        root_dirty       <= 1'b1;
+        tail_dirty       <= 1'b1;
+      end
+      G_LINK_COPY: begin
+        if (root_free_ready) begin
+          m.tail_leaf      <= n.tail_leaf;
+          m.tail_count     <= n.tail_count;
+          m.tail_span      <= n.tail_span;
+          m.tail_block     <= n.tail_block;
+          m.tail_first     <= n.tail_first;
+          m.tail_bytes     <= n.tail_bytes;
+          m.tail_root_word <= node_word_t'(m.root_count) + n.tail_root_word;
+          m.root_count     <= m.root_count + n.root_count;
+          m.length         <= SEG_LENGTH_W'(seg_stop(n) - m.start);
+          m.blocks         <= m.blocks + n.blocks;
+          root_dirty       <= 1'b1;
+          tail_dirty       <= 1'b0;
+          k                <= k + 1'b1;
+        end
+      end
+      G_LINK_HEADER, G_LINK_ROOT, G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD, G_COMMIT,
+          G_WAIT: begin
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // plan head and commit
+  assign head_valid = g_state == G_HEAD;
+  assign head_plan  = g_plan;
+  always_comb begin
+    head             = '0;
+    head.flow_id     = g.op.flow_id;
+    head.dir         = g.op.dir;
+    head.array       = g_array;
+    head.seq         = g.op.seq;
+    head.length      = g.op.length;
+    head.policy      = g.op.policy;
+    head.overlap     = g_overlap;
+    head.first       = g_first;
+    head.items       = g_items;
+    head.after_valid = g.header.last_plan_valid;
+    head.after       = g.header.last_plan;
+  end
+
+  assign commit_valid = g_state == G_COMMIT;
+  always_comb begin
+    commit            = '0;
+    commit.op         = g.op;
+    commit.array      = g_array;
+    commit.new_array  = g.new_array;
+    commit.outcome    = g_outcome;
+    commit.root_full  = g.decision.root_full;
+    commit.entries    = final_entries;
+    commit.count      = final_count;
+    commit.blocks     = g_blocks;
+    commit.plan_valid = g_plan_valid;
+    commit.plan       = g_plan;
+    commit.plan_seq   = g_plan_seq;
+    if (g.op.length == '0) begin
+      commit.entries = g.entries;
+      commit.count   = g.header.count;
+    end
+  end
+
+endmodule

@@ -1,0 +1,982 @@
+module cro_seg_front
+  import cro_pkg::*;
+  import cro_seg_pkg::*;
+#(
+    parameter  int SEGMENTS = SEG_ENTRIES,
+    parameter  int SEQ_BITS = SEQ_W,
+    parameter  int LINES    = 32,
+    parameter  bit STORES   = 1'b1,
+    localparam int LINE_W   = $clog2(LINES)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // requests, highest priority first
+    input  logic                       fill_valid,
+    input  seg_ptr_t                   fill_array,
+    input  seg_array_t                 fill_image,
+    output logic                       fill_ready,
+    input  logic                       evict_valid,
+    input  seg_ptr_t                   evict_array,
+    output logic                       evict_ready,
+    input  logic                       retry_valid,
+    input  seg_req_t                   retry_req,
+    output logic                       retry_ready,
+    input  logic                       commit_valid,
+    input  seg_commit_t                commit,
+    output logic                       commit_ready,
+    input  logic                       report_valid,
+    input  seg_req_t                   report_req,
+    output logic                       report_ready,
+    input  logic                       count_valid,
+    input  seg_req_t                   count_req,
+    output logic                       count_ready,
+    input  logic                       pop_valid,
+    input  seg_req_t                   pop_req,
+    output logic                       pop_ready,
+    input  logic                       op_valid,
+    input  seg_op_t                    op,
+    output logic                       op_ready,
+    input  logic                       room,
+    input  logic                       push_room,
+    input  logic                       park_room,
+    input  logic                       dying_room,
+    // cache state for the miss engine
+    output logic                       commit_done,
+    output logic                       fill_done,
+    output seg_ptr_t   [LINES-1:0]     line_array,
+    output logic       [LINES-1:0]     line_valid,
+    output logic                       park_valid,
+    output seg_req_t                   park_req,
+    output logic                       evicted_valid,
+    output seg_ptr_t                   evicted_array,
+    output logic                       evicted_dirty,
+    output seg_array_t                 evicted_image,
+    output seg_ptr_t                   fill_select,
+    // plan builder
+    output logic                       build_valid,
+    output seg_build_t                 build,
+    // results and side effects
+    output logic                       res_valid,
+    output seg_res_t                   res,
+    output logic                       push_valid,
+    output logic                       push_lane,
+    output seg_ptr_t                   push_array,
+    output logic                       drain_valid,
+    output logic                       drain_lane,
+    output drain_t                     drain,
+    output logic                       extend_valid,
+    output logic                       extend_lane,
+    output flow_id_t                   extend_flow_id,
+    output logic                       extend_dir,
+    output seq_t                       extend_stop,
+    output logic                       extend_end_of_stream,
+    output logic                       extend_abort,
+    output logic                       finish_valid,
+    output logic                       finish_lane,
+    output flow_id_t                   finish_flow_id,
+    output logic                       finish_dir,
+    output logic                       publish_valid,
+    output plan_seq_t                  publish_plan,
+    output publish_t                   publish,
+    output plan_t                      publish_read_plan,
+    input  publish_t                   publish_read,
+    input  logic       [LINES-1:0]     line_busy,
+    output logic       [LINES-1:0]     pipe_lines,
+    output logic                       pop_done,
+    output logic                       pop_done_lane,
+    output logic                       link_done,
+    output logic                       link_done_lane,
+    output seg_ptr_t                   link_done_next,
+    output logic                       free_root_valid,
+    output node_ptr_t                  free_root,
+    output logic                       free_array_valid,
+    output seg_ptr_t                   free_array,
+    output logic       [1:0]           dying_add,
+    output logic                       dying_cancel,
+    output logic                       dying_release,
+    output flow_id_t                   dying_flow_id,
+    output logic                       track_valid,
+    output flow_id_t                   track_flow_id,
+    output logic                       track_dir,
+    output logic       [BLOCK_PTR_W:0] track_blocks,
+    output logic                       event_valid,
+    output event_t                     event_data
+);
+
+  logic       [LINES-1:0]  line_dirty;
+
+  // stage registers
+  logic                    s1_valid;
+  seg_req_t                s1_req;
+  logic                    s2_valid;
+  seg_req_t                s2_req;
+  logic       [LINE_W-1:0] s2_line;
+  logic                    s2_install;
+  logic       [LINE_W-1:0] s1_line;
+  logic                    s1_hit;
+  logic                    s1_install;
+  logic                    s1_conflict;
+  logic                    s1_park;
+  logic                    s1_go;
+  logic                    s3_valid;
+  logic       [LINE_W-1:0] s3_line;
+
+  seg_array_t              ram_rdata;
+  logic                    ram_we;
+  logic       [LINE_W-1:0] ram_waddr;
+  seg_array_t              ram_wdata;
+
+  // request selection
+  logic                    again_in;
+  seg_req_t                again_in_req;
+  logic                    again_valid_q;
+  logic                    again_ready;
+  seg_req_t                again_req;
+  logic                    again_free;
+  seg_req_t                pick;
+  logic                    pick_valid;
+  logic                    take;
+  seg_req_t                op_req;
+  seg_req_t                commit_req;
+  seg_req_t                rerun_req;
+
+  always_comb begin
+    op_req         = '0;
+    op_req.kind    = REQ_OP;
+    op_req.op      = op;
+    op_req.array   = op.op == SEG_DRAIN_END ? op.detail[SEG_PTR_W-1:0] :
+        (!op.seg_valid && op.peer_seg_valid) ? op.peer_seg_ptr : op.seg_ptr;
+    op_req.peer    = op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !op.seg_valid;
+    op_req.carry_seg_ptr   = op.seg_ptr;
+    op_req.carry_seg_valid = op.seg_valid;
+    op_req.carry_next_seq  = op.next_seq;
+    op_req.carry_hold      = 1'b0;
+    rerun_req                 = '0;
+    rerun_req.kind            = REQ_OP;
+    rerun_req.op              = commit.op;
+    rerun_req.array           = commit.array;
+    rerun_req.carry_seg_ptr   = commit.array;
+    rerun_req.carry_seg_valid = 1'b1;
+    rerun_req.carry_next_seq  = commit.op.next_seq;
+    commit_req       = '0;
+    commit_req.kind  = REQ_COMMIT;
+    commit_req.op    = commit.op;
+    commit_req.array = commit.array;
+  end
+
+  // fixed priority, stalled as a whole while stage 1 waits
+  assign take = rst_n && pick_valid && (!s1_valid || s1_go || s1_park);
+
+  always_comb begin
+    pick_valid   = 1'b1;
+    pick         = '0;
+    fill_ready   = 1'b0;
+    evict_ready  = 1'b0;
+    retry_ready  = 1'b0;
+    again_ready  = 1'b0;
+    commit_ready = 1'b0;
+    report_ready = 1'b0;
+    count_ready  = 1'b0;
+    pop_ready    = 1'b0;
+    op_ready     = 1'b0;
+    if (fill_valid) begin
+      pick.kind  = REQ_FILL;
+      pick.array = fill_array;
+      fill_ready = take;
+    end else if (evict_valid) begin
+      pick.kind   = REQ_EVICT;
+      pick.array  = evict_array;
+      evict_ready = take;
+    end else if (commit_valid && push_room && (commit.outcome != STORE_FLUSHED || again_free))
+    begin
+      pick         = commit_req;
+      commit_ready = take;
+    end else if (again_valid_q) begin
+      pick        = again_req;
+      again_ready = take;
+    end else if (retry_valid) begin
+      pick        = retry_req;
+      retry_ready = take;
+    end else if (count_valid && push_room) begin
+      pick        = count_req;
+      count_ready = take;
+    end else if (report_valid && push_room) begin
+      pick         = report_req;
+      report_ready = take;
+    end else if (pop_valid && park_room) begin
+      pick      = pop_req;
+      pop_ready = take;
+    end else if (op_valid && room && again_free) begin
+      pick     = op_req;
+      op_ready = take;
+    end else begin
+      pick_valid = 1'b0;
+    end
+  end
+
+  // a data operation of a direction without an array needs no line
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic needs_line(seg_req_t request, seg_commit_t held);
+    if (request.kind == REQ_OP) begin
+      return request.op.op == SEG_DRAIN_END ||
+          (request.peer ? request.op.peer_seg_valid : request.op.seg_valid);
+    end
+    if (request.kind == REQ_COMMIT) begin
+      return !held.new_array || held.outcome == STORE_DONE;
+    end
+    return request.kind != REQ_FILL;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // stage 1: tags, conflicts with the lines in flight, park on a miss
+  assign s1_line = s1_req.array[LINE_W-1:0];
+  assign s1_hit = line_valid[s1_line] && line_array[s1_line] == s1_req.array;
+  assign s1_install = s1_req.kind == REQ_FILL ||
+      (s1_req.kind == REQ_COMMIT && commit.new_array && commit.outcome == STORE_DONE &&
+       (!line_valid[s1_line] || !line_dirty[s1_line]) && !line_busy[s1_line]);
+  assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line);
+  assign s1_park = s1_valid && needs_line(s1_req, commit) && !s1_hit && !s1_install;
+  assign s1_go = s1_valid && !s1_conflict && !s1_park;
+
+  assign park_valid = s1_park;
+
+  // lines that a request in stages 1 and 2 may still install or change
+  always_comb begin
+    pipe_lines = '0;
+    if (s1_valid) begin
+      pipe_lines[s1_line] = 1'b1;
+    end
+    if (s2_valid) begin
+      pipe_lines[s2_line] = 1'b1;
+    end
+  end
+  assign park_req = s1_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      if (take) begin
+        s1_valid <= 1'b1;
+      end else if (s1_go || s1_park) begin
+        s1_valid <= 1'b0;
+      end
+      s2_valid <= s1_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_req <= pick;
+    end
+    if (s1_go) begin
+      s2_req     <= s1_req;
+      s2_line    <= s1_line;
+      s2_install <= s1_install;
+    end
+  end
+
+  // array cache data, one line per segment array
+  cro_ram_1r1w #(
+      .WIDTH(ARRAY_BITS),
+      .DEPTH(LINES)
+  ) u_lines (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (s1_go),
+      .raddr(s1_line),
+      .rdata(ram_rdata)
+  );
+
+  // stage 2: the request against the line
+  seg_array_t                   image;
+  seg_header_t                  head;
+  seg_entry_t [ARRAY_ENTRIES-1:0] ent;
+  seg_header_t                  settled_header;
+  seg_entry_t [ARRAY_ENTRIES-1:0] settled_entries;
+  logic                         settle_counted;
+  logic       [           31:0] settle_cut_count;
+  logic                         settle_allow_free;
+  logic                         settle_created;
+  logic                         settle_push;
+  logic                         settle_extend;
+  logic                         settle_publish;
+  plan_seq_t                    settle_publish_plan;
+  publish_t                     settle_publish_data;
+  logic                         settle_free;
+  decide_t                      decision;
+  seq_t                         pkt_stop;
+  logic                         in_order;
+  logic                         cut;
+
+  logic    s2_fresh;
+  logic    owned;
+  logic    stale;
+  logic    on_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_op_t s2_fresh_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // an operation whose record names an array that was freed since finds another owner's line
+  assign owned = ram_rdata.header.live && ram_rdata.header.flow_id == s2_req.op.flow_id &&
+      ram_rdata.header.dir == (s2_req.peer ? !s2_req.op.dir : s2_req.op.dir);
+  assign stale = s2_req.kind == REQ_OP && needs_line(s2_req, commit) && !owned;
+
+  // requests without a line of their own write nothing back
+  assign on_line = s2_req.kind == REQ_FILL || (s2_req.kind == REQ_COMMIT && commit.new_array) ||
+      needs_line(s2_req, commit);
+  assign s2_fresh = (s2_req.kind == REQ_COMMIT && commit.new_array) ||
+      !needs_line(s2_req, commit) || (stale && s2_req.op.op == SEG_DATA);
+  assign s2_fresh_op = s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
+
+  always_comb begin
+    image = ram_rdata;
+    if (s2_req.kind == REQ_FILL) begin
+      image = fill_image;
+    end else if (s2_fresh) begin
+      image                  = '0;
+      image.header.flow_id   = s2_fresh_op.flow_id;
+      image.header.dir       = s2_fresh_op.dir;
+      image.header.lane      = s2_fresh_op.lane;
+      image.header.isn       = s2_fresh_op.isn;
+      image.header.next_seq  = s2_fresh_op.next_seq;
+      image.header.delivered = s2_fresh_op.next_seq;
+      image.header.ctx_valid = s2_fresh_op.ctx_valid;
+    end
+  end
+
+  cro_seg_decide #(
+      .SEGMENTS(SEGMENTS),
+      .SEQ_BITS(SEQ_BITS)
+  ) u_decide (
+      .next_seq(image.header.next_seq),
+      .seq     (s2_req.op.seq),
+      .length  (s2_req.op.length),
+      .count   (image.header.count),
+      .entries (image.entries),
+      .decision(decision)
+  );
+
+  assign pkt_stop = s2_req.op.seq + seq_t'(s2_req.op.length);
+  assign in_order = s2_req.op.seq == image.header.next_seq;
+  assign cut = in_order && image.header.drain == DRAIN_NONE && !image.header.flushing &&
+      s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
+      !decision.overlap_valid[0] && s2_req.op.length != '0;
+
+  // deletions
+  logic delete_pass;
+  logic first_pass;
+  logic second_pending;
+  logic delete_wait;
+
+  assign delete_pass = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE;
+  assign first_pass = !s2_req.peer || !s2_req.op.seg_valid;
+  assign second_pending = !s2_req.peer && s2_req.op.peer_seg_valid;
+
+  // A deletion that finds the dying table full goes round the second-pass queue, so the drain
+  // ends that empty the table still get in behind it.
+  assign delete_wait = delete_pass && first_pass && !dying_room &&
+      ((on_line && !stale) || second_pending);
+
+  // what each request does before the drain rules are applied
+  logic     write_line;
+  logic     hand_over;
+  logic     finish;
+  logic     answer;
+  logic     pop_out;
+  logic     raise;
+  event_t   raise_event;
+  seg_res_t answer_res;
+  logic     array_gone;
+  logic     matched;
+  seg_req_t again;
+  logic     again_valid;
+  logic     old_after_flush;
+  logic     bounce;
+  logic     fin_only;
+
+  function automatic seg_entry_t [ARRAY_ENTRIES-1:0] drop_head(
+      seg_entry_t [ARRAY_ENTRIES-1:0] entries);
+    seg_entry_t [ARRAY_ENTRIES-1:0] shifted;
+    for (int k = 0; k < ARRAY_ENTRIES - 1; k++) begin
+      shifted[k] = entries[k+1];
+    end
+    shifted[ARRAY_ENTRIES-1] = '0;
+    return shifted;
+  endfunction
+
+  // flush: every segment is delivered, the in-order point moves past the last one
+  function automatic seg_header_t flushed(seg_header_t header, seg_entry_t [ARRAY_ENTRIES-1:0] entries);
+    seg_header_t result;
+    seq_t last_stop;
+    result    = header;
+    last_stop = header.next_seq;
+    for (int k = 0; k < ARRAY_ENTRIES; k++) begin
+      if (SEG_COUNT_W'(unsigned'(k)) < header.count) begin
+        last_stop = seg_stop(entries[k]);
+      end
+    end
+    if (header.count != '0) begin
+      result.flushing = 1'b1;
+      if (!seq_lt(last_stop, header.next_seq)) begin
+        result.next_seq = last_stop;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic seq_lt(seq_t a, seq_t b);
+    seq_t difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
+
+  // refused bytes: in-order ones are skipped, out-of-order ones leave their hole
+  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop);
+    seg_header_t result;
+    result = header;
+    if (!seq_lt(header.next_seq, start) && seq_lt(header.next_seq, stop)) begin
+      result.next_seq = stop;
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    head              = image.header;
+    ent               = image.entries;
+    write_line        = 1'b0;
+    hand_over         = 1'b0;
+    finish            = 1'b0;
+    answer            = 1'b0;
+    pop_out           = 1'b0;
+    raise             = 1'b0;
+    raise_event       = '0;
+    settle_counted    = 1'b1;
+    settle_cut_count  = s2_req.op.cut_count;
+    settle_allow_free = 1'b0;
+    array_gone        = 1'b0;
+    matched           = 1'b0;
+    again             = s2_req;
+    again_valid       = 1'b0;
+    old_after_flush   = 1'b0;
+    bounce            = 1'b0;
+    fin_only          = 1'b0;
+
+    answer_res               = '0;
+    answer_res.tag           = s2_req.op.tag;
+    answer_res.seg_ptr       = s2_req.op.seg_ptr;
+    answer_res.seg_valid     = s2_req.op.seg_valid;
+    answer_res.next_seq      = s2_req.op.next_seq;
+    answer_res.action        = ACTION_NONE;
+    answer_res.reason        = REASON_NONE;
+
+    raise_event.flow_id = head.flow_id;
+    raise_event.dir     = head.dir;
+    raise_event.seq     = head.next_seq;
+
+    case (s2_req.kind)
+      REQ_FILL: begin
+        write_line = 1'b1;
+      end
+
+      REQ_EVICT: begin
+        array_gone = 1'b1;
+      end
+
+      REQ_COMMIT: begin
+        write_line    = !commit.new_array || commit.outcome == STORE_DONE;
+        answer        = 1'b1;
+        head.lane     = commit.op.lane;
+        head.live     = 1'b1;
+        head.building = 1'b0;
+        case (commit.outcome)
+          STORE_DONE: begin
+            ent         = commit.entries;
+            head.count  = commit.count;
+            head.blocks = head.blocks + (BLOCK_PTR_W + 1)'(commit.blocks);
+            if (commit.plan_valid) begin
+              head.last_plan_valid = 1'b1;
+              head.last_plan       = commit.plan_seq;
+            end
+            if (commit.op.fin) begin
+              head.fin_valid = 1'b1;
+              head.fin_seq   = commit.op.seq + seq_t'(commit.op.length);
+            end
+            answer_res.action = ACTION_STORE;
+            answer_res.plan   = commit.plan;
+            if (commit.op.seq == head.next_seq && commit.op.port != commit.op.lane) begin
+              answer_res.reason = REASON_OTHER_LANE;
+            end
+          end
+          STORE_FLUSHED: begin
+            head = flushed(head, ent);
+            old_after_flush = !seq_lt(head.next_seq, commit.op.seq + seq_t'(commit.op.length));
+            if (head.next_seq != image.header.next_seq) begin
+              raise              = 1'b1;
+              raise_event.kind   = EVENT_QUOTA_FLUSH;
+              raise_event.detail = {1'b0, commit.root_full, head.blocks};
+            end
+
+            // The flushed segments no longer count against the quota, so a packet that starts at
+            // or after the new in-order point is decided again from the start.
+            if (head.next_seq != image.header.next_seq && !seq_lt(commit.op.seq, head.next_seq))
+            begin
+              answer      = 1'b0;
+              again_valid = 1'b1;
+              again       = rerun_req;
+            end else begin
+              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+              answer_res.reason = old_after_flush ? REASON_OLD_DATA : REASON_NO_BUFFER;
+            end
+          end
+          STORE_REFUSED: begin
+            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+            answer_res.reason = REASON_NO_BUFFER;
+          end
+          default: begin
+          end
+        endcase
+        settle_allow_free = 1'b1;
+      end
+
+      REQ_REPORT: begin
+        write_line = 1'b1;
+        if (head.last_plan_valid && head.last_plan == s2_req.plan) begin
+          head.last_plan_valid = 1'b0;
+        end
+        if (publish_read.valid && head.drain != DRAIN_NONE &&
+            !seq_lt(publish_read.stop, head.drain_published)) begin
+          head.drain_published         = publish_read.stop;
+          head.published_end_of_stream = publish_read.end_of_stream;
+          head.published_abort         = publish_read.abort_stream;
+        end
+        if (head.drain == DRAIN_WAIT && head.drain_plan_valid && head.drain_plan == s2_req.plan)
+        begin
+          head.drain_plan_valid = 1'b0;
+        end
+        settle_allow_free = 1'b1;
+      end
+
+      REQ_COUNT: begin
+        write_line = 1'b1;
+        if (head.drain == DRAIN_WAIT && !head.drain_counted) begin
+          head.drain_counted   = 1'b1;
+          head.drain_cut_count = s2_req.cut_count;
+        end
+      end
+
+      REQ_LINK: begin
+        write_line      = 1'b1;
+        head.ready_next = s2_req.carry_seg_ptr;
+      end
+
+      REQ_UNLINK: begin
+      end
+
+      REQ_POP: begin
+        write_line = 1'b1;
+        if (head.drain == DRAIN_QUEUED) begin
+          head.drain     = DRAIN_RUNNING;
+          head.ctx_valid = 1'b1;
+          pop_out        = 1'b1;
+        end
+      end
+
+      REQ_OP: begin
+        answer = 1'b1;
+        bounce = (!stale && image.header.building && s2_req.op.op != SEG_DATA) || delete_wait;
+        case (bounce ? SEG_NONE : s2_req.op.op)
+          SEG_DATA: begin
+            // without a store engine nothing is stored, as before cro_seg existed
+            if (!STORES) begin
+              answer_res.reason = in_order && s2_req.op.port != s2_req.op.lane ?
+                  REASON_OTHER_LANE : REASON_NO_BUFFER;
+            end else if ((!s2_req.op.seg_valid || stale) && s2_req.op.length == '0 &&
+                         s2_req.op.seq == s2_req.op.next_seq) begin
+              // a fin without payload at the record's in-order point needs no array
+              fin_only                 = 1'b1;
+              answer_res.action        = s2_req.op.fin ? ACTION_CUT : ACTION_NONE;
+              answer_res.end_of_stream = s2_req.op.fin;
+            end else if (!s2_req.op.seg_valid || (stale && !cut)) begin
+              hand_over = 1'b1;
+              answer    = 1'b0;
+            end else if (!stale && s2_req.op.length != '0 &&
+                         !seq_lt(image.header.next_seq, pkt_stop)) begin
+              // cro_tcpst trims old bytes, so only a record behind the array gets here
+              answer_res.reason = REASON_OLD_DATA;
+            end else if (s2_req.op.length == '0) begin
+              // a fin without payload is held at its position
+              write_line = 1'b1;
+              if (s2_req.op.fin) begin
+                head.fin_valid = 1'b1;
+                head.fin_seq   = s2_req.op.seq;
+                if (in_order && head.drain == DRAIN_NONE && head.count == '0) begin
+                  head.ended               = 1'b1;
+                  answer_res.end_of_stream = 1'b1;
+                  answer_res.action        = ACTION_CUT;
+                end
+              end
+              settle_allow_free = 1'b1;
+            end else if (cut) begin
+              write_line     = 1'b1;
+              head.next_seq  = pkt_stop;
+              head.delivered = pkt_stop;
+              if (s2_req.op.fin) begin
+                head.fin_valid           = 1'b1;
+                head.fin_seq             = pkt_stop;
+                head.ended               = 1'b1;
+                answer_res.end_of_stream = 1'b1;
+              end
+              answer_res.action = ACTION_CUT;
+              head.ctx_valid    = 1'b1;
+              settle_counted    = 1'b0;
+              settle_allow_free = 1'b1;
+            end else if (decision.ninth || decision.too_long) begin
+              write_line        = 1'b1;
+              head              = refused(head, s2_req.op.seq, pkt_stop);
+              answer_res.reason = REASON_NO_BUFFER;
+              raise             = decision.ninth;
+              raise_event.kind  = EVENT_NINTH_HOLE;
+              raise_event.seq   = s2_req.op.seq;
+              raise_event.detail = 26'(s2_req.op.length);
+              settle_allow_free = 1'b1;
+            end else begin
+              hand_over     = 1'b1;
+              answer        = 1'b0;
+              write_line    = 1'b1;
+              head.building = 1'b1;
+            end
+          end
+
+          SEG_FLUSH, SEG_FLUSH_ALL, SEG_DELETE: begin
+            write_line = !stale;
+            head = stale ? image.header : flushed(head, ent);
+            if (s2_req.op.op != SEG_FLUSH) begin
+              head.aborting = 1'b1;
+            end
+            if (s2_req.op.op == SEG_DELETE) begin
+              head.dying = 1'b1;
+            end
+            // only bytes still waiting behind a hole make a pressure flush
+            if (s2_req.op.op == SEG_FLUSH && head.next_seq != image.header.next_seq && !stale)
+            begin
+              raise              = 1'b1;
+              raise_event.kind   = EVENT_PRESSURE_FLUSH;
+              raise_event.detail = 26'(head.blocks);
+            end
+            settle_allow_free = !stale;
+
+            // the peer direction's array is flushed on a second pass
+            if (!s2_req.peer && s2_req.op.op != SEG_FLUSH && s2_req.op.peer_seg_valid) begin
+              again_valid = 1'b1;
+              answer      = 1'b0;
+              again.peer  = 1'b1;
+              again.array = s2_req.op.peer_seg_ptr;
+            end
+          end
+
+          SEG_DRAIN_END: begin
+            write_line = !stale;
+            matched = !stale && head.drain == DRAIN_RUNNING && s2_req.op.seq == seg_stop(ent[0]) &&
+                head.drain_published == seg_stop(ent[0]);
+            if (matched) begin
+              finish      = 1'b1;
+              head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
+              head.ended  = head.ended || head.published_end_of_stream || head.published_abort;
+              head.drain  = DRAIN_NONE;
+              head.count  = head.count - 1'b1;
+              ent         = drop_head(ent);
+              if (head.count == '0) begin
+                head.flushing = 1'b0;
+              end
+            end
+            settle_allow_free = !stale;
+          end
+
+          SEG_NONE, SEG_DATAGRAM: begin
+            if (bounce) begin
+              answer      = 1'b0;
+              again_valid = 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  cro_seg_settle u_settle (
+      .header_in    (head),
+      .entries_in   (ent),
+      .counted      (settle_counted),
+      .cut_count    (settle_cut_count),
+      .allow_free   (settle_allow_free && !stale && on_line),
+      .drain_stop   (seg_stop(image.entries[0])),
+      .header       (settled_header),
+      .entries      (settled_entries),
+      .created      (settle_created),
+      .push         (settle_push),
+      .extend       (settle_extend),
+      .publish_valid(settle_publish),
+      .publish_plan (settle_publish_plan),
+      .publish      (settle_publish_data),
+      .free_array   (settle_free)
+  );
+
+  // second passes wait here; operations are admitted only while it has room
+  assign again_in = s2_valid && again_valid;
+  always_comb begin
+    again_in_req = again;
+    if (!bounce) begin
+      again_in_req.carry_seg_ptr   = s2_req.array;
+      again_in_req.carry_seg_valid = !settle_free && !stale;
+      again_in_req.carry_next_seq  = stale ? s2_req.op.next_seq : settled_header.next_seq;
+      again_in_req.carry_hold      = s2_req.op.op == SEG_DELETE && !settle_free && !stale;
+    end
+  end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        again_in_ready;
+  logic [2:0]  again_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  cro_fifo #(
+      .WIDTH($bits(seg_req_t)),
+      .DEPTH(4)
+  ) u_again (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (again_in),
+      .in_ready (again_in_ready),
+      .in_data  (again_in_req),
+      .out_valid(again_valid_q),
+      .out_ready(again_ready),
+      .out_data (again_req),
+      .count    (again_count)
+  );
+
+  assign again_free = again_count == '0;
+
+  assign commit_done = s2_valid && s2_req.kind == REQ_COMMIT;
+  assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;
+  assign fill_select = s2_req.array;
+
+  // the drain of a pop, read from the array
+  drain_t drain_next;
+
+  always_comb begin
+    drain_next               = '0;
+    drain_next.flow_id       = head.flow_id;
+    drain_next.dir           = head.dir;
+    drain_next.seg_ptr       = s2_req.array;
+    drain_next.leaf          = ent[0].head_leaf;
+    drain_next.entry         = leaf_entry_index_t'(1);
+    drain_next.start         = ent[0].start;
+    drain_next.stop          = head.drain_published;
+    drain_next.offset        = ent[0].start - head.isn - 1'b1;
+    drain_next.cut_count     = head.drain_cut_count;
+    drain_next.gap           = head.drain_gap;
+    drain_next.end_of_stream = head.published_end_of_stream;
+    drain_next.abort         = head.published_abort;
+    drain_next.dying         = head.dying;
+    drain_next.ctx_valid     = image.header.ctx_valid;
+  end
+
+
+  // stage 3: line write and side effects, registered
+  logic track_change;
+  logic report_push;
+  logic report_extend;
+  logic own_dying;
+
+  assign own_dying = on_line && !stale && !settle_free;
+
+  // a report publishes appended bytes to a running drain
+  assign report_extend = s2_req.kind == REQ_REPORT && publish_read.valid &&
+      image.header.drain == DRAIN_RUNNING;
+  assign publish_read_plan = s2_req.plan[PLAN_W-1:0];
+
+  assign report_push = s2_req.kind == REQ_REPORT && head.drain == DRAIN_WAIT &&
+      !head.drain_plan_valid && head.drain_counted;
+  assign track_change = settled_header.blocks != image.header.blocks;
+
+  assign ram_we    = s2_valid && !stale && on_line && (write_line || s2_install || settle_free);
+  assign ram_waddr = s2_line;
+  always_comb begin
+    ram_wdata         = image;
+    ram_wdata.header  = settled_header;
+    ram_wdata.entries = settled_entries;
+    if (settle_free) begin
+      ram_wdata = '0;
+    end
+    if (report_push || (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT &&
+                        !head.drain_plan_valid)) begin
+      ram_wdata.header.drain = DRAIN_QUEUED;
+    end
+  end
+
+  // tags, valid and dirty bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+      line_dirty <= '0;
+    end else if (s2_valid) begin
+      if (s2_req.kind == REQ_FILL) begin
+        line_valid[s2_line] <= 1'b1;
+        line_dirty[s2_line] <= 1'b0;
+      end else if (array_gone) begin
+        line_valid[s2_line] <= 1'b0;
+        line_dirty[s2_line] <= 1'b0;
+      end else if (!stale && on_line && (write_line || s2_install || settle_free)) begin
+        line_valid[s2_line] <= 1'b1;
+        line_dirty[s2_line] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && (s2_req.kind == REQ_FILL || (s2_install && s2_req.kind == REQ_COMMIT))) begin
+      line_array[s2_line] <= s2_req.array;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid         <= 1'b0;
+      res_valid        <= 1'b0;
+      build_valid      <= 1'b0;
+      push_valid       <= 1'b0;
+      drain_valid      <= 1'b0;
+      extend_valid     <= 1'b0;
+      finish_valid     <= 1'b0;
+      publish_valid    <= 1'b0;
+      free_root_valid  <= 1'b0;
+      free_array_valid <= 1'b0;
+      dying_add        <= '0;
+      dying_cancel     <= 1'b0;
+      dying_release    <= 1'b0;
+      track_valid      <= 1'b0;
+      event_valid      <= 1'b0;
+      pop_done         <= 1'b0;
+      link_done        <= 1'b0;
+      evicted_valid    <= 1'b0;
+    end else begin
+      s3_valid         <= s2_valid;
+      pop_done         <= s2_valid && s2_req.kind == REQ_POP;
+      link_done        <= s2_valid && (s2_req.kind == REQ_LINK || s2_req.kind == REQ_UNLINK);
+      res_valid        <= s2_valid && answer;
+      build_valid      <= s2_valid && hand_over;
+      push_valid       <= s2_valid && !stale && (settle_push || report_push ||
+          (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
+      drain_valid      <= s2_valid && pop_out;
+      extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
+      finish_valid     <= s2_valid && finish;
+      publish_valid    <= s2_valid && !stale && settle_publish;
+      free_root_valid  <= s2_valid && finish;
+      free_array_valid <= s2_valid && settle_free;
+      // a deletion with a second pass to come counts the peer's array in advance, so the
+      // handle cannot come back between the passes
+      dying_add        <= (s2_valid && delete_pass && first_pass && !delete_wait) ?
+          2'(own_dying) + 2'(second_pending) : '0;
+      dying_cancel     <= s2_valid && delete_pass && !first_pass && !own_dying;
+      dying_release    <= s2_valid && settle_free && head.dying &&
+          !(s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE);
+      track_valid      <= s2_valid && track_change && !array_gone && !stale &&
+          s2_req.kind != REQ_FILL;
+      event_valid      <= s2_valid && raise;
+      evicted_valid    <= s2_valid && array_gone;
+    end
+  end
+
+  // results carry the direction's new state when the record names this array
+  always_ff @(posedge clk) begin
+    s3_line <= s2_line;
+    res     <= answer_res;
+    if (s2_req.kind == REQ_COMMIT || (s2_req.kind == REQ_OP && s2_req.op.seg_valid &&
+                                      s2_req.op.seg_ptr == s2_req.array && !s2_req.peer)) begin
+      res.seg_ptr   <= s2_req.array;
+      res.seg_valid <= !settle_free && !stale;
+      res.next_seq  <= (stale && s2_req.op.op != SEG_DATA) ? s2_req.op.next_seq :
+          settled_header.next_seq;
+      res.fin_reached <= !stale && settled_header.fin_valid &&
+          !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
+    end
+    if (s2_req.kind == REQ_OP && s2_req.peer) begin
+      res.seg_ptr   <= s2_req.carry_seg_ptr;
+      res.seg_valid <= s2_req.carry_seg_valid;
+      res.next_seq  <= s2_req.carry_next_seq;
+    end
+    if (s2_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
+      res.seg_valid   <= 1'b0;
+      res.fin_reached <= 1'b0;
+    end
+    if (fin_only) begin
+      res.seg_ptr     <= s2_req.op.seg_ptr;
+      res.seg_valid   <= 1'b0;
+      res.next_seq    <= s2_req.op.seq + seq_t'(s2_req.op.fin);
+      res.fin_reached <= s2_req.op.fin;
+    end
+    res.count_needed <= settle_created && !settle_counted;
+    res.hold_handle <= s2_req.carry_hold || (s2_req.kind == REQ_OP &&
+        s2_req.op.op == SEG_DELETE && on_line && !stale && !settle_free);
+    res.event_valid <= 1'b0;
+    res.gap <= 1'b0;
+
+    build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
+    build.array     <= s2_req.array;
+    build.new_array <= !s2_req.op.seg_valid || stale;
+    build.decision  <= decision;
+    build.header    <= image.header;
+    build.entries   <= image.entries;
+
+    push_lane  <= settled_header.lane;
+    push_array <= s2_req.array;
+
+    drain_lane            <= s2_req.lane;
+    pop_done_lane         <= s2_req.lane;
+    link_done_lane        <= s2_req.lane;
+    link_done_next        <= image.header.ready_next;
+    drain                 <= drain_next;
+
+    extend_lane          <= settled_header.lane;
+    extend_flow_id       <= settled_header.flow_id;
+    extend_dir           <= settled_header.dir;
+    extend_stop          <= settled_header.drain_published;
+    extend_end_of_stream <= settled_header.published_end_of_stream;
+    extend_abort         <= settled_header.published_abort;
+    if (s2_req.kind == REQ_REPORT) begin
+      extend_stop          <= head.drain_published;
+      extend_end_of_stream <= head.published_end_of_stream;
+      extend_abort         <= head.published_abort;
+    end
+
+    finish_lane    <= head.lane;
+    finish_flow_id <= head.flow_id;
+    finish_dir     <= head.dir;
+    free_root      <= image.entries[0].root;
+    free_array     <= s2_req.array;
+    dying_flow_id  <= delete_pass ? s2_req.op.flow_id : head.flow_id;
+
+    publish_plan <= settle_publish_plan;
+    publish      <= settle_publish_data;
+
+    track_flow_id <= settled_header.flow_id;
+    track_dir     <= settled_header.dir;
+    track_blocks  <= settled_header.blocks;
+
+    event_data    <= raise_event;
+    evicted_image <= image;
+    evicted_array <= s2_req.array;
+    evicted_dirty <= line_dirty[s2_line];
+  end
+
+endmodule
