@@ -489,15 +489,49 @@ endinterface
 interface cro_seg_if;
   import cro_pkg::*;
 
-  logic     op_valid;
-  logic     op_ready;
-  seg_op_t  op;
-  logic     res_valid;
-  seg_res_t res;
+  logic        op_valid;
+  logic        op_ready;
+  seg_op_t     op;
+  logic        res_valid;
+  seg_res_t    res;
 
-  modport pipe(output op_valid, output op, input op_ready, input res_valid, input res);
+  // cut-through count of a drain created by a cut fill, sent when its verdict leaves
+  logic        count_valid;
+  seg_ptr_t    count_seg_ptr;
+  logic [31:0] count_cut_count;
 
-  modport seg(input op_valid, input op, output op_ready, output res_valid, output res);
+  // handle of a deleted flow, returned once its last dying array is freed
+  logic        handle_valid;
+  logic        handle_ready;
+  flow_id_t    handle_id;
+
+  modport pipe(
+      output op_valid,
+      output op,
+      input op_ready,
+      input res_valid,
+      input res,
+      output count_valid,
+      output count_seg_ptr,
+      output count_cut_count,
+      input handle_valid,
+      input handle_id,
+      output handle_ready
+  );
+
+  modport seg(
+      input op_valid,
+      input op,
+      output op_ready,
+      output res_valid,
+      output res,
+      input count_valid,
+      input count_seg_ptr,
+      input count_cut_count,
+      output handle_valid,
+      output handle_id,
+      input handle_ready
+  );
 endinterface
 
 // all-or-nothing reservation, then one pointer pop per cycle and resource

@@ -6,3 +6,7 @@
 -f dv/chk/emit_chk.f
 -f dv/chk/mem_chk.f
 -f dv/chk/csr_chk.f
+-f dv/chk/buf_chk.f
+-f dv/chk/seg_chk.f
+-f dv/chk/seg_store_chk.f
+-f dv/chk/age_chk.f
