@@ -21,3 +21,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cro_csr_pkg.sv"
 // abort is the name of a scanner tuser field in the specification, and the
 // generated c++ member is renamed by the tool itself
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/cro_*.sv" -match "*abort*"
+
+// macro padding
+// a RAM narrower than its macro columns leaves the top read bits of the last
+// column unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/cro_ram_1r*_macro.sv" -match "*read_line*"

@@ -12,15 +12,39 @@ module cro_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef CRO_RAM_MACROS
+  // synthesis places arrays past 4,096 bits in PDK macros and keeps smaller ones in flops
+  localparam bit MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
 
-  // a read of the address being written returns the old contents
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
-    end
-    if (re) begin
-      rdata <= mem[raddr];
+  if (MACRO) begin : g_macro
+`ifdef CRO_RAM_MACROS
+    cro_ram_1r1w_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // a read of the address being written returns the old contents
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+      if (re) begin
+        rdata <= mem[raddr];
+      end
     end
   end
 

@@ -49,6 +49,25 @@ def test_ram_1r1w(width, depth):
         {"WIDTH": width, "DEPTH": depth}, ["two_port_against_dict"])
 
 
+# the synthesis mapping onto the PDK macros, run on the macro simulation models
+MACRO_SOURCES = SOURCES + ["rtl/common/macros.f", "dv/tb/macros/macros.f"]
+
+
+@pytest.mark.parametrize("width,depth", [(72, 100)])
+def test_ram_1rw_macro(width, depth):
+    cro_sim.run(f"common_ram_1rw_macro_w{width}_d{depth}", "cro_ram_1rw", MACRO_SOURCES, "ram_tb",
+                parameters={"WIDTH": width, "DEPTH": depth}, defines={"CRO_RAM_MACROS": 1},
+                testcase=["one_port_against_dict"], module_dir=HERE)
+
+
+# 72 x 100 splits across columns, 40 x 300 across rows and 29 x 2048 folds two words into a row
+@pytest.mark.parametrize("width,depth", [(72, 100), (40, 300), (29, 2048)])
+def test_ram_1r1w_macro(width, depth):
+    cro_sim.run(f"common_ram_1r1w_macro_w{width}_d{depth}", "cro_ram_1r1w", MACRO_SOURCES,
+                "ram_tb", parameters={"WIDTH": width, "DEPTH": depth},
+                defines={"CRO_RAM_MACROS": 1}, testcase=["two_port_against_dict"], module_dir=HERE)
+
+
 @pytest.mark.parametrize("stages", [2])
 def test_rst_sync(stages):
     run(f"common_rst_sync_s{stages}", "cro_rst_sync", "rst_sync_tb", {"STAGES": stages})

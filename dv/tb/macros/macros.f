@@ -1,0 +1,6 @@
+dv/tb/macros/fakeram7_256x256.sv
+dv/tb/macros/fakeram7_64x256.sv
+dv/tb/macros/fakeram7_2048x39.sv
+dv/tb/macros/fakeregfile_128x64.sv
+dv/tb/macros/fakeregfile_64x64.sv
+dv/tb/macros/fakeregfile_32x46.sv
