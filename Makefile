@@ -74,7 +74,7 @@ pnr:
 	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
 
 synth:
-	@echo "synth: not yet available: no synthesis configuration in syn/"; exit 1
+	@bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

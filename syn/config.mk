@@ -1,0 +1,55 @@
+export DESIGN_NAME     = cro_tre
+export DESIGN_NICKNAME = cro_tre
+export PLATFORM        = asap7
+
+CRO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# sources
+export VERILOG_FILES := $(addprefix $(CRO_ROOT)/,$(shell cd $(CRO_ROOT) && \
+	bash -c 'source dv/scripts/builds.sh && build_sources rtl/cro_tre.f rtl/common/macros.f'))
+export VERILOG_INCLUDE_DIRS = $(CRO_ROOT)/rtl/pkg
+export VERILOG_DEFINES      = -D CRO_RAM_MACROS
+export SDC_FILE             = $(CRO_ROOT)/syn/constraints.sdc
+
+# synthesis
+# arrays outside the RAM wrappers are register files read in parallel, so
+# they are built from flops and never inferred as memories
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --no-implicit-memories
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# the speed script of abc takes hours on units of 250,000 gates
+export ABC_AREA = 1
+
+# keep every unit as its own module so cells and paths can be assigned to it
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = \
+	cro_parse$$cro_tre.g_port[0].u_parse \
+	cro_parse$$cro_tre.g_port[1].u_parse \
+	cro_flow$$cro_tre.u_flow \
+	cro_fcache$$cro_tre.u_fcache \
+	cro_tcpst$$cro_tre.u_tcpst \
+	cro_emit$$cro_tre.u_emit \
+	cro_mem$$cro_tre.u_mem \
+	cro_csr$$cro_tre.u_csr \
+	cro_age$$cro_tre.u_age
+
+# macros
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT  = 100

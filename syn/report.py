@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from collections import Counter
+
+SRAM_TARGET = 6_000_000
+CLOCK_PERIOD = 2604
+
+# report name and the instance the unit sits at
+UNITS = [
+    ("parse0", "cro_parse$cro_tre.g_port[0].u_parse"),
+    ("parse1", "cro_parse$cro_tre.g_port[1].u_parse"),
+    ("flow", "cro_flow$cro_tre.u_flow"),
+    ("fcache", "cro_fcache$cro_tre.u_fcache"),
+    ("tcpst", "cro_tcpst$cro_tre.u_tcpst"),
+    ("emit", "cro_emit$cro_tre.u_emit"),
+    ("mem", "cro_mem$cro_tre.u_mem"),
+    ("csr", "cro_csr$cro_tre.u_csr"),
+    ("age", "cro_age$cro_tre.u_age"),
+]
+TOP = "cro_tre"
+MACRO = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")
+
+
+def fail(message):
+    print(f"synth: {message}")
+    sys.exit(1)
+
+
+def read_stat(path):
+    """Local leaf cells and submodule instances of every module in a yosys stat report."""
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error.strerror}")
+    modules = {}
+    module = None
+    section = None
+    for line in lines:
+        header = re.match(r"^=== (.+) ===$", line.strip())
+        if header:
+            name = header.group(1)
+            module = None if name == "design hierarchy" else name
+            if module is not None:
+                modules[module] = (Counter(), Counter())
+            section = None
+            continue
+        if module is None:
+            continue
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "cells":
+            section = "cells"
+        elif len(fields) == 4 and fields[2:] == ["-", "submodules"]:
+            section = "submodules"
+        elif len(fields) == 3 and fields[0].isdigit() and section is not None:
+            cells, submodules = modules[module]
+            (cells if section == "cells" else submodules)[fields[2]] += int(fields[0])
+        elif not line.strip() or "Chip area" in line:
+            section = None
+    return modules
+
+
+def expand(modules, name, memo):
+    """Leaf cells of a module with its submodules included."""
+    if name not in memo:
+        if name not in modules:
+            fail(f"the stat report has no section for module {name}")
+        cells, submodules = modules[name]
+        total = Counter(cells)
+        for child, count in submodules.items():
+            for cell, number in expand(modules, child, memo).items():
+                total[cell] += number * count
+        memo[name] = total
+    return memo[name]
+
+
+def sram_bits(cells):
+    bits = 0
+    macros = 0
+    for cell, count in cells.items():
+        shape = MACRO.match(cell)
+        if shape:
+            bits += count * int(shape.group(1)) * int(shape.group(2))
+            macros += count
+    return bits, macros
+
+
+def read_timing(path):
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error.strerror}")
+    units = {}
+    paths = []
+    ended = False
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "unit" and len(fields) == 5:
+            units[fields[1]] = (float(fields[2]), int(fields[3]), int(fields[4]))
+        elif fields[0] == "path" and len(fields) == 6:
+            paths.append((fields[1], float(fields[2]), int(fields[3]), fields[4], fields[5]))
+        elif fields[0] == "end" and len(fields) == 1:
+            ended = True
+        else:
+            fail(f"unexpected line in {path}: {line[:80]}")
+    if not ended:
+        fail(f"{path} ends before its last section")
+    return units, paths
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--timing", required=True)
+    args = parser.parse_args()
+
+    modules = read_stat(args.stat)
+    timing, paths = read_timing(args.timing)
+    memo = {}
+    design = expand(modules, TOP, memo)
+
+    rows = []
+    remainder = Counter(design)
+    for unit, module in UNITS:
+        cells = expand(modules, module, memo)
+        remainder.subtract(cells)
+        rows.append((unit, cells))
+    rows.append(("top", +remainder))
+
+    print(f"cro_tre synthesis at the ASAP7 slow corner (WC), clock period {CLOCK_PERIOD} ps")
+    print()
+    print(f"{'unit':8} {'cells':>9} {'macros':>7} {'SRAM bits':>10} {'worst slack ps':>15} "
+          f"{'failing endpoints':>18}")
+    total_cells = 0
+    total_bits = 0
+    total_macros = 0
+    worst = None
+    for unit, cells in rows:
+        if unit not in timing:
+            fail(f"the timing report has no section for unit {unit}")
+        slack, failing, endpoints = timing[unit]
+        bits, macros = sram_bits(cells)
+        count = sum(cells.values())
+        total_cells += count
+        total_bits += bits
+        total_macros += macros
+        worst = slack if worst is None else min(worst, slack)
+        print(f"{unit:8} {count:9,} {macros:7,} {bits:10,} {slack:15.1f} "
+              f"{failing:>8,} of {endpoints:<7,}")
+    print(f"{'total':8} {total_cells:9,} {total_macros:7,} {total_bits:10,} {worst:15.1f}")
+    print()
+    verdict = "within" if total_bits <= SRAM_TARGET else "over"
+    print(f"on-chip SRAM {total_bits:,} bits, {verdict} the {SRAM_TARGET:,}-bit target")
+    print(f"worst setup slack {worst:.1f} ps, {'met' if worst >= 0 else 'failing'}")
+    print()
+    print("worst paths (unit, slack ps, logic depth in cells, start, end)")
+    for unit, slack, depth, start, end in paths:
+        print(f"{unit:8} {slack:9.1f} {depth:4} {start} -> {end}")
+
+
+if __name__ == "__main__":
+    main()
