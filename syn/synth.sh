@@ -22,8 +22,9 @@ if ! "${flow[@]}" synth >"$out/flow.log" 2>&1; then
   exit 1
 fi
 
-if ! NETLIST="$results/1_2_yosys.v" SDC="$PWD/syn/constraints.sdc" LIBS="$libs" \
-  sta -no_init -no_splash -exit syn/timing.tcl >"$out/timing.txt" 2>"$out/timing.log"; then
+rm -f "$out/timing.txt"
+if ! NETLIST="$results/1_2_yosys.v" SDC="$PWD/syn/constraints.sdc" LIBS="$libs" TIMING="$out/timing.txt" \
+  sta -no_init -no_splash -exit syn/timing.tcl >"$out/timing.log" 2>&1; then
   echo "synth: static timing failed, log in $out/timing.log"
   exit 1
 fi

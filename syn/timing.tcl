@@ -4,6 +4,7 @@ foreach lib $::env(LIBS) {
 read_verilog $::env(NETLIST)
 link_design cro_tre
 read_sdc $::env(SDC)
+set out [open $::env(TIMING) w]
 
 # the synchronized reset fans out to every flop and is only buffered at
 # placement, so it is left out of timing on the synthesized netlist
@@ -51,7 +52,7 @@ foreach pin [sta::endpoints] {
 foreach unit [lsort [array names slacks]] {
   set worst [lsort -real -index 0 $slacks($unit)]
   set failed [expr {[info exists failing($unit)] ? $failing($unit) : 0}]
-  puts [format "unit %s %.1f %d %d" $unit [lindex $worst 0 0] $failed $count($unit)]
+  puts $out [format "unit %s %.1f %d %d" $unit [lindex $worst 0 0] $failed $count($unit)]
   foreach entry [lrange $worst 0 4] {
     set path [find_timing_paths -path_delay max -to [lindex $entry 1] -group_path_count 1]
     set start [get_property $path startpoint]
@@ -65,8 +66,9 @@ foreach unit [lsort [array names slacks]] {
     if {[string first / [get_full_name $start]] >= 0} {
       incr depth -1
     }
-    puts [format "path %s %.1f %d %s %s" $unit [get_property $path slack] $depth \
+    puts $out [format "path %s %.1f %d %s %s" $unit [get_property $path slack] $depth \
       [get_full_name $start] [get_full_name [get_property $path endpoint]]]
   }
 }
-puts "end"
+puts $out "end"
+close $out
