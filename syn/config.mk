@@ -22,9 +22,9 @@ export ADDER_MAP_FILE    :=
 # the speed script of abc takes hours on units of 250,000 gates
 export ABC_AREA = 1
 
-# keep every unit as its own module so cells and paths can be assigned to it
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = \
+# keep every unit as its own module so cells and paths can be assigned to it,
+# except the units that CRO_BLACKBOX leaves out of the run
+UNIT_INSTANCES = \
 	cro_parse$$cro_tre.g_port[0].u_parse \
 	cro_parse$$cro_tre.g_port[1].u_parse \
 	cro_flow$$cro_tre.u_flow \
@@ -34,6 +34,12 @@ export SYNTH_KEEP_MODULES = \
 	cro_mem$$cro_tre.u_mem \
 	cro_csr$$cro_tre.u_csr \
 	cro_age$$cro_tre.u_age
+export SYNTH_HIERARCHICAL = 1
+ifneq ($(strip $(CRO_BLACKBOX)),)
+export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl
+endif
+export SYNTH_KEEP_MODULES = $(foreach unit,$(UNIT_INSTANCES),\
+	$(if $(filter $(word 1,$(subst $$, ,$(unit))),$(CRO_BLACKBOX)),,$(unit)))
 
 # macros
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \

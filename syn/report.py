@@ -46,30 +46,33 @@ def read_stat(path):
                 modules[module] = (Counter(), Counter())
             section = None
             continue
-        if module is None:
-            continue
         fields = line.split()
-        if len(fields) == 3 and fields[2] == "cells":
-            section = "cells"
-        elif len(fields) == 4 and fields[2:] == ["-", "submodules"]:
-            section = "submodules"
-        elif len(fields) == 3 and fields[0].isdigit() and section is not None:
-            cells, submodules = modules[module]
-            (cells if section == "cells" else submodules)[fields[2]] += int(fields[0])
-        elif not line.strip() or "Chip area" in line:
+        if module is None or not fields or not fields[0].isdigit():
+            continue
+        name = fields[-1]
+        if name in ("cells", "submodules"):
+            section = name
+        elif name in ("wires", "bits", "ports", "memories", "processes"):
             section = None
+        elif section is not None:
+            cells, submodules = modules[module]
+            (cells if section == "cells" else submodules)[name] += int(fields[0])
+    if TOP not in modules:
+        fail(f"{path} has no section for {TOP}")
     return modules
 
 
-def expand(modules, name, memo):
+def expand(modules, name, memo, empty=()):
     """Leaf cells of a module with its submodules included."""
+    if name in empty:
+        return Counter()
     if name not in memo:
         if name not in modules:
             fail(f"the stat report has no section for module {name}")
         cells, submodules = modules[name]
         total = Counter(cells)
         for child, count in submodules.items():
-            for cell, number in expand(modules, child, memo).items():
+            for cell, number in expand(modules, child, memo, empty).items():
                 total[cell] += number * count
         memo[name] = total
     return memo[name]
@@ -113,24 +116,37 @@ def read_timing(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--stat", required=True)
+    parser.add_argument("--stat", required=True, help="yosys stat of the synthesized netlist")
+    parser.add_argument("--macros", required=True, help="yosys stat of the elaborated design")
     parser.add_argument("--timing", required=True)
+    parser.add_argument("--blackbox", default="", help="units left out of synthesis")
     args = parser.parse_args()
 
-    modules = read_stat(args.stat)
+    blackbox = set(args.blackbox.split())
+    empty = {module for _, module in UNITS if module.split("$")[0] in blackbox}
+    synthesized = read_stat(args.stat)
+    elaborated = read_stat(args.macros)
     timing, paths = read_timing(args.timing)
-    memo = {}
-    design = expand(modules, TOP, memo)
+    cell_memo = {}
+    macro_memo = {}
+    design_cells = expand(synthesized, TOP, cell_memo, empty)
+    design_macros = expand(elaborated, TOP, macro_memo)
 
     rows = []
-    remainder = Counter(design)
+    cells_left = Counter(design_cells)
+    macros_left = Counter(design_macros)
     for unit, module in UNITS:
-        cells = expand(modules, module, memo)
-        remainder.subtract(cells)
-        rows.append((unit, cells))
-    rows.append(("top", +remainder))
+        cells = None if module in empty else expand(synthesized, module, cell_memo, empty)
+        macros = expand(elaborated, module, macro_memo)
+        if cells is not None:
+            cells_left.subtract(cells)
+        macros_left.subtract(macros)
+        rows.append((unit, cells, macros))
+    rows.append(("top", +cells_left, +macros_left))
 
     print(f"cro_tre synthesis at the ASAP7 slow corner (WC), clock period {CLOCK_PERIOD} ps")
+    if blackbox:
+        print(f"left out as black boxes: {', '.join(sorted(blackbox))}")
     print()
     print(f"{'unit':8} {'cells':>9} {'macros':>7} {'SRAM bits':>10} {'worst slack ps':>15} "
           f"{'failing endpoints':>18}")
@@ -138,22 +154,24 @@ def main():
     total_bits = 0
     total_macros = 0
     worst = None
-    for unit, cells in rows:
+    for unit, cells, macros in rows:
+        bits, count = sram_bits(macros)
+        total_bits += bits
+        total_macros += count
+        if cells is None:
+            print(f"{unit:8} {'-':>9} {count:7,} {bits:10,} {'not synthesized':>15}")
+            continue
         if unit not in timing:
             fail(f"the timing report has no section for unit {unit}")
         slack, failing, endpoints = timing[unit]
-        bits, macros = sram_bits(cells)
-        count = sum(cells.values())
-        total_cells += count
-        total_bits += bits
-        total_macros += macros
+        total_cells += sum(cells.values())
         worst = slack if worst is None else min(worst, slack)
-        print(f"{unit:8} {count:9,} {macros:7,} {bits:10,} {slack:15.1f} "
+        print(f"{unit:8} {sum(cells.values()):9,} {count:7,} {bits:10,} {slack:15.1f} "
               f"{failing:>8,} of {endpoints:<7,}")
     print(f"{'total':8} {total_cells:9,} {total_macros:7,} {total_bits:10,} {worst:15.1f}")
     print()
     verdict = "within" if total_bits <= SRAM_TARGET else "over"
-    print(f"on-chip SRAM {total_bits:,} bits, {verdict} the {SRAM_TARGET:,}-bit target")
+    print(f"on-chip SRAM {total_bits:,} bits in macros, {verdict} the {SRAM_TARGET:,}-bit target")
     print(f"worst setup slack {worst:.1f} ps, {'met' if worst >= 0 else 'failing'}")
     print()
     print("worst paths (unit, slack ps, logic depth in cells, start, end)")

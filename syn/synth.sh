@@ -16,6 +16,21 @@ results=$("${flow[@]}" --no-print-directory print-RESULTS_DIR | sed -n "s/^RESUL
 reports=$("${flow[@]}" --no-print-directory print-REPORTS_DIR | sed -n "s/^REPORTS_DIR: //p")
 libs=$("${flow[@]}" --no-print-directory print-LIB_FILES | sed -n "s/^LIB_FILES: //p")
 
+# macros are counted on the elaborated design, so a unit left out of a run
+# as a black box still counts
+macro_libs=$("${flow[@]}" --no-print-directory print-ADDITIONAL_LIBS | sed -n "s/^ADDITIONAL_LIBS: //p")
+sources=$(source dv/scripts/builds.sh && build_sources rtl/cro_tre.f rtl/common/macros.f)
+script="$(printf 'read_liberty -lib %s; ' $macro_libs)
+read_slang -D CRO_RAM_MACROS --keep-hierarchy --ignore-assertions --top cro_tre -I rtl/pkg $(echo $sources)
+hierarchy -top cro_tre
+tee -q -o $out/macros.txt stat"
+if ! yosys -q -l "$out/macros.log" -p "$script" >/dev/null 2>&1; then
+  echo "synth: elaboration for the macro count failed, log in $out/macros.log"
+  exit 1
+fi
+
+# the flow does not see a change of defines or black boxes, so always start afresh
+"${flow[@]}" clean_synth >/dev/null
 if ! "${flow[@]}" synth >"$out/flow.log" 2>&1; then
   echo "synth: the OpenROAD flow failed, log in $out/flow.log"
   tail -n 5 "$out/flow.log"
@@ -29,4 +44,5 @@ if ! NETLIST="$results/1_2_yosys.v" SDC="$PWD/syn/constraints.sdc" LIBS="$libs" 
   exit 1
 fi
 
-python3 syn/report.py --stat "$reports/synth_stat.txt" --timing "$out/timing.txt" | tee "$out/report.txt"
+python3 syn/report.py --stat "$reports/synth_stat.txt" --macros "$out/macros.txt" \
+  --timing "$out/timing.txt" --blackbox "${CRO_BLACKBOX:-}" | tee "$out/report.txt"
