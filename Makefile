@@ -73,8 +73,9 @@ formal:
 pnr:
 	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
 
+# BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:
-	@bash syn/synth.sh
+	@CRO_BLACKBOX="$(BLACKBOX)" bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)
