@@ -71,7 +71,7 @@ formal:
 	@echo "formal: not yet available: no SymbiYosys proofs in dv/formal"; exit 1
 
 pnr:
-	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
+	@echo "pnr: not yet available: syn/config.mk has only been run through synthesis"; exit 1
 
 # BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:
