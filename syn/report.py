@@ -70,7 +70,7 @@ def expand(modules, name, memo, empty=()):
         if name not in modules:
             fail(f"the stat report has no section for module {name}")
         cells, submodules = modules[name]
-        total = Counter(cells)
+        total = Counter({cell: count for cell, count in cells.items() if cell not in empty})
         for child, count in submodules.items():
             for cell, number in expand(modules, child, memo, empty).items():
                 total[cell] += number * count

@@ -31,7 +31,7 @@ fi
 
 # the flow does not see a change of defines or black boxes, so always start afresh
 "${flow[@]}" clean_synth >/dev/null
-if ! "${flow[@]}" synth >"$out/flow.log" 2>&1; then
+if ! "${flow[@]}" "$results/1_2_yosys.v" >"$out/flow.log" 2>&1; then
   echo "synth: the OpenROAD flow failed, log in $out/flow.log"
   tail -n 5 "$out/flow.log"
   exit 1
