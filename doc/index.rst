@@ -19,4 +19,5 @@ pass-through stream with its flow ID.
    csr
    model
    verification
+   synthesis
    design_review
