@@ -48,12 +48,26 @@ foreach pin [sta::endpoints] {
   }
 }
 
-# worst paths of each unit, with the logic depth in cells
+# worst paths of each unit, one for each of its five worst endpoint groups
+# (an endpoint name without bit indices), with the logic depth in cells
 foreach unit [lsort [array names slacks]] {
   set worst [lsort -real -index 0 $slacks($unit)]
   set failed [expr {[info exists failing($unit)] ? $failing($unit) : 0}]
   puts $out [format "unit %s %.1f %d %d" $unit [lindex $worst 0 0] $failed $count($unit)]
-  foreach entry [lrange $worst 0 4] {
+  set chosen {}
+  array unset seen
+  foreach entry $worst {
+    set group [regsub -all {\[[0-9]+\]} [get_full_name [lindex $entry 1]] {[]}]
+    set group [regsub {/[A-Za-z_]+(\[\])?$} $group {}]
+    if {![info exists seen($group)]} {
+      set seen($group) 1
+      lappend chosen $entry
+      if {[llength $chosen] == 5} {
+        break
+      }
+    }
+  }
+  foreach entry $chosen {
     set path [find_timing_paths -path_delay max -to [lindex $entry 1] -group_path_count 1]
     set start [get_property $path startpoint]
     set depth 0
