@@ -63,9 +63,10 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
+| `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
 
-`make coverage`, `make formal`, `make synth` and `make pnr` are not set up yet and fail with a
-message saying so.
+`make coverage`, `make formal` and `make pnr` are not set up yet and fail with a message saying
+so.
 
 ## Measured results
 
@@ -79,13 +80,36 @@ with seed 12345. The top-level testbench writes its figures to `build/results/`.
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.508 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | Line rate at 5% and 10% out of order | no backpressure | not measured, cro_seg is not built | |
 | Allocated block bytes holding payload | at least 80% | not measured, cro_buf is not built | |
-| On-chip SRAM by `make synth` | at most 6 Mbit | not measured, `make synth` is not set up | |
+| On-chip SRAM by `make synth` | at most 6 Mbit | 5,999,872 bits in 700 fakeram macros | `make synth BLACKBOX="cro_fcache cro_flow cro_emit"` (macros counted on the whole design) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
 | Ingress stall cycles for back-to-back 65-byte frames on one port | 0 | 0 | `dv/tests/unit/parse/test_parse.py::test_parse` (line_rate_test) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes | line rate | line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024) |
 | The same with frames of 65 to 200 bytes | line rate | about 31% of line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024_short_frames) |
+
+### Synthesis
+
+The table below was read from one `make synth BLACKBOX="cro_fcache cro_flow cro_emit"` run of this
+tree (`doc/synthesis.rst`). Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
+worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
+2,604 ps. cro_fcache, cro_flow and cro_emit were left out as black boxes because a run of the
+whole design takes more than an hour. Their macros are counted from the elaborated design, and
+the paths between them and the other units are not timed.
+
+| Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| cro_parse, port 0 | 314,709 | 116 | 412,672 | -492.5 | 2,066 of 54,985 |
+| cro_parse, port 1 | 319,152 | 116 | 412,672 | -514.0 | 1,425 of 54,969 |
+| cro_flow | not synthesized | 58 | 127,360 | not timed | |
+| cro_fcache | not synthesized | 128 | 4,524,544 | not timed | |
+| cro_tcpst | 14,520 | 0 | 0 | 1,949.2 | 0 of 6,502 |
+| cro_emit | not synthesized | 256 | 484,352 | not timed | |
+| cro_mem | 165,251 | 26 | 38,272 | 678.2 | 0 of 21,039 |
+| cro_csr | 205,504 | 0 | 0 | 1,270.7 | 0 of 32,086 |
+| cro_age | 885 | 0 | 0 | 2,147.0 | 0 of 88 |
+| cro_tre glue | 81 | 0 | 0 | 799.8 | 0 of 2,628 |
+| Total | 1,020,102 of the synthesized units | 700 | 5,999,872 | -514.0 | |
 
 ## Known issues
 
@@ -110,5 +134,8 @@ an unexpected pass.
 | `cro_flow_table.sv`, `cro_fcache.sv` and `cro_tcpst.sv` are between 650 and 750 lines | above the 600-line guide for one module |
 | About 88 kbit of lookup state (write queues, cache state bits, key search registers) is held in flip-flops rather than RAM | not yet moved behind the RAM wrappers |
 | The TCP checksum of an IPv6 packet with a routing header that still has segments left is computed over the fixed header's destination | such packets are refused with `REASON_TCP_CHECKSUM` |
-| No synthesis, layout, coverage or formal runs; the SRAM, timing and coverage targets are unmeasured | `make synth`, `make pnr`, `make coverage` and `make formal` are not set up |
+| cro_parse fails setup at the slow corner by up to 514 ps before placement (3,491 endpoints over both ports). The read pointer of the 256-entry pipe and fragment slot queues (`u_slots.u_pipe_queue`, `u_frag_queue`) selects a slot from the flop array and drives the read address of the slot table (`u_desc_ram`) in the same cycle, 17 cells deep (-514 ps). `s0_rx_tkeep` and `s1_rx_tkeep` reach the ring write enable (`u_ring`, -203 ps), the end pointers of the slot table (`u_slots.ring_end`, -51 ps) and the ring write pointer (`u_rx.ring_wr`, -4 ps) in the cycle they arrive, 38 to 45 cells deep | not yet fixed, no attempt was made; the slot read needs a register between the queue and the table, and the ingress beat a register before its byte count is used |
+| cro_fcache, cro_flow and cro_emit have not been synthesized or timed; their paths are not in the synthesis table | the whole design takes more than an hour in `make synth`, cro_fcache alone reaches abc with about 735,000 gates |
+| The fakeram macros of ASAP7 have timing views but no defined read behaviour, and the wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` are written to that rule; a real RAM library must be checked against it |
+| No layout, coverage or formal runs; timing after placement and the coverage targets are unmeasured | `make pnr`, `make coverage` and `make formal` are not set up |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim | the top-level build, the top-level cases and the lookup-pipeline mutants dominate |
