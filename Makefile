@@ -72,10 +72,11 @@ formal:
 	@CRO_BUILD=$(CURDIR)/$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 pnr:
-	@echo "pnr: not yet available: no OpenROAD flow configuration in syn/"; exit 1
+	@echo "pnr: not yet available: syn/config.mk has only been run through synthesis"; exit 1
 
+# BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:
-	@echo "synth: not yet available: no synthesis configuration in syn/"; exit 1
+	@CRO_BLACKBOX="$(BLACKBOX)" bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -23,4 +23,5 @@ pass-through stream with its flow ID.
    csr
    model
    verification
+   synthesis
    design_review

@@ -65,8 +65,9 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make model` | the Murphi models of the flow-record protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
 | `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
+| `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
 
-`make coverage`, `make synth` and `make pnr` are not set up yet and fail with a message saying so.
+`make coverage` and `make pnr` are not set up yet and fail with a message saying so.
 
 ## Measured results
 
@@ -82,7 +83,7 @@ figures to `build/results/`.
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.508 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | Line rate at 5% and 10% out of order | no backpressure | not measured, cro_seg is not built | |
 | Allocated block bytes holding payload | at least 80% | not measured, cro_seg is not built | |
-| On-chip SRAM by `make synth` | at most 6 Mbit | not measured, `make synth` is not set up | |
+| On-chip SRAM by `make synth` | at most 6 Mbit | 5,999,872 bits in 700 fakeram macros | `make synth BLACKBOX="cro_fcache cro_flow cro_emit"` (macros counted on the whole design) |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -93,6 +94,29 @@ figures to `build/results/`.
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes | line rate | line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024) |
 | The same with frames of 65 to 200 bytes | line rate | about 31% of line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024_short_frames) |
+
+### Synthesis
+
+The table below was read from one `make synth BLACKBOX="cro_fcache cro_flow cro_emit"` run of this
+tree (`doc/synthesis.rst`). Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
+worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
+2,604 ps. cro_fcache, cro_flow and cro_emit were left out as black boxes because a run of the
+whole design takes more than an hour. Their macros are counted from the elaborated design, and
+the paths between them and the other units are not timed.
+
+| Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| cro_parse, port 0 | 314,709 | 116 | 412,672 | -492.5 | 2,066 of 54,985 |
+| cro_parse, port 1 | 319,152 | 116 | 412,672 | -514.0 | 1,425 of 54,969 |
+| cro_flow | not synthesized | 58 | 127,360 | not timed | |
+| cro_fcache | not synthesized | 128 | 4,524,544 | not timed | |
+| cro_tcpst | 14,520 | 0 | 0 | 1,949.2 | 0 of 6,502 |
+| cro_emit | not synthesized | 256 | 484,352 | not timed | |
+| cro_mem | 165,251 | 26 | 38,272 | 678.2 | 0 of 21,039 |
+| cro_csr | 205,504 | 0 | 0 | 1,270.7 | 0 of 32,086 |
+| cro_age | 885 | 0 | 0 | 2,147.0 | 0 of 88 |
+| cro_tre glue | 81 | 0 | 0 | 799.8 | 0 of 2,628 |
+| Total | 1,020,102 of the synthesized units | 700 | 5,999,872 | -514.0 | |
 
 ## Known issues
 
@@ -119,7 +143,10 @@ an unexpected pass.
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip, so near 95% load a stash record takes several hundred cycles to place |
 | The largest pieces of lookup state still in flip-flops are the data write queues of the record cache (33 kbit), its dirty and pin bits (16 kbit), the write-back buffer (6 kbit), and the keys of the stash and the miss entries (10 kbit each). The found records and victim keys of the table engine (5.6 kbit) and the valid bits and replacement pointers of the cache (12 kbit) were moved into RAMs | a write queue takes two writes a cycle, and the dirty and pin bits are updated by write-backs and unpins in the same cycle as by the pipeline, which the RAM wrappers do not offer; the stash and miss-entry keys are compared with every lookup in one cycle |
-| No layout or coverage runs; the coverage target is unmeasured | `make pnr` and `make coverage` are not set up |
+| cro_parse fails setup at the slow corner by up to 514 ps before placement (3,491 endpoints over both ports). The read pointer of the 256-entry pipe and fragment slot queues (`u_slots.u_pipe_queue`, `u_frag_queue`) selects a slot from the flop array and drives the read address of the slot table (`u_desc_ram`) in the same cycle, 17 cells deep (-514 ps). `s0_rx_tkeep` and `s1_rx_tkeep` reach the ring write enable (`u_ring`, -203 ps), the end pointers of the slot table (`u_slots.ring_end`, -51 ps) and the ring write pointer (`u_rx.ring_wr`, -4 ps) in the cycle they arrive, 38 to 45 cells deep | not yet fixed, no attempt was made; the slot read needs a register between the queue and the table, and the ingress beat a register before its byte count is used |
+| cro_fcache, cro_flow and cro_emit have not been synthesized or timed; their paths are not in the synthesis table | the whole design takes more than an hour in `make synth`, cro_fcache alone reaches abc with about 735,000 gates |
+| The fakeram macros of ASAP7 have timing views but no defined read behaviour, and the wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` are written to that rule; a real RAM library must be checked against it |
+| No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
 | Block ownership in cro_buf (no number handed out twice or freed twice, free counts balanced) is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks is not decided within 10 minutes, and 16 numbers cannot fill the rows a spill needs |
 | cro_buf does not flag a free of a number that is not held | the unit has no such check |
 | `.ci/run` took about 16 minutes on 8 cores, above the ten-minute aim, before `test_table_fill` was added | the top-level build, the top-level cases and the lookup-pipeline mutants dominate; `test_table_fill` alone ran for 8 to 15 minutes, most of it in the 2^12-bucket fill |
