@@ -774,9 +774,9 @@ into the shadow register.
      - Bytes in data beats on lane 0, 1, cut-through and drained together
    * - 40
      - STAT_FCACHE_HITS
-     - Lookups that found their record in the record cache. Every request that reaches the
-       record cache counts here or in STAT_FCACHE_MISSES once: packets, reassembled datagrams,
-       drain-done reports, age probes and flushes.
+     - Lookups that found their record in the record cache. Only the lookups of packets and
+       reassembled datagrams count here and in STAT_FCACHE_MISSES, never drain-done reports,
+       probes or flushes.
    * - 41
      - STAT_FCACHE_MISSES
      - Lookups that started or joined a record fetch

@@ -110,6 +110,7 @@ module cro_fcache_admit
       op_in.bucket2 = lookup_req.bucket2;
       op_in.replay  = lookup_replay;
       op_in.status  = lookup_status;
+      op_in.counted = lookup_req.source inside {SOURCE_PORT0, SOURCE_PORT1, SOURCE_FRAG};
     end
   end
 

@@ -235,7 +235,7 @@ module cro_fcache_decide
     if (!rst_n) begin
       stat_inc <= '0;
     end else begin
-      stat_inc <= {count_miss, count_hit};
+      stat_inc <= {count_miss, count_hit} & {2{op.counted}};
     end
   end
 

@@ -57,6 +57,7 @@ package cro_fcache_pkg;
     home_t             home_to;
     logic              pin;
     way_t              way;
+    logic              counted;
   } op_t;
 
   function automatic logic may_create(source_e source, logic syn, logic ack, logic midstream);
