@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint test elab mutants mutants-draw mutants-prove model coverage formal pnr synth clean
+.PHONY: all ci lint test elab measure mutants mutants-draw mutants-prove model coverage formal pnr synth clean
 
 all: ci
 
@@ -45,6 +45,16 @@ test:
 
 elab:
 	@bash dv/scripts/elab.sh
+
+# outside ci: the measured targets at full length, figures in $(BUILD)/results, and a test
+# still marked as an expected failure fails here
+MEASURED := test_line_rate test_line_rate_out_of_order test_block_fill \
+	test_scattered_pool_single_connection
+
+measure:
+	@mkdir -p $(BUILD)
+	@CRO_BUILD=$(CURDIR)/$(BUILD) CRO_MEASURE=1 $(PYTHON) -m pytest -n $(JOBS) -q --runxfail \
+		$(addprefix dv/tests/top/test_top.py::,$(MEASURED))
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)

@@ -38,8 +38,16 @@ without a build.
      - Cuckoo table with stash, flow handles and generations, and the verdicts of the lookup
        pipeline
    * - ``flows``, ``streams``, ``fragments``
-     - Flows with their two directions and expected streams, the out-of-order store with the
-       eight-segment limit and the overlap policy, and fragment reassembly
+     - Flows with their two directions and expected streams, and fragment reassembly
+   * - ``segments``
+     - The segment array of one direction: up to eight sorted, disjoint and non-adjacent
+       segments, the five fill cases, the overlap compare under either policy, and the blocks of
+       each segment by the placement rules of :doc:`interface` (new segments at a block start,
+       appends in the last block's free space, prepends ending at a block boundary)
+   * - ``buf_model``
+     - The block pool seen from its ports: reservation outcomes, the numbers each client holds
+       (a number handed out twice, a free of a number never handed out and a double free fail),
+       arming of the empty events, refusal counts, gauges and pressure
    * - ``top_model``
      - The whole block, frame by frame: the outcome of each frame (reason, flow, direction), the
        expected streams, events and counters
@@ -52,15 +60,25 @@ without a build.
      - AXI4 subordinate memory for the top level and a client-side memory for unit harnesses
    * - ``invariants``
      - The delivery check of the first invariant
+   * - ``ownership``
+     - The testbench's shadow of the free stacks, built from the DRAM writes and reads it sees
 
 ``TopModel`` takes a set of feature switches. ``FIRST_INTEGRATION`` gives the specified behaviour
 of a build without out-of-order buffering, fragment reassembly, the aging sweep and the pressure
-flush, and ``FULL_DESIGN`` gives the full behaviour. When traffic reaches behaviour the model does
-not cover, it raises ``NotModelled`` instead of guessing.
+flush, and ``FULL_DESIGN`` gives the full behaviour. The top-level tests run with out-of-order
+buffering switched on, the blocks built so far, and the tests of blocks not yet built with
+``FULL_DESIGN``. When traffic reaches behaviour the model does not cover, it raises
+``NotModelled`` instead of guessing.
 
-The out-of-order store is modelled as a byte map over stream offsets. This predicts delivered
-bytes, gaps and overlap outcomes, but it does not model the segment array itself, so the array
-invariants and the five hole-filling cases must be checked in the RTL (see `Test plan`_).
+The out-of-order store keeps each direction's segments with their blocks. It predicts the
+delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``, ``EVENT_NINTH_HOLE``, quota flushes,
+refusals for want of blocks or segment arrays, and the free block and segment-array gauges at
+every quiescent point. Drains are taken as instantaneous, so a quota or pool refusal is predicted
+only where the test lets the traffic drain first. The model raises ``NotModelled`` where the
+outcome depends on timing or on a choice the specification leaves free: an in-order store with
+the pool nearly empty, a refusal whose event depends on whether an in-order store re-armed it,
+payload beyond a FIN that a quota flush reached, a segment near a full root node, and index nodes
+close to running out.
 
 Simulation
 ----------
@@ -158,6 +176,17 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``unit/mem/test_mem.py::test_mem``
      - first_cycle_after_reset, priority_order, starvation_guard_writes,
        starvation_guard_reads, read_after_write, random_traffic_with_reset, throughput
+   * - cro_buf
+     - ``tb_cro_buf``
+     - ``unit/buf/test_buf.py::test_buf``, ``::test_buf_small`` (proof configuration)
+     - first_cycle_and_bump, exhaust_and_recover, quota_refusals, random_traffic,
+       sustained_rate, alternating_without_thrash, pressure_hysteresis, reset_mid_traffic
+   * - cro_seg control half with cro_buf
+     - ``tb_cro_seg``
+     - ``unit/seg/test_seg.py::test_seg``
+     - five_cases, ninth_hole, merge_racing_drain, dying_array, dying_table_full, quota_flush,
+       stale_array, murphi_push_before_issue, murphi_flush_push_order, murphi_done_generation,
+       murphi_dying_queued; ``::test_seg_spill`` (ready_spill)
    * - cro_emit
      - ``tb_cro_emit``
      - ``unit/emit/test_emit.py::test_emit``
@@ -172,8 +201,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        interrupt_clear_races, bus_corner_cases, reset_in_mid_traffic, random_register_traffic,
        random_raw_traffic
 
-cro_seg with cro_buf will get a testbench of its own for the fill cases, the overlap policies and
-the segment-array invariants. cro_frag and cro_age are tested at the top level only.
+The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
+store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected
+values from a small model of the buffering rules in the test. The overlap policies and the
+store engine's compares are not covered there. cro_frag and cro_age are tested at the top level
+only.
 
 Top-level testbench
 -------------------
@@ -205,6 +237,17 @@ frame to ``TopModel`` as it is sent.
        order while one ID keeps its order. B responses follow after 8 to 60 cycles, also out of order across
        IDs. Lines that were never written read as a hash of their address, so a read before the
        first write returns visibly wrong data. All responses are OKAY.
+   * - Ownership shadow
+     - ``OwnershipShadow`` sees every write burst and read address of both DRAM ports. A
+       pointer written to the block, index-node or segment-array free stack is known to be free
+       until a read covers its entry. A write to that block, node or array in the meantime, a
+       pointer spilled twice, or an access outside every configured region is an error. Every
+       whole segment array written back is decoded by the layout of :doc:`seg`, and its valid
+       segments must be sorted, disjoint and non-adjacent, at most eight besides a draining head,
+       none empty and none longer than its blocks. Pointers that never leave the on-chip stack
+       caches are not seen. Ownership by one segment is not walked through the index nodes,
+       because an array's DRAM copy is current only at its eviction and cro_mem may reorder it
+       against later node writes and frees.
    * - Scanner model
      - One ``ScannerLane`` per lane with random ``tready``. It checks the scanner rules of
        :doc:`interface` beat by beat and returns a context a set number of cycles after each
@@ -222,18 +265,35 @@ At the end of each test ``Bench.finish()`` checks the following:
    invariant).
 3. Streams cut by a reset in mid-traffic match the model's streams as far as they got.
 4. The statistics counters that the model predicts have their predicted values, record cache hits
-   and misses add up to the lookups, and the AXI error and event overflow counters are zero.
+   and misses add up to the lookups, and the AXI error and event overflow counters are zero. In
+   tests of the full design ``STAT_FREE_BLOCKS`` and ``STAT_FREE_SEG_ARRAYS`` equal the model's
+   count, and ``STAT_FREE_NODES`` equals ``NODE_COUNT`` when nothing is buffered.
 5. The event queue, popped through the registers, holds exactly the model's events.
 6. For the conversations without deliberate errors that the test names (at most 48), tshark's
    follow-TCP output of the recorded frames equals the bytes delivered to the scanner. A missing
-   tshark is an error.
+   tshark is an error. Reordered frames and retransmissions with equal contents count as
+   conversations without errors, because tshark reassembles them as well.
+7. The ownership shadow reported nothing.
 
-The measured targets are written to ``$CRO_BUILD/results/line_rate.txt`` and ``latency.txt``.
+The segment-array invariant (sorted, disjoint and non-adjacent) is asserted by the model at every
+store. In the design it is checked on the segment arrays written back to DRAM and, for arrays
+that stay cached, only through the delivered streams.
+
+The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
+``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt`` and
+``latency.txt``. ``make test`` runs the out-of-order line-rate and block-fill tests with 300
+frames per port and 48 flows. ``make measure`` runs them at full length (``CRO_MEASURE=1``, 1,200
+frames per port and 256 flows) together with ``test_line_rate`` and
+``test_scattered_pool_single_connection``, and it fails where a test still marked as an expected
+failure fails. In the line-rate tests a share of 5% or 10% of the data frames is sent late, each
+behind one to three later frames of its flow, with at most eight late at once per flow.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
 while a build error or an unexpected pass fails the suite. The mark is removed when the block
-lands.
+lands. The tests of the out-of-order path also count a design assertion that stops the
+simulation as a failed check, and fail when the model does not cover their stimulus
+(``NotModelled``) or the testbench itself breaks.
 
 Assertions
 ----------
@@ -316,8 +376,28 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
        a_header_not_last, a_context_full, a_end_is_last, a_return_has_burst,
        m_return_expected, a_direction_order
    * - cro_emit_cache_chk
-     - a_fill_expected, a_update_pinned, a_one_claim_read, a_victim_read_alone,
-       a_fill_not_delayed, a_no_read_without_use, a_slot_room
+     - a_fill_expected, a_update_pinned, a_claims_in_banks, a_updates_in_banks,
+       a_fill_not_delayed, a_no_read_without_use, a_read_room, a_write_room, a_held_kept
+   * - cro_emit_drain_chk (cro_emit_drain)
+     - a_pop_ready_in_reset, a_done_idle_in_reset, a_read_idle_in_reset, a_free_idle_in_reset,
+       m_pop_stable, a_done_stable, a_free_stable, a_read_stable, a_read_in_block, a_done_source,
+       a_free_kind, a_extend_one, a_finish_one, m_finish_after_done,
+       m_one_drain_per_direction, a_pending_bound, a_pop_has_beat
+   * - cro_emit_ring_chk (cro_emit_ring)
+     - a_ring_no_overwrite, a_ring_in_range, a_piece_no_overflow, a_piece_bound, a_out_bound,
+       a_out_room
+   * - cro_buf_chk
+     - a_init_once, a_blocks_balance, a_nodes_balance, a_arrays_balance, a_stack_rd_stable,
+       a_stack_wr_stable
+   * - cro_buf_reserve_chk
+     - m_block_pop_granted, m_node_pop_granted, m_array_pop_granted, m_reserve_stable,
+       m_reserve_size, a_ready_closed, a_grant_answer, a_decide_held, a_quota_first,
+       a_one_decision, a_blocks_bound, a_nodes_bound, a_arrays_bound, a_pressure_rise,
+       a_pressure_fall, a_event_refusal, a_stat_refusal
+   * - cro_buf_stage_chk
+     - a_pop_staged, a_push_owed, a_push_room, a_held_bound, a_one_push, a_alloc_taken
+   * - cro_buf_free_chk
+     - a_ready_closed, m_free_stable, m_free_kind, a_block_open, a_node_open, a_array_open
    * - cro_csr_chk
      - a_quiet_in_reset, a_b_stable, a_r_stable, a_aw_stable, a_w_stable, a_ar_stable,
        a_aw_one, a_w_one, a_ar_one, a_b_after_aw_w, a_r_after_ar, a_resp_known,
@@ -331,11 +411,13 @@ uses them. No checker contains cover properties yet, and there is no checker for
 Murphi models
 -------------
 
-The flow-record protocol and the lookup pipeline are model-checked with rumur. ``make model`` runs
-``dv/murphi/run.sh``, which translates each model with ``rumur --threads 2``, compiles it with
+The flow-record protocol, the lookup pipeline and the segment and drain protocol are
+model-checked with rumur. ``make model`` runs ``dv/murphi/run.sh``, which translates each model
+with ``rumur --threads 2`` (one thread for the variants of ``seg_msg``), compiles it with
 ``cc -O2 -mcx16`` and runs it under a 300-second limit. Besides the fixed models, it runs variants
-with one fix switched off (``FIX_CLAIM``, ``FIX_REHOME``, ``FIX_WINDOW``), and each variant must
-fail with the property named in the script, so the run also shows that the property can fail. The
+with one fix switched off (``FIX_CLAIM``, ``FIX_REHOME``, ``FIX_WINDOW`` and those of
+``seg_msg``), and each variant must fail with the property named in the script, so the run also
+shows that the property can fail. The
 models, their sizes, their results and what they leave out are described in :doc:`model`. Each
 counterexample is kept in ``dv/tests/cases/murphi`` and mapped to a simulation test in the test
 plan. The models are not part of CI and need the rumur package.
@@ -434,6 +516,9 @@ and then calls ``make ci``.
      - yes
    * - model
      - See `Murphi models`_
+     - no
+   * - measure
+     - The measured targets at full length, see `Top-level testbench`_
      - no
    * - coverage, formal, synth, pnr
      - Not available. Each target prints the reason and fails.
@@ -570,36 +655,39 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``top/test_top.py::test_replay_mode_and_mode_change``
    * - F24
      - cro_emit: rotation among ready flows (``EMIT_QUANTUM``)
-     - planned: one long drain and many short in-order directions on one lane, the latency of the
-       short ones bounded by the quantum
+     - test: ``unit/emit/test_emit.py::test_emit`` (drain_rotation: a 1 MiB drain and 16 short
+       in-order directions on one lane, no in-order packet waits for the end of the drain, the
+       worst latency is logged; the checker asserts the quantum rule on every burst)
    * - F25
      - cro_emit: lane binding, payload on the other port
-     - test: ``top/test_top.py::test_lanes_and_other_port``, ``::test_other_port_delivery``
-       (expected to fail until cro_seg and cro_buf exist)
+     - test: ``top/test_top.py::test_lanes_and_other_port``, ``::test_other_port_delivery``,
+       ``::test_reorder`` (5% of frames on the other port)
    * - F26
      - cro_seg: segment array fetched only for flows with holes, up to eight segments, ninth hole
        refused
-     - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only),
-       ``top/test_top.py::test_out_of_order_delivery`` (expected to fail until cro_seg and
-       cro_buf exist). planned: cro_seg testbench
+     - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush``,
+       ``model/test_model_segments.py`` (model only); ``top/test_top.py::test_out_of_order_delivery``,
+       ``::test_reorder``, ``::test_rst_with_eight_segments`` (ninth hole refused);
+       ``unit/seg/test_seg.py::test_seg`` (ninth_hole)
    * - F27
      - cro_seg: the five fill cases, including a merge while the head segment drains
-     - planned: cro_seg testbench with directed narrow, fill, prepend, append and merge cases and
-       random reordering of up to eight holes; see C2
+     - test: ``top/test_top.py::test_fill_cases`` (each case on its own flow),
+       ``::test_reorder`` (5% and 10% late, up to eight holes per flow, overlaps and
+       retransmissions); ``model/test_model_segments.py``; ``unit/seg/test_seg.py::test_seg``
+       (five_cases, merge_racing_drain, directed, with the store engine replaced by a stand-in
+       that reads each plan and reports it); see C2
    * - F28
      - cro_seg: first-wins or last-wins from the 16-entry prefix table, event on differing bytes
-     - test: ``top/test_top_model.py::test_full_design_reorders_and_resolves_overlaps`` (model
-       only, first-wins). planned: see C3
+     - test: ``top/test_top.py::test_retransmission_differs``; see C3
    * - F29
      - cro_buf: 256-byte blocks, 23-bit pointers, free stack in DRAM, 512-pointer cache with
        hysteresis
      - test: ``unit/common/test_common.py::test_free_stack`` (all cocotb tests, 512-entry cache
-       with thresholds 192 and 384); ``top/test_top.py::test_free_gauges`` (expected to fail
-       until cro_buf exists)
+       with thresholds 192 and 384); ``top/test_top.py::test_free_gauges``
    * - F30
      - cro_buf: per-flow and global quotas
-     - planned: a direction filled past ``DIR_QUOTA`` (``EVENT_QUOTA_FLUSH``, gap-marked
-       delivery), and stores refused when the pool is empty
+     - test: ``model/test_model_segments.py`` (test_quota_flush, test_pool_empty_refusal,
+       test_seg_arrays_empty, model only). planned: the same sequences at the top level
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``top/test_top_model.py::test_fragments_in_full_design`` (model only),
@@ -643,37 +731,42 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ingress in mid-traffic at the top level
    * - I1
      - Every accepted byte is delivered once, in order, or covered by a gap marker
-     - test: all top-level tests (``Bench.finish()``, in-order path);
-       ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only). planned: the same
-       check on out-of-order traffic once cro_seg exists, and an SVA on each lane
+     - test: all top-level tests (``Bench.finish()``), out-of-order traffic in the tests of
+       F26 to F28 and C1 to C4; ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model
+       only). planned: an SVA on each lane
    * - I2
      - Every block is free or owned by one segment, never both
      - test: ``unit/common/test_common.py::test_free_stack`` (no number handed out twice, none
-       lost). planned: a checker in cro_buf, a SymbiYosys proof on cro_seg and cro_buf, and the
-       free block count back at ``POOL_BLOCKS`` after all flows are deleted
+       lost); every top-level test of the full design (ownership shadow, free gauges against
+       the model at quiescence). Ownership by one segment is not shadowed. planned: a checker
+       in cro_buf and a SymbiYosys proof on cro_seg and cro_buf
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
-     - planned: an SVA on each segment-array write in cro_seg and a SymbiYosys proof with four
-       segments and 8-bit sequence numbers
+     - test: asserted by the model at every store, checked in every top-level test of the full
+       design on each segment array written back and through the delivered streams;
+       ``a_array_ordered`` of ``cro_seg_front_chk`` on every segment-array write in the
+       cro_seg unit simulations. planned: a SymbiYosys proof with four segments and 8-bit sequence
+       numbers (the configuration elaborates in Yosys)
    * - C1
      - A hole straddling the 2^32 wrap at window scale 14
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,
-       classes and offsets only). planned: top-level test that buffers a segment past the wrap,
-       fills the hole across it and checks the stream
+       classes and offsets only); ``top/test_top.py::test_wrap_hole_scale_14`` (holes across
+       the wrap in both directions, buffered and filled)
    * - C2
      - A merge racing the head segment's drain
-     - planned: a hole between the head segment and the next one filled while the head segment's
-       drain is running, with DRAM latency chosen so the merge lands at each drain stage
+     - test: ``top/test_top.py::test_merge_racing_drain`` (a 28,000-byte head segment made
+       deliverable, the merge sent 0 to 700 cycles later)
    * - C3
      - A differing retransmission under each overlap policy
-     - test: ``top/test_top_model.py::test_full_design_reorders_and_resolves_overlaps`` (model
-       only, first-wins). planned: first-wins and last-wins prefixes in the policy table, overlaps
-       at the start, middle and end of a segment, event and delivered bytes checked
+     - test: ``top/test_top.py::test_retransmission_differs`` (a /32 last-wins entry and a /8
+       first-wins entry, overlaps at the start, middle and end of an 82-block segment, 72 blocks
+       deep and past its end, events and delivered bytes checked)
    * - C4
      - A valid RST with eight segments buffered
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);
        ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling, flush
-       request). planned: the same sequence at the top level
+       request); ``top/test_top.py::test_rst_with_eight_segments`` (both directions buffered,
+       then a reconnect on the same 5-tuple)
    * - C5
      - Pool exhaustion while an eviction races the flow's own in-order packet
      - planned: a small pool nearly full, a pressure flush of a direction started while its next
@@ -684,12 +777,11 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        (line_rate_test); ``unit/lookup/test_lookup.py::test_lookup`` (sustained_hits)
    * - T2
      - Line rate at 5% and 10% out of order
-     - planned: ``test_line_rate`` with 5% and 10% of data packets sent out of sequence, once
-       cro_seg and cro_buf exist
+     - test: ``top/test_top.py::test_line_rate_out_of_order`` (short run);
+       ``make measure`` (full run)
    * - T3
      - At least 80% of allocated block bytes hold payload
-     - planned: segments uniform from 64 to 1,460 bytes with one to eight holes per flow, payload
-       bytes over allocated block bytes read from ``STAT_FREE_BLOCKS``
+     - test: ``top/test_top.py::test_block_fill`` (short run); ``make measure`` (full run)
    * - T4
      - At most 6 Mbit of on-chip SRAM
      - planned: the memory report of ``make synth``
@@ -698,7 +790,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - test: ``top/test_top.py::test_latency`` (also reports the figure with a context-slot miss)
    * - T6
      - One direction drains at the lane rate (design figure)
-     - planned: see R17
+     - test: ``top/test_top.py::test_scattered_pool_single_connection`` (reported only)
    * - R1
      - Two new flows given the same free way
      - test: ``unit/lookup/test_lookup.py::test_lookup`` (shared_bucket_syns, 2^10 buckets);
@@ -757,19 +849,21 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``unit/emit/test_emit.py::test_emit`` (directions_1024)
    * - R16
      - A drain overtakes the fill packet that stepped aside for a context
-     - planned: context mode with a 100-cycle context return, a hole filled while the previous
-       burst's context is outstanding, offsets checked in order
+     - test: ``top/test_top.py::test_fill_steps_aside``
    * - R17
      - A scattered drain reads one block per round trip
-     - planned: single-direction drain on a pool fragmented by random frees, against the lane rate
+     - test: ``unit/emit/test_emit.py::test_emit`` (drain_single, consecutive and scattered blocks
+       at the lane rate within 5% plus 300 cycles);
+       ``top/test_top.py::test_scattered_pool_single_connection`` (a 10 Gb/s connection
+       with a tenth of its frames late, then a 300-block drain on a pool shuffled by earlier
+       flows)
    * - R18
      - A deep last-wins overlap is resolved first-wins without a compare
-     - planned: differing last-wins and first-wins retransmissions at the start, middle and end
-       of a 240 KB segment
+     - test: ``top/test_top.py::test_retransmission_differs`` (82-block segment). planned: the
+       same on a 240 KB segment
    * - R19
      - An overlap compare reads bytes before an earlier store plan has written them
-     - planned: back-to-back overlapping out-of-order packets of one direction under AXI write
-       backpressure, both policies
+     - test: ``top/test_top.py::test_overlap_waits_for_store`` (AXI ready 30% of cycles)
    * - R20
      - A reconnect after a RST is passed as reset until the close timeout
      - test: ``unit/lookup/test_lookup.py::test_lookup`` (recreate_after_reset),
@@ -824,7 +918,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        cro_frag and cro_age
    * - X5
      - Reset during the clear sweep and during a drain
-     - planned: top-level reset while ``STATUS.CLEARING`` is set and while drains are running
+     - test: ``unit/emit/test_emit.py::test_emit`` (drain_reset). planned: top-level reset while
+       ``STATUS.CLEARING`` is set and while drains are running
 
 The specification defines one clock domain and one reset, so "each reset" of the requirements is
 the block reset at the top level and the reset of each unit in its unit test.
@@ -885,7 +980,7 @@ in the bound checkers.
      - a queued train of one direction in one burst
      - measured: ``unit/emit/test_emit.py::test_emit`` (open_burst_continuation)
    * - Context cache
-     - hit, miss, victim written back
+     - hit, miss, write-through, notice parked for a held set
      - planned: checker cover properties. The emit testbench logs the miss count only.
    * - Record cache
      - hit, miss, miss merged, miss on a record in the write-back buffer, all 64 miss entries

@@ -119,6 +119,7 @@ class AxiDram:
                  "arready rid rdata rresp rlast rvalid rready").split()
         self.sig = {name: signal(name) for name in names}
 
+        self.observers = []
         self.max_reads_in_flight = 0
         self.r_beats = 0
         self.r_stalls = 0
@@ -212,9 +213,13 @@ class AxiDram:
             due = max(due, self.id_due.get(("w", ident), 0) + 1)
             self.id_due[("w", ident)] = due
             self.writes.append(_WriteBurst(ident, addr, beats, due))
+            for observer in self.observers:
+                observer.write(cycle, addr, beats)
 
     def _accept_read(self, cycle, ident, addr, length):
         self.ar_count += 1
+        for observer in self.observers:
+            observer.read(cycle, addr, length)
         if self.log_ar:
             self.ar_log.append((cycle, ident, addr, length))
         if ident in self.read_ids:

@@ -1,10 +1,10 @@
 import copy
 
 from . import layout as L
+from .segments import SegmentArray
 from .streams import ABORT, Stream
 
 MASK32 = 0xFFFFFFFF
-SEGMENT_LIMIT = 8
 
 
 class NotModelled(Exception):
@@ -16,21 +16,15 @@ class Side:
 
     def __init__(self):
         self.stream = None
-        self.buffer = {}
+        self.array = SegmentArray()
         self.fin_offset = None
+        self.drains = 0
 
     def segments(self):
-        runs = []
-        for offset in sorted(self.buffer):
-            if runs and runs[-1][1] == offset:
-                runs[-1][1] += 1
-                runs[-1][2].append(self.buffer[offset])
-            else:
-                runs.append([offset, offset + 1, bytearray([self.buffer[offset]])])
-        return runs
+        return [[segment.start, segment.end, segment.data] for segment in self.array.segments]
 
     def segment_count(self):
-        return len(self.segments())
+        return len(self.array.segments)
 
 
 class Flow:
@@ -63,62 +57,15 @@ class Flow:
         return f"Flow#{self.number}"
 
 
-class SegmentStore:
-    """Out-of-order store of one direction, kept as a byte map over stream offsets."""
-
-    def __init__(self, flow, index, policy):
-        self.flow = flow
-        self.index = index
-        self.side = flow.sides[index]
-        self.policy = policy
-
-    def place(self, offset, data):
-        """Overlays a packet. Returns (stored, differ_event_fields or None)."""
-        buffer = self.side.buffer
-        overlap = [position for position in range(offset, offset + len(data))
-                   if position in buffer]
-        trial = set(buffer)
-        trial.update(range(offset, offset + len(data)))
-        if _run_count(trial) > SEGMENT_LIMIT:
-            return False, None
-        differ = None
-        if overlap:
-            if any(buffer[position] != data[position - offset] for position in overlap):
-                differ = (overlap[0], len(overlap))
-        for position, value in enumerate(data, offset):
-            if position in buffer and self.policy == L.POLICY_FIRST_WINS:
-                continue
-            buffer[position] = value
-        return True, differ
-
-    def take_ready(self, point):
-        """Removes and returns the bytes contiguous from the in-order point."""
-        buffer = self.side.buffer
-        out = bytearray()
-        while point + len(out) in buffer:
-            out.append(buffer.pop(point + len(out)))
-        return out
-
-
-def _run_count(positions):
-    count = 0
-    previous = None
-    for position in sorted(positions):
-        if previous is None or position != previous + 1:
-            count += 1
-        previous = position
-    return count
-
-
 def flush_side(flow, index):
     """Delivers the buffered segments of a direction with gap markers over the holes."""
     side = flow.sides[index]
-    if not side.buffer:
+    if not side.array:
         return 0
     stream = flow.stream(index)
-    for start, end, data in side.segments():
-        stream.deliver(start, bytes(data))
-    side.buffer.clear()
+    for segment in side.array.segments:
+        stream.deliver(segment.start, bytes(segment.data))
+    side.array.segments.clear()
     direction = flow.direction(index)
     direction["next_seq"] = (direction["isn"] + 1 + stream.delivered_end) & MASK32
     direction["seg_valid"] = 0

@@ -3,9 +3,9 @@ from dataclasses import dataclass
 
 from . import layout as L
 from . import tcpst_model
-from .flows import (MASK32, Flow, NotModelled, SegmentStore, end_streams, flush_side,
-                    fresh_fields)
+from .flows import MASK32, Flow, NotModelled, end_streams, flush_side, fresh_fields
 from .parse_model import parse_frame
+from .segments import FILL, NARROW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
 from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE}
@@ -90,6 +90,9 @@ def default_config():
         "close_timeout": 10000,
         "frag_timeout": 30000,
         "dir_quota_blocks": 512,
+        "pool_blocks": 4096,
+        "node_count": 4096,
+        "seg_arrays": 1024,
     }
 
 
@@ -109,6 +112,8 @@ class TopModel:
         self.lookups = 0
         self.datagrams = {}
         self.numbers = 0
+        self.empty_raised = {"blocks": False, "arrays": False}
+        self.segment_cases = Counter()
 
     def configure(self, **changes):
         unknown = set(changes) - set(self.cfg)
@@ -286,50 +291,196 @@ class TopModel:
 
         direction = flow.direction(d)
         side = flow.sides[d]
-        store = SegmentStore(flow, d, desc["policy"])
+        if kept and not direction["lane_valid"]:
+            # the lane is that of the first payload-carrying packet, in order or not
+            direction["lane"] = port
+            direction["lane_valid"] = 1
         start = out["offset"]
+        point = flow.offset_of(d, direction["next_seq"])
         if in_order:
-            stored, differ = True, None
-            if kept:
-                stored, differ = store.place(start, kept)
-        else:
-            stored, differ = store.place(start, kept) if kept else (True, None)
-        if not stored:
+            self._store_in_order(flow, d, start, kept, desc, outcome)
+        elif kept:
+            if not self._store_future(flow, d, start, kept, desc, outcome):
+                return
+            point = flow.offset_of(d, direction["next_seq"])
+            if start + len(kept) <= point:
+                self._drain(flow, d)
+                return
+        if desc["flags"]["fin"] and side.fin_offset is None:
+            side.fin_offset = (start + len(kept)) & MASK32
+        if in_order and port != direction["lane"] and outcome.reason == L.REASON_NONE:
+            outcome.reason = L.REASON_OTHER_LANE
+        self._drain(flow, d)
+
+    def _store_in_order(self, flow, d, start, kept, desc, outcome):
+        side = flow.sides[d]
+        array = side.array
+        if not kept:
+            return
+        end = start + len(kept)
+
+        # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
+        # on the lane's port is depends on whether an earlier drain has finished
+        other_port = desc["port"] != flow.direction(d)["lane"]
+        if other_port or side.drains:
+            free = self.cfg["pool_blocks"] - self.held_blocks()
+            if free < -(-len(kept) // 256) + 1:
+                raise NotModelled("an in-order store with the pool nearly empty")
+            if self.empty_raised["blocks"]:
+                self.empty_raised["blocks"] = False if other_port and len(kept) > 256 else None
+
+        if not array.touching(start, end):
+            if array:
+                self.segment_cases[NARROW] += 1
+            self._deliver(flow, d, start, kept)
+            self._advance(flow, d, end)
+            return
+        plan = array.plan(start, kept, desc["policy"])
+        self._raise_differ(flow, d, plan, desc, outcome)
+        array.apply(plan)
+        self.segment_cases[FILL] += 1
+        side.drains += 1
+
+    def _store_future(self, flow, d, start, kept, desc, outcome):
+        """Stores out-of-order payload. Returns False when the packet was refused."""
+        side = flow.sides[d]
+        array = side.array
+        direction = flow.direction(d)
+        policy = desc["policy"]
+        plan = array.plan(start, kept, policy)
+        ninth = plan.count_after > SEGMENT_LIMIT
+        quota = self.cfg["dir_quota_blocks"]
+        over_quota = array.blocks + plan.new_blocks > quota
+        if ninth:
             outcome.reason = L.REASON_NO_BUFFER
             self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
-            return
-        if differ is not None:
-            first, length = differ
-            seq = (direction["isn"] + 1 + first) & MASK32
-            self._event(outcome, L.EVENT_RETRANS_DIFFER, flow, d, seq,
-                        (length & 0x3FFF) | (desc["policy"] << 14))
-        if desc["flags"]["fin"]:
-            side.fin_offset = (start + len(kept)) & MASK32
-        self._check_quota(flow, d)
-        if in_order and port != direction["lane"]:
-            outcome.reason = L.REASON_OTHER_LANE
+            return False
+        if any(len(segment.blocks) > SEGMENT_BLOCKS_MAX - 31 for segment in
+               array.segments + [plan.merged]):
+            raise NotModelled("a segment near a full root node, leaf packing is free")
 
-        lane = direction["lane"] if direction["lane_valid"] else port
+        # quota flush, then the packet against the new in-order point
+        if over_quota:
+            self._event(outcome, L.EVENT_QUOTA_FLUSH, flow, d, direction["next_seq"],
+                        array.blocks & 0xFFFFFF)
+            self._account_flush(flow, d)
+            side.drains += 1
+            point = flow.offset_of(d, direction["next_seq"])
+            end = start + len(kept)
+            if side.fin_offset is not None and point == side.fin_offset:
+                if end > point:
+                    raise NotModelled("payload beyond a FIN that a quota flush reached")
+                self._drain(flow, d)
+            if end <= point:
+                outcome.reason = L.REASON_OLD_DATA
+                return True
+            if start <= point:
+                kept = kept[point - start:]
+                self._deliver(flow, d, point, kept)
+                self._advance(flow, d, end)
+                return True
+            plan = array.plan(start, kept, policy)
+            if plan.new_blocks > quota:
+                raise NotModelled("one packet larger than the quota")
+
+        # pool, segment arrays and index nodes
+        if not self._reserve(flow, d, plan, desc, outcome):
+            return False
+        self._raise_differ(flow, d, plan, desc, outcome)
+        for case in plan.cases:
+            self.segment_cases[case] += 1
+        array.apply(plan)
+        direction["seg_valid"] = 1
+        return True
+
+    def _reserve(self, flow, d, plan, desc, outcome):
+        array = flow.sides[d].array
+        free = self.cfg["pool_blocks"] - self.held_blocks()
+        if plan.new_blocks > free:
+            outcome.reason = L.REASON_NO_BUFFER
+            self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
+            return False
+        if not array and self.held_arrays() >= self.cfg["seg_arrays"]:
+            outcome.reason = L.REASON_NO_BUFFER
+            self._run_out(outcome, flow, d, "arrays", L.EVENT_SEG_ARRAYS_EMPTY, desc["seq"],
+                          packet_detail(desc))
+            return False
+        # the leaf packing is free, so only a node pool far from empty is predicted
+        nodes = self.node_bound() + 2 + -(-plan.new_blocks // 31)
+        if nodes > self.cfg["node_count"]:
+            raise NotModelled("index nodes may run out, their packing is free")
+
+        # a granted reservation that takes a resource re-arms its event
+        if plan.new_blocks:
+            self.empty_raised["blocks"] = False
+        if not array:
+            self.empty_raised["arrays"] = False
+        return True
+
+    def _run_out(self, outcome, flow, d, resource, kind, seq, detail):
+        raised = self.empty_raised[resource]
+        if raised is None:
+            raise NotModelled(f"whether the {resource} event was re-armed by an in-order store")
+        if not raised:
+            self._event(outcome, kind, flow, d, seq, detail)
+            self.empty_raised[resource] = True
+
+    def _raise_differ(self, flow, d, plan, desc, outcome):
+        if not plan.differ:
+            return
+        seq = (flow.direction(d)["isn"] + 1 + plan.overlap_first) & MASK32
+        self._event(outcome, L.EVENT_RETRANS_DIFFER, flow, d, seq,
+                    min(plan.overlap_bytes, 0x3FFF) | (desc["policy"] << 14))
+
+    def _deliver(self, flow, d, offset, data):
+        stream = flow.stream(d)
+        before = (stream.delivered_bytes, stream.gap_bytes)
+        stream.deliver(offset, bytes(data))
+        self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
+        self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+
+    def _advance(self, flow, d, end):
+        direction = flow.direction(d)
+        if (end - flow.offset_of(d, direction["next_seq"])) & 0x80000000:
+            return
+        direction["next_seq"] = (direction["isn"] + 1 + end) & MASK32
+
+    def _drain(self, flow, d):
+        """Delivers the head segment once the in-order point reaches it, and a held FIN."""
+        side = flow.sides[d]
+        direction = flow.direction(d)
         point = flow.offset_of(d, direction["next_seq"])
-        ready = store.take_ready(point)
-        if ready:
-            stream = flow.stream(d, lane)
-            stream.deliver(point, bytes(ready))
-            self.counters[f"delivered_bytes{stream.lane}"] += len(ready)
-            direction["next_seq"] = (direction["next_seq"] + len(ready)) & MASK32
-            point += len(ready)
+        head = side.array.take_head(point)
+        if head is not None:
+            if head.start < point:
+                raise AssertionError(f"head segment {head} behind the in-order point {point}")
+            self._deliver(flow, d, head.start, head.data)
+            point = head.end
+            self._advance(flow, d, point)
         if side.fin_offset is not None and point == side.fin_offset:
             direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
             direction["state"] = L.TCP_CLOSED
             self._end_direction(flow, d, point)
-        direction["seg_valid"] = int(bool(side.buffer))
+        direction["seg_valid"] = int(bool(side.array))
 
-    def _check_quota(self, flow, d):
-        segments = flow.sides[d].segments()
-        stored = sum(len(data) for _, _, data in segments)
-        blocks = -(-stored // 256) + 2 * len(segments)
-        if blocks > self.cfg["dir_quota_blocks"]:
-            raise NotModelled("a direction near its quota, flushing is not modelled")
+    def held_blocks(self):
+        return sum(side.array.blocks for flow in self.flows.values() for side in flow.sides)
+
+    def held_arrays(self):
+        return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)
+
+    def node_bound(self):
+        # a root and one leaf per 31 blocks, plus a leaf left part-full by each prepend
+        return sum(2 + 2 * (-(-len(segment.blocks) // 31)) for flow in self.flows.values()
+                   for side in flow.sides for segment in side.array.segments)
+
+    def expected_gauges(self):
+        """Free gauges at a point where no traffic is in flight."""
+        gauges = {"free_blocks": self.cfg["pool_blocks"] - self.held_blocks(),
+                  "free_seg_arrays": self.cfg["seg_arrays"] - self.held_arrays()}
+        if not any(side.array for flow in self.flows.values() for side in flow.sides):
+            gauges["free_nodes"] = self.cfg["node_count"]
+        return gauges
 
     # aging
 

@@ -108,6 +108,32 @@ def run_case(case, seed=None, extra_env=None):
     cro_sim.check_results(simulate(case, [case], seed, extra_env))
 
 
+def run_checked(case):
+    """Runs a case and tells a failed check from a case that could not check.
+
+    A failed check, or an assertion of the design stopping the simulation, raises
+    AssertionError. Anything else (a model that does not cover the stimulus, a testbench
+    error, a crash without results) raises RuntimeError, so a strict xfail does not hide it."""
+    results = cro_sim.BUILD / "sim" / f"top_{case}" / "results.xml"
+    # a design assertion stops the simulator with an exit code, and its results file tells why
+    try:
+        results = simulate(case, [case])
+    except RuntimeError as failure:
+        if not results.exists():
+            raise RuntimeError(f"cocotb test {case} left no results: {failure}") from failure
+    if not results.exists():
+        raise RuntimeError(f"cocotb test {case} left no results")
+    found = verdicts(results)
+    if case not in found:
+        raise RuntimeError(f"cocotb test {case} did not run")
+    if found[case] is None:
+        return
+    kind, message = found[case]
+    if kind in ("AssertionError", "SimFailure"):
+        raise AssertionError(f"{kind}: {message}")
+    raise RuntimeError(f"cocotb test {case} could not check: {kind}: {message}")
+
+
 def verdicts(results):
     found = {}
     for testcase in ElementTree.parse(results).iter("testcase"):
@@ -181,10 +207,6 @@ def test_flows_context_mode_rst_abort():
     expect_known_failure("flows_context_mode")
 
 
-# known issue: the notice's ctx_valid is decided at the verdict, so packets decided before a mode
-# change and sent after it, or a slot read back cold, lose the direction's replay history
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="replay history lost across a mode change or a cold context slot")
 def test_replay_mode_and_mode_change():
     run_case("replay_mode_and_mode_change")
 
@@ -237,15 +259,14 @@ def test_latency():
 
 @missing("out_of_order_buffer")
 def test_out_of_order_delivery():
-    run_case("out_of_order_delivery")
+    run_checked("out_of_order_delivery")
 
 
 @missing("out_of_order_buffer")
 def test_other_port_delivery():
-    run_case("other_port_delivery")
+    run_checked("other_port_delivery")
 
 
-@missing("out_of_order_buffer")
 def test_free_gauges():
     run_case("free_gauges")
 
@@ -263,3 +284,68 @@ def test_aging_sweep():
 @missing("pressure_flush")
 def test_pressure_flush():
     run_case("pressure_flush")
+
+
+# out-of-order path
+
+@missing("out_of_order_buffer")
+@pytest.mark.parametrize("percent", (5, 10))
+def test_reorder(percent):
+    run_checked(f"reorder_{percent}")
+
+
+@missing("out_of_order_buffer")
+def test_fill_cases():
+    run_checked("fill_cases")
+
+
+@missing("out_of_order_buffer")
+def test_merge_racing_drain():
+    run_checked("merge_racing_drain")
+
+
+@missing("out_of_order_buffer")
+def test_retransmission_differs():
+    run_checked("retransmission_differs")
+
+
+@missing("out_of_order_buffer")
+def test_rst_with_eight_segments():
+    run_checked("rst_with_eight_segments")
+
+
+@missing("out_of_order_buffer")
+def test_wrap_hole_scale_14():
+    run_checked("wrap_hole_scale_14")
+
+
+@missing("out_of_order_buffer")
+def test_fill_steps_aside():
+    run_checked("fill_steps_aside")
+
+
+@missing("out_of_order_buffer")
+def test_overlap_waits_for_store():
+    run_checked("overlap_waits_for_store")
+
+
+@missing("out_of_order_buffer")
+def test_scattered_pool_single_connection():
+    run_checked("scattered_pool_single_connection")
+
+
+# shorter than the measured run of make measure (CRO_MEASURE=1)
+@missing("out_of_order_buffer")
+@pytest.mark.parametrize("percent", (5, 10))
+def test_line_rate_out_of_order(percent):
+    run_checked(f"line_rate_ooo{percent}")
+
+
+@missing("out_of_order_buffer")
+def test_block_fill():
+    run_checked("block_fill")
+
+
+@missing("out_of_order_buffer")
+def test_quota_and_pool():
+    run_checked("quota_and_pool")

@@ -1,3 +1,4 @@
+import ipaddress
 import logging
 import os
 import random
@@ -14,6 +15,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFram
 from cro_model import layout as L
 from cro_model.dram import AxiDram, Memory
 from cro_model.invariants import ACCEPTED_REASONS, check_delivery, observed_runs
+from cro_model.ownership import OwnershipShadow
 from cro_model.parse_model import parse_frame
 from cro_model.scanner_model import ScannerLane
 from cro_model.streams import compare_runs
@@ -45,6 +47,11 @@ IDLE_TIMEOUT = 0x0204
 HALF_OPEN_TIMEOUT = 0x0208
 CLOSE_TIMEOUT = 0x020C
 EMIT_QUANTUM = 0x0218
+DIR_QUOTA = 0x021C
+LOW_WATERMARK = 0x0220
+HIGH_WATERMARK = 0x0224
+POLICY_DEFAULT = 0x0300
+POLICY_TABLE = 0x0400
 EVENT_POP = 0x0600
 EVENT_SEQ = 0x0604
 EVENT_FLOW = 0x0608
@@ -83,7 +90,7 @@ def region_sizes(table_log2, seg_log2, pool_blocks, handles, nodes):
         "flow_table": 256 << table_log2, "block_pool": 256 * pool_blocks,
         "link_table": 256 * nodes, "block_stack": 4 * pool_blocks,
         "seg_array": 256 << seg_log2, "seg_stack": 4 << seg_log2,
-        "handle_stack": 4 * handles, "context": 128 * handles, "frag": 2 << 20,
+        "handle_stack": 8 * handles, "context": 128 * handles, "frag": 2 << 20,
         "node_stack": 4 * nodes,
     }
 
@@ -132,6 +139,9 @@ class Bench:
                               latency=dram_latency, ar_rate=dram_ready, aw_rate=dram_ready,
                               w_rate=dram_ready)
                       for port in (0, 1)]
+        self.shadow = OwnershipShadow()
+        for dram in self.drams:
+            dram.observers.append(self.shadow)
         ports = _Ports(dut)
         self.lanes = [ScannerLane(ports, lane, seed * 10 + 5 + lane, ready_rate=scan_ready,
                                   ctx_latency=ctx_latency) for lane in (0, 1)]
@@ -201,6 +211,7 @@ class Bench:
             await RisingEdge(self.dut.clk)
         self._archive()
         self.model.reset()
+        self.shadow.reset()
         self._reset_tracking()
         self.dut.rst_n.value = 1
 
@@ -424,11 +435,14 @@ class Bench:
         await self.write(HANDLE_COUNT, handles)
         await self.write(NODE_COUNT, nodes)
         address = REGION_BASE
+        regions = {}
         for name, size in region_sizes(table_log2, seg_log2, pool, handles, nodes).items():
             offset = REGION_OFFSETS[name]
             await self.write(offset, address & 0xFFFFF000)
             await self.write(offset + 4, address >> 32)
+            regions[name] = (address, size)
             address += (size + 0xFFFF) & ~0xFFFF
+        self.shadow.configure(regions, {"block": pool, "node": nodes, "array": 1 << seg_log2})
         digest_key = rng.getrandbits(L.DIGEST_KEY_W)
         await self.write_key(HASH_KEY1, rng.getrandbits(L.HASH_KEY_W), 6)
         await self.write_key(HASH_KEY2, rng.getrandbits(L.HASH_KEY_W), 6)
@@ -443,7 +457,8 @@ class Bench:
                 await self.write(offset, timeouts[name])
         await self.set_scan(replay, replay_length)
         self.model.configure(digest_key=digest_key, handle_count=handles,
-                             midstream_pickup=midstream, **timeouts)
+                             midstream_pickup=midstream, pool_blocks=pool, node_count=nodes,
+                             seg_arrays=1 << seg_log2, **timeouts)
         self.tick_cycles = max(tick_cycles, 1)
         await self.write(CTRL, 1 | (midstream << 1))
         if wait:
@@ -467,6 +482,27 @@ class Bench:
         self.scan_mode = (replay, replay_length)
         if before != self.scan_mode:
             self.mode_changes.append((self.cycle, before))
+
+    async def set_quota(self, blocks):
+        await self.write(DIR_QUOTA, blocks)
+        self.model.configure(dir_quota_blocks=blocks)
+
+    async def set_policy(self, index, address, length, last_wins, ipv6=False):
+        """One overlap-policy entry for a destination prefix, written in the safe order."""
+        entry = POLICY_TABLE + 32 * index
+        value = int(ipaddress.ip_address(address))
+        await self.write(entry + 0x10, 0)
+        for word in range(4):
+            await self.write(entry + 4 * word, (value >> (32 * word)) & 0xFFFFFFFF)
+        control = length | (int(last_wins) << 8) | (int(ipv6) << 30) | (1 << 31)
+        await self.write(entry + 0x10, control)
+        table = self.model.cfg["policy_table"]
+        table[index] = {"valid": 1, "is_ipv6": int(ipv6), "prefix": value,
+                        "prefix_len": length, "policy": int(last_wins)}
+
+    async def set_policy_default(self, last_wins):
+        await self.write(POLICY_DEFAULT, int(last_wins))
+        self.model.configure(default_policy=int(last_wins))
 
     async def set_midstream(self, on):
         await self.quiesce()
@@ -611,6 +647,9 @@ class Bench:
             for text in dram.errors:
                 self.error(text)
             dram.errors = []
+        for text in self.shadow.errors:
+            self.error(text)
+        self.shadow.errors = []
 
     def accepted_ranges(self, flow, index):
         # without the store path a packet on the other lane is passed through undelivered
@@ -665,6 +704,14 @@ class Bench:
             seen = await self.read_counter(name)
             if seen:
                 self.error(f"counter {name}: {seen}")
+        if self.features.out_of_order_buffer:
+            await self.check_gauges()
+
+    async def check_gauges(self):
+        for name, value in self.model.expected_gauges().items():
+            seen = await self.read_counter(name)
+            if seen != value:
+                self.error(f"gauge {name}: expected {value} at quiescence, seen {seen}")
 
     async def pop_events(self):
         events = []
@@ -747,6 +794,10 @@ class Bench:
 
     async def finish(self, conversations=(), counters=True, events=True):
         await self.quiesce()
+        if self.model.segment_cases:
+            cases = ", ".join(f"{name} {count}" for name, count in
+                              sorted(self.model.segment_cases.items()))
+            cocotb.log.info(f"segment operations in the model: {cases}")
         self.check_streams()
         self.check_archive()
         if counters:

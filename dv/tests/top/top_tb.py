@@ -4,13 +4,16 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from cro_model import layout as L
-from cro_model.top_model import FIRST_INTEGRATION, FULL_DESIGN
+from cro_model.top_model import FULL_DESIGN, Features
 
 import top_bench as B
 from top_bench import Bench, results_file
-from top_traffic import Conversation, bypass_frames
+from top_traffic import Conversation, bypass_frames, reordered
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
+
+# the blocks built so far: out-of-order buffering without fragments, sweep or pressure flush
+BUILT = Features(out_of_order_buffer=True)
 SCALE = float(os.environ.get("CRO_TOP_SCALE", "1"))
 
 
@@ -52,7 +55,7 @@ def exchange(rng, conversation, rounds, ending):
     return script
 
 
-async def setup(dut, seed, features=FIRST_INTEGRATION, name="top", **options):
+async def setup(dut, seed, features=BUILT, name="top", **options):
     bench = Bench(dut, seed=seed, features=features, name=name, **options)
     await bench.start()
     return bench
@@ -179,10 +182,17 @@ async def bypass_reasons(dut):
     script.append(future.raw(1, seq_delta=1000, payload=b"f" * 100, note="future"))
     scripts.append(script)
 
+    # the ninth segment of a direction is refused
+    holes = conversation("holes")
+    script = holes.handshake() + [holes.data(0, 10)]
+    script += [holes.raw(0, seq_delta=200 * (index + 1), payload=b"h" * 50, note="hole")
+               for index in range(9)]
+    scripts.append(script)
+
     lane = conversation("lane", server_port=1)
     scripts.append(lane.handshake() + [lane.data(0, 200), lane.data(0, 200, port=1),
                                        lane.data(0, 100)])
-    for conv in (unknown, stateless, old, window, paws, inexact, future, lane, reset):
+    for conv in (unknown, stateless, old, window, paws, inexact, future, lane, reset, holes):
         conv.clean = False
 
     await bench.run(scripts)
@@ -192,7 +202,9 @@ async def bypass_reasons(dut):
     fillers = []
     alive = len(bench.model.flows)
     for index in range(64 - alive + 2):
-        filler = conversation(f"filler{index}", client_port=index & 1, server_port=index & 1)
+        # one port, because the order of different flows on two ports is free and decides
+        # which syn finds the handles gone
+        filler = conversation(f"filler{index}")
         fillers.append([filler.syn()])
     await bench.run(fillers)
     await bench.finish()
@@ -415,10 +427,8 @@ def wire_rate_pauses(lengths, clock_hz=384e6, line_bps=100e9):
         yield False
 
 
-@cocotb.test()
-async def line_rate(dut):
-    bench = await setup(dut, SEED + 10, name="line_rate", known=("line_rate",))
-    await bench.bring_up()
+async def line_rate_run(bench, rate, per_port, results, test, target_missed):
+    """Frames of 1,024 flows at 100 Gb/s on both ports, a share of them sent late."""
     rng = bench.rng
     flows = 1024
     conversations = []
@@ -428,13 +438,27 @@ async def line_rate(dut):
     await bench.run([conversation.handshake() for conversation in conversations], depth=32)
     await bench.quiesce()
 
-    per_port = scaled(1200)
     data = [[], []]
+    late = {}
+    sent_late = 0
     for port in (0, 1):
         group = [conversation for conversation in conversations if conversation.ports[0] == port]
         for _ in range(per_port):
             conversation = rng.choice(group)
-            data[port].append(conversation.data(0, rng.randint(65, 1518) - 54))
+            item = conversation.data(0, rng.randint(65, 1518) - 54)
+            held = late.setdefault(conversation.name, [])
+            for entry in held:
+                entry[0] -= 1
+            for entry in [entry for entry in held if entry[0] <= 0]:
+                held.remove(entry)
+                data[port].append(entry[1])
+            if rate and len(held) < 8 and rng.random() < rate:
+                held.append([rng.randint(1, 3), item])
+                sent_late += 1
+            else:
+                data[port].append(item)
+        for conversation in group:
+            data[port] += [item for _, item in late.pop(conversation.name, [])]
     bench.backpressure = [0, 0]
     bench.offered = [0, 0]
     before = [await bench.read_counter(f"backpressure{port}") for port in (0, 1)]
@@ -448,38 +472,49 @@ async def line_rate(dut):
         bench.sources[port].set_pause_generator(wire_rate_pauses(lengths))
     await bench.run([data[0], data[1]], depth=64)
     while any(source.queue_occupancy_frames or source.active for source in bench.sources):
-        await RisingEdge(dut.clk)
+        await RisingEdge(bench.dut.clk)
     for source in bench.sources:
         source.clear_pause_generator()
+        source.pause = False
     bench.measuring = False
     cycles = bench.cycle - start
     after = [await bench.read_counter(f"backpressure{port}") for port in (0, 1)]
     counted = [after[port] - before[port] for port in (0, 1)]
     rates = [(bench.accepted_beats[port] - beats[port]) / cycles for port in (0, 1)]
     frames = per_port * 2
+    out_of_order = sum(1 for item in bench.items[-frames:]
+                       if item.outcome.pkt_class == L.CLASS_FUTURE)
     lines = [
-        "line rate at 0% out of order",
+        f"line rate at {round(rate * 100)}% out of order",
         f"flows {flows}, frames per port {per_port}, frame sizes 65 to 1518 bytes, "
         f"dram latency 120 cycles, scanner always ready",
         f"cycles {cycles}, accepted beats per cycle port0 {rates[0]:.3f} port1 {rates[1]:.3f}",
         f"ingress backpressure cycles (testbench) port0 {bench.backpressure[0]} "
         f"port1 {bench.backpressure[1]}",
         f"STAT_BACKPRESSURE0 {counted[0]}, STAT_BACKPRESSURE1 {counted[1]}",
-        f"frames sent {frames}",
+        f"frames sent {frames}, frames sent late {sent_late}, "
+        f"frames classed out of order by the model {out_of_order}",
         "target: zero backpressure cycles, "
         + ("met" if not any(bench.backpressure) else "MISSED"),
-        B.rerun_command("test_line_rate"),
+        B.rerun_command(test),
     ]
-    results_file("line_rate.txt").write_text("\n".join(lines) + "\n")
+    results_file(results).write_text("\n".join(lines) + "\n")
     for line in lines:
         cocotb.log.info(line)
     if counted != bench.backpressure:
         bench.error(f"STAT_BACKPRESSURE {counted} differs from the testbench count "
                     f"{bench.backpressure}")
     if any(bench.backpressure):
-        bench.known_error("line_rate", f"line rate missed: {bench.backpressure} backpressure "
-                                       f"cycles")
+        target_missed(f"line rate missed: {bench.backpressure} backpressure cycles")
     await bench.finish(conversations[:40])
+
+
+@cocotb.test()
+async def line_rate(dut):
+    bench = await setup(dut, SEED + 10, name="line_rate", known=("line_rate",))
+    await bench.bring_up()
+    await line_rate_run(bench, 0.0, scaled(1200), "line_rate.txt", "test_line_rate",
+                        lambda text: bench.known_error("line_rate", text))
 
 
 @cocotb.test()
@@ -651,3 +686,480 @@ async def pressure_flush(dut):
     if bench.errors:
         raise AssertionError("; ".join(bench.errors[:8]))
 
+
+# out-of-order path
+
+
+def settle(bench):
+    return bench.quiesce(quiet=300)
+
+
+async def reorder_traffic(dut, seed, name, rate):
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=name, scan_ready=0.8,
+                        pt_ready=0.9, ctx_latency=30)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = []
+    scripts = []
+    for index in range(scaled(24)):
+        conversation = random_conversation(rng, f"{name}{index}", timestamps=False)
+        conversations.append(conversation)
+        script = conversation.handshake()
+        for side, count in ((0, rng.randint(10, 40)), (1, rng.randint(4, 16))):
+            script += reordered(rng, conversation, side, count, rate, resend=0.05,
+                                other_port=0.05)
+        ending = rng.choice(("fin", "fin", "fin", "rst", "open"))
+        if ending == "fin":
+            script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        elif ending == "rst":
+            # a reset may find data still buffered, which is then flushed with gaps
+            script.append(conversation.rst(rng.randint(0, 1)))
+            conversation.clean = False
+        scripts.append(script)
+    await bench.run(scripts)
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def reorder_5(dut):
+    await reorder_traffic(dut, SEED + 20, "reorder5", 0.05)
+
+
+@cocotb.test()
+async def reorder_10(dut):
+    await reorder_traffic(dut, SEED + 21, "reorder10", 0.10)
+
+
+def spans(conversation, side, ranges, note="range"):
+    return [conversation.at(side, start, bytes(conversation.body[side][start:end]), note)
+            for start, end in ranges]
+
+
+def with_body(conversation, lengths):
+    """Gives a conversation the payload of each side up front, so frames can be cut from it."""
+    conversation.body = [conversation.payload(length) for length in lengths]
+    return conversation
+
+
+def finish_body(conversation, side):
+    # the script's next sequence number moves to the end of the body
+    length = len(conversation.body[side])
+    conversation.sent[side] = bytearray(conversation.body[side])
+    conversation.next[side] = (conversation.isn[side] + 1 + length) & 0xFFFFFFFF
+
+
+@cocotb.test()
+async def fill_cases(dut):
+    bench = await setup(dut, SEED + 22, features=FULL_DESIGN, name="fill_cases", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    cases = {
+        "narrow": [(0, 500), (2000, 2500), (500, 1200), (1200, 2000)],
+        "fill": [(0, 500), (2000, 2500), (500, 2000)],
+        "prepend": [(0, 500), (2000, 2500), (1500, 2000), (500, 1500), (2500, 3300)],
+        "append": [(0, 500), (2000, 2500), (2500, 3300), (500, 2000)],
+        "merge": [(0, 500), (2000, 2500), (3000, 3500), (2500, 3000), (500, 2000)],
+        "new": [(0, 500), (2000, 2500), (4000, 4500), (3000, 3300), (500, 2000),
+                (2500, 3000), (3300, 4000)],
+    }
+    conversations = []
+    scripts = []
+    for index, (name, ranges) in enumerate(cases.items()):
+        conversation = with_body(Conversation(rng, name, client_port=index & 1,
+                                              server_port=index & 1), (max(end for _, end in
+                                                                           ranges), 0))
+        script = conversation.handshake() + spans(conversation, 0, ranges, name)
+        finish_body(conversation, 0)
+        script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        conversations.append(conversation)
+        scripts.append(script)
+    await bench.run(scripts)
+    for case in ("narrow", "append", "prepend", "fill", "merge"):
+        if not bench.model.segment_cases[case]:
+            bench.error(f"the stimulus never reaches the {case} case in the model")
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def merge_racing_drain(dut):
+    bench = await setup(dut, SEED + 23, features=FULL_DESIGN, name="merge_race")
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = []
+    head = 1000
+    body_end = head + 20 * 1400
+    for delay in (0, 20, 60, 120, 180, 260, 400, 700):
+        conversation = with_body(Conversation(rng, f"race{delay}", client_port=0,
+                                              server_port=0), (body_end + 2400, 0))
+        conversations.append(conversation)
+        await bench.run([conversation.handshake()
+                         + spans(conversation, 0, [(0, 100)])
+                         + spans(conversation, 0, [(start, start + 1400) for start in
+                                                   range(head, body_end, 1400)])
+                         + spans(conversation, 0, [(body_end + 1000, body_end + 2400)])])
+        await settle(bench)
+
+        # the fill makes the head segment deliverable, the merge lands while it drains
+        bench.send(spans(conversation, 0, [(100, head)], "fill")[0])
+        await ClockCycles(dut.clk, delay)
+        bench.send(spans(conversation, 0, [(body_end, body_end + 1000)], "merge")[0])
+        await settle(bench)
+        finish_body(conversation, 0)
+        await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]])
+    await bench.finish(conversations)
+
+
+def flipped(data, positions):
+    out = bytearray(data)
+    for position in positions:
+        out[position] ^= 0xA5
+    return bytes(out)
+
+
+@cocotb.test()
+async def retransmission_differs(dut):
+    bench = await setup(dut, SEED + 24, features=FULL_DESIGN, name="differ", scan_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    first = Conversation(rng, "first_wins", client_port=0, server_port=0)
+    last = Conversation(rng, "last_wins", client_port=1, server_port=1)
+    await bench.set_policy(3, last.endpoints[1][0], 32, last_wins=True)
+    await bench.set_policy(5, "10.0.0.0", 8, last_wins=False)
+    start = 1000
+    stop = start + 15 * 1400
+    scripts = []
+    for conversation in (first, last):
+        with_body(conversation, (stop + 1000, 0))
+        conversation.clean = False
+        script = conversation.handshake()
+        script += spans(conversation, 0, [(start + 1400 * index, start + 1400 * (index + 1))
+                                          for index in range(15)])
+        body = conversation.body[0]
+
+        # start, middle, end and more than 70 blocks into the segment, then past its end
+        for low, high in ((start, start + 100), (start + 9000, start + 9200),
+                          (stop - 100, stop), (start + 72 * 256 + 40, start + 72 * 256 + 240)):
+            changed = flipped(body[low:high], range(3, high - low, 17))
+            script.append(conversation.at(0, low, changed, "differ"))
+        script.append(conversation.at(0, stop - 50, flipped(body[stop - 50:stop + 300], [10]),
+                                      "differ past the end"))
+        script.append(conversation.at(0, start + 500, body[start + 500:start + 900], "equal"))
+        script += spans(conversation, 0, [(stop + 300, stop + 1000), (0, start)])
+        finish_body(conversation, 0)
+        script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        scripts.append(script)
+    await bench.run(scripts)
+    differ = [event for event in bench.model.events if event.kind == L.EVENT_RETRANS_DIFFER]
+    if len(differ) != 10:
+        bench.error(f"the model raises {len(differ)} EVENT_RETRANS_DIFFER, the stimulus "
+                    f"asks for 10")
+    await bench.finish()
+
+
+@cocotb.test()
+async def rst_with_eight_segments(dut):
+    bench = await setup(dut, SEED + 25, features=FULL_DESIGN, name="rst_eight", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = with_body(Conversation(rng, "rst8", client_port=0, server_port=1),
+                             (20000, 6000))
+    conversation.clean = False
+    script = conversation.handshake() + spans(conversation, 0, [(0, 300)])
+    script += spans(conversation, 1, [(0, 200)])
+    script += spans(conversation, 0, [(1000 + 2000 * index, 1000 + 2000 * index
+                                       + rng.randint(1, 1400)) for index in range(8)])
+    script += spans(conversation, 1, [(1000, 1500), (3000, 3100), (4000, 5000)])
+    ninth = spans(conversation, 0, [(18000, 18100)], "ninth")
+    await bench.run([script + ninth])
+    await settle(bench)
+    conversation.next[1] = (conversation.isn[1] + 1 + 200) & 0xFFFFFFFF
+    reconnect = Conversation(rng, "after_rst", client=conversation.endpoints[0],
+                             server=conversation.endpoints[1], client_port=0, server_port=1)
+    # tshark numbers both connections of the 5-tuple as one stream, so it cannot follow this one
+    reconnect.clean = False
+    await bench.run([[conversation.rst(1)] + reconnect.handshake()
+                     + [reconnect.data(0, 700), reconnect.data(1, 300)]])
+    await bench.finish([reconnect])
+
+
+@cocotb.test()
+async def wrap_hole_scale_14(dut):
+    bench = await setup(dut, SEED + 26, features=FULL_DESIGN, name="wrap14", scan_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = Conversation(rng, "wrap", client_port=0, server_port=1, wscale=(14, 14),
+                                client_isn=(1 << 32) - 3000, server_isn=(1 << 32) - 700)
+    with_body(conversation, (9000, 3000))
+    script = conversation.handshake()
+    script += spans(conversation, 0, [(0, 1000), (5000, 6400), (1500, 2500)])
+    script += spans(conversation, 1, [(0, 300), (1200, 2600)])
+    await bench.run([script])
+    await settle(bench)
+    script = spans(conversation, 0, [(2500, 3900), (1000, 1500), (3900, 5000), (6400, 9000)])
+    script += spans(conversation, 1, [(300, 1200), (2600, 3000)])
+    finish_body(conversation, 0)
+    finish_body(conversation, 1)
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    await bench.finish([conversation])
+
+
+@cocotb.test()
+async def fill_steps_aside(dut):
+    bench = await setup(dut, SEED + 27, features=FULL_DESIGN, name="step_aside",
+                        ctx_latency=100)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = []
+    for round_index in range(6):
+        scripts = []
+        for index in range(4):
+            conversation = with_body(Conversation(rng, f"aside{round_index}_{index}",
+                                                  client_port=0, server_port=0), (6000, 0))
+            conversations.append(conversation)
+            await bench.run([conversation.handshake()])
+            # the fill follows a cut-through burst whose context is still owed, so it waits in
+            # the side queue while the segment it completes becomes a drain
+            scripts.append(spans(conversation, 0, [(0, 600), (2000, 3400), (3400, 4800),
+                                                   (600, 2000), (4800, 6000)]))
+        await bench.run(scripts, depth=8)
+        await settle(bench)
+    for conversation in conversations:
+        finish_body(conversation, 0)
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def overlap_waits_for_store(dut):
+    bench = await setup(dut, SEED + 28, features=FULL_DESIGN, name="overlap_wait",
+                        dram_ready=0.3, scan_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    first = Conversation(rng, "wait_first", client_port=0, server_port=0)
+    last = Conversation(rng, "wait_last", client_port=1, server_port=1)
+    await bench.set_policy(0, last.endpoints[1][0], 32, last_wins=True)
+    scripts = []
+    for conversation in (first, last):
+        with_body(conversation, (12000, 0))
+        conversation.clean = False
+        body = conversation.body[0]
+        script = conversation.handshake() + spans(conversation, 0, [(0, 200)])
+        for low in (1000, 4000, 7000):
+            # the second frame overlaps bytes the first one may not have written yet
+            script += spans(conversation, 0, [(low, low + 1400)])
+            script.append(conversation.at(0, low + 800,
+                                          flipped(body[low + 800:low + 2200], [5, 300, 590]),
+                                          "overlap"))
+        script += spans(conversation, 0, [(200, 1000), (2200, 4000), (4800, 7000),
+                                          (7800, 12000)])
+        finish_body(conversation, 0)
+        script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        scripts.append(script)
+    await bench.run(scripts)
+    await bench.finish()
+
+
+@cocotb.test()
+async def scattered_pool_single_connection(dut):
+    bench = await setup(dut, SEED + 29, features=FULL_DESIGN, name="scattered")
+    await bench.bring_up(pool=2048)
+    rng = bench.rng
+
+    # churn: segments stored and drained in random order leave the free list shuffled
+    churn = []
+    for index in range(16):
+        conversation = Conversation(rng, f"churn{index}", client_port=index & 1,
+                                    server_port=index & 1, timestamps=False)
+        script = conversation.handshake()
+        script += reordered(rng, conversation, 0, 24, 0.3, sizes=(200, 1460), delay=(2, 12))
+        script += [conversation.fin(0), conversation.fin(1)]
+        churn.append(script)
+    await bench.run(churn)
+    await settle(bench)
+
+    # one connection paced at 10 Gb/s, a tenth of its frames late
+    single = Conversation(rng, "single", client_port=0, server_port=0, timestamps=False)
+    await bench.run([single.handshake()])
+    frames = reordered(rng, single, 0, scaled(300), 0.10, sizes=(1400, 1460), delay=(1, 8))
+    bench.sources[0].set_pause_generator(
+        wire_rate_pauses([len(item.data) for item in frames], line_bps=10e9))
+    await bench.run([frames], depth=64)
+    while bench.sources[0].queue_occupancy_frames or bench.sources[0].active:
+        await RisingEdge(dut.clk)
+    # the generator can be cut off in a pause, which would hold the source paused
+    bench.sources[0].clear_pause_generator()
+    bench.sources[0].pause = False
+    await settle(bench)
+
+    # a long drain of blocks scattered over the pool
+    start = single.offset(0)
+    single.body = [bytes(single.sent[0]) + single.payload(300 * 256 + 100), b""]
+    long_frames = spans(single, 0, [(low, min(low + 1400, len(single.body[0])))
+                                    for low in range(start + 100, len(single.body[0]), 1400)])
+    await bench.run([long_frames], depth=16)
+    await settle(bench)
+    fill = spans(single, 0, [(start, start + 100)], "fill")[0]
+    lane = bench.lanes[0]
+    beats_before = lane.data_beats
+    sent_at = bench.cycle
+    bench.send(fill)
+    await settle(bench)
+    flow = fill.outcome.flow
+    flow_id = bench.binding.get(flow.number)
+    cycles = [cycle for (lane_index, key, _), cycle in bench.first_data.items()
+              if lane_index == 0 and key == (flow_id, 0) and cycle >= sent_at]
+    drained = lane.data_beats - beats_before
+    lines = ["drain of one direction over a scattered pool (2,048 blocks after churn)",
+             f"segment of {len(single.body[0]) - start - 100} bytes behind a 100-byte hole, "
+             f"dram latency 120 cycles, scanner always ready"]
+    if cycles and drained:
+        span = max(cycles) - min(cycles) + 1
+        lines.append(f"data beats {drained} in {span} cycles from the first to the last, "
+                     f"{drained / span:.3f} beats per cycle (lane rate 1)")
+    else:
+        lines.append("drain not seen at the scanner")
+    lines.append(B.rerun_command("test_scattered_pool_single_connection"))
+    results_file("drain_rate.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        cocotb.log.info(line)
+    finish_body(single, 0)
+    await bench.run([[single.fin(0), single.fin(1), single.ack(0)]])
+    await bench.finish([single])
+
+
+# measured targets of the out-of-order path, full length under CRO_MEASURE=1
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
+
+
+async def line_rate_out_of_order(dut, seed, rate):
+    percent = round(rate * 100)
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=f"line_rate_ooo{percent}")
+    await bench.bring_up()
+    per_port = scaled(1200) if MEASURE else scaled(300)
+    await line_rate_run(bench, rate, per_port, f"line_rate_ooo{percent}.txt",
+                        f"test_line_rate_out_of_order[{percent}]", bench.error)
+
+
+@cocotb.test()
+async def line_rate_ooo5(dut):
+    await line_rate_out_of_order(dut, SEED + 30, 0.05)
+
+
+@cocotb.test()
+async def line_rate_ooo10(dut):
+    await line_rate_out_of_order(dut, SEED + 31, 0.10)
+
+
+@cocotb.test()
+async def block_fill(dut):
+    bench = await setup(dut, SEED + 32, features=FULL_DESIGN, name="block_fill", scan_ready=0.9)
+    pool = 8192
+    nodes = 16384
+    seg_log2 = 10
+    await bench.bring_up(pool=pool, nodes=nodes, seg_log2=seg_log2)
+    rng = bench.rng
+    flows = scaled(256) if MEASURE else scaled(48)
+    conversations = []
+    scripts = []
+    later = []
+    for index in range(flows):
+        conversation = Conversation(rng, f"b{index}", client_port=index & 1,
+                                    server_port=index & 1, timestamps=False)
+        holes = rng.randint(1, 8)
+        lengths = [rng.randint(64, 1460) for _ in range(holes)]
+        gaps = [rng.randint(1, 1460) for _ in range(holes)]
+        with_body(conversation, (sum(lengths) + sum(gaps) + 100, 0))
+        ranges = []
+        position = 100
+        for length, gap in zip(lengths, gaps):
+            ranges.append((position + gap, position + gap + length))
+            position += gap + length
+        ends = [100] + [end for _, end in ranges[:-1]]
+        fills = [(end, start) for end, (start, _) in zip(ends, ranges)]
+        script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+        script += spans(conversation, 0, ranges, "segment")
+        conversations.append(conversation)
+        scripts.append(script)
+        later.append(spans(conversation, 0, fills, "fill"))
+    await bench.run(scripts)
+    await settle(bench)
+
+    model = bench.model
+    segments = [segment for flow in model.flows.values() for side in flow.sides
+                for segment in side.array.segments]
+    payload = sum(len(segment.data) for segment in segments)
+    free_blocks = await bench.read_counter("free_blocks")
+    free_nodes = await bench.read_counter("free_nodes")
+    free_arrays = await bench.read_counter("free_seg_arrays")
+    allocated = 256 * (pool - free_blocks)
+    ratio = payload / allocated if allocated else 0.0
+    lines = [
+        "block fill, segments uniform from 64 to 1460 bytes, 1 to 8 holes per flow",
+        f"flows {flows}, segments {len(segments)}, payload bytes buffered {payload}",
+        f"allocated block bytes 256 x (POOL_BLOCKS {pool} - STAT_FREE_BLOCKS {free_blocks}) = "
+        f"{allocated}, blocks by the placement rules {model.held_blocks()}",
+        f"payload over allocated block bytes {100 * ratio:.1f}%",
+        f"index-node bytes 256 x (NODE_COUNT {nodes} - STAT_FREE_NODES {free_nodes}) = "
+        f"{256 * (nodes - free_nodes)}",
+        f"segment-array bytes 256 x (2^SEG_ARRAYS {1 << seg_log2} - STAT_FREE_SEG_ARRAYS "
+        f"{free_arrays}) = {256 * ((1 << seg_log2) - free_arrays)}",
+        "target: at least 80%, " + ("met" if ratio >= 0.80 else "MISSED"),
+        B.rerun_command("test_block_fill"),
+    ]
+    results_file("block_fill.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        cocotb.log.info(line)
+    if ratio < 0.80:
+        bench.error(f"block fill {100 * ratio:.1f}% is below the 80% target")
+    await bench.check_gauges()
+
+    await bench.run(later)
+    for conversation in conversations:
+        finish_body(conversation, 0)
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def quota_and_pool(dut):
+    bench = await setup(dut, SEED + 33, features=FULL_DESIGN, name="quota_pool", scan_ready=0.9)
+    await bench.bring_up(pool=256)
+    rng = bench.rng
+
+    # quota: two segments of four blocks, then a third store crosses DIR_QUOTA
+    await bench.set_quota(8)
+    quota = with_body(Conversation(rng, "quota", client_port=1, server_port=1), (8000, 0))
+    quota.clean = False
+    await bench.run([quota.handshake() + spans(quota, 0, [(0, 100), (1000, 2024), (4000, 5024)])])
+    await settle(bench)
+    await bench.run([spans(quota, 0, [(7000, 7100), (5024, 7000), (7100, 8000)])])
+    finish_body(quota, 0)
+    await bench.run([[quota.fin(0), quota.fin(1), quota.ack(0)]])
+    await settle(bench)
+    await bench.check_gauges()
+
+    # pool: eight segments of 32 full blocks take all 256, then appends find it empty
+    await bench.set_quota(961)
+    pool = with_body(Conversation(rng, "pool", client_port=0, server_port=0), (90000, 0))
+    pool.clean = False
+    script = pool.handshake() + spans(pool, 0, [(0, 100)])
+    for index in range(8):
+        low = 10000 * (index + 1)
+        script += spans(pool, 0, [(start, min(start + 1400, low + 8192))
+                                  for start in range(low, low + 8192, 1400)])
+    await bench.run([script])
+    await settle(bench)
+    await bench.run([spans(pool, 0, [(18192, 18292), (28192, 28242), (10000, 10100)], "empty")])
+    await settle(bench)
+    await bench.check_gauges()
+    pool.next[0] = (pool.isn[0] + 1 + 100) & 0xFFFFFFFF
+    await bench.run([[pool.rst(0)]])
+    refused = [event for event in bench.model.events if event.kind == L.EVENT_POOL_EMPTY]
+    flushed = [event for event in bench.model.events if event.kind == L.EVENT_QUOTA_FLUSH]
+    if len(refused) != 1 or len(flushed) != 1:
+        bench.error(f"the model raises {len(flushed)} quota flushes and {len(refused)} "
+                    f"EVENT_POOL_EMPTY, the stimulus asks for one each")
+    await bench.finish()

@@ -164,6 +164,16 @@ class Conversation:
     def offset(self, side):
         return (self.next[side] - self.isn[side] - 1) & MASK32
 
+    def at(self, side, offset, payload, note="at", port=None, flags="PA"):
+        """A frame at a stream offset, leaving the script's sequence numbers alone."""
+        data = self.frame(side, flags, seq=(self.isn[side] + 1 + offset) & MASK32,
+                          payload=payload)
+        return self.item(side, data, note, port)
+
+    def resend(self, side, start, end, port=None):
+        """The bytes already sent at [start, end), as one frame with the same contents."""
+        return self.at(side, start, bytes(self.sent[side][start:end]), "resend", port)
+
     def fragments(self, side, length, size):
         """An in-order segment sent as IP fragments of about size bytes each."""
         payload = self.payload(length)
@@ -247,3 +257,49 @@ def checksum_fix(frame, l3):
     while total >> 16:
         total = (total & 0xFFFF) + (total >> 16)
     frame[l3 + 10:l3 + 12] = ((~total) & 0xFFFF).to_bytes(2, "big")
+
+
+def reordered(rng, conversation, side, count, rate, sizes=(1, 1460), delay=(1, 6), holes=8,
+              resend=0.0, port=None, other_port=0.0):
+    """Data frames of one side, a share of them sent late behind later frames.
+
+    At most holes frames are late at once, so the direction never buffers more than that many
+    segments. A resend repeats bytes already sent, whole frames or a range across two of them,
+    with equal contents."""
+    late = []
+    frames = []
+    bounds = []
+
+    def emit(item, start, end):
+        frames.append(item)
+        bounds.append((start, end))
+
+    for position in range(count):
+        start = conversation.offset(side)
+        # the first frame binds the lane, so it is sent in order on the direction's own port
+        chosen = port
+        if position and rng.random() < other_port:
+            chosen = conversation.ports[side] ^ 1
+        item = conversation.data(side, rng.randint(*sizes), port=chosen)
+        end = conversation.offset(side)
+        if 0 < position < count - 1 and len(late) < holes and rng.random() < rate:
+            late.append([position + rng.randint(*delay), item, start, end])
+        else:
+            emit(item, start, end)
+        for entry in sorted(late, key=lambda entry: entry[0]):
+            if entry[0] <= position:
+                late.remove(entry)
+                emit(*entry[1:])
+        if bounds and rng.random() < resend:
+            index = rng.randrange(max(0, len(bounds) - 8), len(bounds))
+            first, stop = bounds[index]
+            following = [bound for bound in bounds if bound[0] == stop]
+            if following and rng.random() < 0.5:
+                cut_start = rng.randrange(first, stop)
+                cut_stop = rng.randrange(following[0][0], following[0][1]) + 1
+                frames.append(conversation.resend(side, cut_start, cut_stop, port))
+            else:
+                frames.append(conversation.resend(side, first, stop, port))
+    for entry in sorted(late, key=lambda entry: entry[0]):
+        emit(*entry[1:])
+    return frames

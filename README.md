@@ -40,13 +40,13 @@ the test plan. The C register header is `include/cro_tre_regs.h`. The top level 
 | DRAM access: two AXI4 ports, per-block read-after-write order, write coalescing, 128 reads in flight (cro_mem) | built, unit tests |
 | Scanner lanes: cut-through delivery, context mode with open-burst continuation and side queues, replay mode, context slots behind a 256-entry cache (cro_emit) | built, unit and top-level tests |
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
-| Out-of-order buffering, segment arrays, block pool, drains (cro_seg, cro_buf) | not built |
+| Out-of-order buffering: segment arrays behind a 32-line cache, the five fill cases, store plans and the store engine, ready lists, drains, flushes and deletion (cro_seg) | built, unit tests; top-level tests in progress |
+| Block pool, index nodes, segment arrays, quotas (cro_buf) | built, unit tests |
 | IP fragment reassembly (cro_frag) | not built; fragments pass through with `REASON_FRAGMENT` |
 | Aging sweep and pressure flush (cro_age) | only the time base is built |
 
-Until cro_seg exists, out-of-order payload is passed through with `REASON_NO_BUFFER` and in-order
-payload that arrives on the port that is not its direction's lane with `REASON_OTHER_LANE`, and
-neither is delivered to the scanner.
+Out-of-order payload and in-order payload that arrives on the port that is not its direction's
+lane are stored and delivered to the scanner through drains.
 
 ## Running
 
@@ -61,7 +61,8 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on) |
 | `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
-| `make model` | the Murphi models of the flow-record protocol (`dv/murphi`, outside CI) |
+| `make model` | the Murphi models of the flow-record and segment protocols (`dv/murphi`, outside CI) |
+| `make measure` | the measured targets of the top level at full length, figures in `build/results/` (outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
 
 `make coverage`, `make formal`, `make synth` and `make pnr` are not set up yet and fail with a
@@ -77,15 +78,17 @@ with seed 12345. The top-level testbench writes its figures to `build/results/`.
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 43 cycles | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing | reported only | 159 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.508 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| Line rate at 5% and 10% out of order | no backpressure | not measured, cro_seg is not built | |
-| Allocated block bytes holding payload | at least 80% | not measured, cro_buf is not built | |
+| Line rate at 5% and 10% out of order | no backpressure | not measured, cro_seg is not built | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order`) |
+| Allocated block bytes holding payload | at least 80% | not measured, cro_buf is not built | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
 | On-chip SRAM by `make synth` | at most 6 Mbit | not measured, `make synth` is not set up | |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
 | Ingress stall cycles for back-to-back 65-byte frames on one port | 0 | 0 | `dv/tests/unit/parse/test_parse.py::test_parse` (line_rate_test) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes | line rate | line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024) |
-| The same with frames of 65 to 200 bytes | line rate | about 31% of line rate | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024_short_frames) |
+| The same with frames of 65 to 200 bytes | line rate | line rate, from a unit run outside `.ci/run` | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024_short_frames) |
+| The same with 65-byte frames, context and replay mode, and 65 to 200 bytes in replay mode | line rate | line rate, from a unit run outside `.ci/run` | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024_65_byte_frames) |
+| One direction drained from consecutive and from scattered blocks, 120-cycle DRAM | lane rate | 0.951 of the lane rate, from a unit run outside `.ci/run` | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 
 ## Known issues
 
@@ -95,13 +98,11 @@ an unexpected pass.
 
 | Issue | Reason |
 |---|---|
-| Out-of-order payload, in-order payload arriving on the port that is not its direction's lane, drains and flushes are not delivered (`test_out_of_order_delivery`, `test_other_port_delivery`, `test_free_gauges`) | cro_seg and cro_buf are not built |
+| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_wrap_hole_scale_14`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | cro_seg has only just been joined to its store engine, and findings are open |
 | Fragments are passed through and never reassembled, and the parser does not yet store fragment payload (`test_fragment_delivery`) | cro_frag is not built |
 | No background aging sweep and no pressure flush (`test_aging_sweep`, `test_pressure_flush`) | only the time base of cro_age is built |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without one |
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
-| Lane throughput with 1,024 directions and frames of 65 to 200 bytes is about 31% of line rate (`directions_1024_short_frames`) | every context-cache miss waits about 120 cycles in one of four side queues per lane; two attempts were made |
-| A replay beat after a change back to replay mode, or after the direction's context slot was evicted, can be short or missing (`test_replay_mode_and_mode_change`) | the notice's slot flag is decided at the verdict, so packets decided before a mode change and sent after it, and slots read back from DRAM, lose the replay count; a fix in cro_emit alone conflicts with the unit model's reading of the flag |
 | A FIN from a direction that never carried payload produces a burst with an empty end-of-stream beat, and a direction's lane is bound by its first in-order payload rather than its first payload | cro_tcpst and `doc/interface.rst` disagree; not yet settled |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives the lookup tests and is not run in CI | m008's default arm is unreachable; m006 gives identical outputs in every test but eqy cannot prove it; m016 changes a default that is only read when no bucket read is taken, and its eqy proof (`make mutants-prove ID=m016`) has not been completed |
