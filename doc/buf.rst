@@ -269,4 +269,5 @@ The mutants of cro_buf are m022, m023 and m024 in ``dv/mutants/mutants.tsv``. Al
 by ``test_buf`` through bound assertions (``a_pressure_rise``, ``a_held_bound`` and
 ``a_push_owed``). The answer and decision properties of cro_buf are proved by ``make formal``,
 and block ownership is checked there to a depth of 13 cycles. No coverage run or synthesis of
-cro_buf has been made, and cro_buf is not yet connected in ``cro_tre``.
+cro_buf has been made. In ``cro_tre`` the segment store uses the cro_seg port, and the cro_frag
+port is held idle until cro_frag is connected.

@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed against the requirements before design work, by working concrete
 cases through it, and each fault found is listed below with its fix and the test or run that will
 cover it. Rules R16 to R21 came from a second pass over the revised plan and are specified in
-:doc:`interface`.
+:doc:`interface`. Rows R22 to R30 came from a review of the out-of-order path as built (segment
+store, block pool, drain slots and their budgets), worked against the unit chapters and checked
+against the RTL where a case depended on it; none of them is fixed yet.
 
 Findings
 --------
@@ -194,6 +196,85 @@ Findings
        blocks before they are linked, and the replaced blocks are freed.
      - planned: a fragmented datagram overlapping a buffered segment with differing bytes, under
        both policies, with the free block count checked after the flow is deleted
+   * - R22
+     - Fifteen flows with buffered data are deleted within a short time. Each deletion takes an
+       entry of the dying table, which only the finish of the flow's drains releases. With the
+       table full cro_seg admits no operation, including the drain-done reports that would empty
+       it, so the pipeline and ingress stop. The ready-list spill queue gates the link requests
+       that empty it in the same way.
+     - Hang
+     - Gate each request only on the structures it can fill. Drain-done reports, pops and counts
+       bypass the dying-table room, link and unlink requests bypass the spill room, and a deletion
+       that finds the table full waits while other requests proceed.
+     - not yet fixed: listed in the README known issues
+   * - R23
+     - A flow with buffered data expires and a SYN on the same tuple recreates it in one
+       operation. The deletion is built from the new, empty record, so the old arrays, blocks and
+       nodes are never freed, the old streams never end with abort, and the old handle is returned
+       while an old drain may still write its context slot.
+     - Leak, wrong delivery
+     - cro_tcpst passes the old record's segment pointers and in-order points of both directions,
+       and dispatch builds the deletion from them. The old arrays die and hold the old handle as
+       for any deletion.
+     - not yet fixed: listed in the README known issues
+   * - R24
+     - A pressure flush from cro_age, or a quota flush from cro_seg, enters the lookup by flow key,
+       but the largest-flow table and cro_seg hold only the flow ID, so the lookup misses and
+       nothing is flushed while the pool stays under pressure.
+     - Hang of out-of-order buffering
+     - Carry the flow key in the segment operation and on the block-count report into the
+       largest-flow table, and send it in the request.
+     - not yet fixed: listed in the README known issues
+   * - R25
+     - The store payload buffers, plan rings, store write queues, drain read rings, side queues
+       and the wider lane FIFOs add about 741 kbit that no budget line holds, which brings the
+       on-chip SRAM to about 6.52 Mbit.
+     - Overflow
+     - Re-budget with the unit sizes. The largest saving is to let the store engine read payload
+       from the packet ring, keeping ring space until its plan has issued.
+     - ``make synth`` SRAM report; not yet fixed
+   * - R26
+     - At 10% out of order with 65-byte frames about 300 segment arrays are live at once, against
+       a 32-line array cache with 8 fetch slots. Misses arrive at 0.16 to 0.21 a cycle against
+       about 0.06 fetches a cycle, so cro_seg stalls and ingress backs up. The array traffic also
+       takes DRAM use past the 55 to 65% budget.
+     - Throughput, target missed
+     - None within the present budgets. The cache must be sized to the live arrays, or each
+       request must move less (a header line fetched alone).
+     - ``make measure`` (``test_line_rate_out_of_order``); not yet fixed
+   * - R27
+     - The drain fetch engine reads one leaf per DRAM round trip and starts the next drain's leaf
+       read only when the current turn's leaf is ready, so a lane starts about 3 million drains a
+       second against 14.7 million needed at 10% out of order with 65-byte frames.
+     - Throughput, target missed
+     - Read the first leaf of every popped drain as soon as its slot holds it, or carry the first
+       block entry in the drain hand-off.
+     - ``make measure`` (``test_line_rate_out_of_order``); not yet fixed
+   * - R28
+     - Pressure counts free blocks only. Segment arrays run out at about 11% pool use with one
+       hole per direction, and index nodes at about 43% with eight holes, after which every new
+       segment is refused and no flush starts.
+     - Wrong delivery
+     - Drive the pressure signal from all three gauges, with marks for nodes and arrays, and
+       state the array and node limits beside the pool size.
+     - not yet fixed: listed in the README known issues
+   * - R29
+     - After a quota flush the flushed blocks count against the quota until their drain finishes,
+       so the packet that caused the flush and the in-order packets during the drain are skipped
+       with gaps.
+     - Wrong delivery
+     - Take the flushed segments out of the quota count at the flush, and store the packet that
+       caused it against the new in-order point.
+     - not yet fixed: listed in the README known issues
+   * - R30
+     - Every merge and prepend adds a leaf to a segment's root, so the root fills after 31 merges
+       or prepends, far below 961 blocks. A lost packet followed by swapped pairs then flushes the
+       direction with a gap, and the late retransmission is trimmed unscanned.
+     - Wrong delivery
+     - On a merge pack the next segment's first leaf into the tail leaf when their entries fit,
+       and place a prepend's entries in front of the first leaf's when they fit. State the quota
+       cap from the resulting bound.
+     - not yet fixed: listed in the README known issues
 
 Model runs
 ----------
