@@ -54,7 +54,8 @@ MEASURED := test_line_rate test_line_rate_out_of_order test_block_fill \
 measure:
 	@mkdir -p $(BUILD)
 	@CRO_BUILD=$(CURDIR)/$(BUILD) CRO_MEASURE=1 $(PYTHON) -m pytest -n $(JOBS) -q --runxfail \
-		$(addprefix dv/tests/top/test_top.py::,$(MEASURED))
+		$(addprefix dv/tests/top/test_top.py::,$(MEASURED)) \
+		dv/tests/unit/lookup/test_lookup.py::test_table_fill
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)

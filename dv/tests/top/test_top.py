@@ -12,10 +12,13 @@ HERE = Path(__file__).resolve().parent
 FILELIST = "rtl/cro_tre.f"
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 NEEDS = {
-    "out_of_order_buffer": "out-of-order buffering (cro_seg, cro_buf) is not built yet",
-    "fragment_reassembly": "fragment reassembly (cro_frag) is not built yet",
-    "aging_sweep": "the background aging sweep is not built yet",
-    "pressure_flush": "the pool pressure flush is not built yet",
+    "out_of_order_buffer": "out-of-order delivery at the top level still fails its checks "
+                           "(open cro_seg and cro_emit findings)",
+    "fragment_reassembly": "cro_frag is built but not connected at the top level",
+    "aging_sweep": "the bench's quiescence wait counts the sweep's own DRAM reads, so it never "
+                   "sees the memory idle while the sweep runs",
+    "pressure_flush": "a pressure flush enters the lookup by flow key, which cro_age does not "
+                      "have, so it finds no record",
 }
 
 
@@ -262,7 +265,6 @@ def test_out_of_order_delivery():
     run_checked("out_of_order_delivery")
 
 
-@missing("out_of_order_buffer")
 def test_other_port_delivery():
     run_checked("other_port_delivery")
 
@@ -294,12 +296,10 @@ def test_reorder(percent):
     run_checked(f"reorder_{percent}")
 
 
-@missing("out_of_order_buffer")
 def test_fill_cases():
     run_checked("fill_cases")
 
 
-@missing("out_of_order_buffer")
 def test_merge_racing_drain():
     run_checked("merge_racing_drain")
 
@@ -314,12 +314,10 @@ def test_rst_with_eight_segments():
     run_checked("rst_with_eight_segments")
 
 
-@missing("out_of_order_buffer")
 def test_wrap_hole_scale_14():
     run_checked("wrap_hole_scale_14")
 
 
-@missing("out_of_order_buffer")
 def test_fill_steps_aside():
     run_checked("fill_steps_aside")
 
