@@ -164,4 +164,4 @@ R30 are described in `doc/design_review.rst`.
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 and m032 survive their tests and are not run in CI; m019 was removed because its line is gone | m016 changes outputs of `cro_flow_slots` that `cro_flow_table` ignores, and its eqy proof did not finish; m032 (`cro_seg_store_slots.sv`) survives `test_seg_store` and has no killing test yet |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
-| `.ci/run` takes longer than the ten-minute aim | the top-level cases, the out-of-order unit benches and the mutants dominate |
+| `.ci/run` took about 18 minutes on 8 cores, above the ten-minute aim (`make test` about 8 minutes, `make mutants` about 8) | the top-level cases, the out-of-order unit benches and the mutants dominate |
