@@ -382,7 +382,7 @@ module cro_tre
       .clk       (clk),
       .rst_n     (rst_sync_n),
       .track     (track_bus),
-      .pressure  (cfg_bus.status.pressure),
+      .pressure  (pressure),
       .flush     (request_bus[REQUEST_AGE_FLUSH]),
       .flush_sent(age_pulse[AGE_FLUSH_SENT])
   );
@@ -575,7 +575,7 @@ module cro_tre
     cfg_bus.status.pressure        = pressure;
   end
 
-  // fragments and the sweep are not built: their ports are held idle
+  // cro_frag is not connected: its ports are held idle
   for (genvar p = 0; p < PORTS; p++) begin : g_idle_port
     assign frag_bus[p].ready        = 1'b1;
     assign frag_bus[p].reread_valid = 1'b0;
@@ -606,7 +606,6 @@ module cro_tre
   assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
   assign request_bus[REQUEST_SEG_FLUSH].req   = '0;
 
-
   for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_idle_client
     if (c == CLIENT_FRAG) begin : g_idle
       assign rd[c].req_valid = 1'b0;
@@ -621,8 +620,8 @@ module cro_tre
       assign wr[c].req_tag   = '0;
     end
 
-    // drain slots only read
-    if (c == CLIENT_DRAIN0 || c == CLIENT_DRAIN1) begin : g_read_only
+    // drain slots and the sweep only read
+    if (c == CLIENT_DRAIN0 || c == CLIENT_DRAIN1 || c == CLIENT_SWEEP) begin : g_read_only
       assign wr[c].req_valid = 1'b0;
       assign wr[c].req_addr  = '0;
       assign wr[c].req_data  = '0;
@@ -631,14 +630,6 @@ module cro_tre
       assign wr[c].req_tag   = '0;
     end
   end
-
-  // the sweep only reads
-  assign wr[CLIENT_SWEEP].req_valid       = 1'b0;
-  assign wr[CLIENT_SWEEP].req_addr        = '0;
-  assign wr[CLIENT_SWEEP].req_data        = '0;
-  assign wr[CLIENT_SWEEP].req_strb        = '0;
-  assign wr[CLIENT_SWEEP].req_ack         = 1'b0;
-  assign wr[CLIENT_SWEEP].req_tag         = '0;
 
   assign event_bus[EVENT_FRAG].valid      = 1'b0;
   assign event_bus[EVENT_FRAG].event_data = '0;
