@@ -119,7 +119,8 @@ module cro_buf
       .CACHE_DEPTH(BLOCK_CACHE),
       .REFILL_LOW (BLOCK_REFILL),
       .SPILL_HIGH (BLOCK_SPILL),
-      .TAG_BASE   (TAG_BLOCK_STACK)
+      .TAG_BASE   (TAG_BLOCK_STACK),
+      .COALESCE   (1'b0)
   ) u_blocks (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -143,7 +144,8 @@ module cro_buf
       .CACHE_DEPTH(SMALL_CACHE),
       .REFILL_LOW (SMALL_REFILL),
       .SPILL_HIGH (SMALL_SPILL),
-      .TAG_BASE   (TAG_NODE_STACK)
+      .TAG_BASE   (TAG_NODE_STACK),
+      .COALESCE   (1'b0)
   ) u_nodes (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -167,7 +169,8 @@ module cro_buf
       .CACHE_DEPTH(SMALL_CACHE),
       .REFILL_LOW (SMALL_REFILL),
       .SPILL_HIGH (SMALL_SPILL),
-      .TAG_BASE   (TAG_ARRAY_STACK)
+      .TAG_BASE   (TAG_ARRAY_STACK),
+      .COALESCE   (1'b0)
   ) u_arrays (
       .clk        (clk),
       .rst_n      (rst_n),

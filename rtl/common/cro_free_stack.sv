@@ -5,7 +5,9 @@ module cro_free_stack
     parameter int CACHE_DEPTH = 512,
     parameter int REFILL_LOW  = 192,
     parameter int SPILL_HIGH  = 384,
-    parameter int TAG_BASE    = 0
+    parameter int TAG_BASE    = 0,
+    // 0 keeps one number per entry, so spilled entries hold no run length
+    parameter bit COALESCE    = 1'b1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -163,7 +165,7 @@ module cro_free_stack
   assign b_read = (!b_valid || take_b) && (cache_rows != '0);
   // Leave the tail alone while a free extends it and the output still holds a number. Taking it
   // then would split the run and bury its rest under later frees.
-  assign extends_tail = free_fire && tail_valid && (tail_end == {1'b0, free_ptr}) &&
+  assign extends_tail = COALESCE && free_fire && tail_valid && (tail_end == {1'b0, free_ptr}) &&
       (tail.extra != '1);
   assign take_f = a_empty_next && !b_valid && !(p_valid && !p_locked) && tail_valid &&
       (cache_rows == '0) && !(extends_tail && out_valid);

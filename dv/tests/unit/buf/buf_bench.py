@@ -29,11 +29,14 @@ class StackDram:
     row written after the read was accepted.
     """
 
-    def __init__(self, dut, prefix, rng, regions):
+    def __init__(self, dut, prefix, rng, regions, numbers):
         self.dut = dut
         self.prefix = prefix
         self.rng = rng
         self.regions = regions
+        # pointer width and count of the numbers each region's entries hold
+        self.numbers = numbers
+        self.entries_checked = 0
         self.memory = Memory(fill=lambda line: 0)
         self.written = set()
         self.pending = []
@@ -93,10 +96,26 @@ class StackDram:
             address = int(self.signal("wr_req_addr").value)
             name = self.region_of(address, int(self.signal("wr_req_tag").value), "write")
             assert int(self.signal("wr_req_ack").value) == 0
-            self.memory.write(address, int(self.signal("wr_req_data").value),
-                              int(self.signal("wr_req_strb").value))
+            data = int(self.signal("wr_req_data").value)
+            assert int(self.signal("wr_req_strb").value) == (1 << ROW_BYTES) - 1, \
+                f"{name} stack spill with a partial row"
+            self.check_entries(name, address, data)
+            self.memory.write(address, data, int(self.signal("wr_req_strb").value))
             self.written.add(address)
             self.writes[name] += 1
+
+    def check_entries(self, name, address, data):
+        """Every spilled entry is one number in the low bits of 4 little-endian bytes, the rest
+        zero (doc/buf.rst)."""
+        width, count = self.numbers[name]
+        for index in range(ROW_BYTES // 4):
+            entry = (data >> (32 * index)) & 0xFFFFFFFF
+            assert entry >> width == 0, \
+                f"{name} stack entry {entry:#010x} at {address + 4 * index:#x} has bits above " \
+                f"the {width}-bit number"
+            assert entry < count, f"{name} stack entry {entry} at {address + 4 * index:#x} " \
+                f"outside the {count} numbers"
+            self.entries_checked += 1
 
 
 class ClientAgent:
@@ -240,11 +259,14 @@ class BufBench:
         self.clients = [ClientAgent(self, index) for index in range(len(CLIENTS))]
         self.frees = [FreeAgent(self, name) for name in FREE_PORTS]
         self.block_dram = StackDram(dut, "block", self.rng, {
-            "block": (BLOCK_STACK_BASE, BLOCK_STACK_BASE + 4 * blocks + ROW_BYTES, 0)})
+            "block": (BLOCK_STACK_BASE, BLOCK_STACK_BASE + 4 * blocks + ROW_BYTES, 0)},
+            {"block": (int(dut.BLOCK_W.value), blocks)})
         self.stack_dram = StackDram(dut, "stack", self.rng, {
             "node": (NODE_STACK_BASE, NODE_STACK_BASE + 4 * nodes + ROW_BYTES, NODE_TAG),
             "array": (SEG_STACK_BASE, SEG_STACK_BASE + 4 * (1 << array_log2) + ROW_BYTES,
-                      ARRAY_TAG)})
+                      ARRAY_TAG)},
+            {"node": (int(dut.NODE_W.value), nodes),
+             "array": (int(dut.ARRAY_W.value), 1 << array_log2)})
         self.events = []
         self.stats = [0] * 4
         self.in_reset = False
