@@ -146,12 +146,14 @@ stacks in DRAM are built by frees alone. The stacks load their sizes (``POOL_BLO
 ``NODE_COUNT`` and 2^``SEG_ARRAYS``) and stack bases in the cycle ``cfg.enable`` is first seen
 high after reset. No reservation and no free is accepted before that cycle.
 
-A stack entry is a run of consecutive numbers, a first number and a length. A free that continues
-the newest run of the stack extends it, so numbers freed in ascending order come back out as one
-run, and a run is handed out in ascending order. Together with the bump pointer this gives a
-store consecutive blocks wherever the frees allow it. Entries are 4 bytes in DRAM (the number in
-the low bits and the run length minus one above it, runs of up to 512 blocks), sixteen to a
-64-byte beat.
+A stack entry holds one number, and freed numbers come back out in the reverse order of their
+frees. In DRAM an entry is a 4-byte little-endian value with the number in the low bits (23 bits
+for blocks, 21 for index nodes, 18 for segment arrays) and the other bits zero. Entry k of a stack
+lies at its base + 4k, sixteen entries to a 64-byte beat, and the depth of the stack is kept on
+chip. ``cro_free_stack`` can also merge ascending frees into runs (``COALESCE``), with the run
+length above the number, but cro_buf builds its three stacks without, so every entry in DRAM holds
+a single number. The drains do not need consecutive blocks, because a leaf node lists 31 blocks
+wherever they lie.
 
 The block stack keeps up to 512 entries on chip in rows of sixteen. It writes a full row to DRAM
 when it holds at least 384 entries and reads one back, with up to eight reads in flight, when it
@@ -179,9 +181,12 @@ Quota, gauges and pressure
 client nor reserved. They are the counts the decisions use, and they equal the size registers less
 everything held once no request, pop or free is in flight.
 
-``pressure`` is set in the cycle after ``free_blocks`` is below ``LOW_WATERMARK`` and cleared in the
-cycle after it is above ``HIGH_WATERMARK``. Between the two it keeps its value. The quota and the
-watermarks are read every cycle, so a change takes effect at the next decision.
+Each count has a pressure flag with a low and a high mark: ``LOW_WATERMARK`` and
+``HIGH_WATERMARK`` for ``free_blocks``, and 1/16 and 1/8 of the size (``NODE_COUNT`` and
+2^``SEG_ARRAYS``, rounded down) for ``free_nodes`` and ``free_seg_arrays``. A flag is set in the
+cycle after its count is below the low mark and cleared in the cycle after it is above the high
+mark, and between the two it keeps its value. ``pressure`` is high while any flag is set. The
+quota and the watermarks are read every cycle, so a change takes effect at the next decision.
 
 Events and counters
 -------------------
@@ -208,8 +213,9 @@ Verification
 The unit testbench ``tb_cro_buf`` wraps cro_buf with flat ports. The cocotb bench
 (``dv/tests/unit/buf``) drives both clients and the four free ports with random backpressure and
 gaps, models the two DRAM clients with random ready and a read latency of 1 to 120 cycles, and
-checks every answer, pop and free against ``PoolModel`` (``dv/model/cro_model/buf_model.py``). The
-model follows this chapter, not the RTL. It keeps the numbers each client holds and fails on a
+checks every answer, pop and free against ``PoolModel`` (``dv/model/cro_model/buf_model.py``).
+Every spilled stack row is checked to be sixteen entries of one number each, below the size of its
+stack and with the bits above the number zero. The model follows this chapter, not the RTL. It keeps the numbers each client holds and fails on a
 number handed out twice, a free of a number never handed out, and a double free. Where the order
 of a decision relative to a young free or the other client's request is not visible at the ports,
 the model accepts each outcome that some order allows. The stack checker and the four
@@ -246,11 +252,15 @@ the model accepts each outcome that some order allows. The stack checker and the
    * - pressure_hysteresis
      - ``pressure`` along a path through both watermarks
      - pass
+   * - pressure_gauges
+     - ``pressure`` from free index nodes and from free segment arrays, each through both of its
+       marks, and from both at once until the last of them is above its high mark
+     - pass
    * - reset_mid_traffic
      - Reset under traffic, first-cycle request afterwards, fresh numbering, levels
      - pass
 
-``test_buf`` runs all eight on the default parameters, ``test_buf_small`` runs five of them on the
+``test_buf`` runs all nine on the default parameters, ``test_buf_small`` runs six of them on the
 proof configuration, and ``test_model_decisions`` and ``test_model_ownership`` test the model
 without a simulator. The figures below were measured by ``unit/buf/test_buf.py::test_buf`` with
 seed 12345 and are written to ``$CRO_BUILD/results/buf.txt``.

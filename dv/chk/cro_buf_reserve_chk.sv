@@ -37,6 +37,13 @@ module cro_buf_reserve_chk
     input logic     [     NODE_W:0]                       free_nodes,
     input logic     [    ARRAY_W:0]                       free_arrays,
     input logic                                           pressure,
+    input logic                                           block_pressure,
+    input logic                                           node_pressure,
+    input logic                                           array_pressure,
+    input logic     [     NODE_W:0]                       node_low,
+    input logic     [     NODE_W:0]                       node_high,
+    input logic     [    ARRAY_W:0]                       array_low,
+    input logic     [    ARRAY_W:0]                       array_high,
     input logic                                           event_valid,
     input logic     [BUF_STATS-1:0]                       stat_inc
 );
@@ -120,12 +127,12 @@ module cro_buf_reserve_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       open |-> free_arrays <= (ARRAY_W + 1)'(1'b1) << cfg.seg_array_log2);
 
-  // pressure follows the watermarks with hysteresis
+  // each gauge follows its marks with hysteresis, and pressure is high while any gauge is
   a_pressure_rise :
   assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
       rst_n
   ) && $rose(
-      pressure
+      block_pressure
   ) |-> $past(
       free_blocks < cfg.low_watermark[BLOCK_W:0]
   ));
@@ -133,10 +140,50 @@ module cro_buf_reserve_chk
   assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
       rst_n
   ) && $fell(
-      pressure
+      block_pressure
   ) |-> $past(
       free_blocks > cfg.high_watermark[BLOCK_W:0]
   ));
+  a_block_pressure_low :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_blocks < cfg.low_watermark[BLOCK_W:0]
+  ) |-> block_pressure);
+  a_node_pressure_low :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_nodes < node_low
+  ) |-> node_pressure);
+  a_node_pressure_high :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_nodes > node_high && free_nodes >= node_low
+  ) |-> !node_pressure);
+  a_node_pressure_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_nodes >= node_low && free_nodes <= node_high
+  ) |-> $stable(
+      node_pressure
+  ));
+  a_array_pressure_low :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_arrays < array_low
+  ) |-> array_pressure);
+  a_array_pressure_high :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_arrays > array_high && free_arrays >= array_low
+  ) |-> !array_pressure);
+  a_array_pressure_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) history[1] && $past(
+      rst_n && free_arrays >= array_low && free_arrays <= array_high
+  ) |-> $stable(
+      array_pressure
+  ));
+  a_pressure_any :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pressure == (block_pressure || node_pressure || array_pressure));
+  a_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_low == cfg.node_count[NODE_W:0] >> 4 && node_high == cfg.node_count[NODE_W:0] >> 3 &&
+      array_low == ((ARRAY_W + 1)'(1'b1) << cfg.seg_array_log2) >> 4 &&
+      array_high == ((ARRAY_W + 1)'(1'b1) << cfg.seg_array_log2) >> 3);
 
   // events and counts come from refusals of the previous decision
   a_event_refusal :
@@ -192,6 +239,13 @@ bind cro_buf_reserve cro_buf_reserve_chk #(
     .free_nodes     (free_nodes),
     .free_arrays    (free_arrays),
     .pressure       (pressure),
+    .block_pressure (block_pressure),
+    .node_pressure  (node_pressure),
+    .array_pressure (array_pressure),
+    .node_low       (node_low),
+    .node_high      (node_high),
+    .array_low      (array_low),
+    .array_high     (array_high),
     .event_valid    (event_out.valid),
     .stat_inc       (stat.inc)
 );

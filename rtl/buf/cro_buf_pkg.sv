@@ -27,4 +27,8 @@ package cro_buf_pkg;
   localparam logic [1:0] POOL_DETAIL_BLOCKS = 2'd0;
   localparam logic [1:0] POOL_DETAIL_NODES = 2'd1;
 
+  // pressure marks of the index nodes and segment arrays, 1/16 and 1/8 of the count
+  localparam int MARK_LOW_SHIFT = 4;
+  localparam int MARK_HIGH_SHIFT = 3;
+
 endpackage

@@ -373,16 +373,51 @@ module cro_buf_reserve
     end
   end
 
-  // pressure between the watermarks
+  // pressure: each gauge between its low and high mark, any gauge low raises it
+  logic [ NODE_W:0] node_low;
+  logic [ NODE_W:0] node_high;
+  logic [ARRAY_W:0] array_low;
+  logic [ARRAY_W:0] array_high;
+  logic             block_pressure;
+  logic             node_pressure;
+  logic             array_pressure;
+
+  assign node_low   = cfg.node_count[NODE_W:0] >> MARK_LOW_SHIFT;
+  assign node_high  = cfg.node_count[NODE_W:0] >> MARK_HIGH_SHIFT;
+  assign array_low  = ((ARRAY_W + 1)'(1'b1) << cfg.seg_array_log2) >> MARK_LOW_SHIFT;
+  assign array_high = ((ARRAY_W + 1)'(1'b1) << cfg.seg_array_log2) >> MARK_HIGH_SHIFT;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pressure <= 1'b0;
+      block_pressure <= 1'b0;
     end else if (free_blocks < cfg.low_watermark[BLOCK_W:0]) begin
-      pressure <= 1'b1;
+      block_pressure <= 1'b1;
     end else if (free_blocks > cfg.high_watermark[BLOCK_W:0]) begin
-      pressure <= 1'b0;
+      block_pressure <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      node_pressure <= 1'b0;
+    end else if (free_nodes < node_low) begin
+      node_pressure <= 1'b1;
+    end else if (free_nodes > node_high) begin
+      node_pressure <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      array_pressure <= 1'b0;
+    end else if (free_arrays < array_low) begin
+      array_pressure <= 1'b1;
+    end else if (free_arrays > array_high) begin
+      array_pressure <= 1'b0;
+    end
+  end
+
+  assign pressure = block_pressure || node_pressure || array_pressure;
 
   // one event each time a resource runs out, armed again by its next grant
   always_ff @(posedge clk) begin

@@ -5,6 +5,8 @@ from dataclasses import dataclass
 from itertools import product
 
 KINDS = ("block", "node", "array")
+MARK_LOW_SHIFT = 4
+MARK_HIGH_SHIFT = 3
 
 RESERVE_OK = 0
 RESERVE_POOL_EMPTY = 1
@@ -195,6 +197,32 @@ class PoolModel:
         if free_blocks > self.high:
             return False
         return pressure
+
+    def marks(self, kind):
+        """Low and high mark of a gauge: the watermarks for blocks, 1/16 and 1/8 of the count
+        for index nodes and segment arrays."""
+        if kind == "block":
+            return self.low, self.high
+        return self.size[kind] >> MARK_LOW_SHIFT, self.size[kind] >> MARK_HIGH_SHIFT
+
+    def gauge_pressure(self, kind, previous=None):
+        """Pressure of one gauge at its free count, previous between the marks."""
+        low, high = self.marks(kind)
+        free = self.free_count(kind)
+        if free < low:
+            return True
+        if free > high:
+            return False
+        return previous
+
+    def pressure(self, previous=None):
+        """True when a gauge is low, False when every gauge is high, previous otherwise."""
+        states = [self.gauge_pressure(kind) for kind in KINDS]
+        if any(state is True for state in states):
+            return True
+        if all(state is False for state in states):
+            return False
+        return previous
 
     def reset(self):
         self.__init__(self.size["block"], self.size["node"], self.size["array"], self.quota,

@@ -412,12 +412,11 @@ class BufBench:
             f"free_blocks {int(dut.free_blocks.value)}, model {model.free_count('block')}"
         assert int(dut.free_nodes.value) == model.free_count("node")
         assert int(dut.free_seg_arrays.value) == model.free_count("array")
-        free_blocks = model.free_count("block")
+        levels = {kind: model.free_count(kind) for kind in KINDS}
         pressure = int(dut.pressure.value)
-        if free_blocks < self.low:
-            assert pressure == 1, f"no pressure at {free_blocks} free blocks"
-        elif free_blocks > self.high:
-            assert pressure == 0, f"pressure at {free_blocks} free blocks"
+        expected = model.pressure()
+        if expected is not None:
+            assert pressure == int(expected), f"pressure {pressure} at free counts {levels}"
         for name in CLIENTS:
             assert int(getattr(dut, f"{name}_pressure").value) == pressure
 

@@ -350,6 +350,52 @@ async def pressure_hysteresis(dut):
 
 
 @cocotb.test()
+async def pressure_gauges(dut):
+    layout = dict(sizes(dut), low=0, high=0)
+    bench = BufBench(dut, "gauges", **layout)
+    await bench.start()
+    model = bench.model
+
+    async def reserve_to(kind, level):
+        while model.free_count(kind) > level:
+            if kind == "node":
+                bench.request(0, nodes=min(3, model.free_count(kind) - level))
+            else:
+                bench.request(0, array=1)
+            assert await bench.answered(0, 1) == [RESERVE_OK]
+        await bench.drain()
+
+    async def free_to(kind, level):
+        held = bench.held_numbers(kind)
+        for number in bench.rng.sample(held, level - model.free_count(kind)):
+            bench.queue_free(kind, number)
+        await bench.drain()
+
+    async def check(label, pressure):
+        assert int(dut.pressure.value) == pressure, \
+            f"pressure {int(dut.pressure.value)} {label}, free counts " \
+            f"{[model.free_count(kind) for kind in ('block', 'node', 'array')]}"
+        bench.check_levels()
+
+    # each gauge alone through both of its marks
+    for kind in ("node", "array"):
+        low, high = model.marks(kind)
+        for action, level, pressure in (("reserve", low, 0), ("reserve", low - 1, 1),
+                                        ("free", high, 1), ("free", high + 1, 0)):
+            await (reserve_to(kind, level) if action == "reserve" else free_to(kind, level))
+            await check(f"at {level} free {kind}s after {action}", pressure)
+
+    # with both low, pressure stays until the last of them is above its high mark
+    await reserve_to("node", model.marks("node")[0] - 1)
+    await reserve_to("array", model.marks("array")[0] - 1)
+    await check("with nodes and arrays low", 1)
+    await free_to("node", model.marks("node")[1] + 1)
+    await check("with arrays still low", 1)
+    await free_to("array", model.marks("array")[1] + 1)
+    await check("with both above their high marks", 0)
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     bench = BufBench(dut, "reset", **sizes(dut))
     await bench.start()

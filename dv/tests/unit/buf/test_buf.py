@@ -11,9 +11,9 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "dv/chk/comm
            "dv/chk/buf_chk.f", "dv/tests/unit/buf/tb.f"]
 TESTS = ["first_cycle_and_bump", "exhaust_and_recover", "quota_refusals", "random_traffic",
          "sustained_rate", "alternating_without_thrash", "pressure_hysteresis",
-         "reset_mid_traffic"]
+         "pressure_gauges", "reset_mid_traffic"]
 SMALL_TESTS = ["first_cycle_and_bump", "exhaust_and_recover", "quota_refusals",
-               "random_traffic", "reset_mid_traffic"]
+               "random_traffic", "pressure_gauges", "reset_mid_traffic"]
 
 # the configuration of the block ownership proof: 16 blocks, nodes and arrays
 SMALL = {
