@@ -17,6 +17,7 @@ module cro_age_track_chk
     input logic     [INDEX_W-1:0]                max_index,
     input logic                                  replace,
     input logic     [INDEX_W-1:0]                target,
+    input logic                                  report_keyed,
     input logic                                  pressure
 );
 
@@ -46,6 +47,8 @@ module cro_age_track_chk
       select && !(replace && target == max_index) |=> !entry_valid[$past(
       max_index
   )]);
+  a_replace_keyed :
+  assert property (@(posedge clk) disable iff (!rst_n) replace |-> report_keyed);
   a_select_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) select |=> !select);
 
@@ -80,5 +83,6 @@ bind cro_age_track cro_age_track_chk #(
     .max_index   (max_index),
     .replace     (replace),
     .target      (target),
+    .report_keyed(report.keyed),
     .pressure    (pressure)
 );

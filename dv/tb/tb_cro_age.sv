@@ -26,6 +26,8 @@ module tb_cro_age
     input  flow_id_t                   track_flow_id,
     input  logic                       track_dir,
     input  logic       [BLOCK_PTR_W:0] track_blocks,
+    input  logic                       track_keyed,
+    input  flow_key_t                  track_key,
     output logic                       stat_buckets,
     output logic                       stat_probes,
     output logic                       stat_flushes
@@ -57,6 +59,8 @@ module tb_cro_age
   assign track_bus.flow_id = track_flow_id;
   assign track_bus.dir     = track_dir;
   assign track_bus.blocks  = track_blocks;
+  assign track_bus.keyed   = track_keyed;
+  assign track_bus.key     = track_key;
 
   cro_age u_age (
       .clk  (clk),

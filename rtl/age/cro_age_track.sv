@@ -18,10 +18,12 @@ module cro_age_track
   typedef logic [INDEX_W-1:0] index_t;
 
   typedef struct packed {
-    flow_id_t flow_id;
-    logic     dir;
-    blocks_t  blocks;
-  } entry_t;
+    flow_id_t  flow_id;
+    logic      dir;
+    blocks_t   blocks;
+    logic      keyed;
+    flow_key_t key;
+  } report_t;
 
   typedef struct packed {
     index_t  index;
@@ -42,30 +44,31 @@ module cro_age_track
     return a;
   endfunction
 
-  logic                                 report_valid;
-  entry_t                               report;
-  logic     [              ENTRIES-1:0] entry_valid;
-  flow_id_t [              ENTRIES-1:0] entry_flow;
-  logic     [              ENTRIES-1:0] entry_dir;
-  blocks_t  [              ENTRIES-1:0] entry_blocks;
+  logic                                  report_valid;
+  report_t                               report;
+  logic      [              ENTRIES-1:0] entry_valid;
+  flow_id_t  [              ENTRIES-1:0] entry_flow;
+  logic      [              ENTRIES-1:0] entry_dir;
+  blocks_t   [              ENTRIES-1:0] entry_blocks;
+  flow_key_t                             entry_key     [ENTRIES];
 
-  logic     [              ENTRIES-1:0] hit;
-  logic                                 hit_any;
-  logic                                 free_any;
-  index_t                               free_index;
-  logic                                 replace;
-  index_t                               target;
+  logic      [              ENTRIES-1:0] hit;
+  logic                                  hit_any;
+  logic                                  free_any;
+  index_t                                free_index;
+  logic                                  replace;
+  index_t                                target;
 
-  pick_t                                min_group     [GROUPS];
-  pick_t                                max_group     [GROUPS];
-  index_t                               min_index;
-  index_t                               max_index;
-  logic                                 max_valid;
-  logic     [$clog2(HOLD_CYCLES+1)-1:0] hold;
-  logic                                 select;
-  logic                                 request_valid;
-  ctl_req_t                             request_next;
-  ctl_req_t                             request;
+  pick_t                                 min_group     [ GROUPS];
+  pick_t                                 max_group     [ GROUPS];
+  index_t                                min_index;
+  index_t                                max_index;
+  logic                                  max_valid;
+  logic      [$clog2(HOLD_CYCLES+1)-1:0] hold;
+  logic                                  select;
+  logic                                  request_valid;
+  ctl_req_t                              request_next;
+  ctl_req_t                              request;
 
   // report stage, one report accepted every cycle
   always_ff @(posedge clk) begin
@@ -80,6 +83,8 @@ module cro_age_track
     report.flow_id <= track.flow_id;
     report.dir     <= track.dir;
     report.blocks  <= track.blocks;
+    report.keyed   <= track.keyed;
+    report.key     <= track.key;
   end
 
   // match, free slot and replacement target
@@ -101,8 +106,9 @@ module cro_age_track
     end
   end
 
-  // the minimum is two cycles old, so it is compared with the entry as it is now
-  assign replace = report_valid && !hit_any && report.blocks != '0 &&
+  // The minimum is two cycles old, so it is compared with the entry as it is now. A new
+  // direction needs the key of its store, because the flush enters the lookup by key.
+  assign replace = report_valid && !hit_any && report.keyed && report.blocks != '0 &&
       (free_any || report.blocks > entry_blocks[min_index]);
   assign target = free_any ? free_index : min_index;
 
@@ -147,6 +153,7 @@ module cro_age_track
         entry_flow[i]   <= report.flow_id;
         entry_dir[i]    <= report.dir;
         entry_blocks[i] <= report.blocks;
+        entry_key[i]    <= report.key;
       end else if (report_valid && hit[i]) begin
         entry_blocks[i] <= report.blocks;
       end
@@ -200,6 +207,7 @@ module cro_age_track
   always_comb begin
     request_next         = '0;
     request_next.source  = SOURCE_AGE_FLUSH;
+    request_next.key     = entry_key[max_index];
     request_next.flow_id = entry_flow[max_index];
     request_next.dir     = entry_dir[max_index];
     request_next.detail  = 32'(entry_blocks[max_index]);

@@ -425,6 +425,8 @@ module cro_flow
       .seg_handle_valid    (seg.handle_valid),
       .seg_handle_ready    (seg.handle_ready),
       .seg_handle_id       (seg.handle_id),
+      .seg_key_tag         (seg.key_tag),
+      .seg_key             (seg.key),
       .alloc_valid         (stack_alloc_valid),
       .alloc_empty         (stack_empty),
       .alloc_take          (dispatch_alloc_take),

@@ -48,6 +48,10 @@ module cro_flow_dispatch
     input  logic                            seg_handle_valid,
     output logic                            seg_handle_ready,
     input  flow_id_t                        seg_handle_id,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seg_tag_t                        seg_key_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output flow_key_t                       seg_key,
     // flow ids
     input  logic                            alloc_valid,
     input  logic                            alloc_empty,
@@ -369,6 +373,9 @@ module cro_flow_dispatch
     seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
     seg_op.detail         = head.out.req.ctl.detail;
   end
+
+  // key of a waiting operation, for the block-count report of its store
+  assign seg_key = wait_item[seg_key_tag[WAIT_W-1:0]].out.req.key;
 
   // write-back of the line
   assign wb_valid  = fire && holds_line;

@@ -505,6 +505,10 @@ interface cro_seg_if;
   logic        handle_ready;
   flow_id_t    handle_id;
 
+  // flow key of an operation still waiting for its result, read by its tag
+  seg_tag_t    key_tag;
+  flow_key_t   key;
+
   modport pipe(
       output op_valid,
       output op,
@@ -516,7 +520,9 @@ interface cro_seg_if;
       output count_cut_count,
       input handle_valid,
       input handle_id,
-      output handle_ready
+      output handle_ready,
+      input key_tag,
+      output key
   );
 
   modport seg(
@@ -530,7 +536,9 @@ interface cro_seg_if;
       input count_cut_count,
       output handle_valid,
       output handle_id,
-      input handle_ready
+      input handle_ready,
+      output key_tag,
+      input key
   );
 endinterface
 
@@ -676,14 +684,17 @@ endinterface
 interface cro_track_if;
   import cro_pkg::*;
 
-  logic                     valid;
-  flow_id_t                 flow_id;
-  logic                     dir;
-  logic     [BLOCK_PTR_W:0] blocks;
+  logic                      valid;
+  flow_id_t                  flow_id;
+  logic                      dir;
+  logic      [BLOCK_PTR_W:0] blocks;
+  // a report made by a store carries its flow key
+  logic                      keyed;
+  flow_key_t                 key;
 
-  modport seg(output valid, output flow_id, output dir, output blocks);
+  modport seg(output valid, output flow_id, output dir, output blocks, output keyed, output key);
 
-  modport age(input valid, input flow_id, input dir, input blocks);
+  modport age(input valid, input flow_id, input dir, input blocks, input keyed, input key);
 endinterface
 
 // configuration down, status up

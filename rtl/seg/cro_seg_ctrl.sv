@@ -231,9 +231,14 @@ module cro_seg_ctrl
       .track_flow_id       (track.flow_id),
       .track_dir           (track.dir),
       .track_blocks        (track.blocks),
+      .track_keyed         (track.keyed),
+      .track_tag           (seg.key_tag),
       .event_valid         (event_out.valid),
       .event_data          (event_out.event_data)
   );
+
+  // the key of a store's report comes from the operation's wait slot in dispatch
+  assign track.key = seg.key;
 
   // misses
   cro_seg_miss #(

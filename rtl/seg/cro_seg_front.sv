@@ -99,6 +99,8 @@ module cro_seg_front
     output flow_id_t                   track_flow_id,
     output logic                       track_dir,
     output logic       [BLOCK_PTR_W:0] track_blocks,
+    output logic                       track_keyed,
+    output seg_tag_t                   track_tag,
     output logic                       event_valid,
     output event_t                     event_data
 );
@@ -865,6 +867,7 @@ module cro_seg_front
       dying_cancel     <= 1'b0;
       dying_release    <= 1'b0;
       track_valid      <= 1'b0;
+      track_keyed      <= 1'b0;
       event_valid      <= 1'b0;
       pop_done         <= 1'b0;
       link_done        <= 1'b0;
@@ -892,6 +895,8 @@ module cro_seg_front
           !(s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE);
       track_valid      <= s2_valid && track_change && !array_gone && !stale &&
           s2_req.kind != REQ_FILL;
+      // a store's report goes out with its answer, while dispatch still holds the key
+      track_keyed      <= s2_valid && s2_req.kind == REQ_COMMIT && answer;
       event_valid      <= s2_valid && raise;
       evicted_valid    <= s2_valid && array_gone;
     end
@@ -972,6 +977,7 @@ module cro_seg_front
     track_flow_id <= settled_header.flow_id;
     track_dir     <= settled_header.dir;
     track_blocks  <= settled_header.blocks;
+    track_tag     <= s2_req.op.tag;
 
     event_data    <= raise_event;
     evicted_image <= image;
