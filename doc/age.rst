@@ -77,11 +77,12 @@ Ports
      - Clock and synchronous active-low reset
    * - ``track``
      - ``cro_track_if.age``
-     - Block counts reported by cro_seg, one report accepted every cycle
+     - Block counts reported by cro_seg, one report accepted every cycle. The report of a
+       store has ``keyed`` set and carries the flow key.
    * - ``pressure``
      - logic, in
-     - From cro_buf, high while free blocks are below ``LOW_WATERMARK`` and until they rise
-       above ``HIGH_WATERMARK``
+     - From cro_buf, high while one of its free counts (pool blocks, index nodes, segment
+       arrays) is below its low mark and until it rises above its high mark (see :doc:`buf`)
    * - ``flush``
      - ``cro_req_if.source``
      - Request slot ``REQUEST_AGE_FLUSH``, ``SOURCE_AGE_FLUSH`` requests
@@ -112,28 +113,23 @@ below. Setting ``SWEEP_INTERVAL`` to zero stops the sweep at the next read, and 
 applies from the next read. A read already presented to cro_mem stays until its handshake, also
 when the sweep is stopped or ``table_ready`` falls.
 
-Each returned beat is one record. The record looks expired when it is valid, its timeout is not
-zero and (``now`` - ``last_seen``) mod 2^24 is greater than its timeout, with the timeout chosen
-as for the lazy check:
+Each returned beat is one record. The record looks expired when it is valid and (``now`` -
+``last_seen``) mod 2^24 is greater than the shortest of ``IDLE_TIMEOUT``, ``HALF_OPEN_TIMEOUT`` and
+``CLOSE_TIMEOUT`` that is not zero. With all three at zero nothing looks expired.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Timeout
-     - Records
-   * - ``CLOSE_TIMEOUT``
-     - ``reset_seen`` set, or both directions ``TCP_CLOSED``
-   * - ``HALF_OPEN_TIMEOUT``
-     - Otherwise, when neither direction is ``TCP_OPEN`` or ``TCP_PICKED``
-   * - ``IDLE_TIMEOUT``
-     - All other records
+The timeout class of the record is not used, because the DRAM copy need not be current. The
+record cache writes a record back only when it evicts it, so a flow that stays cached keeps the
+copy written when it was created, with both directions ``TCP_NONE`` and ``last_seen`` zero. Judged
+by its own class that copy would wait for ``HALF_OPEN_TIMEOUT`` while the cached flow, already
+established, expires after ``IDLE_TIMEOUT``, and a flow closed in the cache would wait for the
+idle timeout of its open copy. A copy is never seen later than the cached record, so every flow
+that is expired in the cache is probed. The price is a probe for each valid record older than the
+shortest timeout on every pass, and a record fetch for each such record that is not cached.
 
 For every record that looks expired the sweep queues a probe (``SOURCE_AGE_PROBE``, the record's
 ``key`` and ``flow_id``, all other fields zero) and presents the probes in the order of the beats.
-The DRAM copy can be older than the cached one, because the record cache writes back. A stale
-copy only ever looks older, so the probe errs towards asking, and cro_tcpst deletes the flow only
-when the record it holds is expired.
+The probe enters the lookup behind any packet of the flow already in it, and cro_tcpst deletes the
+flow only when the record it holds, refreshed by those packets, is expired.
 
 Probes wait in a 32-entry FIFO. A read is issued only when 4 entries of credit are free, so a read
 in flight can always queue a probe for each of its records, and a record that does not look
@@ -149,9 +145,11 @@ only when accessed.
 Pressure flush
 --------------
 
-The tracker holds up to 16 directions with their block counts, taken from the reports that cro_seg
-sends after every segment operation that changes a direction's count. A report passes one
-register stage and is then applied as follows.
+The tracker holds up to 16 directions with their block counts and flow keys, taken from the
+reports that cro_seg sends after every segment operation that changes a direction's count. Only
+the report of a store carries the key (``keyed``). The other reports, which follow drain ends and
+only lower a count, can change or free an entry but never start one, because a direction without
+its key could not be flushed. A report passes one register stage and is then applied as follows.
 
 .. list-table::
    :header-rows: 1
@@ -163,13 +161,19 @@ register stage and is then applied as follows.
      - The count is replaced
    * - Tracked direction, count zero
      - The entry is freed
-   * - New direction, count zero
+   * - New direction, count zero or no key
      - Ignored
    * - New direction, a free entry
      - Written into the lowest free entry
    * - New direction, table full
      - Replaces the smallest entry (the lowest index on a tie) when its count is larger than
        that entry's current count, and is dropped otherwise
+
+An entry keeps the key of the report that started it. The keys take 16 x 161 = 2,576 bits of
+flip-flops, and the tracker holds no SRAM. cro_seg reads the key of a store's report from the
+store's wait slot in dispatch (see :doc:`interface`, Internal rules), so no queue of cro_seg
+carries it. Carrying the key in ``seg_op_t`` instead would add about 12 kbit to the queues and
+stage registers of cro_seg.
 
 The smallest and the largest entries are found by two compare trees of 16 entries, two compare
 levels per cycle, so both are two cycles old when used. A replacement compares the report with
@@ -178,7 +182,8 @@ not the smallest, but never a larger one than the report.
 
 While ``pressure`` is high and the request slot is free or being freed, the largest tracked entry
 (the lowest index on a tie) is taken out of the table and presented as a flush request
-(``SOURCE_AGE_FLUSH``, ``flow_id``, ``dir``, and the tracked count in ``detail[23:0]``). The next
+(``SOURCE_AGE_FLUSH``, ``key``, ``flow_id``, ``dir``, and the tracked count in ``detail[23:0]``).
+The request enters the lookup by its key, like a packet of the flow. The next
 choice waits two cycles, until the maximum has been recomputed without the removed entry. A
 report for the chosen direction that reaches the table in the cycle of the choice is covered by
 the flush and dropped, so a direction is flushed once per report. A later report tracks it again,
@@ -218,8 +223,9 @@ Verification
 ------------
 
 The testbench ``tb_cro_age`` instantiates the three modules and exposes their ports flat. The
-tests are in ``dv/tests/unit/age`` and compare with ``dv/model/cro_model/age_model.py``, which
-reuses the expiry rule of the tcpst model.
+tests are in ``dv/tests/unit/age`` and compare with ``dv/model/cro_model/age_model.py``.
+``test_model_expiry_rule`` checks on 2,000 random records that every record expired in the cache
+by the rule of the tcpst model has a DRAM copy that looks expired, for any copy seen no later.
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +238,11 @@ reuses the expiry rule of the tcpst model.
        reads exactly 5 and then 37 cycles apart, never sooner under read backpressure, a held
        read completed after the sweep is stopped and none after it, and the bucket counter
    * - expiry_classes_across_wrap
-     - Every timeout class at ages 0, the timeout - 1, the timeout and the timeout + 1, and up
-       to 2^24 - 1, with ``last_seen`` on both sides of the 2^24 wrap. The probes equal the
-       model's probes of the returned beats, in order, also with the idle and close timeouts set
-       to zero.
+     - Records of every timeout class at ages 0, the timeout - 1, the timeout and the timeout +
+       1, and up to 2^24 - 1, with ``last_seen`` on both sides of the 2^24 wrap. The probes
+       equal the model's probes of the returned beats, in order. With the idle and close
+       timeouts at zero, records of the close class are probed under the half-open timeout, and
+       with every timeout at zero nothing is probed.
    * - time_base_wrap
      - The time base runs free to 2^24 - 48 ticks (about 16.8 million cycles, the longest test
        at about 70 seconds). Records last seen shortly before the wrap are swept once before it
@@ -244,13 +251,14 @@ reuses the expiry rule of the tcpst model.
      - Probe slot ready 0% to 100% of cycles, read backpressure and responses out of order, no
        probe lost or repeated, bucket and probe counters
    * - tracker_choice
-     - 300 spaced reports of 40 directions (updates, removals, replacement in a full table),
-       then the flush order under pressure equals the model's, and a report made without
-       pressure is flushed once pressure rises
+     - 300 spaced reports of 40 directions, a quarter of them without key (updates, removals,
+       replacement in a full table), then the flush requests under pressure, keys included,
+       equal the model's in order. A report without key of a new direction is not tracked, and
+       a report made without pressure is flushed once pressure rises.
    * - tracker_random
-     - A report nearly every cycle and pressure toggled, every flush carries the count of the
-       direction's last report that could reach the table, and no direction is flushed twice
-       without a report in between
+     - A report nearly every cycle, 30% without key, and pressure toggled. Every flush carries
+       the direction's key and the count of its last report that could reach the table, and no
+       direction is flushed twice without a keyed report in between.
    * - reset_mid_sweep
      - Reset with reads in flight and probes queued, then bucket 0 read in the first cycle after
        reset, and a report and pressure in that cycle flushed
@@ -259,5 +267,5 @@ The bound checkers ``cro_age_sweep_chk`` and ``cro_age_track_chk`` assert that t
 flush slots are idle in reset and stable until their handshake, that every read covers one
 bucket of the table with a free tag and every response has a tag in flight, that the probe credit
 stays in range, that a flush is chosen only under pressure from a valid entry that then leaves the
-table, that choices are at least two cycles apart, and that no two entries track the same
-direction and none holds a zero count.
+table, that choices are at least two cycles apart, that an entry is started only by a keyed
+report, and that no two entries track the same direction and none holds a zero count.

@@ -543,8 +543,8 @@ Bits   Field     STATUS
                  open
 1      CLEARING  The clear sweep is running
 2      LOCKED    The static registers are locked
-3      PRESSURE  Free pool blocks fell below ``LOW_WATERMARK`` and have not yet risen
-                 above ``HIGH_WATERMARK``
+3      PRESSURE  A free count fell below its low mark and has not yet risen above its
+                 high mark (see `Timeouts, limits and scheduling`_)
 =====  ========  ======================================================================
 
 =====  =============  =====  =============================================================
@@ -570,7 +570,7 @@ Bits   Field     Kind    Set when
 0      EVENT     level   EVENT_COUNT is greater than EVENT_THRESHOLD. Cleared by popping
                          events, not by INT_CLEAR.
 1      OVERFLOW  sticky  An event was lost because the queue was full
-2      PRESSURE  sticky  Free pool blocks fell below ``LOW_WATERMARK``
+2      PRESSURE  sticky  ``STATUS.PRESSURE`` rose
 3      READY     sticky  The clear sweep finished
 =====  ========  ======  ==============================================================
 
@@ -643,6 +643,16 @@ limit of 961 follows from the two-level segment index (31 leaf nodes of 31 block
 effect at the next store of any direction. ``LOW_WATERMARK`` and ``HIGH_WATERMARK`` are compared
 with the number of free pool blocks at every allocation and free. Software should keep the low
 watermark below the high one. If it does not, each pressure check flushes at most one direction.
+
+Free index nodes and free segment arrays are compared with fixed marks derived from their sizes.
+The low mark is 1/16 and the high mark 1/8 of ``NODE_COUNT`` and of 2^``SEG_ARRAYS`` (64 and 128
+arrays at the reset value of ``SEG_ARRAYS``). Each of the three counts raises pressure when it
+falls below its low mark and releases it when it rises above its high mark, and ``STATUS.PRESSURE``
+is set while any count holds it. A direction with buffered data holds one segment array, and each
+segment holds a root and at least one leaf node, so depending on the holes per direction the
+arrays or the nodes can run out long before the pool. Software sizes ``SEG_ARRAYS`` and
+``NODE_COUNT`` against ``POOL_BLOCKS`` with this in mind, and pressure from any of the three starts
+flushing before stores are refused.
 
 Overlap-policy table
 ~~~~~~~~~~~~~~~~~~~~
@@ -1104,9 +1114,10 @@ way. Bytes before the in-order point are trimmed without a compare.
 When a store would raise those blocks above ``DIR_QUOTA``, the direction is flushed
 first (``EVENT_QUOTA_FLUSH``). Its segments are delivered in order with a gap marker over each hole,
 its in-order point moves to the end of the last segment, and the packet is then handled against the
-new in-order point. When the number of free pool blocks falls below ``LOW_WATERMARK``, directions
-holding buffered data are flushed in the same way (``EVENT_PRESSURE_FLUSH``), largest first as far
-as the block tracks them, until the number exceeds ``HIGH_WATERMARK``. Which directions are chosen
+new in-order point. While ``STATUS.PRESSURE`` is set (free pool blocks, index nodes or segment
+arrays below their low mark, see `Timeouts, limits and scheduling`_), directions holding buffered
+data are flushed in the same way (``EVENT_PRESSURE_FLUSH``), largest first as far as the block
+tracks them, until each count that fell has risen above its high mark. Which directions are chosen
 is free.
 
 A store that cannot obtain every block, index node or segment array it needs stores none of the
@@ -1163,10 +1174,13 @@ flow is deleted when it is next accessed or when the background sweep reaches it
 happens no earlier than the timeout and, with the sweep running, no later than the timeout plus one
 tick plus one sweep of the table (2^TABLE_SIZE x SWEEP_INTERVAL cycles) plus 1,000 cycles.
 
-The sweep reads each bucket from DRAM and, for every valid record that is expired by this rule in
-its DRAM copy, sends a probe with the record's key and flow ID through the lookup pipeline. The
-pipeline deletes the flow only when the record it holds, which may be newer than the DRAM copy,
-is expired. A sweep of the table takes 2^TABLE_SIZE x SWEEP_INTERVAL cycles only while the sweep
+The sweep reads each bucket from DRAM and, for every valid record whose DRAM copy was last seen
+more ticks ago than the shortest nonzero timeout, sends a probe with the record's key and flow ID
+through the lookup pipeline. The DRAM copy may be older than the cached record and in another
+state, and it is never seen later, so no expired flow is missed. The pipeline deletes the flow only
+when the record it holds is expired. A copy last seen 2^24 ticks or more ago looks younger by
+2^24 ticks, so a flow that stays in the record cache that long can be deleted up to the shortest
+timeout later than stated above. A sweep of the table takes 2^TABLE_SIZE x SWEEP_INTERVAL cycles only while the sweep
 can keep up (eight bucket reads in flight, so about 15 cycles per bucket at a 120-cycle DRAM
 latency) and while the probe slot takes its probes. Records in the stash are not in DRAM, so the
 deadline does not hold for them and they are deleted on access.
@@ -1503,3 +1517,10 @@ unit chapters as those are written.
    ``SCAN.MODE``). cro_emit reads it only when the direction's entry is not in its context cache.
    A present entry decides by its own tag, so a packet decided before a mode change and sent after
    it keeps the direction's history.
+9. A pressure flush enters the lookup by flow key, so the largest-flow tracker keeps the key of
+   every direction it tracks. cro_seg reports a store's new block count in the cycle it returns
+   the store's result, with ``cro_track_if.keyed`` set. In that cycle it reads the key over
+   ``cro_seg_if`` (``key_tag``, ``key``) from dispatch, where the operation's tag names the wait
+   slot that holds the request and its key until the result has been taken. A report made later
+   than the result could read a reused slot, and a report that is not a store's carries no key.
+   Such a report can change or free a tracked entry but does not start one.

@@ -186,7 +186,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``tb_cro_buf``
      - ``unit/buf/test_buf.py::test_buf``, ``::test_buf_small`` (proof configuration)
      - first_cycle_and_bump, exhaust_and_recover, quota_refusals, random_traffic,
-       sustained_rate, alternating_without_thrash, pressure_hysteresis, reset_mid_traffic
+       sustained_rate, alternating_without_thrash, pressure_hysteresis, pressure_gauges,
+       reset_mid_traffic
    * - cro_frag with cro_buf
      - ``tb_cro_frag``
      - ``unit/frag/test_frag.py::test_frag``, ``::test_frag_open_4096``
@@ -369,7 +370,7 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
        a_rsp_in_flight, a_probe_valid_in_reset, a_probe_stable, a_probe_source, a_credit_range
    * - cro_age_track_chk
      - a_flush_valid_in_reset, a_flush_stable, a_flush_source, a_select_under_pressure,
-       a_selected_leaves, a_select_spaced, a_blocks_held, a_unique
+       a_selected_leaves, a_replace_keyed, a_select_spaced, a_blocks_held, a_unique
    * - cro_flow_chk
      - a_desc_reset, a_desc_before_sweep, a_quiet_after_reset, a_verdict_stable,
        a_seg_op_stable
@@ -412,7 +413,9 @@ like assertions. The checkers of cro_arb_pri and cro_rst_sync use immediate asse
      - m_block_pop_granted, m_node_pop_granted, m_array_pop_granted, m_reserve_stable,
        m_reserve_size, a_ready_closed, a_grant_answer, a_decide_held, a_quota_first,
        a_one_decision, a_blocks_bound, a_nodes_bound, a_arrays_bound, a_pressure_rise,
-       a_pressure_fall, a_event_refusal, a_stat_refusal
+       a_pressure_fall, a_block_pressure_low, a_node_pressure_low, a_node_pressure_high,
+       a_node_pressure_hold, a_array_pressure_low, a_array_pressure_high, a_array_pressure_hold,
+       a_pressure_any, a_marks, a_event_refusal, a_stat_refusal
    * - cro_buf_stage_chk
      - a_pop_staged, a_push_owed, a_push_room, a_held_bound, a_one_push, a_alloc_taken
    * - cro_buf_free_chk

@@ -147,30 +147,35 @@ module cro_age_sweep
     end
   end
 
-  // record age and the timeout of its class, where the record's direction bits are not needed
+  // The DRAM copy can be older than the cached record and of another timeout class, since the
+  // record cache writes back only on eviction. It is therefore compared with the shortest timeout
+  // that is set, and cro_tcpst decides on the cached record.
+  function automatic time_t shorter(time_t a, time_t b);
+    if (a == '0 || (b != '0 && b < a)) begin
+      return b;
+    end
+    return a;
+  endfunction
+
+  time_t open_shortest;
+  time_t shortest;
+
+  assign open_shortest = shorter(time_t'(cfg.idle_timeout), time_t'(cfg.half_open_timeout));
+
+  always_ff @(posedge clk) begin
+    shortest <= shorter(open_shortest, time_t'(cfg.close_timeout));
+  end
+
+  // record age, where only the valid bit, key, flow id and last-seen time are needed
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk) begin
     flow_fields_t fields;
-    logic closed;
-    logic live;
-
     fields = flow_fields_t'(rd.rsp_data[RECORD_USED_W-1:0]);
-    closed = fields.reset_seen ||
-        (fields.dir0.state == TCP_CLOSED && fields.dir1.state == TCP_CLOSED);
-    live = fields.dir0.state inside {TCP_OPEN, TCP_PICKED} ||
-        fields.dir1.state inside {TCP_OPEN, TCP_PICKED};
-
     check.record_valid <= fields.valid;
     check.key <= fields.key;
     check.flow_id <= fields.flow_id;
     check.age <= now - fields.last_seen;
-    if (closed) begin
-      check.timeout <= cfg.close_timeout;
-    end else if (!live) begin
-      check.timeout <= cfg.half_open_timeout;
-    end else begin
-      check.timeout <= cfg.idle_timeout;
-    end
+    check.timeout <= shortest;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 

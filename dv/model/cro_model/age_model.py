@@ -1,5 +1,5 @@
 from . import layout as L
-from .tcpst_model import is_expired
+from .tcpst_model import MASK24
 
 BUCKET_BYTES = 256
 TRACKER_ENTRIES = 16
@@ -19,9 +19,20 @@ def sweep_order(cfg, start=0):
         bucket = (bucket + 1) % count
 
 
+def shortest_timeout(cfg):
+    timeouts = [cfg[name] for name in ("idle_timeout", "half_open_timeout", "close_timeout")
+                if cfg[name]]
+    return min(timeouts) if timeouts else 0
+
+
 def looks_expired(fields, now, cfg):
-    """The rule of the lazy check on access, applied to a record as read from DRAM."""
-    return bool(fields["valid"]) and is_expired(fields, now, cfg)
+    """A record as read from DRAM is asked about when it is older than the shortest timeout set.
+
+    The cached record can be newer and of another timeout class than the DRAM copy, but never
+    seen earlier, so every record that is expired by the lazy rule is asked about."""
+    timeout = shortest_timeout(cfg)
+    return bool(fields["valid"]) and timeout != 0 and \
+        ((now - fields["last_seen"]) & MASK24) > timeout
 
 
 def probe_for(fields, now, cfg):
@@ -35,7 +46,7 @@ def probe_for(fields, now, cfg):
 
 class Tracker:
     """Largest-flow table with exact slots, for reports spaced far enough apart that the
-    design's minimum and maximum are current."""
+    design's minimum and maximum are current. A slot holds (flow_id, dir, blocks, key)."""
 
     def __init__(self, entries=TRACKER_ENTRIES):
         self.slots = [None] * entries
@@ -46,21 +57,23 @@ class Tracker:
                 return index
         return None
 
-    def report(self, flow_id, direction, blocks):
+    def report(self, flow_id, direction, blocks, key=None):
+        """A report with key None was not made by a store, so it can only change a slot."""
         index = self._find(flow_id, direction)
         if index is not None:
-            self.slots[index] = None if blocks == 0 else (flow_id, direction, blocks)
+            slot = self.slots[index]
+            self.slots[index] = None if blocks == 0 else (flow_id, direction, blocks, slot[3])
             return
-        if blocks == 0:
+        if blocks == 0 or key is None:
             return
         if None in self.slots:
-            self.slots[self.slots.index(None)] = (flow_id, direction, blocks)
+            self.slots[self.slots.index(None)] = (flow_id, direction, blocks, key)
             return
 
         # the smallest entry, the lowest slot on a tie
         smallest = min(range(len(self.slots)), key=lambda i: (self.slots[i][2], i))
         if blocks > self.slots[smallest][2]:
-            self.slots[smallest] = (flow_id, direction, blocks)
+            self.slots[smallest] = (flow_id, direction, blocks, key)
 
     def select(self):
         """Removes and returns the largest entry, the lowest slot on a tie."""
@@ -76,9 +89,10 @@ class Tracker:
         return {(slot[0], slot[1]): slot[2] for slot in self.slots if slot is not None}
 
 
-# flow IDs are packed {gen, handle} integers here, so they can key the tracker
-def flush_for(flow_id, direction, blocks):
+# flow IDs and keys are packed integers here, so they can key the tracker
+def flush_for(flow_id, direction, blocks, key=0):
     request = L.ctl_req_t.zero()
-    request.update(source=L.SOURCE_AGE_FLUSH, flow_id=L.flow_id_t.unpack(flow_id),
-                   dir=direction, detail=blocks & BLOCKS_MASK)
+    request.update(source=L.SOURCE_AGE_FLUSH, key=L.flow_key_t.unpack(key),
+                   flow_id=L.flow_id_t.unpack(flow_id), dir=direction,
+                   detail=blocks & BLOCKS_MASK)
     return request

@@ -151,17 +151,22 @@ class AgeBench:
             dut.rd_rsp_last.value = 0
             dut.rd_rsp_data.value = rng.getrandbits(L.DATA_W)
 
-        # tracker reports
+        # tracker reports, a store's with its key and others with a random one
         if self.report_queue and not self.in_reset:
-            flow_id, direction, blocks = self.report_queue.popleft()
+            flow_id, direction, blocks, keyed = self.report_queue.popleft()
             dut.track_valid.value = 1
             dut.track_flow_id.value = flow_id
             dut.track_dir.value = direction
             dut.track_blocks.value = blocks
-            self.reports.append((self.cycle, flow_id, direction, blocks))
+            dut.track_keyed.value = int(keyed)
+            dut.track_key.value = key_of(flow_id, direction) if keyed else \
+                rng.getrandbits(L.flow_key_t.width)
+            self.reports.append((self.cycle, flow_id, direction, blocks, keyed))
         else:
             dut.track_valid.value = 0
             dut.track_blocks.value = rng.getrandbits(L.BLOCK_PTR_W + 1)
+            dut.track_keyed.value = rng.getrandbits(1)
+            dut.track_key.value = rng.getrandbits(L.flow_key_t.width)
 
         await ReadOnly()
         self.sample()
@@ -250,7 +255,7 @@ async def start(dut, name, cfg, seed=1):
     dut.rst_n.value = 0
     for signal in ("table_ready", "pressure", "rd_req_ready", "rd_rsp_valid", "rd_rsp_last",
                    "probe_ready", "flush_ready", "track_valid", "track_dir", "track_flow_id",
-                   "track_blocks", "rd_rsp_tag", "rd_rsp_data"):
+                   "track_blocks", "track_keyed", "track_key", "rd_rsp_tag", "rd_rsp_data"):
         getattr(dut, signal).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -389,8 +394,8 @@ async def expiry_classes_across_wrap(dut):
     if seen_last != {True, False}:
         bench.fail("no record with last_seen across the 2^24 wrap")
 
-    # a zero timeout never expires, so only the half-open class is probed
-    live = (L.TCP_OPEN, L.TCP_PICKED)
+    # a zero timeout never expires, so the half-open timeout is the shortest and applies to
+    # every class of record
     bench.probes.clear()
     bench.beats.clear()
     cfg = dict(bench.cfg)
@@ -401,10 +406,21 @@ async def expiry_classes_across_wrap(dut):
     expected = bench.predict_probes(now)
     bench.check_probes(expected, "idle and close timeouts off")
     probed = [fields for fields in bench.beats if probe_for(fields, now, bench.cfg) is not None]
-    states = [(fields["dir0"]["state"], fields["dir1"]["state"]) for fields in probed]
-    if not probed or any(fields["reset_seen"] for fields in probed) or any(
-            pair == (L.TCP_CLOSED, L.TCP_CLOSED) or set(pair) & set(live) for pair in states):
-        bench.fail("a record outside the half-open class was probed")
+    if any(((now - fields["last_seen"]) & MASK24) <= cfg["half_open_timeout"] for fields in probed):
+        bench.fail("a record younger than the half-open timeout was probed")
+    if not any(fields["reset_seen"] for fields in probed):
+        bench.fail("no record of the close class was probed under the half-open timeout")
+
+    # with every timeout off nothing is probed
+    bench.probes.clear()
+    bench.beats.clear()
+    cfg.update(half_open_timeout=0)
+    bench.set_cfg(cfg)
+    await bench.run(1024 * 3 + 100)
+    await stop_sweep(bench)
+    if bench.probes or not bench.beats:
+        bench.fail(f"{len(bench.probes)} probes of {len(bench.beats)} records with every "
+                   f"timeout off")
     bench.finish()
 
 
@@ -509,6 +525,16 @@ def flow_number(index):
     return (index * 0x9E3779B1) & 0xFFFFFFFF
 
 
+# the flow key that the store of a direction reports, different for every direction
+def key_of(flow_id, direction):
+    value = (flow_id * 0x100000001B3 + direction * 0x9E3779B97F4A7C15 + 1) * 0xC2B2AE3D27D4EB4F
+    return value & ((1 << L.flow_key_t.width) - 1)
+
+
+def keyed_flush(flow_id, direction, blocks):
+    return flush_for(flow_id, direction, blocks, key_of(flow_id, direction))
+
+
 @cocotb.test()
 async def tracker_choice(dut):
     cfg = make_cfg(interval=0)
@@ -516,16 +542,17 @@ async def tracker_choice(dut):
     rng = random.Random(7)
     model = Tracker()
 
-    # spaced reports: inserts, updates, removals and min-replacement with a full table
+    # spaced reports: inserts, updates, removals and min-replacement with a full table, a
+    # quarter of them without a key
     directions = [(flow_number(i), i & 1) for i in range(40)]
     script = []
     for _ in range(300):
         flow_id, direction = rng.choice(directions)
         blocks = rng.choice([0, rng.randrange(1, 50), rng.randrange(1, 1 << 24), 777])
-        script.append((flow_id, direction, blocks))
-    for flow_id, direction, blocks in script:
-        bench.report_queue.append((flow_id, direction, blocks))
-        model.report(flow_id, direction, blocks)
+        script.append((flow_id, direction, blocks, rng.random() < 0.75))
+    for flow_id, direction, blocks, keyed in script:
+        bench.report_queue.append((flow_id, direction, blocks, keyed))
+        model.report(flow_id, direction, blocks, key_of(flow_id, direction) if keyed else None)
         await bench.run(5)
     await bench.run(5)
 
@@ -549,15 +576,17 @@ async def tracker_choice(dut):
     if bench.stats["flushes"] != len(bench.flushes):
         bench.fail(f"flush counter {bench.stats['flushes']} for {len(bench.flushes)} flushes")
 
-    # pressure low: a report is tracked but not flushed
-    bench.report_queue.append((flow_number(99), 0, 5000))
+    # pressure low: a report is tracked but not flushed, and one without a key is not tracked
+    bench.report_queue.append((flow_number(98), 1, 9000, False))
+    await bench.run(5)
+    bench.report_queue.append((flow_number(99), 0, 5000, True))
     await bench.run(30)
     count = len(bench.flushes)
     if count != len(expected):
         bench.fail("flush without pressure")
     bench.pressure = 1
     await bench.run(20)
-    if [request for _, request in bench.flushes[count:]] != [flush_for(flow_number(99), 0, 5000)]:
+    if [request for _, request in bench.flushes[count:]] != [keyed_flush(flow_number(99), 0, 5000)]:
         bench.fail("the report made without pressure was not flushed once pressure rose")
     bench.pressure = 0
     await bench.run(10)
@@ -577,7 +606,7 @@ async def tracker_random(dut):
             if rng.random() < 0.8:
                 flow_id, direction = rng.choice(directions)
                 blocks = 0 if rng.random() < 0.1 else rng.randrange(1, 1 << 20)
-                bench.report_queue.append((flow_id, direction, blocks))
+                bench.report_queue.append((flow_id, direction, blocks, rng.random() < 0.7))
             await bench.step()
     bench.pressure = 0
     await bench.run(20)
@@ -587,29 +616,32 @@ async def tracker_random(dut):
     bench.finish()
 
 
-# every flush follows a report of its direction that no earlier flush covered, and carries the
-# blocks of the last report the tracker could have taken before the selection
+# every flush follows a keyed report of its direction that no earlier flush covered, and carries
+# the direction's key and the blocks of the last report the tracker could have taken before the
+# selection
 def check_flush_rules(bench):
     reports = {}
-    for cycle, flow_id, direction, blocks in bench.reports:
-        reports.setdefault((flow_id, direction), []).append((cycle, blocks))
+    for cycle, flow_id, direction, blocks, keyed in bench.reports:
+        reports.setdefault((flow_id, direction), []).append((cycle, blocks, keyed))
     covered = {}
     for shown, request in bench.flushes:
         flow_id = L.flow_id_t.pack(request["flow_id"])
-        key = (flow_id, request["dir"])
+        direction = (flow_id, request["dir"])
         selected = shown - 1
-        history = [entry for entry in reports.get(key, []) if entry[0] <= selected - 2]
-        if not history:
-            bench.fail(f"flush at {shown} of a direction never reported")
+        history = [entry for entry in reports.get(direction, []) if entry[0] <= selected - 2]
+        if not any(blocks and keyed for _, blocks, keyed in history):
+            bench.fail(f"flush at {shown} of a direction never reported with its key")
             continue
         if history[-1][1] == 0 or request["detail"] != history[-1][1]:
             bench.fail(f"flush at {shown} carries {request['detail']}, last report "
                        f"{history[-1][1]} at {history[-1][0]}")
-        since = covered.get(key)
-        if since is not None and not any(since <= cycle <= selected - 2 and blocks
-                                         for cycle, blocks in history):
-            bench.fail(f"direction flushed again at {shown} without a new report")
-        covered[key] = selected
+        if L.flow_key_t.pack(request["key"]) != key_of(*direction):
+            bench.fail(f"flush at {shown} carries the key of another direction")
+        since = covered.get(direction)
+        if since is not None and not any(since <= cycle <= selected - 2 and blocks and keyed
+                                         for cycle, blocks, keyed in history):
+            bench.fail(f"direction flushed again at {shown} without a new keyed report")
+        covered[direction] = selected
 
 
 @cocotb.test()
@@ -624,7 +656,7 @@ async def reset_mid_sweep(dut):
     bench.latency = (30, 80)
     bench.probe_ready_rate = 0.2
     for index in range(20):
-        bench.report_queue.append((flow_number(index), 0, 100 + index))
+        bench.report_queue.append((flow_number(index), 0, 100 + index, True))
     await bench.run(900)
 
     # the probes handed out before the reset are a prefix of the prediction
@@ -642,7 +674,7 @@ async def reset_mid_sweep(dut):
     bench.flushes.clear()
     if int(dut.now.value) != 0:
         bench.fail("time base not cleared by reset")
-    bench.report_queue.append((flow_number(77), 1, 4321))
+    bench.report_queue.append((flow_number(77), 1, 4321, True))
     bench.pressure = 1
     bench.probe_ready_rate = 1.0
     reset_cycle = bench.cycle
@@ -652,7 +684,7 @@ async def reset_mid_sweep(dut):
     if first[1] != 0 or first[0] != reset_cycle:
         bench.fail(f"first read after reset at cycle {first[0]} of bucket {first[1]}, "
                    f"expected bucket 0 at {reset_cycle}")
-    if [request for _, request in bench.flushes] != [flush_for(flow_number(77), 1, 4321)]:
+    if [request for _, request in bench.flushes] != [keyed_flush(flow_number(77), 1, 4321)]:
         bench.fail(f"flushes after reset: {bench.flushes}")
 
     # the time base restarted, so the prediction uses the time the beats saw
