@@ -15,10 +15,6 @@ NEEDS = {
     "out_of_order_buffer": "out-of-order delivery at the top level still fails its checks "
                            "(open cro_seg and cro_emit findings)",
     "fragment_reassembly": "cro_frag is built but not connected at the top level",
-    "aging_sweep": "the bench's quiescence wait counts the sweep's own DRAM reads, so it never "
-                   "sees the memory idle while the sweep runs",
-    "pressure_flush": "a pressure flush enters the lookup by flow key, which cro_age does not "
-                      "have, so it finds no record",
 }
 
 
@@ -35,6 +31,7 @@ KNOWN_CHECKS = {
     "bypass_reasons": "bypass_reasons_rst_abort",
     "flows_context_mode": "flows_context_mode_rst_abort",
     "expiry_aborts_open_streams": "expiry_aborts_open_streams_abort",
+    "aging_sweep": "aging_sweep_abort",
     "line_rate": "line_rate_target",
 }
 RST_ABORT = "a valid RST does not end the open streams of its flow with an abort beat"
@@ -278,12 +275,15 @@ def test_fragment_delivery():
     run_case("fragment_delivery")
 
 
-@missing("aging_sweep")
 def test_aging_sweep():
-    run_case("aging_sweep")
+    expect_pass("aging_sweep")
 
 
-@missing("pressure_flush")
+@known("a flow deleted by the sweep does not end its open streams with an abort beat")
+def test_aging_sweep_abort():
+    expect_known_failure("aging_sweep")
+
+
 def test_pressure_flush():
     run_case("pressure_flush")
 

@@ -117,7 +117,7 @@ class _Ports:
 
 # known-issue checks of the last finished case, read by their own cocotb test
 KNOWN = {}
-KNOWN_CAUSES = {"rst": "rst_abort", "expiry": "expiry_abort"}
+KNOWN_CAUSES = {"rst": "rst_abort", "expiry": "expiry_abort", "sweep": "sweep_abort"}
 
 
 def flow_id_of(word):

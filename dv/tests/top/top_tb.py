@@ -648,18 +648,29 @@ async def fragment_delivery(dut):
 
 @cocotb.test()
 async def aging_sweep(dut):
-    bench = await setup(dut, SEED + 16, features=FULL_DESIGN, name="sweep")
+    bench = await setup(dut, SEED + 16, features=FULL_DESIGN, name="sweep",
+                        known=("sweep_abort",))
     await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": 20})
-    await bench.write(0x0214, 1)
     rng = bench.rng
     conversations = [Conversation(rng, f"s{index}", client_port=index & 1,
                                   server_port=index & 1) for index in range(4)]
     await bench.run([conversation.handshake() + [conversation.data(0, 100)]
                      for conversation in conversations])
     await bench.quiesce()
-    await ClockCycles(dut.clk, 64 * 22 + 64 + 1024 + 1000 + 200)
+
+    # The sweep runs only between the quiescence waits, which would count its reads. At 20
+    # cycles a bucket it keeps up with a 120-cycle DRAM, so the deadline of one table pass holds.
+    interval = 20
+    await bench.write(B.SWEEP_INTERVAL, interval)
+    await ClockCycles(dut.clk, 64 * 22 + 64 + 1024 * interval + 1000 + 200)
+    await bench.write(B.SWEEP_INTERVAL, 0)
     bench.model.sweep(bench.now())
     await bench.finish()
+
+
+@cocotb.test()
+async def aging_sweep_abort(dut):
+    B.check_known("sweep_abort")
 
 
 @cocotb.test()
