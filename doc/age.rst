@@ -269,3 +269,6 @@ bucket of the table with a free tag and every response has a tag in flight, that
 stays in range, that a flush is chosen only under pressure from a valid entry that then leaves the
 table, that choices are at least two cycles apart, that an entry is started only by a keyed
 report, and that no two entries track the same direction and none holds a zero count.
+
+The mutants of cro_age are m025, m026 and m033 to m036 in ``dv/mutants/mutants.tsv``, and
+``test_age`` kills all six (``make mutants``).
