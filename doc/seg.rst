@@ -49,7 +49,9 @@ Ports
      - Ready-list pops, extensions and finishes of each lane's drain slots
    * - ``track``
      - ``cro_track_if.seg``
-     - Block count of a direction after every operation that changes it
+     - Block count of a direction after every operation that changes it. The report of a store
+       is made with its result and carries the key read from dispatch over ``seg``
+       (``key_tag``, ``key``, see :doc:`interface`, Internal rules).
    * - ``array_rd``, ``array_wr``
      - ``cro_mem_*_if.client``
      - ``CLIENT_SEG``: segment-array fills and write-backs
@@ -853,8 +855,6 @@ Limitations
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
 * A parked request whose line is being fetched holds back the parked requests behind it.
-* cro_age's pressure flush enters the lookup pipeline by flow key, and neither ``seg_op_t`` nor
-  ``cro_track_if`` carries the key yet, so a pressure flush finds no record.
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.

@@ -44,7 +44,7 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 | Out-of-order buffering: segment arrays of eight segments behind a 32-line cache, the five fill cases, two-level segment index, store plans and store engine with overlap compare, first-wins and last-wins, ready lists with DRAM spill, drains with extend and finish, flushes, dying arrays (cro_seg) | built and connected, unit tests; the top-level out-of-order tests still fail (see known issues) |
 | Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built and connected, unit tests, bounded proofs |
 | IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built, unit tests; not yet connected, so fragments pass through with `REASON_FRAGMENT` only |
-| Aging: time base, background sweep with probes, largest-flow tracker with pressure flush (cro_age) | built and connected, unit tests; the pressure flush finds no record at the top level (see known issues) |
+| Aging: time base, background sweep with probes, largest-flow tracker with pressure flush (cro_age) | built and connected, unit and top-level tests |
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
 
 ## Running
@@ -135,10 +135,8 @@ R30 are described in `doc/design_review.rst`.
 | The random unit bench of cro_seg fails (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`) | with many operations in flight cro_seg frees and reuses segment arrays that still hold data, and hands one array to two directions; the bench's model also still follows the earlier quota rule |
 | With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
-| A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
 | The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
 | The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
-| Pressure counts free blocks only, so running out of segment arrays or index nodes starts no flush (R28) | not yet changed |
 | A segment's root fills after 31 merges or prepends, well below 961 blocks, and the direction is then flushed with a gap (R30) | merges and prepends add a leaf each |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
@@ -147,8 +145,8 @@ R30 are described in `doc/design_review.rst`.
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned; `cro_frag.sv` is 818 lines | 24-bit signatures and first-fragment ticks are kept in every tag way; the unit is not yet split |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without buffered data |
-| Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
-| `test_aging_sweep` fails | the bench's quiescence wait counts the sweep's own DRAM reads, so it never sees the memory idle while the sweep runs |
+| Deleting an expired flow on access or by the background sweep does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`, `test_aging_sweep_abort`) | same cause as the RST abort |
+| The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
