@@ -160,10 +160,10 @@ module cro_age_sweep
   time_t open_shortest;
   time_t shortest;
 
-  assign open_shortest = shorter(time_t'(cfg.idle_timeout), time_t'(cfg.half_open_timeout));
+  assign open_shortest = shorter(cfg.idle_timeout, cfg.half_open_timeout);
 
   always_ff @(posedge clk) begin
-    shortest <= shorter(open_shortest, time_t'(cfg.close_timeout));
+    shortest <= shorter(open_shortest, cfg.close_timeout);
   end
 
   // record age, where only the valid bit, key, flow id and last-seen time are needed
