@@ -1180,9 +1180,9 @@ through the lookup pipeline. The DRAM copy may be older than the cached record a
 state, and it is never seen later, so no expired flow is missed. The pipeline deletes the flow only
 when the record it holds is expired. A copy last seen 2^24 ticks or more ago looks younger by
 2^24 ticks, so a flow that stays in the record cache that long can be deleted up to the shortest
-timeout later than stated above. A sweep of the table takes 2^TABLE_SIZE x SWEEP_INTERVAL cycles only while the sweep
-can keep up (eight bucket reads in flight, so about 15 cycles per bucket at a 120-cycle DRAM
-latency) and while the probe slot takes its probes. Records in the stash are not in DRAM, so the
+timeout later than stated above. A sweep of the table takes 2^TABLE_SIZE x SWEEP_INTERVAL cycles
+only while the sweep can keep up (eight bucket reads in flight, so about 15 cycles per bucket at a
+120-cycle DRAM latency) and while the probe slot takes its probes. Records in the stash are not in DRAM, so the
 deadline does not hold for them and they are deleted on access.
 
 Deleting a flow flushes each direction's buffered data with gap markers and ends each stream that
