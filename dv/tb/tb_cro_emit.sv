@@ -1,7 +1,7 @@
 module tb_cro_emit
   import cro_pkg::*;
 #(
-    parameter int STATS = 8
+    parameter int STATS = 10
 ) (
     input  logic                               clk,
     input  logic                               rst_n,

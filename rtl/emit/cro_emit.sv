@@ -69,6 +69,8 @@ module cro_emit
   count_t [LANES-1:0] stat_bytes;
   logic [LANES-1:0] stat_burst_inc;
   logic [LANES-1:0] stat_miss_inc;
+  logic [LANES-1:0] stat_gap_inc;
+  seq_t [LANES-1:0] stat_gap_bytes;
 
   // lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -77,6 +79,7 @@ module cro_emit
     beat_t drain_beat;
     logic drain_more;
     logic drain_ctx_valid;
+    seq_t drain_gap_bytes;
     logic drain_pop;
     logic [SIDE_QUEUES-1:0] side_bound;
     flow_id_t [SIDE_QUEUES-1:0] side_flow_id;
@@ -99,6 +102,7 @@ module cro_emit
         .beat             (drain_beat),
         .beat_more        (drain_more),
         .beat_ctx_valid   (drain_ctx_valid),
+        .beat_gap_bytes   (drain_gap_bytes),
         .beat_pop         (drain_pop)
     );
 
@@ -122,6 +126,7 @@ module cro_emit
         .drain_beat          (drain_beat),
         .drain_more          (drain_more),
         .drain_ctx_valid     (drain_ctx_valid),
+        .drain_gap_bytes     (drain_gap_bytes),
         .drain_pop           (drain_pop),
         .side_bound          (side_bound),
         .side_flow_id        (side_flow_id),
@@ -179,7 +184,9 @@ module cro_emit
         .stat_cut            (stat_cut[l]),
         .stat_bytes          (stat_bytes[l]),
         .stat_burst_inc      (stat_burst_inc[l]),
-        .stat_miss_inc       (stat_miss_inc[l])
+        .stat_miss_inc       (stat_miss_inc[l]),
+        .stat_gap_inc        (stat_gap_inc[l]),
+        .stat_gap_bytes      (stat_gap_bytes[l])
     );
 
     assign scan[l].tuser = scan_user;
@@ -281,6 +288,33 @@ module cro_emit
   logic [STATS-1:0] stat_inc;
   logic [STATS-1:0][15:0] stat_amount;
 
+  // A gap can be longer than one 16-bit increment. Skipped bytes are owed and paid out at up
+  // to 65,535 a cycle, and the debt saturates.
+  localparam int OWED_W = 40;
+  localparam logic [OWED_W-1:0] PAY_MAX = OWED_W'(16'hffff);
+
+  logic [LANES-1:0][OWED_W-1:0] gap_owed;
+  logic [LANES-1:0][OWED_W-1:0] gap_pay;
+  logic [LANES-1:0][  OWED_W:0] gap_next;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      gap_pay[l] = (gap_owed[l] > PAY_MAX) ? PAY_MAX : gap_owed[l];
+      gap_next[l] = {1'b0, gap_owed[l] - gap_pay[l]}
+          + ((OWED_W + 1)'(stat_gap_bytes[l]) & {(OWED_W + 1) {stat_gap_inc[l]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_owed <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        gap_owed[l] <= gap_next[l][OWED_W] ? '1 : gap_next[l][OWED_W-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat_inc <= '0;
@@ -290,6 +324,7 @@ module cro_emit
         stat_inc[STAT_DELIVERED_BYTES+l] <= stat_bytes_inc[l];
         stat_inc[STAT_BURSTS+l]          <= stat_burst_inc[l];
         stat_inc[STAT_CONTEXT_MISSES+l]  <= stat_miss_inc[l];
+        stat_inc[STAT_GAP_BYTES+l]       <= gap_owed[l] != '0;
       end
     end
   end
@@ -300,6 +335,7 @@ module cro_emit
       stat_amount[STAT_DELIVERED_BYTES+l] <= 16'(stat_bytes[l]);
       stat_amount[STAT_BURSTS+l]          <= 16'd1;
       stat_amount[STAT_CONTEXT_MISSES+l]  <= 16'd1;
+      stat_amount[STAT_GAP_BYTES+l]       <= 16'(gap_pay[l]);
     end
   end
 

@@ -21,6 +21,7 @@ module cro_emit_drain
     output beat_t beat,
     output logic  beat_more,
     output logic  beat_ctx_valid,
+    output seq_t  beat_gap_bytes,
     input  logic  beat_pop
 );
 
@@ -29,6 +30,7 @@ module cro_emit_drain
   flow_id_t [DRAIN_SLOTS-1:0] slot_flow_id;
   logic [DRAIN_SLOTS-1:0] slot_dir;
   logic [DRAIN_SLOTS-1:0] slot_ctx_valid;
+  seq_t [DRAIN_SLOTS-1:0] slot_gap_bytes;
   seq_t [DRAIN_SLOTS-1:0] slot_stop;
   seg_ptr_t [DRAIN_SLOTS-1:0] slot_seg_ptr;
   logic [DRAIN_SLOTS-1:0] slot_end_of_stream;
@@ -246,6 +248,9 @@ module cro_emit_drain
       .free_ptr      (block_free_ptr)
   );
 
+  // gap length of the head beat's slot
+  assign beat_gap_bytes = slot_gap_bytes[stop_slot];
+
   // drain-done reports, one at a time
   logic [DRAIN_SLOTS-1:0] done_ready_mask;
   logic done_any;
@@ -421,6 +426,7 @@ module cro_emit_drain
         slot_flow_id[s] <= drain.pop.flow_id;
         slot_dir[s] <= drain.pop.dir;
         slot_ctx_valid[s] <= drain.pop.ctx_valid;
+        slot_gap_bytes[s] <= drain.pop.gap_bytes;
         slot_stop[s] <= drain.pop.stop;
         slot_seg_ptr[s] <= drain.pop.seg_ptr;
         slot_end_of_stream[s] <= drain.pop.end_of_stream;

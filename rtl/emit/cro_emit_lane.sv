@@ -24,6 +24,7 @@ module cro_emit_lane
     input  beat_t drain_beat,
     input  logic  drain_more,
     input  logic  drain_ctx_valid,
+    input  seq_t  drain_gap_bytes,
     output logic  drain_pop,
 
     output logic     [SIDE_QUEUES-1:0] side_bound,
@@ -90,7 +91,9 @@ module cro_emit_lane
     output logic          stat_cut,
     output count_t        stat_bytes,
     output logic          stat_burst_inc,
-    output logic          stat_miss_inc
+    output logic          stat_miss_inc,
+    output logic          stat_gap_inc,
+    output seq_t          stat_gap_bytes
 );
 
   typedef enum logic [1:0] {
@@ -760,6 +763,7 @@ module cro_emit_lane
       stat_bytes        <= '0;
       stat_burst_inc    <= 1'b0;
       stat_miss_inc     <= 1'b0;
+      stat_gap_inc      <= 1'b0;
     end else begin
       if (data_load && end_of_packet && !burst_drain) begin
         delivered_packets <= delivered_packets + 32'd1;
@@ -769,7 +773,14 @@ module cro_emit_lane
       stat_bytes     <= beat_bytes;
       stat_burst_inc <= claim_grant;
       stat_miss_inc  <= notice_pop && head_waited;
+      stat_gap_inc   <= data_load && burst_drain && source_beat.meta.gap;
     end
+  end
+
+  // cut-through payload carries no gap length, because cro_seg stores every packet that
+  // follows skipped bytes
+  always_ff @(posedge clk) begin
+    stat_gap_bytes <= drain_gap_bytes;
   end
 
   // slang lint_off unused-but-set-variable

@@ -102,7 +102,8 @@ package cro_emit_pkg;
   localparam int STAT_DELIVERED_BYTES = 2;
   localparam int STAT_BURSTS = 4;
   localparam int STAT_CONTEXT_MISSES = 6;
-  localparam int STATS = 8;
+  localparam int STAT_GAP_BYTES = 8;
+  localparam int STATS = 10;
 
   // one payload beat as held in the lane fifo and side queues
   typedef struct packed {

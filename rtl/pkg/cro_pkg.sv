@@ -520,6 +520,7 @@ package cro_pkg;
     seq_t              offset;
     logic [31:0]       cut_count;
     logic              gap;
+    seq_t              gap_bytes;
     logic              end_of_stream;
     logic              abort;
     logic              dying;

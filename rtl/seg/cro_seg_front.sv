@@ -581,6 +581,7 @@ module cro_seg_front
         if (head.drain == DRAIN_QUEUED) begin
           head.drain     = DRAIN_RUNNING;
           head.ctx_valid = 1'b1;
+          head.delivered = seg_stop(ent[0]);
           pop_out        = 1'b1;
         end
       end
@@ -785,6 +786,7 @@ module cro_seg_front
     drain_next.offset        = ent[0].start - head.isn - 1'b1;
     drain_next.cut_count     = head.drain_cut_count;
     drain_next.gap           = head.drain_gap;
+    drain_next.gap_bytes     = head.drain_gap ? ent[0].start - image.header.delivered : '0;
     drain_next.end_of_stream = head.published_end_of_stream;
     drain_next.abort         = head.published_abort;
     drain_next.dying         = head.dying;

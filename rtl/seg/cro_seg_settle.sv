@@ -70,7 +70,6 @@ module cro_seg_settle
       created                        = 1'b1;
       entries[0].draining            = 1'b1;
       header.drain_gap               = entries_in[0].start != header_in.delivered;
-      header.delivered               = head_stop;
       header.drain_end_of_stream     = head_eos;
       header.drain_abort             = head_abort;
       header.drain_counted           = counted;
@@ -95,7 +94,9 @@ module cro_seg_settle
     // bytes appended to the draining segment, published once their plan is issued
     end else if (header_in.drain != DRAIN_NONE && head_present && entries_in[0].draining &&
                  grown) begin
-      header.delivered           = head_stop;
+      if (header_in.drain == DRAIN_RUNNING) begin
+        header.delivered = head_stop;
+      end
       header.drain_end_of_stream = head_eos;
       header.drain_abort         = head_abort;
       if (header_in.last_plan_valid) begin

@@ -134,7 +134,7 @@ module cro_tre
   localparam int PARSE_STATS = 3 + REASONS;
   localparam int FLOW_STATS = 2 + REASONS;
   localparam int FCACHE_STATS = 2;
-  localparam int EMIT_STATS = 8;
+  localparam int EMIT_STATS = cro_emit_pkg::STATS;
 
   logic                        rst_sync_n;
   time_t                       now;

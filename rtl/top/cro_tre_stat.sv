@@ -21,6 +21,7 @@ module cro_tre_stat
   localparam int FCACHE_MISS = 1;
   localparam int EMIT_CUT_BYTES = 0;
   localparam int EMIT_DELIVERED_BYTES = 2;
+  localparam int EMIT_GAP_BYTES = 8;
 
   logic [PORTS-1:0][PARSE_REASON+REASONS-1:0]       parse_inc;
   logic [PORTS-1:0][PARSE_REASON+REASONS-1:0][15:0] parse_amount;
@@ -54,6 +55,8 @@ module cro_tre_stat
       csr.amount[int'(STAT_CUT_BYTES0)+p]       = emit.amount[EMIT_CUT_BYTES+p];
       csr.inc[int'(STAT_DELIVERED_BYTES0)+p]    = emit.inc[EMIT_DELIVERED_BYTES+p];
       csr.amount[int'(STAT_DELIVERED_BYTES0)+p] = emit.amount[EMIT_DELIVERED_BYTES+p];
+      csr.inc[int'(STAT_GAP_BYTES0)+p]          = emit.inc[EMIT_GAP_BYTES+p];
+      csr.amount[int'(STAT_GAP_BYTES0)+p]       = emit.amount[EMIT_GAP_BYTES+p];
     end
 
     // dram responses with an error code

@@ -35,6 +35,7 @@ drain_t = L.Struct("drain_t", [
     ("offset", 32),
     ("cut_count", 32),
     ("gap", 1),
+    ("gap_bytes", 32),
     ("end_of_stream", 1),
     ("abort", 1),
     ("dying", 1),

@@ -17,7 +17,7 @@ HEADER_BYTES = 54
 WIRE_OVERHEAD = 20
 CYCLES_PER_WIRE_BYTE = 8 * 384e6 / 100e9
 REPORT_LIMIT = 12
-STATS = 8
+STATS = 10
 CACHE_ENTRIES = 256
 CLOCK_TASK = None
 
@@ -79,6 +79,7 @@ class EmitBench:
         self.mode_changes = []
         self.initial_mode = replay_mode
         self.notices = [0, 0]
+        self.gap_bytes = [0, 0]
 
         self.cfg = {"enable": 1, "replay_mode": replay_mode, "replay_length": replay_length,
                     "quantum_bytes": quantum, "base_context": BASE_CONTEXT,
@@ -327,6 +328,10 @@ class EmitBench:
             if self.stats[4 + lane] != len(scanner.bursts):
                 self.error(f"lane {lane}: burst counter {self.stats[4 + lane]}, scanner saw "
                            f"{len(scanner.bursts)} bursts")
+            # cut-through payload carries no gap length, so only drains count
+            if self.stats[8 + lane] != self.gap_bytes[lane]:
+                self.error(f"lane {lane}: gap byte counter {self.stats[8 + lane]}, the drains "
+                           f"skipped {self.gap_bytes[lane]} bytes")
 
 
 def mixed_traffic(bench, keys, count, sizes=(1, 1500), start=20, rate=1.0, gaps=False,
@@ -366,6 +371,8 @@ async def finish(bench, stats=True):
     if left:
         bench.error(f"{len(left)} directions not delivered")
     if stats:
+        # skipped bytes reach the counter at up to 65,535 a cycle
+        await bench.step(max(bench.gap_bytes) // 0xFFFF + 4)
         bench.check_stats()
     bench.check()
 
@@ -695,7 +702,7 @@ class DrainJob:
     """One drain of a direction, followed from pop to finish."""
 
     def __init__(self, bench, lane, key, chain, offset, start_byte=0, gap=False, end=None,
-                 cut_count=None, ctx_valid=None, finish_delay=(2, 12)):
+                 cut_count=None, ctx_valid=None, finish_delay=(2, 12), gap_bytes=0):
         self.bench = bench
         self.lane = lane
         self.key = key
@@ -720,9 +727,12 @@ class DrainJob:
             "flow_id": flow_fields(key[0]), "dir": key[1], "seg_ptr": 0, "leaf": leaf,
             "entry": word, "skip": skip, "start": self.start_seq, "stop": self.stop_seq,
             "offset": offset, "cut_count": bench.notices[lane] if cut_count is None else cut_count,
-            "gap": int(gap), "end_of_stream": int(end == "end_of_stream"),
+            "gap": int(gap), "gap_bytes": gap_bytes if gap else 0,
+            "end_of_stream": int(end == "end_of_stream"),
             "abort": int(end == "abort"), "dying": 0, "ctx_valid": ctx_valid,
         }
+        if gap:
+            bench.gap_bytes[lane] += gap_bytes
         self.run = bench.model.add_drain(DrainRun(self.index, key[0], key[1], offset,
                                                   chain.data[start_byte:], gap, ctx_valid))
         if end:
@@ -923,8 +933,11 @@ async def drain_skip_gap(dut):
             chain = chain_for(bench, pool, rng.randint(1, 3000), first_byte=rng.randrange(0, 200),
                               fill=rng.choice((256, 256, 130, 64)))
             start_byte = rng.choice((0, 0, rng.randrange(len(chain.data))))
-            offset = offsets[key] + (rng.randint(1, 500) if gap else 0)
-            job = DrainJob(bench, index & 1, key, chain, offset, start_byte=start_byte, gap=gap)
+            # gaps wider than one counter increment are paid out over several cycles
+            skipped = rng.choice((rng.randint(1, 500), rng.randint(65536, 200000), 1 << 24))
+            offset = offsets[key] + (skipped if gap else 0)
+            job = DrainJob(bench, index & 1, key, chain, offset, start_byte=start_byte, gap=gap,
+                           gap_bytes=offset - offsets[key])
             bench.drains[index & 1].offer(job.drain, bench.cycle + rng.randint(0, 30))
             offsets[key] = job.stop_offset()
             jobs.append(job)
@@ -1233,3 +1246,67 @@ async def drain_reset(dut):
     check_frees(bench, jobs)
     dut._log.info(f"after reset: {len(jobs)} drains delivered, {bench.model.bursts} bursts")
     bench.check()
+
+
+@cocotb.test()
+async def drain_context_chain(dut):
+    # cut-through trains and drains of one direction take turns, each drain offered once the
+    # train before it is noticed, each train sent once the drain before it has finished
+    failures = []
+    for latency, scan_ready in ((20, 1.0), (60, 0.8), (150, 1.0)):
+        bench = await new_bench(dut, f"drain_context_chain{latency}", ctx_latency=latency,
+                                scan_ready=scan_ready, drain_latency=40)
+        attach_jobs(bench)
+        await bench.start()
+        rng = bench.rng
+        pool = Pool(rng, scattered=True)
+        keys = [bench.direction() for _ in range(6)]
+        state = {key: {"offset": 0, "phase": 0, "job": None, "train": [], "next": 20 + 9 * index}
+                 for index, key in enumerate(keys)}
+        rounds = 6
+        waited = 0
+        while any(entry["phase"] < rounds for entry in state.values()):
+            await bench.step()
+            waited += 1
+            if waited > 60000:
+                bench.error("the chain of trains and drains did not finish")
+                break
+            for key, entry in state.items():
+                if entry["phase"] >= rounds or bench.cycle < entry["next"]:
+                    continue
+                job = entry["job"]
+                if job is not None:
+                    if job.finished is None or bench.cycle < job.finished:
+                        continue
+                    entry["job"] = None
+                    entry["phase"] += 1
+                    entry["next"] = bench.cycle + rng.randint(0, 30)
+                    continue
+                if not entry["train"]:
+                    count = rng.randint(0, 3)
+                    entry["offset"] = cut_train(bench, 0, key, entry["offset"], count,
+                                                bench.cycle + 2, sizes=(1, 200))
+                    entry["train"] = [packet for packet in bench.sent if packet.key == key and
+                                      packet.notice_cycle is None] or ["none"]
+                    continue
+                if any(packet != "none" and packet.notice_cycle is None
+                       for packet in entry["train"]):
+                    continue
+                entry["train"] = []
+                chain = chain_for(bench, pool, rng.randint(1, 1500))
+                job = DrainJob(bench, 0, key, chain, entry["offset"])
+                bench.drains[0].offer(job.drain, bench.cycle + rng.randint(0, 4))
+                entry["offset"] = job.stop_offset()
+                entry["job"] = job
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, bench.jobs)
+        scanner = bench.scanners[0]
+        drained = sum(1 for burst in scanner.bursts if burst.header is not None)
+        dut._log.info(f"return latency {latency}: {len(bench.jobs)} drains, "
+                      f"{len(scanner.bursts)} bursts, {drained} with a context beat")
+        try:
+            await finish(bench)
+        except AssertionError as failure:
+            failures.append(f"return latency {latency}: {failure}")
+    assert not failures, "\n".join(failures)

@@ -269,8 +269,13 @@ class Lane:
         take = min(entry["bytes"] - slot.skip, (slot.stop - slot.position) & MASK32)
         addr = bench.pool_base + 256 * entry["block"] + entry["first"] + slot.skip
         data = bench.memory.read_bytes(addr, take)
-        direction.stream.deliver(bench.cycle, direction.offset(slot.position), data, slot.gap,
-                                 direction.model, f"drain of lane {self.index}")
+        offset = direction.offset(slot.position)
+        if slot.gap and slot.drain["gap_bytes"] != offset - direction.stream.position:
+            direction.fail(f"cycle {bench.cycle}: {direction.key} drain gap of "
+                           f"{slot.drain['gap_bytes']} bytes, previous byte ended at "
+                           f"{direction.stream.position}, drain starts at {offset}")
+        direction.stream.deliver(bench.cycle, offset, data, slot.gap, direction.model,
+                                 f"drain of lane {self.index}")
         slot.gap = 0
         slot.skip += take
         slot.position = (slot.position + take) & MASK32
