@@ -90,6 +90,7 @@ module cro_emit
         .rst_n            (rst_n),
         .base_block_pool  (cfg.base_block_pool),
         .base_link_table  (cfg.base_link_table),
+        .quantum_bytes    (cfg.quantum_bytes),
         .delivered_packets(delivered_packets[l]),
         .side_bound       (side_bound),
         .side_flow_id     (side_flow_id),

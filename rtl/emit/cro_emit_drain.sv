@@ -2,10 +2,11 @@ module cro_emit_drain
   import cro_pkg::*;
   import cro_emit_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input mem_addr_t base_block_pool,
-    input mem_addr_t base_link_table,
+    input logic             clk,
+    input logic             rst_n,
+    input mem_addr_t        base_block_pool,
+    input mem_addr_t        base_link_table,
+    input logic      [15:0] quantum_bytes,
 
     input logic     [           31:0] delivered_packets,
     input logic     [SIDE_QUEUES-1:0] side_bound,
@@ -116,6 +117,8 @@ module cro_emit_drain
   end
 
   // candidate for the next turn, round robin, and never a direction with a side queue
+  logic [DRAIN_SLOTS-1:0] slot_active;
+  logic [DRAIN_SLOTS-1:0] slot_leaf_ready;
   logic [DRAIN_SLOTS-1:0] ready_mask;
   logic candidate_valid;
   drain_slot_t candidate;
@@ -128,7 +131,8 @@ module cro_emit_drain
 
   always_comb begin
     for (int s = 0; s < DRAIN_SLOTS; s++) begin
-      ready_mask[s] = (slot_state[s] == SLOT_READY) && slot_eligible[s]
+      slot_active[s] = (slot_state[s] == SLOT_READY) || (slot_state[s] == SLOT_FETCH);
+      ready_mask[s] = (slot_state[s] == SLOT_READY) && slot_eligible[s] && slot_leaf_ready[s]
           && !(pick_take && (candidate == drain_slot_t'(s)));
     end
     found      = 1'b0;
@@ -192,9 +196,13 @@ module cro_emit_drain
       .rst_n             (rst_n),
       .base_block_pool   (base_block_pool),
       .base_link_table   (base_link_table),
+      .quantum_bytes     (quantum_bytes),
       .pick_valid        (pick_valid),
       .pick_slot         (candidate),
       .pick_take         (pick_take),
+      .others_waiting    (pick_valid),
+      .slot_active       (slot_active),
+      .slot_leaf_ready   (slot_leaf_ready),
       .slot_pos          (slot_pos),
       .slot_stop         (slot_stop),
       .slot_end_of_stream(slot_end_of_stream),

@@ -2,14 +2,19 @@ module cro_emit_fetch
   import cro_pkg::*;
   import cro_emit_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input mem_addr_t base_block_pool,
-    input mem_addr_t base_link_table,
+    input logic             clk,
+    input logic             rst_n,
+    input mem_addr_t        base_block_pool,
+    input mem_addr_t        base_link_table,
+    input logic      [15:0] quantum_bytes,
 
     input  logic        pick_valid,
     input  drain_slot_t pick_slot,
     output logic        pick_take,
+    input  logic        others_waiting,
+
+    input  logic [DRAIN_SLOTS-1:0] slot_active,
+    output logic [DRAIN_SLOTS-1:0] slot_leaf_ready,
 
     input drain_pos_t [DRAIN_SLOTS-1:0] slot_pos,
     input seq_t       [DRAIN_SLOTS-1:0] slot_stop,
@@ -42,73 +47,92 @@ module cro_emit_fetch
     input  logic       rsp_last
 );
 
-  localparam int BUFFERS = 2;
-  localparam int WORDS_PER_BEAT = DATA_W / NODE_WORD_W;
   localparam int SPACE_W = DRAIN_RING_W + 1;
-
-  typedef enum logic [1:0] {
-    LEAF_EMPTY   = 2'd0,
-    LEAF_ISSUE   = 2'd1,
-    LEAF_READING = 2'd2,
-    LEAF_READY   = 2'd3
-  } leaf_state_e;
-
-  typedef logic [LEAF_GEN_W-1:0] leaf_gen_t;
-
-  // leaf buffers, one for the running turn and one read ahead
-  leaf_state_e [BUFFERS-1:0] leaf_state;
-  leaf_gen_t [BUFFERS-1:0] leaf_gen;
-  node_ptr_t [BUFFERS-1:0] leaf_ptr;
-  drain_slot_t [BUFFERS-1:0] leaf_slot;
-  seq_t [BUFFERS-1:0] leaf_limit;
-  leaf_header_t [BUFFERS-1:0] leaf_header;
-  logic [NODE_WORD_W-1:0] leaf_words[BUFFERS][NODE_WORDS];
+  localparam int WORD_W = $clog2(DATA_W / NODE_WORD_W);
 
   // turn state
   logic turn_active;
   drain_slot_t turn_slot;
-  logic turn_buffer;
   drain_pos_t pos;
   logic left_ok;
   seq_t left;
   seq_t turn_limit;
   logic limit_is_stop;
   logic turn_ended;
-
-  logic next_valid;
-  logic next_same;
-  drain_slot_t next_slot;
+  logic turn_empty;
+  logic reread_wait;
+  logic [16:0] turn_bytes;
 
   logic [SPACE_W-1:0] ring_space;
   drain_ring_t ring_alloc;
 
-  // leaf responses
-  logic [1:0] rsp_beat;
-  logic rsp_buffer;
-  logic rsp_match;
+  // leaves read ahead for every slot, the turn reading its entries from the leaf store
+  logic cur_ready;
+  leaf_index_t cur_index;
+  seq_t cur_limit;
+  leaf_header_t cur_header;
+  logic next_ready;
+  logic advance;
+  logic reread;
+  logic ram_re;
+  leaf_beat_t ram_raddr;
+  data_t ram_rdata;
+  logic leaf_req_valid;
+  logic leaf_req_take;
+  mem_addr_t leaf_req_addr;
+  mem_tag_t leaf_req_tag;
 
-  assign rsp_buffer = rsp_tag[0];
-  assign rsp_match = rsp_valid && (rsp_tag[MEM_TAG_W-1-:LEAF_TAG_W] == LEAF_TAG)
-      && (leaf_state[rsp_buffer] == LEAF_READING) && (rsp_tag[LEAF_GEN_W:1] == leaf_gen[rsp_buffer]);
+  cro_emit_leaf u_leaf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .base_link_table(base_link_table),
+      .slot_active    (slot_active),
+      .slot_wants     (slot_wants),
+      .slot_leaf      (slot_leaf),
+      .slot_stop      (slot_stop),
+      .slot_leaf_ready(slot_leaf_ready),
+      .turn_slot      (turn_slot),
+      .turn_active    (turn_active),
+      .cur_ready      (cur_ready),
+      .cur_index      (cur_index),
+      .cur_limit      (cur_limit),
+      .cur_header     (cur_header),
+      .next_ready     (next_ready),
+      .advance        (advance),
+      .reread         (reread),
+      .ram_re         (ram_re),
+      .ram_raddr      (ram_raddr),
+      .ram_rdata      (ram_rdata),
+      .req_valid      (leaf_req_valid),
+      .req_take       (leaf_req_take),
+      .req_addr       (leaf_req_addr),
+      .req_tag        (leaf_req_tag),
+      .rsp_valid      (rsp_valid),
+      .rsp_data       (rsp_data),
+      .rsp_tag        (rsp_tag),
+      .rsp_last       (rsp_last)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_beat <= '0;
-    end else if (rsp_valid) begin
-      rsp_beat <= rsp_last ? '0 : rsp_beat + 2'd1;
+  node_ptr_t [DRAIN_SLOTS-1:0] slot_leaf;
+  logic [DRAIN_SLOTS-1:0] slot_wants;
+
+  always_comb begin
+    for (int s = 0; s < DRAIN_SLOTS; s++) begin
+      slot_leaf[s]  = slot_pos[s].leaf;
+      slot_wants[s] = slot_stop[s] != slot_pos[s].cur;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rsp_match) begin
-      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
-        leaf_words[rsp_buffer][{rsp_beat, 3'(w)}] <= rsp_data[w*NODE_WORD_W+:NODE_WORD_W];
-      end
-      if (rsp_beat == '0) begin
-        leaf_header[rsp_buffer] <= leaf_header_t'(rsp_data[NODE_WORD_W-1:0]);
-      end
-    end
-  end
+  // the store beat holding the entry under the position
+  leaf_beat_t want_beat;
+  leaf_beat_t held_beat;
+  logic held_valid;
+  logic held_ok;
+
+  assign want_beat = {cur_index, pos.word[LEAF_ENTRY_W-1:WORD_W]};
+  assign held_ok   = held_valid && (held_beat == want_beat);
+  assign ram_re    = turn_active && cur_ready && !held_ok;
+  assign ram_raddr = want_beat;
 
   // the entry under the position
   leaf_entry_t entry;
@@ -125,8 +149,8 @@ module cro_emit_fetch
   logic exhausted;
   logic drop_tail;
 
-  assign header = leaf_header[turn_buffer];
-  assign entry = leaf_entry_t'(leaf_words[turn_buffer][pos.word]);
+  assign header = cur_header;
+  assign entry = leaf_entry_t'(ram_rdata[pos.word[WORD_W-1:0]*NODE_WORD_W+:NODE_WORD_W]);
   assign leaf_done = (pos.word > header.count) || (pos.word == '0);
   assign remaining = entry.bytes - pos.skip;
   assign reaches = (left[SEQ_W-1:9] == '0) && (left[8:0] <= remaining);
@@ -138,19 +162,22 @@ module cro_emit_fetch
   assign exhausted = remaining == '0;
   assign drop_tail = pos.tail_kept && (pos.tail_block == entry.block);
 
-  // a turn reads its leaf up to the stop known when the leaf was read, then reads the leaf
-  // again if the stop has moved since
+  // A turn reads its leaf up to the stop known when the leaf was read, and reads the leaf again
+  // if the stop has moved since. A turn that has issued a quantum hands over to a waiting slot.
   logic out_free;
   logic leaf_issue;
-  logic leaf_issue_buffer;
   logic at_limit;
   logic end_needed;
   logic stop_turn;
-  logic reread;
   logic move_leaf;
   logic leaf_free_room;
+  logic quantum_done;
+  logic yield_turn;
   logic continue_next;
+  logic stall_back;
+  logic empty_moved;
   logic hand_back;
+  logic entry_step;
   logic block_issue;
   logic free_piece;
   logic skip_entry;
@@ -161,34 +188,31 @@ module cro_emit_fetch
   assign out_free = !req_held || req_ready;
   assign req_valid = rst_n && req_held;
   assign leaf_free_room = !leaf_free_valid || leaf_free_ready;
+  assign leaf_issue = leaf_req_valid && out_free;
+  assign leaf_req_take = leaf_issue;
 
-  always_comb begin
-    leaf_issue = 1'b0;
-    leaf_issue_buffer = 1'b0;
-    for (int b = BUFFERS - 1; b >= 0; b--) begin
-      if (leaf_state[b] == LEAF_ISSUE) begin
-        leaf_issue = out_free;
-        leaf_issue_buffer = 1'(unsigned'(b));
-      end
-    end
-  end
-
-  assign run = turn_active && left_ok && (left != '0) && (leaf_state[turn_buffer] == LEAF_READY);
+  assign quantum_done = (turn_bytes >= {1'b0, quantum_bytes}) && others_waiting;
+  assign run = turn_active && left_ok && (left != '0) && !turn_empty && cur_ready;
   assign at_limit = turn_active && left_ok && (left == '0);
   assign end_needed = (slot_end_of_stream[turn_slot] || slot_abort[turn_slot]) && !turn_ended;
   assign stop_turn = at_limit && limit_is_stop && (!end_needed || piece_ready);
-  assign reread = at_limit && !limit_is_stop;
+  assign reread = at_limit && !limit_is_stop && !turn_empty;
+  assign empty_moved = at_limit && !limit_is_stop && turn_empty;
   assign end_piece = stop_turn && end_needed;
   assign move_leaf = run && leaf_done;
-  assign continue_next = move_leaf && header.next_valid && next_valid && next_same
+  assign yield_turn = run && !leaf_done && quantum_done;
+  assign continue_next = move_leaf && header.next_valid && next_ready && !quantum_done
       && leaf_free_room;
-  assign hand_back = stop_turn || (move_leaf && !continue_next && (!header.next_valid
-      || leaf_free_room));
+  // a turn whose leaf was not read ahead gives way rather than hold the engine
+  assign stall_back = turn_active && !left_ok && !turn_empty && !cur_ready && !reread_wait;
+  assign hand_back = stop_turn || empty_moved || yield_turn || stall_back
+      || (move_leaf && !continue_next && (!header.next_valid || leaf_free_room));
 
-  assign block_issue = run && !leaf_done && !exhausted && out_free && !leaf_issue && piece_ready
+  assign entry_step = run && !leaf_done && held_ok && !quantum_done;
+  assign block_issue = entry_step && !exhausted && out_free && !leaf_issue && piece_ready
       && (ring_space >= SPACE_W'(beat_span) + SPACE_W'(unsigned'(1)));
-  assign free_piece = run && !leaf_done && exhausted && drop_tail && piece_ready;
-  assign skip_entry = run && !leaf_done && exhausted && (!drop_tail || piece_ready);
+  assign free_piece = entry_step && exhausted && drop_tail && piece_ready;
+  assign skip_entry = entry_step && exhausted && (!drop_tail || piece_ready);
 
   assign piece_valid = block_issue || free_piece || end_piece;
 
@@ -232,62 +256,48 @@ module cro_emit_fetch
     end
   end
 
-  // slots are taken for a turn when idle, or read ahead while a turn runs
-  logic free_buffer;
-  drain_slot_t start_slot;
+  // a turn starts when the engine is idle
   logic start_turn;
-  logic take_now;
-  logic take_ahead;
-  logic ahead_same;
-  logic ahead_room;
 
-  assign free_buffer = !turn_buffer;
-  assign start_slot = next_valid ? next_slot : pick_slot;
-  assign take_now = pick_valid && !next_valid && !turn_active;
-  assign start_turn = !turn_active && (next_valid || pick_valid);
-  assign ahead_room = turn_active && !next_valid && !hand_back && left_ok
-      && (leaf_state[turn_buffer] == LEAF_READY) && (leaf_state[free_buffer] == LEAF_EMPTY);
-  assign take_ahead = pick_valid && ahead_room;
-  assign ahead_same = !pick_valid && ahead_room && header.next_valid && (left != '0);
-  assign pick_take = take_now || take_ahead;
+  assign start_turn = !turn_active && pick_valid;
+  assign pick_take  = start_turn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       turn_active <= 1'b0;
-      turn_buffer <= 1'b0;
       left_ok     <= 1'b0;
-      next_valid  <= 1'b0;
-      next_same   <= 1'b0;
+      reread_wait <= 1'b0;
+      held_valid  <= 1'b0;
     end else begin
       if (hand_back) begin
         turn_active <= 1'b0;
         left_ok     <= 1'b0;
-        if (next_same) begin
-          next_valid <= 1'b0;
-        end
-      end else if (continue_next) begin
-        turn_buffer <= !turn_buffer;
+        reread_wait <= 1'b0;
+      end else if (continue_next || reread) begin
         left_ok     <= 1'b0;
-        next_valid  <= 1'b0;
-      end else if (reread) begin
-        left_ok <= 1'b0;
-      end else if (turn_active && !left_ok && (leaf_state[turn_buffer] == LEAF_READY)) begin
-        left_ok <= 1'b1;
+        reread_wait <= reread;
+      end else if (turn_active && !left_ok && (cur_ready || turn_empty)) begin
+        left_ok     <= 1'b1;
+        reread_wait <= 1'b0;
       end
 
       if (start_turn) begin
         turn_active <= 1'b1;
         left_ok     <= 1'b0;
-        if (next_valid) begin
-          turn_buffer <= free_buffer;
-          next_valid  <= 1'b0;
-        end
       end
 
-      if (take_ahead || ahead_same) begin
-        next_valid <= 1'b1;
-        next_same  <= ahead_same;
+      // the held beat is good only while its leaf stays in place
+      if (hand_back || continue_next || reread || !turn_active) begin
+        held_valid <= 1'b0;
+      end else if (ram_re) begin
+        held_valid <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_re) begin
+      held_beat <= want_beat;
     end
   end
 
@@ -295,16 +305,21 @@ module cro_emit_fetch
 
   always_ff @(posedge clk) begin
     if (start_turn) begin
-      turn_slot  <= start_slot;
-      pos        <= slot_pos[start_slot];
-      turn_ended <= slot_ended[start_slot];
-    end else if (turn_active && !left_ok && (leaf_state[turn_buffer] == LEAF_READY)) begin
-      left       <= leaf_limit[turn_buffer] - pos.cur;
-      turn_limit <= leaf_limit[turn_buffer];
+      turn_slot  <= pick_slot;
+      pos        <= slot_pos[pick_slot];
+      turn_ended <= slot_ended[pick_slot];
+      turn_empty <= slot_stop[pick_slot] == slot_pos[pick_slot].cur;
+      turn_bytes <= '0;
+    end else if (turn_active && !left_ok && (cur_ready || turn_empty)) begin
+      left       <= turn_empty ? '0 : cur_limit - pos.cur;
+      turn_limit <= turn_empty ? pos.cur : cur_limit;
     end else if (block_issue) begin
       pos.cur <= pos.cur + seq_t'(take);
       pos.gap <= 1'b0;
       left    <= left - seq_t'(take);
+      if (!turn_bytes[16]) begin
+        turn_bytes <= turn_bytes + 17'(take);
+      end
       if (reaches) begin
         pos.skip       <= pos.skip + take;
         pos.tail_kept  <= 1'b1;
@@ -331,9 +346,6 @@ module cro_emit_fetch
       pos.word <= leaf_entry_index_t'(1);
       pos.skip <= '0;
     end
-    if (take_ahead || ahead_same) begin
-      next_slot <= take_ahead ? pick_slot : turn_slot;
-    end
   end
 
   // hand a slot back with its new position
@@ -349,10 +361,11 @@ module cro_emit_fetch
     end
   end
 
-  // a leaf is freed once its slot has moved past it
+  // a leaf is freed once its slot has moved past it, and its store buffer with it
   logic leaf_left;
 
   assign leaf_left = continue_next || (hand_back && move_leaf && header.next_valid);
+  assign advance   = leaf_left;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -370,71 +383,6 @@ module cro_emit_fetch
     end
   end
 
-  // leaf buffer states
-  seq_t start_left;
-
-  assign start_left = slot_stop[start_slot] - slot_pos[start_slot].cur;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        leaf_state[b] <= LEAF_EMPTY;
-        leaf_gen[b]   <= '0;
-      end
-    end else begin
-      for (int b = 0; b < BUFFERS; b++) begin
-        if (leaf_issue && (leaf_issue_buffer == 1'(unsigned'(b)))) begin
-          leaf_state[b] <= LEAF_READING;
-          leaf_gen[b]   <= leaf_gen[b] + leaf_gen_t'(1);
-        end else if (rsp_match && rsp_last && (rsp_buffer == 1'(unsigned'(b)))) begin
-          leaf_state[b] <= LEAF_READY;
-        end
-      end
-
-      if (hand_back) begin
-        leaf_state[turn_buffer] <= LEAF_EMPTY;
-        if (next_valid && next_same) begin
-          leaf_state[free_buffer] <= LEAF_EMPTY;
-        end
-      end
-      if (continue_next) begin
-        leaf_state[turn_buffer] <= LEAF_EMPTY;
-      end
-      if (reread) begin
-        leaf_state[turn_buffer] <= LEAF_ISSUE;
-      end
-
-      // a turn with bytes to read starts with its leaf, one with none only checks its stop
-      if (take_now) begin
-        leaf_state[turn_buffer] <= (start_left != '0) ? LEAF_ISSUE : LEAF_READY;
-      end
-      if (take_ahead || ahead_same) begin
-        leaf_state[free_buffer] <= LEAF_ISSUE;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_now) begin
-      leaf_ptr[turn_buffer]   <= slot_pos[pick_slot].leaf;
-      leaf_slot[turn_buffer]  <= pick_slot;
-      leaf_limit[turn_buffer] <= slot_pos[pick_slot].cur;
-    end
-    if (take_ahead) begin
-      leaf_ptr[free_buffer]  <= slot_pos[pick_slot].leaf;
-      leaf_slot[free_buffer] <= pick_slot;
-    end else if (ahead_same) begin
-      leaf_ptr[free_buffer]  <= header.next;
-      leaf_slot[free_buffer] <= turn_slot;
-    end
-    if (reread) begin
-      leaf_ptr[turn_buffer] <= pos.leaf;
-    end
-    if (leaf_issue) begin
-      leaf_limit[leaf_issue_buffer] <= slot_stop[leaf_slot[leaf_issue_buffer]];
-    end
-  end
-
   // read requests, leaves first
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -446,9 +394,9 @@ module cro_emit_fetch
 
   always_ff @(posedge clk) begin
     if (leaf_issue) begin
-      req_addr  <= base_link_table + mem_addr_t'({leaf_ptr[leaf_issue_buffer], 8'h00});
+      req_addr  <= leaf_req_addr;
       req_beats <= mem_beats_t'(BLOCK_BEATS - 1);
-      req_tag   <= {LEAF_TAG, leaf_gen[leaf_issue_buffer] + leaf_gen_t'(1), leaf_issue_buffer};
+      req_tag   <= leaf_req_tag;
     end else if (block_issue) begin
       req_addr  <= base_block_pool + mem_addr_t'({entry.block, first_beat, 6'h00});
       req_beats <= beat_span;

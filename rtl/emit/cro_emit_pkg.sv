@@ -40,10 +40,17 @@ package cro_emit_pkg;
   localparam int DRAIN_RING_W = $clog2(DRAIN_RING_BEATS);
   localparam int DRAIN_PIECES = 128;
 
+  // leaves read ahead for the drain slots
+  localparam int LEAF_BUFFERS = 16;
+  localparam int LEAF_INDEX_W = $clog2(LEAF_BUFFERS);
+  localparam int LEAF_BEAT_W = LEAF_INDEX_W + 2;
+
+  typedef logic [LEAF_INDEX_W-1:0] leaf_index_t;
+  typedef logic [LEAF_BEAT_W-1:0] leaf_beat_t;
+
   // read tags below the ring size name a ring beat, the top eighth of the tag space a leaf buffer
   localparam int LEAF_TAG_W = 3;
   localparam logic [LEAF_TAG_W-1:0] LEAF_TAG = '1;
-  localparam int LEAF_GEN_W = MEM_TAG_W - LEAF_TAG_W - 1;
 
   typedef logic [DRAIN_SLOT_W-1:0] drain_slot_t;
   typedef logic [DRAIN_RING_W-1:0] drain_ring_t;
