@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cro_model import layout as L
 from cro_model.dram import ClientDram, Memory
 from cro_model.emit_model import DrainRun, EmitModel, Packet, flow_id_word, slot_address
-from cro_model.scanner_model import ScannerLane
+from cro_model.scanner_model import ScannerLane, keep_bytes
 from drain_side import BASE_BLOCK_POOL, BASE_LINK_TABLE, Chain, DrainPort, Pool
 
 CLOCK_PS = 2604
@@ -862,18 +862,20 @@ def chain_for(bench, pool, length, seq=None, first_byte=0, fill=256):
 async def drain_single(dut):
     rates = []
     failures = []
-    for scattered, shuffle in ((False, False), (True, False), (True, True)):
-        name = ("scattered" if scattered else "consecutive") + (", any order" if shuffle else "")
+    for scattered, shuffle, size in ((False, False, 64), (True, False, 64), (True, True, 64),
+                                     (True, False, 1024)):
+        name = ("scattered" if scattered else "consecutive") + (", any order" if shuffle else "") \
+            + f", {size} KiB"
         bench = await new_bench(dut, f"drain_{name}", scan_ready=1.0)
         bench.drains[0].shuffle = shuffle
         attach_jobs(bench)
         await bench.start()
         pool = Pool(bench.rng, scattered=scattered)
         key = bench.direction()
-        chain = chain_for(bench, pool, 64 * 1024)
+        chain = chain_for(bench, pool, size * 1024)
         job = DrainJob(bench, 0, key, chain, 0, end="end_of_stream")
         bench.drains[0].offer(job.drain)
-        await run_jobs(bench)
+        await run_jobs(bench, limit=80000)
         await bench.step(40)
         check_frees(bench, [job])
         first, last = drain_span(bench, key)
@@ -1309,4 +1311,78 @@ async def drain_context_chain(dut):
             await finish(bench)
         except AssertionError as failure:
             failures.append(f"return latency {latency}: {failure}")
+    assert not failures, "\n".join(failures)
+
+
+CLOCK_HZ = 384e6
+# one drain start per 26 cycles, 14.7 million a second, covers 10% out of order at 65-byte frames
+START_RATE_TARGET = 14.7e6
+
+
+@cocotb.test()
+async def drain_start_rate(dut):
+    # many one-block drains of new directions queued at once on both lanes
+    bench = await new_bench(dut, "drain_start_rate", scan_ready=1.0, drain_latency=120)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    jobs = []
+    for index in range(400):
+        lane = index & 1
+        chain = chain_for(bench, pool, 11, first_byte=rng.randrange(0, 240))
+        job = DrainJob(bench, lane, bench.direction(), chain, 0, ctx_valid=0)
+        bench.drains[lane].offer(job.drain)
+        jobs.append(job)
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, jobs)
+    failures = []
+    for lane in range(2):
+        cycles = [cycle for cycle, seen, _, _ in bench.delivered if seen == lane]
+        count = sum(1 for job in jobs if job.lane == lane)
+        span = max(cycles) - min(cycles) + 1
+        rate = count / span * CLOCK_HZ
+        dut._log.info(f"lane {lane}: {count} one-block drains in {span} cycles, one every "
+                      f"{span / count:.1f} cycles, {rate / 1e6:.1f} million a second at 384 MHz, "
+                      f"{bench.drains[lane].reads_issued} reads")
+        if rate < START_RATE_TARGET:
+            failures.append(f"lane {lane}: {rate / 1e6:.1f} million drain starts a second, "
+                            f"{START_RATE_TARGET / 1e6} million needed")
+    bench.check()
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def drain_quantum_rotation(dut):
+    # four long drains of one lane share the fetch engine a quantum at a time
+    failures = []
+    for quantum in (1024, 3000):
+        bench = await new_bench(dut, f"drain_quantum{quantum}", quantum=quantum, scan_ready=1.0)
+        attach_jobs(bench)
+        await bench.start()
+        pool = Pool(bench.rng, scattered=True)
+        jobs = []
+        for _ in range(4):
+            job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 32 * 1024), 0)
+            bench.drains[0].offer(job.drain)
+            jobs.append(job)
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, jobs)
+        first_done = min(drain_span(bench, job.key)[1] for job in jobs)
+        contested = [burst for burst in bench.scanners[0].bursts if burst.end < first_done]
+        sizes = [sum(keep_bytes(beat.keep)[0] for beat in burst.beats) for burst in contested]
+        starts = sorted(drain_span(bench, job.key)[0] for job in jobs)
+        dut._log.info(f"quantum {quantum}: {len(contested)} bursts while all four drains ran, "
+                      f"{min(sizes)} to {max(sizes)} bytes, first beats of the drains in cycles "
+                      f"{starts}, first drain done in cycle {first_done}")
+        # a turn ends with the block that reaches the quantum
+        if max(sizes) > quantum + 256:
+            failures.append(f"quantum {quantum}: a burst of {max(sizes)} bytes while other "
+                            f"drains waited")
+        if starts[-1] > starts[0] + 4 * (quantum + 256) // 64 + 200:
+            failures.append(f"quantum {quantum}: the last drain started in cycle {starts[-1]}, "
+                            f"the first in {starts[0]}")
+        bench.check()
     assert not failures, "\n".join(failures)
