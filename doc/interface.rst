@@ -1498,8 +1498,13 @@ unit chapters as those are written.
    whose direction's previous plan arrived on the other port hands none of its writes to cro_mem,
    index-node words included, before that plan has issued.
 8. The slot flag of a cut-through notice (``ctx_valid``) and of a drain (``drain_t.ctx_valid``)
-   tells cro_emit that the direction's context slot in DRAM may hold data of the flow written in
-   the mode current at the verdict (the record's ``ctx_valid``, with ``ctx_replay`` equal to
-   ``SCAN.MODE``). cro_emit reads it only when the direction's entry is not in its context cache.
+   tells cro_emit that a burst of the direction in the mode current at the verdict comes before
+   the one the flag is read for, so the direction's context slot in DRAM holds data of the flow
+   (the record's ``ctx_valid``, with ``ctx_replay`` equal to ``SCAN.MODE``). A cut-through
+   packet and an in-order store set the record's flag, because their bursts come before any
+   later payload of the direction. A store beyond the in-order point does not, because the
+   packet that fills its hole is delivered first. A segment array keeps its own flag, set by a
+   cut-through packet and by a drain's pop. cro_emit treats a flagged slot as data of the flow
+   and reads it only when the direction's entry is not in its context cache.
    A present entry decides by its own tag, so a packet decided before a mode change and sent after
    it keeps the direction's history.

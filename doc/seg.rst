@@ -228,7 +228,8 @@ and pops run from the on-chip list. Arrays that wait to be threaded sit in a que
 and operations, commits, reports and counts are admitted only while it has room. Link and unlink
 requests, which empty that queue, are not held by it. A pop
 reads the array through the array pipe, forms ``drain_t`` from the header and the head segment
-(start, the published stop, the first leaf, entry 1, skip 0) and marks the drain running. The
+(start, the published stop, the first leaf, entry 1, skip 0, and with a gap the bytes from
+``delivered`` to the start in ``gap_bytes``) and marks the drain running. The
 queue in front of the slots is searched by every extension. An extension of a drain behind the
 offered one updates it in place and is not sent. The offered drain never changes while it waits,
 so its extension is held in a pending register per lane and sent once the slot has popped the
@@ -669,7 +670,8 @@ The first ``count`` entries are valid, in ascending sequence order. A segment en
      - Ring position of the plan the drain waits for
    * - 102:71
      - ``delivered``
-     - Sequence number up to which bytes are delivered or queued for a drain
+     - Sequence number up to which bytes are delivered or queued for a drain. A new drain
+       leaves it at the start of its gap until the pop, which moves it to the drain's stop.
    * - 70
      - ``drain_gap``
      - The drain starts with a gap marker

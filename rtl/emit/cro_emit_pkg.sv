@@ -41,7 +41,7 @@ package cro_emit_pkg;
   localparam int DRAIN_PIECES = 128;
 
   // leaves read ahead for the drain slots
-  localparam int LEAF_BUFFERS = 16;
+  localparam int LEAF_BUFFERS = 8;
   localparam int LEAF_INDEX_W = $clog2(LEAF_BUFFERS);
   localparam int LEAF_BEAT_W = LEAF_INDEX_W + 2;
 

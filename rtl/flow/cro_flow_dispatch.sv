@@ -280,9 +280,11 @@ module cro_flow_dispatch
       record.fields.flow_id = new_flow_id;
     end
 
-    // the lane saves a context or replay bytes for every direction that carried payload
-    if (holds_line && record.fields.valid &&
-        (cur.out.action == ACTION_CUT || cur.out.action == ACTION_STORE)) begin
+    // The lane saves a context or replay bytes once the direction has had a burst. A cut or an
+    // in-order store has its burst ahead of any later payload of the direction, but a store
+    // beyond the in-order point waits for the packet that fills the hole.
+    if (holds_line && record.fields.valid && (cur.out.action == ACTION_CUT ||
+        (cur.out.action == ACTION_STORE && cur.out.pkt_class != CLASS_FUTURE))) begin
       dir_state.ctx_valid  = 1'b1;
       dir_state.ctx_replay = replay_mode;
     end

@@ -379,10 +379,11 @@ class LookupModel:
         input_fields = record["fields"] if not out["recreate"] else tcpst_model.fresh_record(
             record["fields"])
 
-        # context slot bits of the sender's direction
+        # context slot bits of the sender's direction, set once it has had a burst
         action = out["action"]
         d_name = f"dir{out['dir']}"
-        if has_record and action in (L.ACTION_CUT, L.ACTION_STORE):
+        if has_record and (action == L.ACTION_CUT or (action == L.ACTION_STORE and
+                                                      out["pkt_class"] != L.CLASS_FUTURE)):
             fields[d_name]["ctx_valid"] = 1
             fields[d_name]["ctx_replay"] = self.cfg["replay_mode"]
 
