@@ -2,3 +2,4 @@ dv/chk/cro_emit_chk.sv
 dv/chk/cro_emit_cache_chk.sv
 dv/chk/cro_emit_drain_chk.sv
 dv/chk/cro_emit_ring_chk.sv
+dv/chk/cro_emit_leaf_chk.sv

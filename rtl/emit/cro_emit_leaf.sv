@@ -41,15 +41,8 @@ module cro_emit_leaf
   localparam int QUEUE_W = 2;
   localparam int FREE_W = $clog2(LEAF_BUFFERS + 1);
 
-  typedef enum logic [1:0] {
-    BUF_EMPTY   = 2'd0,
-    BUF_ISSUE   = 2'd1,
-    BUF_READING = 2'd2,
-    BUF_READY   = 2'd3
-  } buf_state_e;
-
   // buffers
-  buf_state_e [LEAF_BUFFERS-1:0] buf_state;
+  leaf_state_e [LEAF_BUFFERS-1:0] buf_state;
   logic [LEAF_BUFFERS-1:0] buf_orphan;
   drain_slot_t [LEAF_BUFFERS-1:0] buf_slot;
   node_ptr_t [LEAF_BUFFERS-1:0] buf_leaf;
@@ -69,7 +62,7 @@ module cro_emit_leaf
       head[s] = queue[s][0];
       tail[s] = (queue_count[s] == '0) ? queue[s][0] : queue[s][queue_count[s]-QUEUE_W'(1)];
       slot_leaf_ready[s] = !slot_wants[s]
-          || ((queue_count[s] != '0) && (buf_state[head[s]] == BUF_READY));
+          || ((queue_count[s] != '0) && (buf_state[head[s]] == LEAF_READY));
     end
   end
 
@@ -78,9 +71,9 @@ module cro_emit_leaf
 
   assign cur_index = head[turn_slot];
   assign next_index = queue[turn_slot][1];
-  assign cur_ready = (queue_count[turn_slot] != '0) && (buf_state[cur_index] == BUF_READY);
+  assign cur_ready = (queue_count[turn_slot] != '0) && (buf_state[cur_index] == LEAF_READY);
   assign next_ready = (queue_count[turn_slot] > QUEUE_W'(1))
-      && (buf_state[next_index] == BUF_READY);
+      && (buf_state[next_index] == LEAF_READY);
   assign cur_limit = buf_limit[cur_index];
   assign cur_header = buf_header[cur_index];
 
@@ -94,7 +87,7 @@ module cro_emit_leaf
     free_any   = 1'b0;
     free_index = '0;
     for (int b = LEAF_BUFFERS - 1; b >= 0; b--) begin
-      if (buf_state[b] == BUF_EMPTY) begin
+      if (buf_state[b] == LEAF_EMPTY) begin
         free_count = free_count + FREE_W'(1);
         free_any   = 1'b1;
         free_index = leaf_index_t'(b);
@@ -154,7 +147,7 @@ module cro_emit_leaf
     issue_any   = 1'b0;
     issue_index = '0;
     for (int b = LEAF_BUFFERS - 1; b >= 0; b--) begin
-      if (buf_state[b] == BUF_ISSUE) begin
+      if (buf_state[b] == LEAF_ISSUE) begin
         issue_any   = 1'b1;
         issue_index = leaf_index_t'(b);
       end
@@ -218,7 +211,7 @@ module cro_emit_leaf
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int b = 0; b < LEAF_BUFFERS; b++) begin
-        buf_state[b]  <= BUF_EMPTY;
+        buf_state[b]  <= LEAF_EMPTY;
         buf_orphan[b] <= 1'b0;
         buf_seen[b]   <= 1'b0;
       end
@@ -232,31 +225,31 @@ module cro_emit_leaf
           buf_seen[rsp_index] <= !buf_orphan[rsp_index];
         end
         if (rsp_last) begin
-          buf_state[rsp_index]  <= buf_orphan[rsp_index] ? BUF_EMPTY : BUF_READY;
+          buf_state[rsp_index]  <= buf_orphan[rsp_index] ? LEAF_EMPTY : LEAF_READY;
           buf_orphan[rsp_index] <= 1'b0;
         end
       end
 
       if (req_load) begin
-        buf_state[issue_index] <= BUF_READING;
+        buf_state[issue_index] <= LEAF_READING;
         buf_seen[issue_index]  <= 1'b0;
       end
 
       // the turn's slot moves to its next leaf or reads its leaf again
       if (turn_active && advance) begin
-        buf_state[cur_index]   <= BUF_EMPTY;
+        buf_state[cur_index]   <= LEAF_EMPTY;
         queue_count[turn_slot] <= queue_count[turn_slot] - QUEUE_W'(1);
         for (int k = 0; k < QUEUE - 1; k++) begin
           queue[turn_slot][k] <= queue[turn_slot][k+1];
         end
       end
       if (turn_active && reread) begin
-        buf_state[cur_index] <= BUF_ISSUE;
+        buf_state[cur_index] <= LEAF_ISSUE;
         buf_seen[cur_index]  <= 1'b0;
       end
 
       if (grow_valid) begin
-        buf_state[free_index] <= BUF_ISSUE;
+        buf_state[free_index] <= LEAF_ISSUE;
         buf_slot[free_index] <= grow_slot;
         buf_leaf[free_index] <= grow_leaf;
         buf_seen[free_index] <= 1'b0;
@@ -271,13 +264,13 @@ module cro_emit_leaf
         end
       end
       for (int b = 0; b < LEAF_BUFFERS; b++) begin
-        if ((buf_state[b] != BUF_EMPTY) && flush[buf_slot[b]] && !buf_orphan[b]) begin
+        if ((buf_state[b] != LEAF_EMPTY) && flush[buf_slot[b]] && !buf_orphan[b]) begin
           // a read sent in this cycle is in flight too
-          if (((buf_state[b] == BUF_READING) || (req_load && (issue_index == leaf_index_t'(b))))
+          if (((buf_state[b] == LEAF_READING) || (req_load && (issue_index == leaf_index_t'(b))))
               && !(rsp_leaf && rsp_last && (rsp_index == leaf_index_t'(b)))) begin
             buf_orphan[b] <= 1'b1;
           end else begin
-            buf_state[b] <= BUF_EMPTY;
+            buf_state[b] <= LEAF_EMPTY;
           end
           buf_seen[b] <= 1'b0;
         end

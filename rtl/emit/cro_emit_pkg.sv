@@ -48,6 +48,13 @@ package cro_emit_pkg;
   typedef logic [LEAF_INDEX_W-1:0] leaf_index_t;
   typedef logic [LEAF_BEAT_W-1:0] leaf_beat_t;
 
+  typedef enum logic [1:0] {
+    LEAF_EMPTY   = 2'd0,
+    LEAF_ISSUE   = 2'd1,
+    LEAF_READING = 2'd2,
+    LEAF_READY   = 2'd3
+  } leaf_state_e;
+
   // read tags below the ring size name a ring beat, the top eighth of the tag space a leaf buffer
   localparam int LEAF_TAG_W = 3;
   localparam logic [LEAF_TAG_W-1:0] LEAF_TAG = '1;
