@@ -200,37 +200,56 @@ after its return still gets its slot.
 Drain slots
 -----------
 
-Each lane has 16 drain slots, a fetch engine, a read ring and a piece queue
-(``cro_emit_drain``, ``cro_emit_fetch``, ``cro_emit_ring``). A free slot pops the lane's ready list
-and keeps the drain's direction, stop, flags and position (leaf, entry word, bytes of the entry
-already read, next sequence number). ``drain_t.entry`` names the leaf word of the first entry,
-1 to 31.
+Each lane has 16 drain slots, a leaf store, a fetch engine, a read ring and a piece queue
+(``cro_emit_drain``, ``cro_emit_leaf``, ``cro_emit_fetch``, ``cro_emit_ring``). A free slot pops
+the lane's ready list and keeps the drain's direction, stop, flags, gap length and position (leaf,
+entry word, bytes of the entry already read, next sequence number). ``drain_t.entry`` names the
+leaf word of the first entry, 1 to 31.
 
 A slot may start only when the lane has delivered at least ``cut_count`` cut-through packets
 (compared as 32-bit serial numbers) and no side queue is bound to its direction. The count is
 checked for every slot each cycle, and the side queues for the slot that the fetch engine is
 offered next.
 
+Leaf store
+~~~~~~~~~~
+
+Leaves are read ahead of the turns into a store of eight 256-byte buffers (``LEAF_BUFFERS``, one
+``cro_ram_1r1w`` of 32 beats). Each slot owns a queue of up to three buffers in chain order, the
+first holding the leaf under the slot's position. One slot is looked at per cycle in turn, and a
+slot that has bytes to fetch and no buffer gets one for its current leaf while at least two
+buffers are free. A slot whose last queued leaf has arrived with a next pointer gets a buffer for
+that next leaf, again while two are free. The slot in a turn may take the last free buffer, so a
+single direction has its next two leaves in flight while it reads the first. The read of a leaf
+is sent as soon as the header beat of the one before it has arrived.
+
+A leaf read takes the slot's stop at the time it is sent as the buffer's limit, because entries
+past the published stop may still be written. A slot that reaches its stop, or that is finished,
+lets its buffers go. A buffer whose read is still in flight is freed when the read returns, so a
+late response never lands in a buffer that has been given to another slot.
+
 Fetch engine
 ~~~~~~~~~~~~
 
-The fetch engine serves one slot at a time for one leaf, a turn, and takes the eligible slots
-round robin. A turn reads the slot's leaf (one four-beat read) and then issues one block read per
-cycle for the entries from the slot's position. Each read covers only the beats of the block that
-hold bytes to deliver, at most up to the stop. While a turn runs, the engine reads ahead into its
-second leaf buffer, either the leaf of the next eligible slot or, when no other slot waits, the
-slot's next leaf, so one direction moves from leaf to leaf without waiting for a leaf read.
+The fetch engine serves one slot at a time, a turn, and takes the eligible slots round robin.
+A slot is eligible only when its current leaf is in the store, or when it has no bytes to fetch
+and only checks its stop. A turn reads its entries from the store one 512-bit beat at a time and
+issues one block read per cycle for the entries from the slot's position. Each read covers only
+the beats of the block that hold bytes to deliver, at most up to the stop.
 
-A leaf is used only up to the stop that was known when it was read. When a turn reaches that stop
-and the slot's stop has moved on through an extension, the engine reads the leaf again and
-continues. A turn also ends at the end of its leaf, and the slot then continues from the next leaf
-in a later turn.
+A turn ends when it reaches its stop, or with the block read in which it reaches
+``cfg.quantum_bytes`` bytes while another slot is eligible. At the end of a leaf the turn moves into
+the slot's next leaf when that leaf is in the store, and otherwise hands the slot back, with its
+position at the next leaf, until the leaf arrives. A leaf is used only up to its limit. When a turn
+reaches the limit and the slot's stop has moved on through an extension, the leaf is read again
+and the turn continues.
 
 Every block read and every stream end is queued as a piece, in issue order (128 entries). Read
 data lands in the ring (128 beats, ``cro_ram_1r1w``) at the position its tag names, because
 responses of different reads can return in any order. Ring space is taken when a read is issued
 and returned as the lane reads each beat, so the ring never overflows and the DRAM response never
-waits. Leaf reads are tagged with the top eighth of the tag space and go to the leaf buffers.
+waits. Leaf reads are tagged with the top eighth of the tag space and the buffer number, and go to
+the leaf store. Leaf reads go ahead of block reads at the read port.
 
 The ring is read in piece order. Each DRAM beat becomes one scanner data beat, shifted to byte 0,
 so a drain beat carries 1 to 64 bytes. Two output entries after the ring hold the beats the lane
@@ -263,11 +282,15 @@ Reads in flight
 ~~~~~~~~~~~~~~~
 
 The lane takes one beat per cycle, and a full block is four beats, so one direction at the lane
-rate needs a block read every four cycles. At the 120-cycle DRAM latency of the test model the
-read ring sees a round trip of about 128 cycles from the release of a beat to the arrival of the
-read that reuses it, so the ring holds 128 beats, about 32 block reads in flight. Leaf reads are
-chained, one per 31 blocks (124 beats), and take one round trip each, which bounds one direction
-at about 124 / 131 of the lane rate.
+rate needs a block read every four cycles. At the 120-cycle DRAM latency of the test model a ring
+beat is held for about 132 cycles, from the issue of its read to its read-out, so the 128-beat
+ring keeps about 32 block reads in flight and bounds one direction at about 0.97 of the lane rate.
+A leaf gives 124 beats and its successor is read one round trip, about 123 cycles, after it, so
+the leaf chain does not limit the rate at this latency.
+
+A one-block drain holds its slot for a leaf read, a block read, the lane and the drain-done and
+finish exchange with ``cro_seg``, about 300 cycles at this latency, so 16 slots start a drain
+about every 20 cycles on each lane.
 
 Context cache
 -------------
@@ -325,7 +348,7 @@ held, and the eight ways keep a set with every way held rare.
 Statistics
 ----------
 
-``stat`` carries eight counters. Each increment appears two cycles after the beat or claim it
+``stat`` carries ten counters. Each increment appears two cycles after the beat or claim it
 counts.
 
 =====  ===========================  ===========================================================
@@ -336,7 +359,15 @@ Index  Name                         Amount
 4, 5   Bursts, lane 0/1             1 per burst claimed
 6, 7   Context misses, lane 0/1     1 per cut-through packet that waited at the lane head for
                                     its slot read
+8, 9   Gap bytes, lane 0/1          Bytes skipped by the gap of each drain, from
+                                    ``drain_t.gap_bytes``
 =====  ===========================  ===========================================================
+
+The skipped bytes of a gap are owed from the drain's first beat and paid out at up to 65,535 a
+cycle, so a gap of n bytes is counted within n / 65,535 + 2 cycles. The debt is held in 40 bits
+per lane and saturates. Cut-through payload never carries a gap, because ``cro_seg`` stores every
+packet that follows skipped bytes, and ``pay_meta_t`` has no field for a gap length. A
+cut-through beat with gap set is passed on and counts no bytes.
 
 Reset
 -----
@@ -376,15 +407,25 @@ Trains of 300 frames of one direction (``single_direction_trains``) pass without
 =====================================================  ======================  ===============
 Drain figure                                           Measured                Case
 =====================================================  ======================  ===============
-One direction, 64 KiB, consecutive blocks              0.951 of lane rate      drain_single
-One direction, 64 KiB, scattered blocks                0.951 of lane rate      drain_single
-The same, DRAM returning due reads in any order        0.853 of lane rate      drain_single
+One direction, 64 KiB, consecutive blocks              0.975 of lane rate      drain_single
+One direction, 64 KiB, scattered blocks                0.975 of lane rate      drain_single
+The same, DRAM returning due reads in any order        0.900 of lane rate      drain_single
+One direction, 1 MiB, scattered blocks                 0.969 of lane rate      drain_single
+One-block drains of 11 bytes, 200 per lane, queued     19.7 million a second   drain_start_rate
+together, new directions                               per lane
+Largest contested drain burst, four 32 KiB drains      1,024 bytes (quantum    drain_quantum
+of one lane                                            1,024), 3,072 bytes     _rotation
+                                                       (quantum 3,000)
 Worst in-order latency during a 1 MiB drain, 16        45 cycles (mean 10.3)   drain_rotation
 directions at a quarter of line rate
+First beat of a short drain popped during a 1 MiB      321 to 402 cycles       drain_rotation
+drain, after its pop
 =====================================================  ======================  ===============
 
 The DRAM model returns due reads oldest first unless a row says otherwise. A drain case passes
-when its data is taken within 5% plus 300 cycles of one beat per cycle. With reads returned in any
+when its data is taken within 5% plus 300 cycles of one beat per cycle. The start-rate case passes
+at 14.7 million drains a second per lane, the rate needed at 10% out of order with 65-byte frames,
+and counts the cycles from the first to the last drain beat of each lane. With reads returned in any
 order a read that returns late holds up the ring, while the response path carries no more than one
 beat per cycle, so those cycles are not made up.
 
@@ -402,9 +443,11 @@ The following limits apply:
   between. A contested direction gets about ``cfg.quantum_bytes`` bytes plus one packet per round
   trip, so a direction of 600-byte frames needs a quantum of about 1.3 KB at a return latency of 20
   cycles and about 5.5 KB at 100 cycles to keep line rate.
-* Drain slots take turns one leaf at a time, so a drain slot waits up to about 8 KB of another
-  slot's data before its own turn, while cut-through traffic rotates with the drains at the
-  quantum.
+* A drain's claim finds its direction's entry absent when the direction has had no cut-through
+  packet in the cache's recent past. With the slot flag set the claim waits for the slot read, about
+  the DRAM latency, and the drain beats behind it wait too, because the ring is read in order.
+* One direction drains at about 0.97 of the lane rate at a 120-cycle DRAM latency, the bound of the
+  128-beat ring (see `Reads in flight`_).
 * A slot read back from DRAM after a change of ``cfg.replay_mode`` and back, with no burst of the
   direction in between, is taken as current when its slot flag is set, because the 64-byte slot
   has no room for the mode or the replay count.
@@ -413,12 +456,14 @@ The following limits apply:
 Checks
 ------
 
-The bound checkers ``cro_emit_chk`` (per lane), ``cro_emit_cache_chk``, ``cro_emit_drain_chk``
-and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability of the done, free
+The bound checkers ``cro_emit_chk`` (per lane), ``cro_emit_cache_chk``, ``cro_emit_drain_chk``,
+``cro_emit_leaf_chk`` and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability of the done, free
 and drain read requests, ready and valid low in reset, the bounds of the lane FIFO, notice queue,
 return queue, piece queue and output entries, header beats first and never last, full tkeep on
 context beats, end_of_stream and abort only with tlast, the burst continuation and quantum rules
 of `Bursts`_, at most one context return per context-mode burst, offset order of the data of every
 direction, fills and updates only on entries that expect them, one claim and one write per bank
 per cycle, no eviction of a held entry, no ring write over an unread beat, drain reads inside one
-block, one slot per direction and at most one slot named by an extension or finish.
+block, one slot per direction, at most one slot named by an extension or finish, leaf data only
+into a buffer that sent a read, queued leaf buffers live, owned by their slot and named once, and
+no buffer held by a slot with nothing to fetch.

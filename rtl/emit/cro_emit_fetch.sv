@@ -66,6 +66,16 @@ module cro_emit_fetch
   logic [SPACE_W-1:0] ring_space;
   drain_ring_t ring_alloc;
 
+  node_ptr_t [DRAIN_SLOTS-1:0] slot_leaf;
+  logic [DRAIN_SLOTS-1:0] slot_wants;
+
+  always_comb begin
+    for (int s = 0; s < DRAIN_SLOTS; s++) begin
+      slot_leaf[s]  = slot_pos[s].leaf;
+      slot_wants[s] = slot_stop[s] != slot_pos[s].cur;
+    end
+  end
+
   // leaves read ahead for every slot, the turn reading its entries from the leaf store
   logic cur_ready;
   leaf_index_t cur_index;
@@ -112,16 +122,6 @@ module cro_emit_fetch
       .rsp_tag        (rsp_tag),
       .rsp_last       (rsp_last)
   );
-
-  node_ptr_t [DRAIN_SLOTS-1:0] slot_leaf;
-  logic [DRAIN_SLOTS-1:0] slot_wants;
-
-  always_comb begin
-    for (int s = 0; s < DRAIN_SLOTS; s++) begin
-      slot_leaf[s]  = slot_pos[s].leaf;
-      slot_wants[s] = slot_stop[s] != slot_pos[s].cur;
-    end
-  end
 
   // the store beat holding the entry under the position
   leaf_beat_t want_beat;

@@ -1156,9 +1156,17 @@ async def drain_rotation(dut):
         packets.append(bench.packet(0, key, offsets[key], length, int(time)))
         offsets[key] += length
         time += frame_gap(length + HEADER_BYTES) * 4
+    # short drains of other directions popped while the long one runs
+    short = []
+    for index in range(8):
+        job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, rng.randint(64, 3000)),
+                       0)
+        job.offered = bench.cycle + 1000 + 1500 * index
+        bench.drains[0].offer(job.drain, job.offered)
+        short.append(job)
     await run_jobs(bench, limit=80000)
     await bench.step(40)
-    check_frees(bench, [big])
+    check_frees(bench, [big] + short)
     first_seen = {}
     for cycle, _, key, offset in bench.delivered:
         first_seen.setdefault((key, offset), cycle)
@@ -1174,6 +1182,13 @@ async def drain_rotation(dut):
                   f"{len(waits)} cut-through packets: worst in-order latency {max(waits)} cycles, "
                   f"mean {sum(waits) / len(waits):.1f}; {len(drain_bursts)} drain bursts, the "
                   f"longest {longest} bytes")
+    popped = {drain["flow_id"]["handle"]: cycle for cycle, drain in bench.drains[0].pop_log}
+    short_waits = [drain_span(bench, job.key)[0] - popped[job.key[0] & ((1 << L.HANDLE_W) - 1)]
+                   for job in short]
+    dut._log.info(f"{len(short)} short drains popped during the long one: first beat "
+                  f"{min(short_waits)} to {max(short_waits)} cycles after the pop")
+    if max(short_waits) > 1000:
+        bench.error(f"a short drain waited {max(short_waits)} cycles for its first beat")
     starved = [packet.index for packet in packets if start <= packet.accepted <= end and
                first_seen[(packet.key, packet.offset)] > end]
     if starved:
