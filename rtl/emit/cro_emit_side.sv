@@ -49,30 +49,117 @@ module cro_emit_side
 
   localparam int ENTRY_W = BEAT_W + 1;
   localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int SIDE_PTR_W = $clog2(SIDE_DEPTH);
+  localparam int STAGE = 2;
 
+  typedef logic [SIDE_PTR_W-1:0] side_ptr_t;
+
+  // The queues share one ram, each in its own region, with two staged entries per queue in front
+  // of it. The ram gives one read a cycle, first to the queue being read out, so a burst from a
+  // side queue still takes a beat every cycle.
   logic [SIDE_QUEUES-1:0] in_ready;
   logic [SIDE_QUEUES-1:0] push;
+  logic [SIDE_QUEUES-1:0] pop;
   logic [SIDE_QUEUES-1:0][SIDE_COUNT_W-1:0] count;
+  logic [SIDE_QUEUES-1:0][SIDE_COUNT_W-1:0] ram_count;
+  side_ptr_t [SIDE_QUEUES-1:0] wr_ptr;
+  side_ptr_t [SIDE_QUEUES-1:0] rd_ptr;
+  logic [SIDE_QUEUES-1:0][1:0] stage_count;
+  logic [SIDE_QUEUES-1:0] stage_head;
+  logic [SIDE_QUEUES-1:0] stage_tail;
+  logic [ENTRY_W-1:0] stage_data[SIDE_QUEUES][STAGE];
+  logic [SIDE_QUEUES-1:0] needs;
+  logic read_valid;
+  logic [SIDE_W-1:0] read_queue;
+  logic read_pending;
+  logic [SIDE_W-1:0] pending_queue;
+  logic [ENTRY_W-1:0] ram_rdata;
 
   assign push_ready = in_ready[push_queue];
 
-  for (genvar s = 0; s < SIDE_QUEUES; s++) begin : g_queue
-    assign push[s] = push_valid && (push_queue == SIDE_W'(unsigned'(s)));
+  always_comb begin
+    for (int q = 0; q < SIDE_QUEUES; q++) begin
+      in_ready[q] = rst_n && (count[q] != SIDE_COUNT_W'(unsigned'(SIDE_DEPTH)));
+      push[q] = push_valid && (push_queue == SIDE_W'(unsigned'(q))) && in_ready[q];
+      pop[q] = out_valid[q] && out_ready[q];
+      needs[q] = (ram_count[q] != '0) && ((stage_count[q]
+          + 2'(read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) - 2'(pop[q]))
+          < 2'(unsigned'(STAGE)));
+    end
+    read_valid = 1'b0;
+    read_queue = '0;
+    for (int q = SIDE_QUEUES - 1; q >= 0; q--) begin
+      if (needs[q]) begin
+        read_valid = 1'b1;
+        read_queue = SIDE_W'(unsigned'(q));
+      end
+    end
+    for (int q = SIDE_QUEUES - 1; q >= 0; q--) begin
+      if (needs[q] && out_ready[q]) begin
+        read_queue = SIDE_W'(unsigned'(q));
+      end
+    end
+  end
 
-    cro_fifo #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(SIDE_DEPTH)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push[s]),
-        .in_ready (in_ready[s]),
-        .in_data  ({push_beat, push_ctx_valid}),
-        .out_valid(out_valid[s]),
-        .out_ready(out_ready[s]),
-        .out_data ({out_beat[s], out_ctx_valid[s]}),
-        .count    (count[s])
-    );
+  cro_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(SIDE_QUEUES * SIDE_DEPTH)
+  ) u_store (
+      .clk  (clk),
+      .we   (push != '0),
+      .waddr({push_queue, wr_ptr[push_queue]}),
+      .wdata({push_beat, push_ctx_valid}),
+      .re   (read_valid),
+      .raddr({read_queue, rd_ptr[read_queue]}),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+      for (int q = 0; q < SIDE_QUEUES; q++) begin
+        count[q]       <= '0;
+        ram_count[q]   <= '0;
+        wr_ptr[q]      <= '0;
+        rd_ptr[q]      <= '0;
+        stage_count[q] <= '0;
+        stage_head[q]  <= 1'b0;
+        stage_tail[q]  <= 1'b0;
+      end
+    end else begin
+      read_pending <= read_valid;
+      for (int q = 0; q < SIDE_QUEUES; q++) begin
+        count[q] <= count[q] + SIDE_COUNT_W'(push[q]) - SIDE_COUNT_W'(pop[q]);
+        ram_count[q] <= ram_count[q] + SIDE_COUNT_W'(push[q])
+            - SIDE_COUNT_W'(read_valid && (read_queue == SIDE_W'(unsigned'(q))));
+        stage_count[q] <= stage_count[q]
+            + 2'(read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) - 2'(pop[q]);
+        if (push[q]) begin
+          wr_ptr[q] <= wr_ptr[q] + side_ptr_t'(1);
+        end
+        if (read_valid && (read_queue == SIDE_W'(unsigned'(q)))) begin
+          rd_ptr[q] <= rd_ptr[q] + side_ptr_t'(1);
+        end
+        if (read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) begin
+          stage_tail[q] <= !stage_tail[q];
+        end
+        if (pop[q]) begin
+          stage_head[q] <= !stage_head[q];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_queue <= read_queue;
+    if (read_pending) begin
+      stage_data[pending_queue][stage_tail[pending_queue]] <= ram_rdata;
+    end
+  end
+
+  for (genvar s = 0; s < SIDE_QUEUES; s++) begin : g_queue
+    assign out_valid[s] = stage_count[s] != '0;
+    assign {out_beat[s], out_ctx_valid[s]} = stage_data[s][stage_head[s]];
 
     // a beat beyond the head, so a burst may go on past the head packet
     assign more[s] = count[s] > SIDE_COUNT_W'(unsigned'(1));
