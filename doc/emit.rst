@@ -185,8 +185,11 @@ keeps it empty for bursts of the new mode.
 Side queues
 -----------
 
-Each lane has four side queues of 16 beats. A side queue is bound to one direction while it holds
-beats, while a burst reads from it, or while a packet is being moved into it. Only packets whose
+Each lane has four side queues of 16 beats. They share one ``cro_ram_1r1w`` of 64 beats, each
+in its own region, with two beats of each queue staged in front of it. The RAM gives one read a
+cycle, first to the queue a burst is reading, so a burst from a side queue takes a beat every
+cycle. A side queue is bound to one direction while it holds beats, while a burst reads from it,
+or while a packet is being moved into it. Only packets whose
 direction waits for a context return step aside. A full side queue stops the head register, so the
 lane FIFO and then ``cut.ready`` take up the backpressure.
 
@@ -368,6 +371,30 @@ cycle, so a gap of n bytes is counted within n / 65,535 + 2 cycles. The debt is 
 per lane and saturates. Cut-through payload never carries a gap, because ``cro_seg`` stores every
 packet that follows skipped bytes, and ``pay_meta_t`` has no field for a gap length. A
 cut-through beat with gap set is passed on and counts no bytes.
+
+On-chip memory
+--------------
+
+The arrays below are built with ``CRO_RAM_MACROS`` as ``syn/synth.sh`` elaborates them, counted
+from the ``stat`` output of that elaboration. A tile of ``fakeregfile_32x46`` holds 1,472 bits and
+one of ``fakeregfile_128x64`` 8,192 bits.
+
+==========================  ======  =============================  ==========
+Array                       Count   Tiles each                     Bits
+==========================  ======  =============================  ==========
+Lane FIFO, 128 x 667        2       60 of 32x46                    176,640
+Side queues, 64 x 668       2       30 of 32x46                    88,320
+Read ring, 128 x 512        2       8 of 128x64                    131,072
+Piece queue, 128 x 81       2       8 of 32x46                     23,552
+Leaf store, 32 x 512        2       12 of 32x46                    35,328
+Context data, 128 x 512     2       8 of 128x64                    131,072
+Slot write queues           2       12 of 32x46                    35,328
+Prefetch queues, 256        2       8 of 32x46                     23,552
+Total                                                              644,864
+==========================  ======  =============================  ==========
+
+Arrays of 4,096 bits or less stay in flops: the tags and notice counts of the cache, the notice
+queues, the return queues, the staged side-queue beats and the slot tables.
 
 Reset
 -----

@@ -2,33 +2,33 @@ module cro_emit_drain_chk
   import cro_pkg::*;
   import cro_emit_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               pop_valid,
-    input logic                               pop_ready,
-    input drain_t                             pop,
-    input logic                               done_valid,
-    input logic                               done_ready,
-    input ctl_req_t                           done_req,
-    input logic                               free_valid,
-    input logic                               free_ready,
-    input free_kind_e                         free_kind,
-    input block_ptr_t                         free_ptr,
-    input logic                               rd_valid,
-    input logic                               rd_ready,
-    input mem_addr_t                          rd_addr,
-    input mem_beats_t                         rd_beats,
-    input mem_tag_t                           rd_tag,
-    input slot_state_e [DRAIN_SLOTS-1:0]      slot_state,
-    input flow_id_t    [DRAIN_SLOTS-1:0]      slot_flow_id,
-    input logic        [DRAIN_SLOTS-1:0]      slot_dir,
-    input logic        [DRAIN_SLOTS-1:0]      slot_closing,
-    input logic        [DRAIN_SLOTS-1:0]      slot_done_sent,
-    input logic        [DRAIN_SLOTS-1:0][1:0] slot_pending,
-    input logic        [DRAIN_SLOTS-1:0]      extend_hit,
-    input logic        [DRAIN_SLOTS-1:0]      finish_hit,
-    input logic                               beat_pop,
-    input logic                               beat_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          pop_valid,
+    input logic                          pop_ready,
+    input drain_t                        pop,
+    input logic                          done_valid,
+    input logic                          done_ready,
+    input ctl_req_t                      done_req,
+    input logic                          free_valid,
+    input logic                          free_ready,
+    input free_kind_e                    free_kind,
+    input block_ptr_t                    free_ptr,
+    input logic                          rd_valid,
+    input logic                          rd_ready,
+    input mem_addr_t                     rd_addr,
+    input mem_beats_t                    rd_beats,
+    input mem_tag_t                      rd_tag,
+    input slot_state_e [DRAIN_SLOTS-1:0] slot_state,
+    input flow_id_t    [DRAIN_SLOTS-1:0] slot_flow_id,
+    input logic        [DRAIN_SLOTS-1:0] slot_dir,
+    input logic        [DRAIN_SLOTS-1:0] slot_closing,
+    input logic        [DRAIN_SLOTS-1:0] slot_done_sent,
+    input pending_t    [DRAIN_SLOTS-1:0] slot_pending,
+    input logic        [DRAIN_SLOTS-1:0] extend_hit,
+    input logic        [DRAIN_SLOTS-1:0] finish_hit,
+    input logic                          beat_pop,
+    input logic                          beat_valid
 );
 
   // nothing offered or accepted in reset
@@ -96,7 +96,7 @@ module cro_emit_drain_chk
     unique_ok  = 1'b1;
     pending_ok = 1'b1;
     for (int a = 0; a < DRAIN_SLOTS; a++) begin
-      if (slot_pending[a] == 2'd3) begin
+      if (int'(slot_pending[a]) > PENDING_MAX) begin
         pending_ok = 1'b0;
       end
       for (int b = a + 1; b < DRAIN_SLOTS; b++) begin

@@ -41,7 +41,7 @@ module cro_emit_drain
   logic [DRAIN_SLOTS-1:0] slot_eligible;
   drain_pos_t [DRAIN_SLOTS-1:0] slot_pos;
   logic [DRAIN_SLOTS-1:0] slot_done_sent;
-  logic [DRAIN_SLOTS-1:0][1:0] slot_pending;
+  pending_t [DRAIN_SLOTS-1:0] slot_pending;
   logic [DRAIN_SLOTS-1:0] slot_closing;
   logic [DRAIN_SLOTS-1:0] slot_free_block;
   logic [DRAIN_SLOTS-1:0] slot_free_leaf;
@@ -392,9 +392,9 @@ module cro_emit_drain
           slot_done_sent[s] <= 1'b1;
         end
 
-        slot_pending[s] <= slot_pending[s]
-            + 2'(piece_valid && piece_ready && piece.reaches_stop && (piece.slot == drain_slot_t'(s)))
-            - 2'(stop_delivered && (stop_slot == drain_slot_t'(s)));
+        slot_pending[s] <= slot_pending[s] + PENDING_W'(piece_valid && piece_ready
+            && piece.reaches_stop && (piece.slot == drain_slot_t'(s)))
+            - PENDING_W'(stop_delivered && (stop_slot == drain_slot_t'(s)));
         if (piece_valid && piece_ready && (piece.slot == drain_slot_t'(s))
             && (piece.end_of_stream || piece.aborted)) begin
           slot_ended[s] <= 1'b1;

@@ -303,6 +303,12 @@ module cro_emit_fetch
 
   assign limit_is_stop = turn_limit == slot_stop[turn_slot];
 
+  logic limit_behind;
+  seq_t limit_distance;
+
+  assign limit_distance = cur_limit - pos.cur;
+  assign limit_behind   = limit_distance[SEQ_W-1];
+
   always_ff @(posedge clk) begin
     if (start_turn) begin
       turn_slot  <= pick_slot;
@@ -311,7 +317,9 @@ module cro_emit_fetch
       turn_empty <= slot_stop[pick_slot] == slot_pos[pick_slot].cur;
       turn_bytes <= '0;
     end else if (turn_active && !left_ok && (cur_ready || turn_empty)) begin
-      left       <= turn_empty ? '0 : cur_limit - pos.cur;
+      // a leaf read ahead before an extension may have a limit behind the position, and is
+      // then read again with the current stop
+      left       <= (turn_empty || limit_behind) ? '0 : cur_limit - pos.cur;
       turn_limit <= turn_empty ? pos.cur : cur_limit;
     end else if (block_issue) begin
       pos.cur <= pos.cur + seq_t'(take);

@@ -1401,3 +1401,28 @@ async def drain_quantum_rotation(dut):
                             f"the first in {starts[0]}")
         bench.check()
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def drain_extend_paused(dut):
+    # extensions while the scanner holds the lane, so stop pieces of one slot pile up in the ring
+    bench = await new_bench(dut, "drain_extend_paused", scan_ready=1.0)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 300), 0)
+    bench.drains[0].offer(job.drain)
+    await bench.step(260)
+    scanner = bench.scanners[0]
+    scanner.ready_rate = 0.0
+    for _ in range(8):
+        job.extend(rng.randbytes(rng.randint(1, 100)))
+        await bench.step(150)
+    scanner.ready_rate = 1.0
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, [job])
+    dut._log.info(f"8 extensions while the scanner held the lane: done reports at "
+                  f"{[seq - job.start_seq & 0xFFFFFFFF for _, seq in job.dones]}")
+    bench.check()
