@@ -260,7 +260,6 @@ def test_latency():
     run_case("latency")
 
 
-@missing("out_of_order_buffer")
 def test_out_of_order_delivery():
     run_checked("out_of_order_delivery")
 
@@ -309,7 +308,6 @@ def test_retransmission_differs():
     run_checked("retransmission_differs")
 
 
-@missing("out_of_order_buffer")
 def test_rst_with_eight_segments():
     run_checked("rst_with_eight_segments")
 

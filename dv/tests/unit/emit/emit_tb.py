@@ -1426,3 +1426,39 @@ async def drain_extend_paused(dut):
     dut._log.info(f"8 extensions while the scanner held the lane: done reports at "
                   f"{[seq - job.start_seq & 0xFFFFFFFF for _, seq in job.dones]}")
     bench.check()
+
+
+@cocotb.test()
+async def drain_stale_next_leaf(dut):
+    # extensions land at many points of a turn that reads a second leaf ahead while the
+    # published stop still lies in the first
+    failures = []
+    for delay in range(110, 400, 6):
+        bench = await new_bench(dut, f"drain_stale_next_leaf{delay}", scan_ready=1.0,
+                                drain_rd_rate=0.3)
+        attach_jobs(bench)
+        await bench.start()
+        pool = Pool(bench.rng, scattered=True)
+        chain = chain_for(bench, pool, 40 * 256 - 100)
+        first = 20 * 256 + 17
+        job = DrainJob(bench, 0, bench.direction(), chain, 0)
+        rest = bytes(job.run.data[first:])
+        del job.run.data[first:]
+        job.stop_seq = (chain.start_seq + first) & 0xFFFFFFFF
+        job.drain["stop"] = job.stop_seq
+        # a report at the first stop is ignored, as cro_seg ignores it once it has moved on
+        job.extending = True
+        bench.drains[0].offer(job.drain)
+        await bench.step(delay)
+        job.extending = False
+        job.stop_seq = chain.end_seq
+        bench.model.add_drain(DrainRun(job.index, job.key[0], job.key[1], first, rest))
+        bench.drains[0].extend(bench.cycle, job.key[0], job.key[1], job.stop_seq)
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, [job])
+        try:
+            bench.check()
+        except AssertionError as failure:
+            failures.append(f"stop moved {delay} cycles after the pop: {failure}")
+    assert not failures, "\n".join(failures[:4])
