@@ -49,6 +49,7 @@ module cro_emit_fetch
 
   localparam int SPACE_W = DRAIN_RING_W + 1;
   localparam int WORD_W = $clog2(DATA_W / NODE_WORD_W);
+  localparam int WORD_SHIFT = $clog2(NODE_WORD_W);
 
   // turn state
   logic turn_active;
@@ -148,9 +149,11 @@ module cro_emit_fetch
   logic [1:0] beat_span;
   logic exhausted;
   logic drop_tail;
+  logic [WORD_W+WORD_SHIFT-1:0] word_lsb;
 
   assign header = cur_header;
-  assign entry = leaf_entry_t'(ram_rdata[pos.word[WORD_W-1:0]*NODE_WORD_W+:NODE_WORD_W]);
+  assign word_lsb = {pos.word[WORD_W-1:0], WORD_SHIFT'(0)};
+  assign entry = leaf_entry_t'(ram_rdata[word_lsb+:NODE_WORD_W]);
   assign leaf_done = (pos.word > header.count) || (pos.word == '0);
   assign remaining = entry.bytes - pos.skip;
   assign reaches = (left[SEQ_W-1:9] == '0) && (left[8:0] <= remaining);

@@ -60,7 +60,7 @@ module cro_emit_leaf
   always_comb begin
     for (int s = 0; s < DRAIN_SLOTS; s++) begin
       head[s] = queue[s][0];
-      tail[s] = (queue_count[s] == '0) ? queue[s][0] : queue[s][queue_count[s]-QUEUE_W'(1)];
+      tail[s] = (queue_count[s] == '0) ? queue[s][0] : queue[s][queue_count[s]-QUEUE_W'(unsigned'(1))];
       slot_leaf_ready[s] = !slot_wants[s]
           || ((queue_count[s] != '0) && (buf_state[head[s]] == LEAF_READY));
     end
@@ -72,7 +72,7 @@ module cro_emit_leaf
   assign cur_index = head[turn_slot];
   assign next_index = queue[turn_slot][1];
   assign cur_ready = (queue_count[turn_slot] != '0) && (buf_state[cur_index] == LEAF_READY);
-  assign next_ready = (queue_count[turn_slot] > QUEUE_W'(1))
+  assign next_ready = (queue_count[turn_slot] > QUEUE_W'(unsigned'(1)))
       && (buf_state[next_index] == LEAF_READY);
   assign cur_limit = buf_limit[cur_index];
   assign cur_header = buf_header[cur_index];
@@ -88,7 +88,7 @@ module cro_emit_leaf
     free_index = '0;
     for (int b = LEAF_BUFFERS - 1; b >= 0; b--) begin
       if (buf_state[b] == LEAF_EMPTY) begin
-        free_count = free_count + FREE_W'(1);
+        free_count = free_count + FREE_W'(unsigned'(1));
         free_any   = 1'b1;
         free_index = leaf_index_t'(b);
       end
@@ -105,7 +105,7 @@ module cro_emit_leaf
   function automatic logic can_chain(input logic [QUEUE_W-1:0] count, input leaf_index_t last,
                                      input logic [LEAF_BUFFERS-1:0] seen,
                                      input leaf_header_t [LEAF_BUFFERS-1:0] header);
-    return (count != '0) && (count < QUEUE_W'(QUEUE)) && seen[last] && header[last].next_valid;
+    return (count != '0) && (count < QUEUE_W'(unsigned'(QUEUE))) && seen[last] && header[last].next_valid;
   endfunction
 
   always_comb begin
@@ -116,7 +116,7 @@ module cro_emit_leaf
             queue_count[turn_slot], tail[turn_slot], buf_seen, buf_header
         )) begin
       grow_valid = 1'b1;
-    end else if (slot_active[scan] && slot_wants[scan] && (free_count > FREE_W'(1))
+    end else if (slot_active[scan] && slot_wants[scan] && (free_count > FREE_W'(unsigned'(1)))
         && !(turn_active && (scan == turn_slot) && (advance || reread))) begin
       grow_slot = scan;
       if (queue_count[scan] == '0) begin
@@ -180,7 +180,7 @@ module cro_emit_leaf
   leaf_index_t rsp_index;
 
   assign rsp_leaf  = rsp_valid && (rsp_tag[MEM_TAG_W-1-:LEAF_TAG_W] == LEAF_TAG);
-  assign rsp_index = leaf_index_t'(rsp_tag);
+  assign rsp_index = rsp_tag[LEAF_INDEX_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,7 +238,7 @@ module cro_emit_leaf
       // the turn's slot moves to its next leaf or reads its leaf again
       if (turn_active && advance) begin
         buf_state[cur_index]   <= LEAF_EMPTY;
-        queue_count[turn_slot] <= queue_count[turn_slot] - QUEUE_W'(1);
+        queue_count[turn_slot] <= queue_count[turn_slot] - QUEUE_W'(unsigned'(1));
         for (int k = 0; k < QUEUE - 1; k++) begin
           queue[turn_slot][k] <= queue[turn_slot][k+1];
         end
@@ -254,7 +254,7 @@ module cro_emit_leaf
         buf_leaf[free_index] <= grow_leaf;
         buf_seen[free_index] <= 1'b0;
         queue[grow_slot][queue_count[grow_slot]] <= free_index;
-        queue_count[grow_slot] <= queue_count[grow_slot] + QUEUE_W'(1);
+        queue_count[grow_slot] <= queue_count[grow_slot] + QUEUE_W'(unsigned'(1));
       end
 
       // a slot that has nothing to fetch lets its buffers go
@@ -287,5 +287,13 @@ module cro_emit_leaf
       buf_header[rsp_index] <= leaf_header_t'(rsp_data[NODE_WORD_W-1:0]);
     end
   end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // tag bits between the leaf tag and the buffer number stay zero
+  logic unused;
+  assign unused = ^rsp_tag[MEM_TAG_W-LEAF_TAG_W-1:LEAF_INDEX_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
 
 endmodule
