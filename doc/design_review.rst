@@ -232,7 +232,9 @@ Findings
      - Overflow
      - Re-budget with the unit sizes. The largest saving is to let the store engine read payload
        from the packet ring, keeping ring space until its plan has issued.
-     - ``make synth`` SRAM report; not yet fixed
+     - ``make synth`` SRAM report; not yet fixed. cro_emit elaborates with ``CRO_RAM_MACROS`` to
+       644,864 macro bits after its side queues were merged into one RAM per lane
+       (doc/emit.rst "On-chip memory")
    * - R26
      - At 10% out of order with 65-byte frames about 300 segment arrays are live at once, against
        a 32-line array cache with 8 fetch slots. Misses arrive at 0.16 to 0.21 a cycle against
@@ -249,7 +251,9 @@ Findings
      - Throughput, target missed
      - Read the first leaf of every popped drain as soon as its slot holds it, or carry the first
        block entry in the drain hand-off.
-     - ``make measure`` (``test_line_rate_out_of_order``); not yet fixed
+     - Fixed with a leaf store that reads every popped slot's leaf and two leaves ahead of each
+       slot: 19.7 million one-block drains a second per lane (``unit/emit/test_emit.py::
+       test_emit``, drain_start_rate). ``make measure`` has not been run on it
    * - R28
      - Pressure counts free blocks only. Segment arrays run out at about 11% pool use with one
        hole per direction, and index nodes at about 43% with eight holes, after which every new

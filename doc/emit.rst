@@ -185,13 +185,13 @@ keeps it empty for bursts of the new mode.
 Side queues
 -----------
 
-Each lane has four side queues of 16 beats. They share one ``cro_ram_1r1w`` of 64 beats, each
-in its own region, with two beats of each queue staged in front of it. The RAM gives one read a
-cycle, first to the queue a burst is reading, so a burst from a side queue takes a beat every
-cycle. A side queue is bound to one direction while it holds beats, while a burst reads from it,
-or while a packet is being moved into it. Only packets whose
-direction waits for a context return step aside. A full side queue stops the head register, so the
-lane FIFO and then ``cut.ready`` take up the backpressure.
+Each lane has four side queues of 16 beats. They share one ``cro_ram_1r1w`` of 64 beats, each in its
+own region, with two beats of each queue staged in front of it. The RAM gives one read a cycle,
+first to the queue a burst is reading, so a burst from a side queue takes a beat every cycle. A side
+queue is bound to one direction while it holds beats, while a burst reads from it, or while a packet
+is being moved into it. Only packets whose direction waits for a context return step aside. A full
+side queue stops the head register, so the lane FIFO and then ``cut.ready`` take up the
+backpressure.
 
 A side queue remembers the cache entry it waits for. The entry index is taken from the head
 lookup when the queue is bound and from the cache when a claim of the queue is refused. A side
@@ -393,8 +393,10 @@ Prefetch queues, 256        2       8 of 32x46                     23,552
 Total                                                              644,864
 ==========================  ======  =============================  ==========
 
-Arrays of 4,096 bits or less stay in flops: the tags and notice counts of the cache, the notice
-queues, the return queues, the staged side-queue beats and the slot tables.
+The same elaboration of the design before the leaf store and the shared side-queue RAM gave 697,856
+bits, with 176,640 in eight side-queue RAMs. Arrays of 4,096 bits or less stay in flops: the tags
+and notice counts of the cache, the notice queues, the return queues, the staged side-queue beats
+and the slot tables.
 
 Reset
 -----
@@ -449,10 +451,10 @@ First beat of a short drain popped during a 1 MiB      321 to 402 cycles       d
 drain, after its pop
 =====================================================  ======================  ===============
 
-The DRAM model returns due reads oldest first unless a row says otherwise. A drain case passes
-when its data is taken within 5% plus 300 cycles of one beat per cycle. The start-rate case passes
-at 14.7 million drains a second per lane, the rate needed at 10% out of order with 65-byte frames,
-and counts the cycles from the first to the last drain beat of each lane. With reads returned in any
+The DRAM model returns due reads oldest first unless a row says otherwise. A drain case passes when
+its data is taken within 5% plus 300 cycles of one beat per cycle. The start-rate case passes at
+14.7 million drains a second per lane, the rate needed at 10% out of order with 65-byte frames, and
+counts the cycles from the first to the last drain beat of each lane. With reads returned in any
 order a read that returns late holds up the ring, while the response path carries no more than one
 beat per cycle, so those cycles are not made up.
 
@@ -484,13 +486,13 @@ Checks
 ------
 
 The bound checkers ``cro_emit_chk`` (per lane), ``cro_emit_cache_chk``, ``cro_emit_drain_chk``,
-``cro_emit_leaf_chk`` and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability of the done, free
-and drain read requests, ready and valid low in reset, the bounds of the lane FIFO, notice queue,
-return queue, piece queue and output entries, header beats first and never last, full tkeep on
-context beats, end_of_stream and abort only with tlast, the burst continuation and quantum rules
-of `Bursts`_, at most one context return per context-mode burst, offset order of the data of every
-direction, fills and updates only on entries that expect them, one claim and one write per bank
-per cycle, no eviction of a held entry, no ring write over an unread beat, drain reads inside one
-block, one slot per direction, at most one slot named by an extension or finish, leaf data only
-into a buffer that sent a read, queued leaf buffers live, owned by their slot and named once, and
-no buffer held by a slot with nothing to fetch.
+``cro_emit_leaf_chk`` and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability
+of the done, free and drain read requests, ready and valid low in reset, the bounds of the lane
+FIFO, notice queue, return queue, piece queue and output entries, header beats first and never last,
+full tkeep on context beats, end_of_stream and abort only with tlast, the burst continuation and
+quantum rules of `Bursts`_, at most one context return per context-mode burst, offset order of the
+data of every direction, fills and updates only on entries that expect them, one claim and one write
+per bank per cycle, no eviction of a held entry, no ring write over an unread beat, drain reads
+inside one block, one slot per direction, at most one slot named by an extension or finish, leaf
+data only into a buffer that sent a read, queued leaf buffers live, owned by their slot and named
+once, and no buffer held by a slot with nothing to fetch.

@@ -136,8 +136,8 @@ R30 are described in `doc/design_review.rst`.
 | With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
 | A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
-| The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
-| The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
+| The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; cro_emit elaborates to 645 kbit of macros (doc/emit.rst "On-chip memory"); `make synth` has not been run on this tree |
+| The segment-array cache (32 lines, 8 fetch slots) is too small for line rate at 10% out of order with 65-byte frames (R26) | sized before the live set of arrays was worked out |
 | Pressure counts free blocks only, so running out of segment arrays or index nodes starts no flush (R28) | not yet changed |
 | A segment's root fills after 31 merges or prepends, well below 961 blocks, and the direction is then flushed with a gap (R30) | merges and prepends add a leaf each |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
@@ -158,7 +158,8 @@ R30 are described in `doc/design_review.rst`.
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved; the cro_seg array-order proof is not written | the induction step of the ownership tasks was not decided in 10 minutes, 16 numbers cannot fill the rows a spill needs, and the array layout is private to cro_seg |
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
-| One direction drains at 0.951 of the lane rate in the lane alone, and drain slots take turns one leaf at a time rather than one quantum | leaf reads are chained at one per 31 blocks |
+| One direction drains at 0.97 of the lane rate in the lane alone at a 120-cycle DRAM latency (`unit/emit/test_emit.py::test_emit`, drain_single) | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
 | Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 and m032 survive their tests and are not run in CI; m019 was removed because its line is gone | m016 changes outputs of `cro_flow_slots` that `cro_flow_table` ignores, and its eqy proof did not finish; m032 (`cro_seg_store_slots.sv`) survives `test_seg_store` and has no killing test yet |
