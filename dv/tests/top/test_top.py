@@ -331,7 +331,6 @@ def test_scattered_pool_single_connection():
 
 
 # shorter than the measured run of make measure (CRO_MEASURE=1)
-@missing("out_of_order_buffer")
 @pytest.mark.parametrize("percent", (5, 10))
 def test_line_rate_out_of_order(percent):
     run_checked(f"line_rate_ooo{percent}")

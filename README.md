@@ -131,7 +131,7 @@ R30 are described in `doc/design_review.rst`.
 
 | Issue | Reason |
 |---|---|
-| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: the lane of a direction whose first payload is out of order, overlaps under write backpressure that lose bytes, finish sent before drain-done, RST-ended streams without abort in reordered traffic, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
+| Out-of-order delivery is not yet clean at the top level (`test_reorder`, `test_retransmission_differs`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_block_fill`, `test_quota_and_pool`) | open cases: the lane of a direction whose first payload is out of order, overlaps under write backpressure that lose bytes, finish sent before drain-done, RST-ended streams without abort in reordered traffic, bytes skipped instead of delivered after a quota flush, and block-stack entries outside the pool in `test_scattered_pool_single_connection` |
 | The random unit bench of cro_seg fails (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`) | with many operations in flight cro_seg frees and reuses segment arrays that still hold data, and hands one array to two directions; the bench's model also still follows the earlier quota rule |
 | With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
