@@ -6,6 +6,9 @@ module cro_emit_chk
     input logic                                       rst_n,
     input logic                                       cut_valid,
     input logic                                       cut_ready,
+    input keep_t                                      cut_keep,
+    input logic                                       cut_last,
+    input pay_meta_t                                  cut_meta,
     input logic                                       notice_valid,
     input logic                                       notice_in_ready,
     input logic                                       notice_pop,
@@ -49,6 +52,12 @@ module cro_emit_chk
       burst_open <= !scan_tlast;
     end
   end
+
+  // cut-through payload is packed from byte 0, so the lane queues keep as its length
+  a_cut_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid |-> cut_keep == packed_keep(
+      cut_last, cut_meta.length
+  ));
 
   // nothing accepted or offered in reset
   a_cut_idle_in_reset :
@@ -189,6 +198,9 @@ bind cro_emit_lane cro_emit_chk u_cro_emit_chk (
     .rst_n               (rst_n),
     .cut_valid           (cut_valid),
     .cut_ready           (cut_ready),
+    .cut_keep            (cut_keep),
+    .cut_last            (cut_last),
+    .cut_meta            (cut_meta),
     .notice_valid        (notice_valid),
     .notice_in_ready     (notice_in_ready),
     .notice_pop          (notice_pop),

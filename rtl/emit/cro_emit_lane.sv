@@ -112,6 +112,7 @@ module cro_emit_lane
   // lane fifo and head register
   logic fifo_valid;
   logic fifo_pop;
+  stored_t fifo_stored;
   beat_t fifo_beat;
   logic [$clog2(LANE_FIFO_BEATS+1)-1:0] fifo_count;
   logic fifo_mid;
@@ -122,21 +123,22 @@ module cro_emit_lane
   logic head_take;
 
   cro_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(STORED_W),
       .DEPTH(LANE_FIFO_BEATS)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cut_valid),
       .in_ready (cut_ready),
-      .in_data  ({cut_data, cut_keep, cut_last, cut_meta}),
+      .in_data  ({cut_data, cut_last, cut_meta}),
       .out_valid(fifo_valid),
       .out_ready(fifo_pop),
-      .out_data (fifo_beat),
+      .out_data (fifo_stored),
       .count    (fifo_count)
   );
 
-  assign fifo_pop = fifo_valid && (!head_valid || head_take);
+  assign fifo_beat = beat_of(fifo_stored);
+  assign fifo_pop  = fifo_valid && (!head_valid || head_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -785,10 +787,10 @@ module cro_emit_lane
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy counts and the return handshake are read by the checker
+  // occupancy counts, the return handshake and the cut keep are read by the checker
   logic unused;
   assign unused = notice_in_ready ^ (^fifo_count) ^ (^notice_count) ^ (^outstanding_count)
-      ^ outstanding_valid ^ return_pop;
+      ^ outstanding_valid ^ return_pop ^ (^cut_keep);
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 

@@ -133,8 +133,6 @@ package cro_emit_pkg;
     pay_meta_t meta;
   } beat_t;
 
-  localparam int BEAT_W = $bits(beat_t);
-
   // a direction as the cache and the side queues see it
   typedef struct packed {
     handle_t handle;
@@ -181,6 +179,30 @@ package cro_emit_pkg;
 
   function automatic keep_t keep_of(count_t bytes);
     return (bytes >= count_t'(KEEP_W)) ? '1 : ((KEEP_W)'(1) << bytes) - KEEP_W'(1);
+  endfunction
+
+  // a payload beat as queued: payload is packed from byte 0, so keep follows from the length
+  typedef struct packed {
+    data_t     data;
+    logic      last;
+    pay_meta_t meta;
+  } stored_t;
+
+  localparam int STORED_W = $bits(stored_t);
+
+  function automatic keep_t packed_keep(logic last, frame_len_t length);
+    count_t tail;
+    tail = (length == '0) ? '0 : count_t'(BEAT_BYTES_W'(length - frame_len_t'(1))) + count_t'(1);
+    return last ? keep_of(tail) : '1;
+  endfunction
+
+  function automatic beat_t beat_of(stored_t stored);
+    beat_t beat;
+    beat.data = stored.data;
+    beat.keep = packed_keep(stored.last, stored.meta.length);
+    beat.last = stored.last;
+    beat.meta = stored.meta;
+    return beat;
   endfunction
 
 endpackage

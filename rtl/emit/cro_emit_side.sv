@@ -47,7 +47,7 @@ module cro_emit_side
     output logic  [SIDE_QUEUES-1:0] out_ctx_valid
 );
 
-  localparam int ENTRY_W = BEAT_W + 1;
+  localparam int ENTRY_W = STORED_W + 1;
   localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
   localparam int SIDE_PTR_W = $clog2(SIDE_DEPTH);
   localparam int STAGE = 2;
@@ -108,7 +108,7 @@ module cro_emit_side
       .clk  (clk),
       .we   (push != '0),
       .waddr({push_queue, wr_ptr[push_queue]}),
-      .wdata({push_beat, push_ctx_valid}),
+      .wdata({push_beat.data, push_beat.last, push_beat.meta, push_ctx_valid}),
       .re   (read_valid),
       .raddr({read_queue, rd_ptr[read_queue]}),
       .rdata(ram_rdata)
@@ -159,7 +159,10 @@ module cro_emit_side
 
   for (genvar s = 0; s < SIDE_QUEUES; s++) begin : g_queue
     assign out_valid[s] = stage_count[s] != '0;
-    assign {out_beat[s], out_ctx_valid[s]} = stage_data[s][stage_head[s]];
+    stored_t out_stored;
+
+    assign {out_stored, out_ctx_valid[s]} = stage_data[s][stage_head[s]];
+    assign out_beat[s] = beat_of(out_stored);
 
     // a beat beyond the head, so a burst may go on past the head packet
     assign more[s] = count[s] > SIDE_COUNT_W'(unsigned'(1));
@@ -251,5 +254,13 @@ module cro_emit_side
       pointer <= pick + SIDE_W'(unsigned'(1));
     end
   end
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a queued beat's keep follows from its length
+  logic unused;
+  assign unused = ^push_beat.keep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
 
 endmodule
