@@ -233,7 +233,8 @@ Findings
      - Re-budget with the unit sizes. The largest saving is to let the store engine read payload
        from the packet ring, keeping ring space until its plan has issued.
      - ``make synth`` SRAM report; not yet fixed. cro_emit elaborates with ``CRO_RAM_MACROS`` to
-       644,864 macro bits after its side queues were merged into one RAM per lane
+       625,664 macro bits, against 697,856 before, after its side queues were merged into one
+       RAM per lane and the lane FIFOs dropped keep
        (doc/emit.rst "On-chip memory")
    * - R26
      - At 10% out of order with 65-byte frames about 300 segment arrays are live at once, against

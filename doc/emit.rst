@@ -376,27 +376,29 @@ On-chip memory
 --------------
 
 The arrays below are built with ``CRO_RAM_MACROS`` as ``syn/synth.sh`` elaborates them, counted
-from the ``stat`` output of that elaboration. A tile of ``fakeregfile_32x46`` holds 1,472 bits and
-one of ``fakeregfile_128x64`` 8,192 bits.
+from the ``stat`` output of that elaboration. A tile of ``fakeregfile_32x46`` holds 1,472 bits, one
+of ``fakeregfile_64x64`` 4,096 bits and one of ``fakeregfile_128x64`` 8,192 bits. The lane FIFO
+and the side queues store no keep, because cut-through payload is packed from byte 0, and rebuild
+it from the packet length.
 
 ==========================  ======  =============================  ==========
 Array                       Count   Tiles each                     Bits
 ==========================  ======  =============================  ==========
-Lane FIFO, 128 x 667        2       60 of 32x46                    176,640
-Side queues, 64 x 668       2       30 of 32x46                    88,320
+Lane FIFO, 128 x 603        2       10 of 128x64                   163,840
+Side queues, 64 x 604       2       10 of 64x64                    81,920
 Read ring, 128 x 512        2       8 of 128x64                    131,072
 Piece queue, 128 x 81       2       8 of 32x46                     23,552
 Leaf store, 32 x 512        2       12 of 32x46                    35,328
 Context data, 128 x 512     2       8 of 128x64                    131,072
 Slot write queues           2       12 of 32x46                    35,328
 Prefetch queues, 256        2       8 of 32x46                     23,552
-Total                                                              644,864
+Total                                                              625,664
 ==========================  ======  =============================  ==========
 
-The same elaboration of the design before the leaf store and the shared side-queue RAM gave 697,856
-bits, with 176,640 in eight side-queue RAMs. Arrays of 4,096 bits or less stay in flops: the tags
-and notice counts of the cache, the notice queues, the return queues, the staged side-queue beats
-and the slot tables.
+The same elaboration of the design before the leaf store, the shared side-queue RAM and the
+keep-free queues gave 697,856 bits, with 176,640 in the lane FIFOs and 176,640 in eight side-queue
+RAMs. Arrays of 4,096 bits or less stay in flops: the tags and notice counts of the cache, the
+notice queues, the return queues, the staged side-queue beats and the slot tables.
 
 Reset
 -----
