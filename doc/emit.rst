@@ -43,7 +43,8 @@ A lane is built from the lane FIFO, a head register, a notice queue, the side qu
 unit, the burst former and the output register.
 
 The lane FIFO holds 128 beats of payload with their metadata (``cro_fifo`` over a
-``cro_ram_1r1w``). Its output feeds a one-beat head register, so the beat after the head is
+``cro_ram_1r1w``). A beat is queued without its keep, which is rebuilt from the packet length at
+the FIFO output because cut-through payload is packed from byte 0. Its output feeds a one-beat head register, so the beat after the head is
 visible at the FIFO output. The burst former uses that beat to decide whether a burst continues
 and to claim the next packet's burst early.
 
