@@ -2,10 +2,11 @@ module cro_emit_drain
   import cro_pkg::*;
   import cro_emit_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input mem_addr_t base_block_pool,
-    input mem_addr_t base_link_table,
+    input logic             clk,
+    input logic             rst_n,
+    input mem_addr_t        base_block_pool,
+    input mem_addr_t        base_link_table,
+    input logic      [15:0] quantum_bytes,
 
     input logic     [           31:0] delivered_packets,
     input logic     [SIDE_QUEUES-1:0] side_bound,
@@ -21,6 +22,7 @@ module cro_emit_drain
     output beat_t beat,
     output logic  beat_more,
     output logic  beat_ctx_valid,
+    output seq_t  beat_gap_bytes,
     input  logic  beat_pop
 );
 
@@ -29,6 +31,7 @@ module cro_emit_drain
   flow_id_t [DRAIN_SLOTS-1:0] slot_flow_id;
   logic [DRAIN_SLOTS-1:0] slot_dir;
   logic [DRAIN_SLOTS-1:0] slot_ctx_valid;
+  seq_t [DRAIN_SLOTS-1:0] slot_gap_bytes;
   seq_t [DRAIN_SLOTS-1:0] slot_stop;
   seg_ptr_t [DRAIN_SLOTS-1:0] slot_seg_ptr;
   logic [DRAIN_SLOTS-1:0] slot_end_of_stream;
@@ -38,7 +41,7 @@ module cro_emit_drain
   logic [DRAIN_SLOTS-1:0] slot_eligible;
   drain_pos_t [DRAIN_SLOTS-1:0] slot_pos;
   logic [DRAIN_SLOTS-1:0] slot_done_sent;
-  logic [DRAIN_SLOTS-1:0][1:0] slot_pending;
+  pending_t [DRAIN_SLOTS-1:0] slot_pending;
   logic [DRAIN_SLOTS-1:0] slot_closing;
   logic [DRAIN_SLOTS-1:0] slot_free_block;
   logic [DRAIN_SLOTS-1:0] slot_free_leaf;
@@ -114,6 +117,8 @@ module cro_emit_drain
   end
 
   // candidate for the next turn, round robin, and never a direction with a side queue
+  logic [DRAIN_SLOTS-1:0] slot_active;
+  logic [DRAIN_SLOTS-1:0] slot_leaf_ready;
   logic [DRAIN_SLOTS-1:0] ready_mask;
   logic candidate_valid;
   drain_slot_t candidate;
@@ -126,7 +131,8 @@ module cro_emit_drain
 
   always_comb begin
     for (int s = 0; s < DRAIN_SLOTS; s++) begin
-      ready_mask[s] = (slot_state[s] == SLOT_READY) && slot_eligible[s]
+      slot_active[s] = (slot_state[s] == SLOT_READY) || (slot_state[s] == SLOT_FETCH);
+      ready_mask[s] = (slot_state[s] == SLOT_READY) && slot_eligible[s] && slot_leaf_ready[s]
           && !(pick_take && (candidate == drain_slot_t'(s)));
     end
     found      = 1'b0;
@@ -190,9 +196,13 @@ module cro_emit_drain
       .rst_n             (rst_n),
       .base_block_pool   (base_block_pool),
       .base_link_table   (base_link_table),
+      .quantum_bytes     (quantum_bytes),
       .pick_valid        (pick_valid),
       .pick_slot         (candidate),
       .pick_take         (pick_take),
+      .others_waiting    (pick_valid),
+      .slot_active       (slot_active),
+      .slot_leaf_ready   (slot_leaf_ready),
       .slot_pos          (slot_pos),
       .slot_stop         (slot_stop),
       .slot_end_of_stream(slot_end_of_stream),
@@ -245,6 +255,9 @@ module cro_emit_drain
       .free_ready    (block_free_ready),
       .free_ptr      (block_free_ptr)
   );
+
+  // gap length of the head beat's slot
+  assign beat_gap_bytes = slot_gap_bytes[stop_slot];
 
   // drain-done reports, one at a time
   logic [DRAIN_SLOTS-1:0] done_ready_mask;
@@ -379,9 +392,9 @@ module cro_emit_drain
           slot_done_sent[s] <= 1'b1;
         end
 
-        slot_pending[s] <= slot_pending[s]
-            + 2'(piece_valid && piece_ready && piece.reaches_stop && (piece.slot == drain_slot_t'(s)))
-            - 2'(stop_delivered && (stop_slot == drain_slot_t'(s)));
+        slot_pending[s] <= slot_pending[s] + PENDING_W'(piece_valid && piece_ready
+            && piece.reaches_stop && (piece.slot == drain_slot_t'(s)))
+            - PENDING_W'(stop_delivered && (stop_slot == drain_slot_t'(s)));
         if (piece_valid && piece_ready && (piece.slot == drain_slot_t'(s))
             && (piece.end_of_stream || piece.aborted)) begin
           slot_ended[s] <= 1'b1;
@@ -421,6 +434,7 @@ module cro_emit_drain
         slot_flow_id[s] <= drain.pop.flow_id;
         slot_dir[s] <= drain.pop.dir;
         slot_ctx_valid[s] <= drain.pop.ctx_valid;
+        slot_gap_bytes[s] <= drain.pop.gap_bytes;
         slot_stop[s] <= drain.pop.stop;
         slot_seg_ptr[s] <= drain.pop.seg_ptr;
         slot_end_of_stream[s] <= drain.pop.end_of_stream;

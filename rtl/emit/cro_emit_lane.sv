@@ -24,6 +24,7 @@ module cro_emit_lane
     input  beat_t drain_beat,
     input  logic  drain_more,
     input  logic  drain_ctx_valid,
+    input  seq_t  drain_gap_bytes,
     output logic  drain_pop,
 
     output logic     [SIDE_QUEUES-1:0] side_bound,
@@ -90,7 +91,9 @@ module cro_emit_lane
     output logic          stat_cut,
     output count_t        stat_bytes,
     output logic          stat_burst_inc,
-    output logic          stat_miss_inc
+    output logic          stat_miss_inc,
+    output logic          stat_gap_inc,
+    output seq_t          stat_gap_bytes
 );
 
   typedef enum logic [1:0] {
@@ -109,6 +112,7 @@ module cro_emit_lane
   // lane fifo and head register
   logic fifo_valid;
   logic fifo_pop;
+  stored_t fifo_stored;
   beat_t fifo_beat;
   logic [$clog2(LANE_FIFO_BEATS+1)-1:0] fifo_count;
   logic fifo_mid;
@@ -119,21 +123,22 @@ module cro_emit_lane
   logic head_take;
 
   cro_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(STORED_W),
       .DEPTH(LANE_FIFO_BEATS)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cut_valid),
       .in_ready (cut_ready),
-      .in_data  ({cut_data, cut_keep, cut_last, cut_meta}),
+      .in_data  ({cut_data, cut_last, cut_meta}),
       .out_valid(fifo_valid),
       .out_ready(fifo_pop),
-      .out_data (fifo_beat),
+      .out_data (fifo_stored),
       .count    (fifo_count)
   );
 
-  assign fifo_pop = fifo_valid && (!head_valid || head_take);
+  assign fifo_beat = beat_of(fifo_stored);
+  assign fifo_pop  = fifo_valid && (!head_valid || head_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -760,6 +765,7 @@ module cro_emit_lane
       stat_bytes        <= '0;
       stat_burst_inc    <= 1'b0;
       stat_miss_inc     <= 1'b0;
+      stat_gap_inc      <= 1'b0;
     end else begin
       if (data_load && end_of_packet && !burst_drain) begin
         delivered_packets <= delivered_packets + 32'd1;
@@ -769,15 +775,22 @@ module cro_emit_lane
       stat_bytes     <= beat_bytes;
       stat_burst_inc <= claim_grant;
       stat_miss_inc  <= notice_pop && head_waited;
+      stat_gap_inc   <= data_load && burst_drain && source_beat.meta.gap;
     end
+  end
+
+  // cut-through payload carries no gap length, because cro_seg stores every packet that
+  // follows skipped bytes
+  always_ff @(posedge clk) begin
+    stat_gap_bytes <= drain_gap_bytes;
   end
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy counts and the return handshake are read by the checker
+  // occupancy counts, the return handshake and the cut keep are read by the checker
   logic unused;
   assign unused = notice_in_ready ^ (^fifo_count) ^ (^notice_count) ^ (^outstanding_count)
-      ^ outstanding_valid ^ return_pop;
+      ^ outstanding_valid ^ return_pop ^ (^cut_keep);
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 

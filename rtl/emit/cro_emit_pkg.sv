@@ -40,10 +40,30 @@ package cro_emit_pkg;
   localparam int DRAIN_RING_W = $clog2(DRAIN_RING_BEATS);
   localparam int DRAIN_PIECES = 128;
 
+  // stop pieces of one slot in flight: the piece queue, the ring's stage and its two outputs
+  localparam int PENDING_MAX = DRAIN_PIECES + 3;
+  localparam int PENDING_W = $clog2(PENDING_MAX + 1);
+
+  typedef logic [PENDING_W-1:0] pending_t;
+
+  // leaves read ahead for the drain slots
+  localparam int LEAF_BUFFERS = 8;
+  localparam int LEAF_INDEX_W = $clog2(LEAF_BUFFERS);
+  localparam int LEAF_BEAT_W = LEAF_INDEX_W + 2;
+
+  typedef logic [LEAF_INDEX_W-1:0] leaf_index_t;
+  typedef logic [LEAF_BEAT_W-1:0] leaf_beat_t;
+
+  typedef enum logic [1:0] {
+    LEAF_EMPTY   = 2'd0,
+    LEAF_ISSUE   = 2'd1,
+    LEAF_READING = 2'd2,
+    LEAF_READY   = 2'd3
+  } leaf_state_e;
+
   // read tags below the ring size name a ring beat, the top eighth of the tag space a leaf buffer
   localparam int LEAF_TAG_W = 3;
   localparam logic [LEAF_TAG_W-1:0] LEAF_TAG = '1;
-  localparam int LEAF_GEN_W = MEM_TAG_W - LEAF_TAG_W - 1;
 
   typedef logic [DRAIN_SLOT_W-1:0] drain_slot_t;
   typedef logic [DRAIN_RING_W-1:0] drain_ring_t;
@@ -102,7 +122,8 @@ package cro_emit_pkg;
   localparam int STAT_DELIVERED_BYTES = 2;
   localparam int STAT_BURSTS = 4;
   localparam int STAT_CONTEXT_MISSES = 6;
-  localparam int STATS = 8;
+  localparam int STAT_GAP_BYTES = 8;
+  localparam int STATS = 10;
 
   // one payload beat as held in the lane fifo and side queues
   typedef struct packed {
@@ -111,8 +132,6 @@ package cro_emit_pkg;
     logic      last;
     pay_meta_t meta;
   } beat_t;
-
-  localparam int BEAT_W = $bits(beat_t);
 
   // a direction as the cache and the side queues see it
   typedef struct packed {
@@ -160,6 +179,30 @@ package cro_emit_pkg;
 
   function automatic keep_t keep_of(count_t bytes);
     return (bytes >= count_t'(KEEP_W)) ? '1 : ((KEEP_W)'(1) << bytes) - KEEP_W'(1);
+  endfunction
+
+  // a payload beat as queued: payload is packed from byte 0, so keep follows from the length
+  typedef struct packed {
+    data_t     data;
+    logic      last;
+    pay_meta_t meta;
+  } stored_t;
+
+  localparam int STORED_W = $bits(stored_t);
+
+  function automatic keep_t packed_keep(logic last, frame_len_t length);
+    count_t tail;
+    tail = (length == '0) ? '0 : count_t'(BEAT_BYTES_W'(length - frame_len_t'(1))) + count_t'(1);
+    return last ? keep_of(tail) : '1;
+  endfunction
+
+  function automatic beat_t beat_of(stored_t stored);
+    beat_t beat;
+    beat.data = stored.data;
+    beat.keep = packed_keep(stored.last, stored.meta.length);
+    beat.last = stored.last;
+    beat.meta = stored.meta;
+    return beat;
   endfunction
 
 endpackage

@@ -257,7 +257,6 @@ def test_latency():
     run_case("latency")
 
 
-@missing("out_of_order_buffer")
 def test_out_of_order_delivery():
     run_checked("out_of_order_delivery")
 
@@ -309,7 +308,6 @@ def test_retransmission_differs():
     run_checked("retransmission_differs")
 
 
-@missing("out_of_order_buffer")
 def test_rst_with_eight_segments():
     run_checked("rst_with_eight_segments")
 
@@ -333,7 +331,6 @@ def test_scattered_pool_single_connection():
 
 
 # shorter than the measured run of make measure (CRO_MEASURE=1)
-@missing("out_of_order_buffer")
 @pytest.mark.parametrize("percent", (5, 10))
 def test_line_rate_out_of_order(percent):
     run_checked(f"line_rate_ooo{percent}")

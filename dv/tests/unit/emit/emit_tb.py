@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cro_model import layout as L
 from cro_model.dram import ClientDram, Memory
 from cro_model.emit_model import DrainRun, EmitModel, Packet, flow_id_word, slot_address
-from cro_model.scanner_model import ScannerLane
+from cro_model.scanner_model import ScannerLane, keep_bytes
 from drain_side import BASE_BLOCK_POOL, BASE_LINK_TABLE, Chain, DrainPort, Pool
 
 CLOCK_PS = 2604
@@ -17,7 +17,7 @@ HEADER_BYTES = 54
 WIRE_OVERHEAD = 20
 CYCLES_PER_WIRE_BYTE = 8 * 384e6 / 100e9
 REPORT_LIMIT = 12
-STATS = 8
+STATS = 10
 CACHE_ENTRIES = 256
 CLOCK_TASK = None
 
@@ -79,6 +79,7 @@ class EmitBench:
         self.mode_changes = []
         self.initial_mode = replay_mode
         self.notices = [0, 0]
+        self.gap_bytes = [0, 0]
 
         self.cfg = {"enable": 1, "replay_mode": replay_mode, "replay_length": replay_length,
                     "quantum_bytes": quantum, "base_context": BASE_CONTEXT,
@@ -327,6 +328,10 @@ class EmitBench:
             if self.stats[4 + lane] != len(scanner.bursts):
                 self.error(f"lane {lane}: burst counter {self.stats[4 + lane]}, scanner saw "
                            f"{len(scanner.bursts)} bursts")
+            # cut-through payload carries no gap length, so only drains count
+            if self.stats[8 + lane] != self.gap_bytes[lane]:
+                self.error(f"lane {lane}: gap byte counter {self.stats[8 + lane]}, the drains "
+                           f"skipped {self.gap_bytes[lane]} bytes")
 
 
 def mixed_traffic(bench, keys, count, sizes=(1, 1500), start=20, rate=1.0, gaps=False,
@@ -366,6 +371,8 @@ async def finish(bench, stats=True):
     if left:
         bench.error(f"{len(left)} directions not delivered")
     if stats:
+        # skipped bytes reach the counter at up to 65,535 a cycle
+        await bench.step(max(bench.gap_bytes) // 0xFFFF + 4)
         bench.check_stats()
     bench.check()
 
@@ -695,7 +702,7 @@ class DrainJob:
     """One drain of a direction, followed from pop to finish."""
 
     def __init__(self, bench, lane, key, chain, offset, start_byte=0, gap=False, end=None,
-                 cut_count=None, ctx_valid=None, finish_delay=(2, 12)):
+                 cut_count=None, ctx_valid=None, finish_delay=(2, 12), gap_bytes=0):
         self.bench = bench
         self.lane = lane
         self.key = key
@@ -720,9 +727,12 @@ class DrainJob:
             "flow_id": flow_fields(key[0]), "dir": key[1], "seg_ptr": 0, "leaf": leaf,
             "entry": word, "skip": skip, "start": self.start_seq, "stop": self.stop_seq,
             "offset": offset, "cut_count": bench.notices[lane] if cut_count is None else cut_count,
-            "gap": int(gap), "end_of_stream": int(end == "end_of_stream"),
+            "gap": int(gap), "gap_bytes": gap_bytes if gap else 0,
+            "end_of_stream": int(end == "end_of_stream"),
             "abort": int(end == "abort"), "dying": 0, "ctx_valid": ctx_valid,
         }
+        if gap:
+            bench.gap_bytes[lane] += gap_bytes
         self.run = bench.model.add_drain(DrainRun(self.index, key[0], key[1], offset,
                                                   chain.data[start_byte:], gap, ctx_valid))
         if end:
@@ -852,18 +862,20 @@ def chain_for(bench, pool, length, seq=None, first_byte=0, fill=256):
 async def drain_single(dut):
     rates = []
     failures = []
-    for scattered, shuffle in ((False, False), (True, False), (True, True)):
-        name = ("scattered" if scattered else "consecutive") + (", any order" if shuffle else "")
+    for scattered, shuffle, size in ((False, False, 64), (True, False, 64), (True, True, 64),
+                                     (True, False, 1024)):
+        name = ("scattered" if scattered else "consecutive") + (", any order" if shuffle else "") \
+            + f", {size} KiB"
         bench = await new_bench(dut, f"drain_{name}", scan_ready=1.0)
         bench.drains[0].shuffle = shuffle
         attach_jobs(bench)
         await bench.start()
         pool = Pool(bench.rng, scattered=scattered)
         key = bench.direction()
-        chain = chain_for(bench, pool, 64 * 1024)
+        chain = chain_for(bench, pool, size * 1024)
         job = DrainJob(bench, 0, key, chain, 0, end="end_of_stream")
         bench.drains[0].offer(job.drain)
-        await run_jobs(bench)
+        await run_jobs(bench, limit=80000)
         await bench.step(40)
         check_frees(bench, [job])
         first, last = drain_span(bench, key)
@@ -923,8 +935,11 @@ async def drain_skip_gap(dut):
             chain = chain_for(bench, pool, rng.randint(1, 3000), first_byte=rng.randrange(0, 200),
                               fill=rng.choice((256, 256, 130, 64)))
             start_byte = rng.choice((0, 0, rng.randrange(len(chain.data))))
-            offset = offsets[key] + (rng.randint(1, 500) if gap else 0)
-            job = DrainJob(bench, index & 1, key, chain, offset, start_byte=start_byte, gap=gap)
+            # gaps wider than one counter increment are paid out over several cycles
+            skipped = rng.choice((rng.randint(1, 500), rng.randint(65536, 200000), 1 << 24))
+            offset = offsets[key] + (skipped if gap else 0)
+            job = DrainJob(bench, index & 1, key, chain, offset, start_byte=start_byte, gap=gap,
+                           gap_bytes=offset - offsets[key])
             bench.drains[index & 1].offer(job.drain, bench.cycle + rng.randint(0, 30))
             offsets[key] = job.stop_offset()
             jobs.append(job)
@@ -1141,9 +1156,17 @@ async def drain_rotation(dut):
         packets.append(bench.packet(0, key, offsets[key], length, int(time)))
         offsets[key] += length
         time += frame_gap(length + HEADER_BYTES) * 4
+    # short drains of other directions popped while the long one runs
+    short = []
+    for index in range(8):
+        job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, rng.randint(64, 3000)),
+                       0)
+        job.offered = bench.cycle + 1000 + 1500 * index
+        bench.drains[0].offer(job.drain, job.offered)
+        short.append(job)
     await run_jobs(bench, limit=80000)
     await bench.step(40)
-    check_frees(bench, [big])
+    check_frees(bench, [big] + short)
     first_seen = {}
     for cycle, _, key, offset in bench.delivered:
         first_seen.setdefault((key, offset), cycle)
@@ -1159,6 +1182,13 @@ async def drain_rotation(dut):
                   f"{len(waits)} cut-through packets: worst in-order latency {max(waits)} cycles, "
                   f"mean {sum(waits) / len(waits):.1f}; {len(drain_bursts)} drain bursts, the "
                   f"longest {longest} bytes")
+    popped = {drain["flow_id"]["handle"]: cycle for cycle, drain in bench.drains[0].pop_log}
+    short_waits = [drain_span(bench, job.key)[0] - popped[job.key[0] & ((1 << L.HANDLE_W) - 1)]
+                   for job in short]
+    dut._log.info(f"{len(short)} short drains popped during the long one: first beat "
+                  f"{min(short_waits)} to {max(short_waits)} cycles after the pop")
+    if max(short_waits) > 1000:
+        bench.error(f"a short drain waited {max(short_waits)} cycles for its first beat")
     starved = [packet.index for packet in packets if start <= packet.accepted <= end and
                first_seen[(packet.key, packet.offset)] > end]
     if starved:
@@ -1233,3 +1263,202 @@ async def drain_reset(dut):
     check_frees(bench, jobs)
     dut._log.info(f"after reset: {len(jobs)} drains delivered, {bench.model.bursts} bursts")
     bench.check()
+
+
+@cocotb.test()
+async def drain_context_chain(dut):
+    # cut-through trains and drains of one direction take turns, each drain offered once the
+    # train before it is noticed, each train sent once the drain before it has finished
+    failures = []
+    for latency, scan_ready in ((20, 1.0), (60, 0.8), (150, 1.0)):
+        bench = await new_bench(dut, f"drain_context_chain{latency}", ctx_latency=latency,
+                                scan_ready=scan_ready, drain_latency=40)
+        attach_jobs(bench)
+        await bench.start()
+        rng = bench.rng
+        pool = Pool(rng, scattered=True)
+        keys = [bench.direction() for _ in range(6)]
+        state = {key: {"offset": 0, "phase": 0, "job": None, "train": [], "next": 20 + 9 * index}
+                 for index, key in enumerate(keys)}
+        rounds = 6
+        waited = 0
+        while any(entry["phase"] < rounds for entry in state.values()):
+            await bench.step()
+            waited += 1
+            if waited > 60000:
+                bench.error("the chain of trains and drains did not finish")
+                break
+            for key, entry in state.items():
+                if entry["phase"] >= rounds or bench.cycle < entry["next"]:
+                    continue
+                job = entry["job"]
+                if job is not None:
+                    if job.finished is None or bench.cycle < job.finished:
+                        continue
+                    entry["job"] = None
+                    entry["phase"] += 1
+                    entry["next"] = bench.cycle + rng.randint(0, 30)
+                    continue
+                if not entry["train"]:
+                    count = rng.randint(0, 3)
+                    entry["offset"] = cut_train(bench, 0, key, entry["offset"], count,
+                                                bench.cycle + 2, sizes=(1, 200))
+                    entry["train"] = [packet for packet in bench.sent if packet.key == key and
+                                      packet.notice_cycle is None] or ["none"]
+                    continue
+                if any(packet != "none" and packet.notice_cycle is None
+                       for packet in entry["train"]):
+                    continue
+                entry["train"] = []
+                chain = chain_for(bench, pool, rng.randint(1, 1500))
+                job = DrainJob(bench, 0, key, chain, entry["offset"])
+                bench.drains[0].offer(job.drain, bench.cycle + rng.randint(0, 4))
+                entry["offset"] = job.stop_offset()
+                entry["job"] = job
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, bench.jobs)
+        scanner = bench.scanners[0]
+        drained = sum(1 for burst in scanner.bursts if burst.header is not None)
+        dut._log.info(f"return latency {latency}: {len(bench.jobs)} drains, "
+                      f"{len(scanner.bursts)} bursts, {drained} with a context beat")
+        try:
+            await finish(bench)
+        except AssertionError as failure:
+            failures.append(f"return latency {latency}: {failure}")
+    assert not failures, "\n".join(failures)
+
+
+CLOCK_HZ = 384e6
+# one drain start per 26 cycles, 14.7 million a second, covers 10% out of order at 65-byte frames
+START_RATE_TARGET = 14.7e6
+
+
+@cocotb.test()
+async def drain_start_rate(dut):
+    # many one-block drains of new directions queued at once on both lanes
+    bench = await new_bench(dut, "drain_start_rate", scan_ready=1.0, drain_latency=120)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    jobs = []
+    for index in range(400):
+        lane = index & 1
+        chain = chain_for(bench, pool, 11, first_byte=rng.randrange(0, 240))
+        job = DrainJob(bench, lane, bench.direction(), chain, 0, ctx_valid=0)
+        bench.drains[lane].offer(job.drain)
+        jobs.append(job)
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, jobs)
+    failures = []
+    for lane in range(2):
+        cycles = [cycle for cycle, seen, _, _ in bench.delivered if seen == lane]
+        count = sum(1 for job in jobs if job.lane == lane)
+        span = max(cycles) - min(cycles) + 1
+        rate = count / span * CLOCK_HZ
+        dut._log.info(f"lane {lane}: {count} one-block drains in {span} cycles, one every "
+                      f"{span / count:.1f} cycles, {rate / 1e6:.1f} million a second at 384 MHz, "
+                      f"{bench.drains[lane].reads_issued} reads")
+        if rate < START_RATE_TARGET:
+            failures.append(f"lane {lane}: {rate / 1e6:.1f} million drain starts a second, "
+                            f"{START_RATE_TARGET / 1e6} million needed")
+    bench.check()
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def drain_quantum_rotation(dut):
+    # four long drains of one lane share the fetch engine a quantum at a time
+    failures = []
+    for quantum in (1024, 3000):
+        bench = await new_bench(dut, f"drain_quantum{quantum}", quantum=quantum, scan_ready=1.0)
+        attach_jobs(bench)
+        await bench.start()
+        pool = Pool(bench.rng, scattered=True)
+        jobs = []
+        for _ in range(4):
+            job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 32 * 1024), 0)
+            bench.drains[0].offer(job.drain)
+            jobs.append(job)
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, jobs)
+        first_done = min(drain_span(bench, job.key)[1] for job in jobs)
+        contested = [burst for burst in bench.scanners[0].bursts if burst.end < first_done]
+        sizes = [sum(keep_bytes(beat.keep)[0] for beat in burst.beats) for burst in contested]
+        starts = sorted(drain_span(bench, job.key)[0] for job in jobs)
+        dut._log.info(f"quantum {quantum}: {len(contested)} bursts while all four drains ran, "
+                      f"{min(sizes)} to {max(sizes)} bytes, first beats of the drains in cycles "
+                      f"{starts}, first drain done in cycle {first_done}")
+        # a turn ends with the block that reaches the quantum
+        if max(sizes) > quantum + 256:
+            failures.append(f"quantum {quantum}: a burst of {max(sizes)} bytes while other "
+                            f"drains waited")
+        if starts[-1] > starts[0] + 4 * (quantum + 256) // 64 + 200:
+            failures.append(f"quantum {quantum}: the last drain started in cycle {starts[-1]}, "
+                            f"the first in {starts[0]}")
+        bench.check()
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def drain_extend_paused(dut):
+    # extensions while the scanner holds the lane, so stop pieces of one slot pile up in the ring
+    bench = await new_bench(dut, "drain_extend_paused", scan_ready=1.0)
+    attach_jobs(bench)
+    await bench.start()
+    rng = bench.rng
+    pool = Pool(rng, scattered=True)
+    job = DrainJob(bench, 0, bench.direction(), chain_for(bench, pool, 300), 0)
+    bench.drains[0].offer(job.drain)
+    await bench.step(260)
+    scanner = bench.scanners[0]
+    scanner.ready_rate = 0.0
+    for _ in range(8):
+        job.extend(rng.randbytes(rng.randint(1, 100)))
+        await bench.step(150)
+    scanner.ready_rate = 1.0
+    await run_jobs(bench)
+    await bench.step(40)
+    check_frees(bench, [job])
+    dut._log.info(f"8 extensions while the scanner held the lane: done reports at "
+                  f"{[seq - job.start_seq & 0xFFFFFFFF for _, seq in job.dones]}")
+    bench.check()
+
+
+@cocotb.test()
+async def drain_stale_next_leaf(dut):
+    # extensions land at many points of a turn that reads a second leaf ahead while the
+    # published stop still lies in the first
+    failures = []
+    for delay in range(110, 400, 6):
+        bench = await new_bench(dut, f"drain_stale_next_leaf{delay}", scan_ready=1.0,
+                                drain_rd_rate=0.3)
+        attach_jobs(bench)
+        await bench.start()
+        pool = Pool(bench.rng, scattered=True)
+        chain = chain_for(bench, pool, 40 * 256 - 100)
+        first = 20 * 256 + 17
+        job = DrainJob(bench, 0, bench.direction(), chain, 0)
+        rest = bytes(job.run.data[first:])
+        del job.run.data[first:]
+        job.stop_seq = (chain.start_seq + first) & 0xFFFFFFFF
+        job.drain["stop"] = job.stop_seq
+        # a report at the first stop is ignored, as cro_seg ignores it once it has moved on
+        job.extending = True
+        bench.drains[0].offer(job.drain)
+        await bench.step(delay)
+        job.extending = False
+        job.stop_seq = chain.end_seq
+        bench.model.add_drain(DrainRun(job.index, job.key[0], job.key[1], first, rest))
+        bench.drains[0].extend(bench.cycle, job.key[0], job.key[1], job.stop_seq)
+        await run_jobs(bench)
+        await bench.step(40)
+        check_frees(bench, [job])
+        try:
+            bench.check()
+        except AssertionError as failure:
+            failures.append(f"stop moved {delay} cycles after the pop: {failure}")
+    assert not failures, "\n".join(failures[:4])
