@@ -293,13 +293,19 @@ module cro_emit_fetch
 
   assign limit_is_stop = turn_limit == slot_stop[turn_slot];
 
+  // A leaf read ahead while the stop was still behind the position holds nothing past that
+  // stop, so the turn finds it used up and reads it again.
+  seq_t limit_left;
+
+  assign limit_left = leaf_limit[turn_buffer] - pos.cur;
+
   always_ff @(posedge clk) begin
     if (start_turn) begin
       turn_slot  <= start_slot;
       pos        <= slot_pos[start_slot];
       turn_ended <= slot_ended[start_slot];
     end else if (turn_active && !left_ok && (leaf_state[turn_buffer] == LEAF_READY)) begin
-      left       <= leaf_limit[turn_buffer] - pos.cur;
+      left       <= limit_left[SEQ_W-1] ? '0 : limit_left;
       turn_limit <= leaf_limit[turn_buffer];
     end else if (block_issue) begin
       pos.cur <= pos.cur + seq_t'(take);
