@@ -539,7 +539,7 @@ module cro_seg_front
           default: begin
           end
         endcase
-        settle_allow_free = 1'b1;
+        settle_allow_free = write_line;
       end
 
       REQ_REPORT: begin
