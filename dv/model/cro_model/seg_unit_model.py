@@ -226,19 +226,24 @@ class DirectionModel:
         plan = array.plan(offset, payload, policy)
         in_order = offset == self.point
         joins_drain = in_order and bool(self.drains) and self.drains[-1].stop == offset
-        if not in_order and not plan.touched and len(self.segments.segments) >= SEGMENT_LIMIT:
+        if not plan.touched and not joins_drain and self._entries_full(in_order):
             if variant != "refused":
                 return None
             outcome.reason = L.REASON_NO_BUFFER
             outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
             outcome.refusal = "ninth"
+            self._skip(offset, end)
             outcome.next_offset = self.point
             outcome.seg_valid = self.record_seg_valid()
             return outcome
         blocks = self._blocks_needed(offset, payload, plan, joins_drain)
 
-        # quota flush, then the packet against the new in-order point
-        if self.blocks + blocks > self.quota and self.segments:
+        # Only segments after the in-order point count against the quota. A flush that moves
+        # the point raises the event, and the packet is then decided again against the new
+        # point if it starts at or after it.
+        if self.segments.blocks + blocks > self.quota:
+            if not self.segments:
+                return self._refused(outcome, variant, "quota", offset, end)
             outcome.events.append((L.EVENT_QUOTA_FLUSH, start_point, self.blocks))
             self.flush()
             if end <= self.point:
@@ -250,32 +255,33 @@ class DirectionModel:
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             if offset < self.point:
-                payload = payload[self.point - offset:]
-                offset = self.point
+                return self._refused(outcome, variant, "straddle", offset, end)
             array = SegmentArray()
             array.segments = list(self.segments.segments)
             plan = array.plan(offset, payload, policy)
             in_order = offset == self.point
             joins_drain = in_order and bool(self.drains) and self.drains[-1].stop == offset
+            if not plan.touched and not joins_drain and self._entries_full(in_order):
+                if variant != "refused":
+                    return None
+                outcome.reason = L.REASON_NO_BUFFER
+                outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
+                outcome.refusal = "ninth"
+                self._skip(offset, end)
+                outcome.next_offset = self.point
+                outcome.seg_valid = self.record_seg_valid()
+                return outcome
             blocks = self._blocks_needed(offset, payload, plan, joins_drain)
+            if self.segments.blocks + blocks > self.quota:
+                return self._refused(outcome, variant, "quota", offset, end)
         outcome.blocks = blocks
         outcome.needs_array = not self.array
 
         # refusals take nothing
-        if self.blocks + blocks > self.quota or variant == "refused":
-            if variant != "refused":
+        if variant == "refused":
+            if not blocks and not outcome.needs_array:
                 return None
-            outcome.reason = L.REASON_NO_BUFFER
-            outcome.refusal = "quota" if self.blocks + blocks > self.quota else "pool"
-            if outcome.refusal == "pool" and not blocks and not outcome.needs_array:
-                return None
-            # the refused packet's FIN is dropped with its bytes
-            if in_order:
-                self.point = end
-                self._deliverable()
-            outcome.next_offset = self.point
-            outcome.seg_valid = self.record_seg_valid()
-            return outcome
+            return self._refused(outcome, variant, "pool", offset, end)
 
         # stored
         outcome.action = L.ACTION_STORE
@@ -309,6 +315,29 @@ class DirectionModel:
         self.check()
         outcome.next_offset = self.point
         outcome.seg_valid = 1
+        return outcome
+
+    def _entries_full(self, in_order):
+        """A new segment needs an entry. Queued drains hold entries as well, and every entry
+        but a draining head counts as a hole, except for in-order bytes."""
+        entries = len(self.segments.segments) + len(self.drains)
+        holes = entries - int(bool(self.drains))
+        return entries > SEGMENT_LIMIT or (not in_order and holes >= SEGMENT_LIMIT)
+
+    def _skip(self, offset, end):
+        # refused in-order bytes are skipped, and the packet's FIN is dropped with them
+        if offset <= self.point < end:
+            self.point = end
+            self._deliverable()
+
+    def _refused(self, outcome, variant, refusal, offset, end):
+        if variant != "refused":
+            return None
+        outcome.reason = L.REASON_NO_BUFFER
+        outcome.refusal = refusal
+        self._skip(offset, end)
+        outcome.next_offset = self.point
+        outcome.seg_valid = self.record_seg_valid()
         return outcome
 
     def _blocks_needed(self, offset, payload, plan, joins_drain):

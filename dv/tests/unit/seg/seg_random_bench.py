@@ -101,6 +101,7 @@ class Direction:
         self.model = DirectionModel(bench.quota, lane)
         self.diverged = False
         self.held_at_delete = False
+        self.abort_at_delete = False
         self.stream = Stream(self)
         self.salt = bench.rng.getrandbits(32)
 
@@ -692,6 +693,7 @@ class SegRandomBench:
         for side in (direction, peer):
             side.deleted = True
             side.held_at_delete = side.model.delete()
+            side.abort_at_delete = any(drain.abort for drain in side.model.drains)
             hold |= side.held_at_delete
             self.mark_pushes(side)
             self.release_array(side)
@@ -847,6 +849,10 @@ class SegRandomBench:
             # a stream with nothing held at the delete is ended by dispatch, not by a drain
             if direction.held_at_delete and direction.stream.ended is None:
                 self.fail(f"{where}: {direction.key} deleted without an end of stream")
+            elif direction.abort_at_delete and \
+                    direction.stream.ended != "abort":
+                self.fail(f"{where}: {direction.key} deleted with an open stream, which ended "
+                          f"with {direction.stream.ended} rather than abort")
         gauges = ((dut.free_blocks, self.pool_blocks, "blocks"),
                   (dut.free_nodes, self.node_count, "nodes"),
                   (dut.free_seg_arrays, self.arrays, "segment arrays"))

@@ -147,6 +147,9 @@ class Lane:
                 problems.append(f"offset {drain['offset']}, expected {start}")
             if stop == head.stop:
                 for name in ("end_of_stream", "abort"):
+                    # popped as live before the delete, the abort comes with an extension
+                    if name == "abort" and head.dying and not drain["dying"]:
+                        continue
                     if drain[name] != getattr(head, name):
                         problems.append(f"{name} {drain[name]}, expected {getattr(head, name)}")
             if serial_after(drain["cut_count"], bench.notices[self.index]):

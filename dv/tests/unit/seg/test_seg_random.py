@@ -74,15 +74,46 @@ def test_model_ninth_hole_and_quota():
     outcome, model, labels = store(model, 2000, 10)
     assert labels == ["refused"] and outcome.events == [(L.EVENT_NINTH_HOLE, 2000, None)]
 
-    # a store past the quota flushes first, then is handled against the new point
+    # a store past the quota flushes first, then is stored against the new point, because
+    # flushed segments no longer count
     model = DirectionModel(quota=3, lane=0)
     for offset in (1000, 1400):
         outcome, model, _ = store(model, offset, 200)
     outcome, model, labels = store(model, 2000, 600)
-    assert labels == ["refused"] and outcome.refusal == "quota"
+    assert labels == ["stored", "refused"] and outcome.action == L.ACTION_STORE
     assert outcome.events == [(L.EVENT_QUOTA_FLUSH, 0, 2)] and outcome.next_offset == 1600
     assert [(drain.start, drain.stop, drain.gap) for drain in model.drains] == \
         [(1000, 1200, 1), (1400, 1600, 1)]
+    assert [(segment.start, segment.end) for segment in model.segments.segments] == \
+        [(2000, 2600)]
+
+    # a packet across the new point is refused and its in-order part skipped, one wholly
+    # before it is old, and one that alone exceeds the quota is refused after the flush
+    for offset, length, refusal, point in ((3000, 800, "straddle", 3800), (500, 600, "old", 3100),
+                                           (5000, 1100, "quota", 3100)):
+        model = DirectionModel(quota=3, lane=0)
+        outcome, model, _ = store(model, 2900, 200)
+        outcome, model, _ = store(model, 2700, 100)
+        outcome, model, labels = store(model, offset, length)
+        assert labels == ["refused"] and outcome.refusal == refusal, (offset, labels)
+        assert outcome.events == [(L.EVENT_QUOTA_FLUSH, 0, 2)] and outcome.next_offset == point
+
+    # without a segment to flush there is no event
+    model = DirectionModel(quota=3, lane=0)
+    outcome, model, labels = store(model, 5000, 1100)
+    assert labels == ["refused"] and outcome.refusal == "quota" and not outcome.events
+
+    # a flush can leave queued drains, which hold entries of the array
+    model = DirectionModel(quota=8, lane=0)
+    for index in range(8):
+        outcome, model, _ = store(model, 100 + 200 * index, 10)
+    outcome, model, labels = store(model, 1510, 1800)
+    assert labels == ["stored", "refused"] and len(model.drains) == 8
+    assert outcome.events == [(L.EVENT_QUOTA_FLUSH, 0, 8)] and outcome.next_offset == 3310
+    outcome, model, labels = store(model, 6000, 10)
+    assert labels == ["stored", "refused"]
+    outcome, model, labels = store(model, 7000, 10)
+    assert labels == ["refused"] and outcome.refusal == "ninth"
 
 
 def test_model_fin_and_delete():
@@ -106,9 +137,9 @@ def test_model_gap_behind_drain():
     assert [(d.start, d.stop) for d in model.drains] == [(0, 200)]
 
     # in-order bytes refused at the quota leave a gap, the next ones start a drain after it
-    outcome, model, labels = store(model, 200, 600)
-    assert labels[-1] == "refused" and outcome.next_offset == 800
-    outcomes = model.data(800, payload(800, 10), 0, 1, 0)
+    outcome, model, labels = store(model, 200, 1000)
+    assert labels == ["refused"] and outcome.refusal == "quota" and outcome.next_offset == 1200
+    outcomes = model.data(1200, payload(1200, 10), 0, 1, 0)
     outcome, after = outcomes[0]
-    assert outcome.next_offset == 810 and [(d.start, d.gap) for d in after.drains] == \
-        [(0, 0), (800, 1)]
+    assert outcome.next_offset == 1210 and [(d.start, d.gap) for d in after.drains] == \
+        [(0, 0), (1200, 1)]
