@@ -44,7 +44,15 @@ module cro_seg_store_chk
     input logic        [            6:0] wr_slot_writes,
     input logic                          x_issue,
     input logic                          x_earlier,
-    input logic        [ BUFFER_PTR_W:0] buffer_used
+    input logic        [ BUFFER_PTR_W:0] buffer_used,
+    input logic        [ STORE_SLOT_W:0] slots_used,
+    input logic        [ STORE_SLOT_W:0] slots_waiting,
+    input logic        [STORE_SLOTS-1:0] items_done,
+    input logic        [STORE_SLOTS-1:0] has_overlap,
+    input logic        [STORE_SLOTS-1:0] differ,
+    input logic        [STORE_SLOTS-1:0] event_sent,
+    input logic        [            6:0] slot_writes   [STORE_SLOTS],
+    input logic        [ STORE_READ_W:0] slot_reads    [STORE_SLOTS]
 );
 
   // $past has no history until two edges have been simulated
@@ -54,6 +62,20 @@ module cro_seg_store_chk
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !store_ready);
+
+  // a reset leaves no plan, count or flag in any slot
+  logic slots_clear;
+
+  always_comb begin
+    slots_clear = slots_used == '0 && slots_waiting == '0 && mine == '0 && items_done == '0
+        && has_overlap == '0 && differ == '0 && event_sent == '0;
+    for (int s = 0; s < STORE_SLOTS; s++) begin
+      slots_clear &= slot_writes[s] == '0 && slot_reads[s] == '0;
+    end
+  end
+
+  a_reset_slots :
+  assert property (@(posedge clk) history[1] && !$past(rst_n) |-> slots_clear);
 
   // requests hold until taken
   a_head_held :
@@ -214,5 +236,13 @@ bind cro_seg_store_port cro_seg_store_chk u_cro_seg_store_chk (
     .wr_slot_writes(u_slots.slot_writes[wq_out.slot]),
     .x_issue       (x_issue),
     .x_earlier     (x_slot != current),
-    .buffer_used   (u_buffer.used)
+    .buffer_used   (u_buffer.used),
+    .slots_used    (u_slots.used),
+    .slots_waiting (u_slots.waiting),
+    .items_done    (u_slots.slot_items_done),
+    .has_overlap   (u_slots.slot_has_overlap),
+    .differ        (u_slots.slot_diff),
+    .event_sent    (u_slots.slot_event_sent),
+    .slot_writes   (u_slots.slot_writes),
+    .slot_reads    (u_slots.slot_reads)
 );
