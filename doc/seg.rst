@@ -168,15 +168,21 @@ segment that ends exactly at n, which in-order bytes extend.
        stored instead, so that its overlapped bytes are compared.
    * - Prepend
      - The packet touches the start of a segment: new bytes are placed in new blocks that end at
-       a block boundary, listed in one or two new leaves ahead of the segment's first leaf.
+       a block boundary. When the segment has one leaf and its entries and the new ones fit in 31,
+       the new entries go in front of that leaf's, whose entries move back with their span
+       offsets raised by the new bytes. Otherwise they are listed in one or two new leaves ahead of
+       the segment's first leaf.
    * - Append
      - The packet touches the end of a segment: new bytes fill the free room of its last block,
        then new blocks from offset 0 in its last leaf, with a new leaf every 31 blocks.
    * - Merge
      - The packet touches two or more segments: each hole is appended to the segment before it,
        the last leaf of that segment is linked to the first leaf of the next, and the next
-       segment's root entries are copied into the merged root. A merge into the draining head
-       segment extends its drain.
+       segment's root entries are copied into the merged root. When the packet touches exactly
+       two segments, the second has one leaf and their entries fit in 31, that leaf's entries are
+       copied behind the tail leaf's instead, with their span offsets raised by the tail leaf's
+       span, and the second segment's root and leaf are freed after the plan. A merge into the
+       draining head segment extends its drain.
    * - New segment
      - The packet touches nothing: a new root and leaf, blocks from offset 0.
 
@@ -204,8 +210,10 @@ builder pops exactly the reserved pointers. A refusal stores nothing.
 raised only when the flush moved the in-order point. A packet that starts at or after the new
 in-order point then goes through the array pipe again as a new operation and is decided against
 the flushed array, whose quota count is now zero. A packet wholly before the new point is answered
-with ``REASON_OLD_DATA``, and one that straddles it is handled as refused. A packet that alone
-exceeds the quota is refused without a flush. The other refusals
+with ``REASON_OLD_DATA``, and one that straddles it is handled as refused, so its bytes after the
+new point are skipped. A direction without segments after the in-order point is not flushed, and
+the packet is refused. A packet that alone exceeds the quota is therefore refused after at most
+one flush. The other refusals
 (``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
 refusals against the current one.
 
@@ -368,12 +376,16 @@ been reported issued, so the order of creation is also given by a plan's 9-bit r
      - Word ``word`` of node ``node`` is written with ``value`` (leaf headers, root entries and
        root headers).
    * - ``ITEM_COPY``
-     - Words 1 to ``count`` of root ``from`` are copied to words ``at`` to ``at + count - 1`` of
-       root ``to``. Used when a packet merges two segments.
+     - Words 1 to ``count`` of node ``from`` are copied to words ``at`` to ``at + count - 1`` of
+       node ``to``, with ``span`` added to bits 52:40 (``span_offset``) of every word. Used when a
+       packet merges two segments (root entries, ``span`` 0, or the leaf entries of a packed leaf)
+       and to move a leaf's entries back behind a prepend (``from`` equal to ``to``).
 
-An overlap item is resolved against the index as it was before the plan. A plan's own node
-words describe only new bytes, and the root that a merge copies from is not freed before the plan
-is issued, so the store engine may issue the plan's writes and look-ups in any order. An overlap
+An overlap item is resolved against the index as it was before the plan, and the plan builder
+emits overlap items first. A plan's own node words describe only new bytes, and the nodes that a
+merge copies from are not freed before the plan is issued. Other items may run in any order,
+except that a copy that moves a leaf's entries comes before the writes of the new entries in front
+of them. The store engine runs every plan's items in the order of the plan. An overlap
 item may cross block and leaf boundaries. Bytes of the stream that no item names (old bytes after
 a flush moved the in-order point) are dropped.
 
@@ -469,8 +481,9 @@ Items
    * - ``ITEM_WORD``
      - The word goes into the pending node beat.
    * - ``ITEM_COPY``
-     - A 4-beat read of root ``from``, shifted by ``at - 1`` words and written to root ``to`` with
-       the strobes of words ``at`` to ``at + count - 1`` (1 to 4 beats).
+     - A 4-beat read of node ``from``, shifted by ``at - 1`` words, ``span`` added to the span
+       offset of every word, and written to node ``to`` with the strobes of words ``at`` to
+       ``at + count - 1`` (1 to 4 beats).
    * - ``ITEM_COMPARE``, ``ITEM_OVERWRITE``
      - The overlap walk below.
 
@@ -512,7 +525,7 @@ missed. The engine therefore waits as follows:
      - ``after`` is done, wherever it came from, so the root and leaf reads and the compares see
        every earlier write (internal rule 4)
    * - ``ITEM_COPY``
-     - its root read waits until ``after`` is done
+     - its node read waits until ``after`` is done
 
 The waiting plan holds the run stage of its port, so later stored packets of that port, of any
 direction, wait behind it. The port's store stream keeps taking beats while the payload buffer has
@@ -772,6 +785,16 @@ eviction. The index nodes follow :doc:`interface` and are written by the store e
 is ``leaf_header_t``, leaf words 1 to 31 ``leaf_entry_t``, root word 0 the number of leaves in bits
 4:0 and root words 1 to 31 ``root_entry_t``. A root's entries are not sorted: a prepend adds its
 leaves at the end, and a look-up takes the entry with the greatest start at or before the byte.
+
+A root fills when it lists 31 leaves, and the direction is then flushed (``EVENT_QUOTA_FLUSH``,
+cause 1). Appends fill every leaf but the last, and a merge of one packet with a segment of one
+leaf packs that leaf, so in a segment grown only by appends, new segments and such merges every two
+neighbouring leaves hold at least 32 entries, and a full root lists at least 481 blocks. A lost
+packet followed by swapped pairs stays in this case. Prepends pack only while the segment has one
+leaf, because the segment array keeps the entry count of the last leaf alone. A run of descending
+packets of one block each therefore fills one leaf with 31 blocks and then adds a leaf per packet,
+so a root can fill at 61 blocks. A merge of three or more segments in one packet links the leaves
+without packing.
 
 Checkers
 --------

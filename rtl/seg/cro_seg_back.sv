@@ -66,6 +66,7 @@ module cro_seg_back
     G_NEW_ROOT,
     G_NEW_LEAF,
     G_PRE_LEAF,
+    G_PRE_SHIFT,
     G_PRE_BLOCK,
     G_PRE_HEADER,
     G_PRE_ROOT,
@@ -77,6 +78,8 @@ module cro_seg_back
     G_LINK_HEADER,
     G_LINK_ROOT,
     G_LINK_COPY,
+    G_PACK_COPY,
+    G_PACK_FREE,
     G_FINAL_HEADER,
     G_FINAL_ROOT,
     G_FINAL_COUNT,
@@ -234,6 +237,11 @@ module cro_seg_back
 
   assign g_idle = g_state == G_IDLE;
   assign n = g.entries[k[SEG_INDEX_W-1:0]+1'b1];
+
+  // the second segment of a merge packed into the tail leaf, decided with the reservation
+  logic pack;
+
+  assign pack = g.decision.merge_pack;
   assign tail_room = BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - (BLOCK_COUNT_W'(m.tail_first) + m.tail_bytes);
   assign take_room = (run_left > FRAME_LEN_W'(tail_room)) ? tail_room : BLOCK_COUNT_W'(run_left);
   assign take_block = (run_left > FRAME_LEN_W'(unsigned'(BLOCK_BYTES))) ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
@@ -314,8 +322,20 @@ module cro_seg_back
           emit_item.body.overlap.src   = g.decision.overlap_src[k[SEG_INDEX_W-1:0]];
         end
       end
-      G_NEW_ROOT, G_NEW_LEAF, G_PRE_LEAF: begin
+      G_NEW_ROOT, G_NEW_LEAF: begin
         node_pop = 1'b1;
+      end
+      G_PRE_LEAF: begin
+        node_pop = !g.decision.pre_pack;
+      end
+      G_PRE_SHIFT: begin
+        emit                      = 1'b1;
+        emit_item.kind            = ITEM_COPY;
+        emit_item.body.copy.from  = m.head_leaf;
+        emit_item.body.copy.to    = m.head_leaf;
+        emit_item.body.copy.at    = node_word_t'(pre_left) + 1'b1;
+        emit_item.body.copy.count = m.tail_count;
+        emit_item.body.copy.span  = LEAF_SPAN_W'(g.decision.pre_len);
       end
       G_PRE_BLOCK: begin
         if (pre_left != '0 && pre_count != leaf_entry_index_t'(LEAF_ENTRIES)) begin
@@ -372,7 +392,7 @@ module cro_seg_back
                               root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
       end
       G_LINK_HEADER: begin
-        emit      = 1'b1;
+        emit      = !pack;
         emit_item = word_item(m.tail_leaf, '0, leaf_header(m.tail_count, n.head_leaf, 1'b1));
       end
       G_LINK_COPY: begin
@@ -383,6 +403,19 @@ module cro_seg_back
         emit_item.body.copy.to    = m.root;
         emit_item.body.copy.at    = node_word_t'(m.root_count) + 1'b1;
         emit_item.body.copy.count = n.root_count;
+      end
+      G_PACK_COPY: begin
+        root_free_valid = 1'b1;
+        emit            = root_free_ready;
+        emit_item.kind  = ITEM_COPY;
+        emit_item.body.copy.from  = n.head_leaf;
+        emit_item.body.copy.to    = m.tail_leaf;
+        emit_item.body.copy.at    = node_word_t'(m.tail_count) + 1'b1;
+        emit_item.body.copy.count = n.tail_count;
+        emit_item.body.copy.span  = m.tail_span;
+      end
+      G_PACK_FREE: begin
+        root_free_valid = 1'b1;
       end
       G_FINAL_HEADER: begin
         emit      = tail_dirty;
@@ -403,7 +436,7 @@ module cro_seg_back
   assign item           = emit_item;
   assign alloc_valid    = g_state == G_ALLOC;
   assign root_free_plan = g_plan_seq;
-  assign root_free_node = n.root;
+  assign root_free_node = g_state == G_PACK_FREE ? n.head_leaf : n.root;
 
   // the array after the store: the new segment inserted, or the touched ones merged into one
   always_comb begin
@@ -464,9 +497,12 @@ module cro_seg_back
         end
         G_NEW_ROOT: g_state <= G_NEW_LEAF;
         G_NEW_LEAF: g_state <= G_ROOM;
-        G_PRE_LEAF: g_state <= G_PRE_BLOCK;
+        G_PRE_LEAF: g_state <= g.decision.pre_pack ? G_PRE_SHIFT : G_PRE_BLOCK;
+        G_PRE_SHIFT: g_state <= G_PRE_BLOCK;
         G_PRE_BLOCK: begin
-          if (pre_left == '0 || pre_count == leaf_entry_index_t'(LEAF_ENTRIES)) begin
+          if (g.decision.pre_pack && pre_left == '0) begin
+            g_state <= G_RUN;
+          end else if (pre_left == '0 || pre_count == leaf_entry_index_t'(LEAF_ENTRIES)) begin
             g_state <= G_PRE_HEADER;
           end
         end
@@ -483,9 +519,19 @@ module cro_seg_back
         end
         G_LEAF_HEADER: g_state <= G_LEAF_ROOT;
         G_LEAF_ROOT: g_state <= G_BLOCK;
-        G_LINK_HEADER: g_state <= G_LINK_ROOT;
+        G_LINK_HEADER: g_state <= pack ? G_PACK_COPY : G_LINK_ROOT;
         G_LINK_ROOT: g_state <= G_LINK_COPY;
         G_LINK_COPY: begin
+          if (root_free_ready) begin
+            g_state <= G_RUN;
+          end
+        end
+        G_PACK_COPY: begin
+          if (root_free_ready) begin
+            g_state <= G_PACK_FREE;
+          end
+        end
+        G_PACK_FREE: begin
           if (root_free_ready) begin
             g_state <= G_RUN;
           end
@@ -565,8 +611,8 @@ module cro_seg_back
         g_after     <= G_FINAL_HEADER;
       end
       G_PRE_LEAF: begin
-        pre_leaf       <= node_ptr;
-        pre_first_leaf <= node_ptr;
+        pre_leaf       <= g.decision.pre_pack ? m.head_leaf : node_ptr;
+        pre_first_leaf <= g.decision.pre_pack ? m.head_leaf : node_ptr;
         pre_count      <= '0;
         pre_span       <= '0;
         pre_start      <= g.op.seq;
@@ -584,6 +630,13 @@ module cro_seg_back
           pre_left  <= pre_left - 1'b1;
           pre_head  <= 1'b0;
           m.blocks  <= m.blocks + 1'b1;
+        end else if (g.decision.pre_pack && pre_left == '0) begin
+          m.start      <= g.op.seq;
+          m.length     <= m.length + SEG_LENGTH_W'(g.decision.pre_len);
+          m.tail_count <= m.tail_count + pre_count;
+          m.tail_span  <= m.tail_span + LEAF_SPAN_W'(g.decision.pre_len);
+          root_dirty   <= 1'b1;
+          tail_dirty   <= 1'b1;
         end
       end
       G_PRE_HEADER: begin
@@ -666,8 +719,22 @@ module cro_seg_back
           k                <= k + 1'b1;
         end
       end
-      G_LINK_HEADER, G_LINK_ROOT, G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD, G_COMMIT,
-          G_WAIT: begin
+      G_PACK_FREE: begin
+        if (root_free_ready) begin
+          m.tail_count <= m.tail_count + n.tail_count;
+          m.tail_span  <= m.tail_span + n.tail_span;
+          m.tail_block <= n.tail_block;
+          m.tail_first <= n.tail_first;
+          m.tail_bytes <= n.tail_bytes;
+          m.length     <= SEG_LENGTH_W'(seg_stop(n) - m.start);
+          m.blocks     <= m.blocks + n.blocks;
+          root_dirty   <= 1'b1;
+          tail_dirty   <= 1'b1;
+          k            <= k + 1'b1;
+        end
+      end
+      G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD,
+          G_COMMIT, G_WAIT: begin
       end
       default: begin
       end

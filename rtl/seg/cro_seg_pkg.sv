@@ -59,9 +59,11 @@ package cro_seg_pkg;
     logic [NODE_WORD_W-1:0] value;
   } item_word_t;
 
-  // root entries 1 to count of from, written to words at to at + count - 1 of to
+  // root entries 1 to count of from, written to words at to at + count - 1 of to; span is
+  // added to the span offset of every word, which moves leaf entries into another leaf
   typedef struct packed {
-    logic [ITEM_BODY_W-2*NODE_PTR_W-NODE_WORD_INDEX_W-LEAF_ENTRY_W-1:0] spare;
+    logic [ITEM_BODY_W-2*NODE_PTR_W-NODE_WORD_INDEX_W-LEAF_ENTRY_W-LEAF_SPAN_W-1:0] spare;
+    logic [LEAF_SPAN_W-1:0] span;
     node_ptr_t from;
     node_ptr_t to;
     node_word_t at;
@@ -212,6 +214,8 @@ package cro_seg_pkg;
     logic                                    root_full;
     logic                                    too_long;
     logic                                    ninth;
+    logic                                    pre_pack;
+    logic                                    merge_pack;
   } decide_t;
 
   // what a plan publishes to its direction's drain once issued

@@ -156,6 +156,16 @@ module cro_seg_store_port
   typedef leaf_entry_t [NODE_WORDS-1:0] leaf_words_t;
   typedef root_entry_t [NODE_WORDS-1:0] root_words_t;
 
+  // leaf entries copied behind others in a leaf start later in its span
+  function automatic node_data_t moved(node_data_t words, logic [LEAF_SPAN_W-1:0] span);
+    leaf_words_t entries;
+    entries = leaf_words_t'(words);
+    for (int w = 0; w < NODE_WORDS; w++) begin
+      entries[w].span_offset = entries[w].span_offset + span;
+    end
+    return node_data_t'(entries);
+  endfunction
+
   leaf_words_t leaf_words;
   root_words_t root_words;
 
@@ -663,7 +673,7 @@ module cro_seg_store_port
       end
     end
     if (e_state == E_COPY_WAIT && node_done) begin
-      leaf_data <= root_data << {copy_body.at - 1'b1, 6'b000000};
+      leaf_data <= moved(root_data << {copy_body.at - 1'b1, 6'b000000}, copy_body.span);
     end
   end
 

@@ -84,7 +84,8 @@ item_word_t = L.Struct("item_word_t", [
 ])
 
 item_copy_t = L.Struct("item_copy_t", [
-    ("spare", 124 - 42 - 5 - 5),
+    ("spare", 124 - 42 - 5 - 5 - 13),
+    ("span", 13),
     ("from", NODE_PTR_W),
     ("to", NODE_PTR_W),
     ("at", 5),

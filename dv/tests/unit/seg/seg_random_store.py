@@ -226,6 +226,11 @@ class StoreEngine:
                 self.owned_node(item["target"], key, where, "copy target")
                 values = [self.index.word(item["source"], 1 + index)
                           for index in range(item["count"])]
+                if item["span"]:
+                    values = [leaf_entry_t.pack(dict(entry, span_offset=(entry["span_offset"]
+                                                                          + item["span"])
+                                                     & 0x1FFF))
+                              for entry in map(leaf_entry_t.unpack, values)]
                 for index, value in enumerate(values):
                     self.index.set_word(item["target"], item["at"] + index, value)
 

@@ -432,3 +432,43 @@ async def murphi_dying_queued(dut):
     bench.check(int(dut.free_seg_arrays.value) == free_arrays, "the dying array was not freed")
     bench.check(len(bench.handles) == 1, f"{len(bench.handles)} handles returned, expected 1")
     finish(bench)
+
+
+async def packed_root(bench, direction, order, length, what):
+    """Stores the packets of order behind a lost first packet, then the lost one, and checks that
+    nothing was flushed and that one drain covers every byte."""
+    for index in order:
+        result = await bench.data(direction, BASE + length * (1 + index), length)
+        bench.check(result["action"] == ACTION_STORE and result["next_seq"] == BASE,
+                    f"{what}: packet {index} not stored behind the hole: {result}")
+    await bench.quiet(timeout=60000)
+    bench.check(not bench.events, f"{what}: events {bench.events} before the fill")
+    end = length * (1 + len(order))
+    result = await bench.data(direction, BASE, length)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + end,
+                f"{what}: fill answered {result}")
+    await bench.quiet(timeout=60000)
+    check_drains(bench, [{"start": BASE + length, "stop": BASE + end, "gap": 0}])
+    bench.check(not bench.events, f"{what}: events {bench.events}")
+
+
+@cocotb.test()
+async def swapped_pairs(dut):
+    # every pair arrives swapped, so each first packet is a segment that the second one merges
+    # into the segment before it; packed leaves keep the root far from full
+    bench = await setup(dut, quota=512)
+    direction = bench.direction(flow=0x70, dir=0, isn=ISN, lane=0)
+    order = []
+    for pair in range(62):
+        order += [2 * pair + 1, 2 * pair]
+    await packed_root(bench, direction, order, 200, "swapped pairs")
+    finish(bench)
+
+
+@cocotb.test()
+async def descending_packets(dut):
+    # every packet ends where the one before it started, so each is a prepend
+    bench = await setup(dut, quota=512)
+    direction = bench.direction(flow=0x71, dir=1, isn=ISN, lane=1)
+    await packed_root(bench, direction, list(reversed(range(40))), 100, "descending packets")
+    finish(bench)

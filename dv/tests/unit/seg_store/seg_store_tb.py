@@ -190,6 +190,10 @@ class Bench:
                 self.issued |= 1 << index
                 if plan.after is not None and not self.plan_done(plan.after):
                     self.error(f"plan {plan.seq} reported before its after plan {plan.after}")
+                for addr, value in getattr(plan, "written", ()):
+                    if self.image.word(addr) != value:
+                        self.error(f"plan {plan.seq} reported before its word at {addr:#x} "
+                                   f"was written")
             while self.order and self.order[0].index in self.plans and \
                     (self.issued >> self.order[0].index) & 1:
                 done = self.order.pop(0)
@@ -525,7 +529,8 @@ async def rule4_wait(dut):
 
 @cocotb.test()
 async def root_copy(dut):
-    """COPY items move root entries of a merged segment, after word items of the same root."""
+    """COPY items move root entries of a merged segment, or leaf entries with their span offsets
+    moved, after word items of the same node."""
     bench = Bench(dut, "root_copy", wr_ready=0.3)
     await bench.start()
     rng = bench.rng
@@ -543,9 +548,11 @@ async def root_copy(dut):
         setup = bench.add_plan(n % 2, b"\x00", items, flow_id=3)
         setup.order = len(plans)
         plans.append(setup)
+        # every other copy moves leaf entries, whose span offsets grow by the leaf in front
+        span = rng.randint(1, 7936) if n % 2 else 0
         copy = bench.add_plan(n % 2 if n % 4 < 2 else 1 - n % 2, b"\x00",
                               [Item(KIND_COPY, src_root=source, dst_root=target, at=at,
-                                    count=count)],
+                                    count=count, span=span)],
                               flow_id=3, after=setup.seq)
         copy.order = len(plans)
         plans.append(copy)
@@ -611,3 +618,89 @@ async def stream_rate(dut):
                   f"{rate:.3f} beats per cycle")
     check_result(bench, plans, preload)
     finish(bench, "stream_rate")
+
+
+def new_segment_plan(bench, rng, alloc, port, seq, payload, flow):
+    """A new segment as the plan builder writes it: blocks from offset 0 listed in one leaf, then
+    the leaf header, the root entry and the root header, which share the root's first line."""
+    root = alloc.new_node()
+    leaf = alloc.new_node()
+    items = []
+    written = []
+    for k, src in enumerate(range(0, len(payload), BLOCK)):
+        size = min(BLOCK, len(payload) - src)
+        entry = leaf_entry(alloc.new_block(), 0, size, src)
+        items.append(Item(KIND_WRITE, leaf=leaf, word=k + 1, entry=entry, offset=0, bytes=size,
+                          src=src))
+        written.append((LINK_BASE + BLOCK * leaf + 8 * (k + 1), entry))
+    words = [(leaf, 0, leaf_header(len(items))), (root, 1, root_entry(leaf, seq, len(items))),
+             (root, 0, 1)]
+    for node, word, value in words:
+        items.append(Item(KIND_WORD, node=node, word=word, value=value))
+        written.append((LINK_BASE + BLOCK * node + 8 * word, value))
+    plan = bench.add_plan(port, payload, items, flow_id=flow, direction=flow & 1)
+    plan.written = written
+    return plan, root
+
+
+@cocotb.test()
+async def overlap_after_new_segment(dut):
+    """A segment is stored, a store of another direction follows on the same port, and a packet
+    of the first direction then overlaps the segment, with writes accepted on 30% of cycles. A
+    plan may be reported only once its last node beat is written, or the walk of the overlap and
+    a drain read stale nodes."""
+    bench = Bench(dut, "overlap_after_new_segment", rd_ready=0.8, wr_ready=0.3,
+                  latency=(8, 40), issued_ready=0.9, event_ready=0.9, store_rate=1.0)
+    await bench.start()
+    rng = bench.rng
+    alloc = Allocator(rng, first_block=300000, first_node=300000)
+    preload = bench.image.copy()
+    plans = []
+    differing = 0
+    for n in range(24):
+        flow = 2 * n
+        port = n % 2
+        start = 1000 + 20000 * n
+        length = rng.choice([300, 700, 1024, 1400])
+        payload = bytes(rng.getrandbits(8) for _ in range(length))
+
+        # a long store ahead fills the write queue
+        filler = bytes(rng.getrandbits(8) for _ in range(rng.randint(1460, 2400)))
+        ahead, _ = new_segment_plan(bench, rng, alloc, port, 0, filler, flow + 64)
+        ahead.order = len(plans)
+        plans.append(ahead)
+
+        first, root = new_segment_plan(bench, rng, alloc, port, start, payload, flow)
+        first.order = len(plans)
+        plans.append(first)
+
+        # a store of another direction on the same port runs at once behind it
+        other = bytes(rng.getrandbits(8) for _ in range(rng.choice([200, 1024, 1460])))
+        behind, _ = new_segment_plan(bench, rng, alloc, port, 0, other, flow + 1)
+        behind.order = len(plans)
+        plans.append(behind)
+
+        # the second packet overlaps the tail of the first and brings new bytes behind it
+        overlap = min(length, rng.choice([64, 200, 600]))
+        kind = KIND_OVERWRITE if n % 4 >= 2 else KIND_COMPARE
+        body = bytearray(payload[length - overlap:])
+        if n % 3:
+            for index in rng.sample(range(overlap), 3):
+                body[index] ^= 0x41
+            differing += 1
+        tail = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 800)))
+        items = [Item(kind, root=root, seq=start + length - overlap, bytes=overlap, src=0)]
+        items += write_plan_items(rng, alloc, tail)
+        for item in items[1:]:
+            if item.kind == KIND_WRITE:
+                item.fields["src"] += overlap
+        second = bench.add_plan(port if n % 8 else 1 - port, bytes(body) + tail, items,
+                                flow_id=flow, direction=flow & 1,
+                                policy=int(kind == KIND_OVERWRITE), after=first.seq)
+        second.order = len(plans)
+        plans.append(second)
+        while len(bench.order) > 8:
+            await RisingEdge(dut.clk)
+    await bench.settle()
+    check_result(bench, plans, preload, expect_events=differing)
+    finish(bench, "overlap_after_new_segment")

@@ -55,8 +55,8 @@ class Item:
         elif self.kind == KIND_WORD:
             body = pack([(0, 34), (f["node"], 21), (f["word"], 5), (f["value"], 64)])
         else:
-            body = pack([(0, 72), (f["src_root"], 21), (f["dst_root"], 21), (f["at"], 5),
-                         (f["count"], 5)])
+            body = pack([(0, 59), (f.get("span", 0), 13), (f["src_root"], 21),
+                         (f["dst_root"], 21), (f["at"], 5), (f["count"], 5)])
         return pack([(self.kind, 3), (body, 124)])
 
 
@@ -191,6 +191,10 @@ class Reference:
             elif item.kind == KIND_COPY:
                 words = [self.image.word(self.node_word_addr(f["src_root"], 1 + k))
                          for k in range(f["count"])]
+                # the span offset of a leaf entry sits in bits 52:40
+                words = [(word & ~(0x1FFF << 40))
+                         | (((((word >> 40) & 0x1FFF) + f.get("span", 0)) & 0x1FFF) << 40)
+                         for word in words]
                 for k, value in enumerate(words):
                     self.image.set_word(self.node_word_addr(f["dst_root"], f["at"] + k), value)
         if not differ:
