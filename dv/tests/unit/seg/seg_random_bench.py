@@ -34,6 +34,9 @@ class Failures:
         self.count += 1
         if len(self.items) < self.limit:
             self.items.append(text)
+        elif "not quiet" in text:
+            # the reason a run stopped is kept past the limit
+            self.items.append(text)
             cocotb.log.error(text)
 
     def __bool__(self):
