@@ -700,7 +700,10 @@ and then calls ``make ci``.
      - For each build, Yosys ``read_slang``, ``hierarchy -check``, ``proc``, no latch cells,
        ``flatten`` and ``check -assert`` (no combinational loop, no undriven or multiply driven
        net). Variables that are never assigned, which ``read_slang`` ties to x through a buffer,
-       are searched for in the netlist and fail the build.
+       are searched for in the netlist and fail the build. The builds of
+       ``rtl/proof_builds.txt`` are elaborated as well, with the top parameters their lines set
+       (``cro_seg`` and ``tb_cro_seg``, which holds ``cro_buf``, with four segments and 8-bit
+       sequence numbers).
      - yes
    * - mutants
      - See `Mutants`_

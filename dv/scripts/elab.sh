@@ -21,36 +21,42 @@ undriven() {
 
 builds=$(read_builds)
 [[ -n $builds ]] || { echo "elab: no builds in $BUILDS_FILE"; exit 1; }
+proof_builds=$(read_builds "$PROOF_BUILDS_FILE")
+[[ -n $proof_builds ]] || { echo "elab: no builds in $PROOF_BUILDS_FILE"; exit 1; }
+builds+=$'\n'$proof_builds
 
-while read -r top lists; do
-  log=$out/$top.log
+while read -r top rest; do
+  name=$(build_name $top $rest)
+  lists=$(build_lists $rest)
+  overrides=($(build_params $rest))
+  log=$out/$name.log
   if ! sources=$(build_sources $lists 2>&1); then
-    printf 'elab  %-20s FAIL (%s)\n' "$top" "$(head -n 1 <<<"$sources")"
+    printf 'elab  %-20s FAIL (%s)\n' "$name" "$(head -n 1 <<<"$sources")"
     failed=1
     continue
   fi
 
-  # parameterized tops elaborate at their defaults, and the modports of a
-  # unit's interface ports become its port directions
-  script="read_slang --top $top --allow-toplevel-iface-ports -I rtl/pkg $(echo $sources)
+  # parameterized tops elaborate at their defaults unless the build line sets
+  # them, and the modports of a unit's interface ports become its port directions
+  script="read_slang --top $top ${overrides[*]/#/-G } --allow-toplevel-iface-ports -I rtl/pkg $(echo $sources)
 hierarchy -check -top $top
 proc
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 flatten
 check -assert
-write_rtlil $out/$top.il"
+write_rtlil $out/$name.il"
 
   if ! yosys -q -l "$log" -p "$script" >/dev/null 2>&1; then
     reason=$(sed -n '/Executing CHECK pass/,$p' "$log" | grep -m 1 '^Warning: ' || true)
     [[ -n $reason ]] || reason=$(grep -m 1 -E '^ERROR|error:' "$log" || true)
     reason=$(cut -c1-90 <<<"$reason")
-    printf 'elab  %-20s FAIL (%s, %s)\n' "$top" "${reason:-see log}" "$log"
+    printf 'elab  %-20s FAIL (%s, %s)\n' "$name" "${reason:-see log}" "$log"
     failed=1
-  elif wires=$(undriven "$out/$top.il") && [[ -n $wires ]]; then
-    printf 'elab  %-20s FAIL (undriven %s)\n' "$top" "$(echo $wires)"
+  elif wires=$(undriven "$out/$name.il") && [[ -n $wires ]]; then
+    printf 'elab  %-20s FAIL (undriven %s)\n' "$name" "$(echo $wires)"
     failed=1
   else
-    printf 'elab  %-20s ok\n' "$top"
+    printf 'elab  %-20s ok\n' "$name"
   fi
 done <<<"$builds"
 

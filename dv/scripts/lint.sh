@@ -31,25 +31,34 @@ report() {
 builds=$(read_builds)
 [[ -n $builds ]] || { echo "lint: no builds in $BUILDS_FILE"; exit 1; }
 
-while read -r top lists; do
+while read -r top rest; do
+  name=$(build_name $top $rest)
+  lists=$(build_lists $rest)
+  params=($(build_params $rest))
+  slang_params=()
+  for param in "${params[@]}"; do
+    slang_params+=(-G "$param")
+  done
+
   # unreadable file lists fail both tools
   if ! sources=$(build_sources $lists 2>&1); then
-    printf 'lint  %-10s %-20s FAIL (%s)\n' "files" "$top" "$(head -n 1 <<<"$sources")"
+    printf 'lint  %-10s %-20s FAIL (%s)\n' "files" "$name" "$(head -n 1 <<<"$sources")"
     failed=1
     continue
   fi
 
-  log=$out/$top.verilator.log
+  log=$out/$name.verilator.log
   status=0
-  verilator --lint-only -Wall --top-module "$top" -Irtl/pkg \
+  verilator --lint-only -Wall --top-module "$top" "${params[@]/#/-G}" -Irtl/pkg \
     dv/lint/waivers.vlt $sources >"$log" 2>&1 || status=$?
-  report verilator "$top" "$status" "$log"
+  report verilator "$name" "$status" "$log"
 
-  log=$out/$top.slang.log
+  log=$out/$name.slang.log
   status=0
-  slang --top "$top" --allow-toplevel-iface-ports -Irtl/pkg -Weverything -Werror "${slang_waivers[@]}" \
-    --error-limit=0 --color-diagnostics=false $sources >"$log" 2>&1 || status=$?
-  report slang "$top" "$status" "$log"
+  slang --top "$top" "${slang_params[@]}" --allow-toplevel-iface-ports -Irtl/pkg \
+    -Weverything -Werror "${slang_waivers[@]}" --error-limit=0 --color-diagnostics=false \
+    $sources >"$log" 2>&1 || status=$?
+  report slang "$name" "$status" "$log"
 done <<<"$builds"
 
 exit "$failed"
