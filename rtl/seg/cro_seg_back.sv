@@ -733,8 +733,8 @@ module cro_seg_back
           k            <= k + 1'b1;
         end
       end
-      G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD,
-          G_COMMIT, G_WAIT: begin
+      G_PRE_SHIFT, G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_FINAL_HEADER, G_FINAL_ROOT,
+          G_FINAL_COUNT, G_HEAD, G_COMMIT, G_WAIT: begin
       end
       default: begin
       end

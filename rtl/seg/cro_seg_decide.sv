@@ -152,7 +152,7 @@ module cro_seg_decide
   assign first_left = first_fill > 7'(unsigned'(2 * LEAF_LIMIT)) ?
       first_fill - 7'(unsigned'(2 * LEAF_LIMIT)) :
       first_fill > 7'(unsigned'(LEAF_LIMIT)) ? first_fill - 7'(unsigned'(LEAF_LIMIT)) : first_fill;
-  assign merge_pack = touch_any && 4'(last) == 4'(first) + 4'd1 &&
+  assign merge_pack = touch_any && {1'b0, last} == {1'b0, first} + 1'b1 &&
       entries[last].root_count == leaf_entry_index_t'(1) &&
       first_left + 7'(entries[last].tail_count) <= 7'(unsigned'(LEAF_LIMIT));
 
