@@ -606,8 +606,8 @@ Checks and testbench
 taken, that a read stays within one block, that plans are reported in the order the engine took
 them and only by that engine, that a plan runs only after its wait and writes only while it runs
 (a pending node beat of the plan before excepted), that node reads wait for ``after``, that block
-returns match a read in flight, that the write queue never overflows and that no count drops below
-zero.
+returns match a read in flight, that the write queue never overflows, that no count drops below
+zero and that a reset leaves every plan slot empty with no count or flag set.
 
 ``tb_cro_seg_store`` holds ``cro_seg_store`` alone. ``dv/tests/unit/seg_store`` plays the plan
 table and a DRAM that returns reads after 8 to 200 cycles in any order, and checks the DRAM image,
@@ -617,7 +617,11 @@ order, both ports), ``backpressure`` (the same with cro_mem, the plan table and 
 mostly stalled), ``compare_and_overwrite`` (equal and differing compares and overwrites across
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
-``root_copy``, ``reset_mid_traffic`` and ``stream_rate``.
+``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
+``stream_rate`` and ``overlap_after_new_segment``. The last stores new segments as the plan
+builder writes them, each behind a long store and followed by a store of another direction on the
+same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
+node word of a plan in the DRAM image when the plan is reported.
 
 Segment array
 -------------
@@ -861,6 +865,12 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - ``seg_done_generation``: a deleted flow's drain-done never touches the new flow
    * - ``murphi_dying_queued``
      - ``seg_dying_array``: a flow deleted while its drain is queued
+   * - ``swapped_pairs``
+     - A lost packet, then 62 adjacent pairs that arrive swapped (a prepend and 61 merges), then
+       the lost packet: nothing is flushed and one drain covers every byte
+   * - ``descending_packets``
+     - A lost packet, then 40 packets in descending order (39 prepends), then the lost packet,
+       with the same checks
    * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
      - Twenty directions of one lane queue a drain each while the slots take none, so the list
        spills to the arrays in DRAM, and every drain is then popped exactly once
