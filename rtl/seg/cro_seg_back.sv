@@ -7,6 +7,7 @@ module cro_seg_back
     // operations from the array pipe
     input  logic                              build_valid,
     input  seg_build_t                        build,
+    input  logic       [5:0]                  held,
     output logic                              room,
     // reservations and pointer pops
     output logic                              reserve_valid,
@@ -50,7 +51,7 @@ module cro_seg_back
     input  logic                              commit_done
 );
 
-  localparam int BUILD_DEPTH = 8;
+  localparam int BUILD_DEPTH = 16;
 
   typedef enum logic [1:0] {
     R_IDLE,
@@ -114,8 +115,9 @@ module cro_seg_back
       .count    (fifo_count)
   );
 
-  // the array pipe can have three operations on their way
-  assign room = fifo_count <= ($clog2(BUILD_DEPTH+1))'(unsigned'(BUILD_DEPTH - 3));
+  // An operation can still reach the queue from the three pipe stages, the four second passes
+  // and every parked request, so those are kept free. The queue never refuses an entry.
+  assign room = 7'(fifo_count) + 7'(held) <= 7'(unsigned'(BUILD_DEPTH - 3 - 4));
 
   // reservation
   r_state_e       r_state;

@@ -132,6 +132,7 @@ module cro_seg_ctrl
   // admission
   logic                     ready_room;
   logic                     miss_room;
+  logic [5:0]               miss_held;
   logic                     dying_room;
   logic                     free_room;
 
@@ -245,6 +246,7 @@ module cro_seg_ctrl
       .park_valid   (park_valid),
       .park_req     (park_req),
       .room         (miss_room),
+      .held         (miss_held),
       .commit_new   (commit.new_array && commit.outcome == STORE_DONE),
       .line_array   (line_array),
       .line_valid   (line_valid),
@@ -276,6 +278,7 @@ module cro_seg_ctrl
       .rst_n             (rst_n),
       .build_valid       (build_valid),
       .build             (build),
+      .held              (miss_held),
       .room              (back_room),
       .reserve_valid     (pool.reserve_valid),
       .reserve_ready     (pool.reserve_ready),

@@ -14,6 +14,7 @@ module cro_seg_miss
     input  logic                     park_valid,
     input  seg_req_t                 park_req,
     output logic                     room,
+    output logic       [5:0]         held,
     input  logic                     commit_new,
     // cache state
     input  seg_ptr_t   [LINES-1:0]   line_array,
@@ -166,6 +167,14 @@ module cro_seg_miss
   end
 
   assign assign_slot = head_valid && free_any && !head_line_busy;
+
+  // requests parked or in a slot, any of which may still go to the plan builder
+  always_comb begin
+    held = 6'(park_count);
+    for (int s = 0; s < FETCHES; s++) begin
+      held = held + 6'(!idle[s]);
+    end
+  end
 
   for (genvar s = 0; s < FETCHES; s++) begin : g_slot
     assign slot_line[s] = request[s].array[LINE_W-1:0];
