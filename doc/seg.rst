@@ -322,6 +322,11 @@ that uses it, and finally sends a commit back through the pipe with the new segm
 merges them into the current line, so reports and pops that changed the header in the meantime
 are kept. The reservation of the next operation overlaps the building of the current one.
 
+Operations wait for the builder in a queue of 16 entries, which never refuses one. A parked
+operation comes back through a retry of the miss engine, which nothing holds, so an operation is
+admitted only while the queued operations, the parked requests and busy fetch slots, three pipe
+stages and four second passes together fit in the queue.
+
 Store plans
 -----------
 
