@@ -322,7 +322,6 @@ def test_fill_steps_aside():
     run_checked("fill_steps_aside")
 
 
-@missing("out_of_order_buffer")
 def test_overlap_waits_for_store():
     run_checked("overlap_waits_for_store")
 

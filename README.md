@@ -58,7 +58,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 |---|---|
 | `make lint` | Verilator `-Wall` and slang with all warnings on every build of `rtl/builds.txt` |
 | `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on) |
-| `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads each build, and the proof configurations of `rtl/proof_builds.txt`, and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol and of the segment and drain protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id>` | an eqy equivalence proof of a surviving mutant (outside CI) |
@@ -131,15 +131,15 @@ R30 are described in `doc/design_review.rst`.
 
 | Issue | Reason |
 |---|---|
-| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: the lane of a direction whose first payload is out of order, overlaps under write backpressure that lose bytes, finish sent before drain-done, RST-ended streams without abort in reordered traffic, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
-| The random unit bench of cro_seg fails (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`) | with many operations in flight cro_seg frees and reuses segment arrays that still hold data, and hands one array to two directions; the bench's model also still follows the earlier quota rule |
+| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: the lane of a direction whose first payload is out of order, finish sent before drain-done, RST-ended streams without abort in reordered traffic, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
+| The random unit bench of cro_seg fails in `random_seed_12` (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`; seeds 11 and 13 pass) | with 64 pool blocks, in-order bytes refused before their direction has a segment array are skipped, and the next delivered byte has no gap marker, because neither the flow record nor cro_seg keeps the owed gap |
 | With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
 | A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
 | The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
 | The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
 | Pressure counts free blocks only, so running out of segment arrays or index nodes starts no flush (R28) | not yet changed |
-| A segment's root fills after 31 merges or prepends, well below 961 blocks, and the direction is then flushed with a gap (R30) | merges and prepends add a leaf each |
+| A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | Fragments are passed through and never reassembled (`test_fragment_delivery`) | cro_frag is built and unit-tested but not connected in cro_tre, and the parsers there are built without `FRAG_PAYLOAD` |
@@ -161,7 +161,7 @@ R30 are described in `doc/design_review.rst`.
 | One direction drains at 0.951 of the lane rate in the lane alone, and drain slots take turns one leaf at a time rather than one quantum | leaf reads are chained at one per 31 blocks |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
-| Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 and m032 survive their tests and are not run in CI; m019 was removed because its line is gone | m016 changes outputs of `cro_flow_slots` that `cro_flow_table` ignores, and its eqy proof did not finish; m032 (`cro_seg_store_slots.sv`) survives `test_seg_store` and has no killing test yet |
+| Mutants m006 and m008 are waived and m004 is proved equivalent with eqy; m016 survives its test and is not run in CI; m019 was removed because its line is gone | m016 changes outputs of `cro_flow_slots` that `cro_flow_table` ignores, and its eqy proof did not finish |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
 | `.ci/run` took about 18 minutes on 8 cores, above the ten-minute aim (`make test` about 8 minutes, `make mutants` about 8) | the top-level cases, the out-of-order unit benches and the mutants dominate |
