@@ -530,7 +530,7 @@ async def rule4_wait(dut):
 @cocotb.test()
 async def root_copy(dut):
     """COPY items move root entries of a merged segment, or leaf entries with their span offsets
-    moved, after word items of the same node."""
+    moved, to another node or back within the same one, after word items of the source."""
     bench = Bench(dut, "root_copy", wr_ready=0.3)
     await bench.start()
     rng = bench.rng
@@ -540,7 +540,8 @@ async def root_copy(dut):
     previous = None
     for n in range(24):
         source = alloc.new_node()
-        target = alloc.new_node()
+        # a prepend moves a leaf's entries back within the same leaf
+        target = source if n % 4 == 3 else alloc.new_node()
         count = rng.randint(1, 30)
         at = rng.randint(1, 32 - count)
         items = [Item(KIND_WORD, node=source, word=k, value=rng.getrandbits(64))
