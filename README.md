@@ -136,7 +136,7 @@ R30 are described in `doc/design_review.rst`.
 | With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
 | A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
-| The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
+| The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget, and cro_seg's queue of operations for the plan builder has since grown from 8 to 16 entries of 2,771 bits (about 22 kbit more); `make synth` has not been run on this tree |
 | The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
 | Pressure counts free blocks only, so running out of segment arrays or index nodes starts no flush (R28) | not yet changed |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
