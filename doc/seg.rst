@@ -170,15 +170,21 @@ segment that ends exactly at n, which in-order bytes extend.
        stored instead, so that its overlapped bytes are compared.
    * - Prepend
      - The packet touches the start of a segment: new bytes are placed in new blocks that end at
-       a block boundary, listed in one or two new leaves ahead of the segment's first leaf.
+       a block boundary. When the segment has one leaf and its entries and the new ones fit in 31,
+       the new entries go in front of that leaf's, whose entries move back with their span
+       offsets raised by the new bytes. Otherwise they are listed in one or two new leaves ahead of
+       the segment's first leaf.
    * - Append
      - The packet touches the end of a segment: new bytes fill the free room of its last block,
        then new blocks from offset 0 in its last leaf, with a new leaf every 31 blocks.
    * - Merge
      - The packet touches two or more segments: each hole is appended to the segment before it,
        the last leaf of that segment is linked to the first leaf of the next, and the next
-       segment's root entries are copied into the merged root. A merge into the draining head
-       segment extends its drain.
+       segment's root entries are copied into the merged root. When the packet touches exactly
+       two segments, the second has one leaf and their entries fit in 31, that leaf's entries are
+       copied behind the tail leaf's instead, with their span offsets raised by the tail leaf's
+       span, and the second segment's root and leaf are freed after the plan. A merge into the
+       draining head segment extends its drain.
    * - New segment
      - The packet touches nothing: a new root and leaf, blocks from offset 0.
 
@@ -206,8 +212,10 @@ builder pops exactly the reserved pointers. A refusal stores nothing.
 raised only when the flush moved the in-order point. A packet that starts at or after the new
 in-order point then goes through the array pipe again as a new operation and is decided against
 the flushed array, whose quota count is now zero. A packet wholly before the new point is answered
-with ``REASON_OLD_DATA``, and one that straddles it is handled as refused. A packet that alone
-exceeds the quota is refused without a flush. The other refusals
+with ``REASON_OLD_DATA``, and one that straddles it is handled as refused, so its bytes after the
+new point are skipped. A direction without segments after the in-order point is not flushed, and
+the packet is refused. A packet that alone exceeds the quota is therefore refused after at most
+one flush. The other refusals
 (``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
 refusals against the current one.
 
@@ -317,6 +325,11 @@ that uses it, and finally sends a commit back through the pipe with the new segm
 merges them into the current line, so reports and pops that changed the header in the meantime
 are kept. The reservation of the next operation overlaps the building of the current one.
 
+Operations wait for the builder in a queue of 16 entries, which never refuses one. A parked
+operation comes back through a retry of the miss engine, which nothing holds, so an operation is
+admitted only while the queued operations, the parked requests and busy fetch slots, three pipe
+stages and four second passes together fit in the queue.
+
 Store plans
 -----------
 
@@ -371,12 +384,16 @@ been reported issued, so the order of creation is also given by a plan's 9-bit r
      - Word ``word`` of node ``node`` is written with ``value`` (leaf headers, root entries and
        root headers).
    * - ``ITEM_COPY``
-     - Words 1 to ``count`` of root ``from`` are copied to words ``at`` to ``at + count - 1`` of
-       root ``to``. Used when a packet merges two segments.
+     - Words 1 to ``count`` of node ``from`` are copied to words ``at`` to ``at + count - 1`` of
+       node ``to``, with ``span`` added to bits 52:40 (``span_offset``) of every word. Used when a
+       packet merges two segments (root entries, ``span`` 0, or the leaf entries of a packed leaf)
+       and to move a leaf's entries back behind a prepend (``from`` equal to ``to``).
 
-An overlap item is resolved against the index as it was before the plan. A plan's own node
-words describe only new bytes, and the root that a merge copies from is not freed before the plan
-is issued, so the store engine may issue the plan's writes and look-ups in any order. An overlap
+An overlap item is resolved against the index as it was before the plan, and the plan builder
+emits overlap items first. A plan's own node words describe only new bytes, and the nodes that a
+merge copies from are not freed before the plan is issued. Other items may run in any order,
+except that a copy that moves a leaf's entries comes before the writes of the new entries in front
+of them. The store engine runs every plan's items in the order of the plan. An overlap
 item may cross block and leaf boundaries. Bytes of the stream that no item names (old bytes after
 a flush moved the in-order point) are dropped.
 
@@ -472,8 +489,9 @@ Items
    * - ``ITEM_WORD``
      - The word goes into the pending node beat.
    * - ``ITEM_COPY``
-     - A 4-beat read of root ``from``, shifted by ``at - 1`` words and written to root ``to`` with
-       the strobes of words ``at`` to ``at + count - 1`` (1 to 4 beats).
+     - A 4-beat read of node ``from``, shifted by ``at - 1`` words, ``span`` added to the span
+       offset of every word, and written to node ``to`` with the strobes of words ``at`` to
+       ``at + count - 1`` (1 to 4 beats).
    * - ``ITEM_COMPARE``, ``ITEM_OVERWRITE``
      - The overlap walk below.
 
@@ -515,7 +533,7 @@ missed. The engine therefore waits as follows:
      - ``after`` is done, wherever it came from, so the root and leaf reads and the compares see
        every earlier write (internal rule 4)
    * - ``ITEM_COPY``
-     - its root read waits until ``after`` is done
+     - its node read waits until ``after`` is done
 
 The waiting plan holds the run stage of its port, so later stored packets of that port, of any
 direction, wait behind it. The port's store stream keeps taking beats while the payload buffer has
@@ -596,8 +614,8 @@ Checks and testbench
 taken, that a read stays within one block, that plans are reported in the order the engine took
 them and only by that engine, that a plan runs only after its wait and writes only while it runs
 (a pending node beat of the plan before excepted), that node reads wait for ``after``, that block
-returns match a read in flight, that the write queue never overflows and that no count drops below
-zero.
+returns match a read in flight, that the write queue never overflows, that no count drops below
+zero and that a reset leaves every plan slot empty with no count or flag set.
 
 ``tb_cro_seg_store`` holds ``cro_seg_store`` alone. ``dv/tests/unit/seg_store`` plays the plan
 table and a DRAM that returns reads after 8 to 200 cycles in any order, and checks the DRAM image,
@@ -607,7 +625,11 @@ order, both ports), ``backpressure`` (the same with cro_mem, the plan table and 
 mostly stalled), ``compare_and_overwrite`` (equal and differing compares and overwrites across
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
-``root_copy``, ``reset_mid_traffic`` and ``stream_rate``.
+``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
+``stream_rate`` and ``overlap_after_new_segment``. The last stores new segments as the plan
+builder writes them, each behind a long store and followed by a store of another direction on the
+same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
+node word of a plan in the DRAM image when the plan is reported.
 
 Segment array
 -------------
@@ -777,6 +799,16 @@ is ``leaf_header_t``, leaf words 1 to 31 ``leaf_entry_t``, root word 0 the numbe
 4:0 and root words 1 to 31 ``root_entry_t``. A root's entries are not sorted: a prepend adds its
 leaves at the end, and a look-up takes the entry with the greatest start at or before the byte.
 
+A root fills when it lists 31 leaves, and the direction is then flushed (``EVENT_QUOTA_FLUSH``,
+cause 1). Appends fill every leaf but the last, and a merge of one packet with a segment of one
+leaf packs that leaf, so in a segment grown only by appends, new segments and such merges every two
+neighbouring leaves hold at least 32 entries, and a full root lists at least 481 blocks. A lost
+packet followed by swapped pairs stays in this case. Prepends pack only while the segment has one
+leaf, because the segment array keeps the entry count of the last leaf alone. A run of descending
+packets of one block each therefore fills one leaf with 31 blocks and then adds a leaf per packet,
+so a root can fill at 61 blocks. A merge of three or more segments in one packet links the leaves
+without packing.
+
 Checkers
 --------
 
@@ -842,6 +874,12 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - ``seg_done_generation``: a deleted flow's drain-done never touches the new flow
    * - ``murphi_dying_queued``
      - ``seg_dying_array``: a flow deleted while its drain is queued
+   * - ``swapped_pairs``
+     - A lost packet, then 62 adjacent pairs that arrive swapped (a prepend and 61 merges), then
+       the lost packet: nothing is flushed and one drain covers every byte
+   * - ``descending_packets``
+     - A lost packet, then 40 packets in descending order (39 prepends), then the lost packet,
+       with the same checks
    * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
      - Twenty directions of one lane queue a drain each while the slots take none, so the list
        spills to the arrays in DRAM, and every drain is then popped exactly once
