@@ -31,6 +31,7 @@ module cro_emit_drain
   logic [DRAIN_SLOTS-1:0] slot_ctx_valid;
   seq_t [DRAIN_SLOTS-1:0] slot_stop;
   seg_ptr_t [DRAIN_SLOTS-1:0] slot_seg_ptr;
+  logic [DRAIN_SLOTS-1:0] slot_leafless;
   logic [DRAIN_SLOTS-1:0] slot_end_of_stream;
   logic [DRAIN_SLOTS-1:0] slot_abort;
   logic [DRAIN_SLOTS-1:0] slot_ended;
@@ -288,7 +289,13 @@ module cro_emit_drain
           flow_id: slot_flow_id[done_slot],
           dir: slot_dir[done_slot],
           seq: slot_stop[done_slot],
-          detail: 32'(slot_seg_ptr[done_slot])
+          detail: drain_done_t'{
+              spare: '0,
+              leafless: slot_leafless[done_slot],
+              abort: slot_abort[done_slot],
+              end_of_stream: slot_end_of_stream[done_slot],
+              seg_ptr: slot_seg_ptr[done_slot]
+          }
       };
     end
   end
@@ -391,7 +398,7 @@ module cro_emit_drain
         if (finish_hit[s]) begin
           slot_closing[s]    <= 1'b1;
           slot_free_block[s] <= slot_pos[s].tail_kept;
-          slot_free_leaf[s]  <= 1'b1;
+          slot_free_leaf[s]  <= !slot_leafless[s];
         end
         if (close_load && (close_slot == drain_slot_t'(s))) begin
           if (slot_free_block[s]) begin
@@ -423,6 +430,7 @@ module cro_emit_drain
         slot_ctx_valid[s] <= drain.pop.ctx_valid;
         slot_stop[s] <= drain.pop.stop;
         slot_seg_ptr[s] <= drain.pop.seg_ptr;
+        slot_leafless[s] <= drain.pop.entry == '0;
         slot_end_of_stream[s] <= drain.pop.end_of_stream;
         slot_abort[s] <= drain.pop.abort;
         slot_cut_count[s] <= drain.pop.cut_count;

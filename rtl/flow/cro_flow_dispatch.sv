@@ -193,6 +193,7 @@ module cro_flow_dispatch
   logic              offer_held;
   logic [WAIT_W-1:0] offer_index;
   logic [      31:0] offer_cut_count;
+  logic [      31:0] offer_peer_cut_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,7 +202,8 @@ module cro_flow_dispatch
       offer_held <= seg_op_valid && !seg_op_ready;
     end
     offer_index     <= wait_free_index;
-    offer_cut_count <= seg_op.cut_count;
+    offer_cut_count      <= seg_op.cut_count;
+    offer_peer_cut_count <= seg_op.peer_cut_count;
   end
 
   always_comb begin
@@ -336,6 +338,17 @@ module cro_flow_dispatch
   end
 
   assign seg_op_valid = head_valid && need_seg && wait_free;
+
+  // A deletion or valid rst takes both directions as they were before the request, because a
+  // recreate returns the new record.
+  logic     whole_flow;
+  seg_dir_t sender;
+  seg_dir_t peer;
+
+  assign whole_flow = head.out.seg_op inside {SEG_DELETE, SEG_FLUSH_ALL};
+  assign sender = head.out.dir ? head.out.seg_dir1 : head.out.seg_dir0;
+  assign peer = head.out.dir ? head.out.seg_dir0 : head.out.seg_dir1;
+
   always_comb begin
     seg_op                = '0;
     seg_op.op             = head.out.seg_op;
@@ -368,6 +381,24 @@ module cro_flow_dispatch
                          head.out.record.fields.dir0.ctx_replay) == replay_mode);
     seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
     seg_op.detail         = head.out.req.ctl.detail;
+    if (whole_flow) begin
+      seg_op.lane           = sender.lane;
+      seg_op.seg_ptr        = sender.seg_ptr;
+      seg_op.seg_valid      = sender.seg_valid;
+      seg_op.next_seq       = sender.next_seq;
+      seg_op.isn            = sender.isn;
+      seg_op.ctx_valid      = sender.ctx_valid && sender.ctx_replay == replay_mode;
+      seg_op.open           = sender.open;
+      seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[sender.lane];
+      seg_op.peer_seg_ptr   = peer.seg_ptr;
+      seg_op.peer_seg_valid = peer.seg_valid;
+      seg_op.peer_next_seq  = peer.next_seq;
+      seg_op.peer_isn       = peer.isn;
+      seg_op.peer_lane      = peer.lane;
+      seg_op.peer_ctx_valid = peer.ctx_valid && peer.ctx_replay == replay_mode;
+      seg_op.peer_open      = peer.open;
+      seg_op.peer_cut_count = offer_held ? offer_peer_cut_count : lane_notices[peer.lane];
+    end
   end
 
   // write-back of the line

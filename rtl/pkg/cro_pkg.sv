@@ -395,6 +395,18 @@ package cro_pkg;
     SEG_DATAGRAM  = 3'd6
   } seg_op_e;
 
+  // what a deletion or valid rst needs of one record direction as it was before the request
+  typedef struct packed {
+    seg_ptr_t seg_ptr;
+    logic     seg_valid;
+    seq_t     next_seq;
+    seq_t     isn;
+    logic     lane;
+    logic     open;
+    logic     ctx_valid;
+    logic     ctx_replay;
+  } seg_dir_t;
+
   typedef struct packed {
     pipe_req_t    req;
     flow_record_t record;
@@ -422,6 +434,8 @@ package cro_pkg;
     seg_op_e      seg_op;
     logic         event_valid;
     event_t       event_data;
+    seg_dir_t     seg_dir0;
+    seg_dir_t     seg_dir1;
   } tcpst_out_t;
 
   // segment store request and result
@@ -443,6 +457,13 @@ package cro_pkg;
     seq_t        isn;
     seg_ptr_t    peer_seg_ptr;
     logic        peer_seg_valid;
+    seq_t        peer_next_seq;
+    seq_t        peer_isn;
+    logic        peer_lane;
+    logic        peer_ctx_valid;
+    logic [31:0] peer_cut_count;
+    logic        open;
+    logic        peer_open;
     seq_t        seq;
     frame_len_t  length;
     logic        fin;
@@ -525,6 +546,15 @@ package cro_pkg;
     logic              dying;
     logic              ctx_valid;
   } drain_t;
+
+  // detail of a drain-done report: the stop's flags, and a drain without a leaf
+  typedef struct packed {
+    logic [31-SEG_PTR_W-3:0] spare;
+    logic                    leafless;
+    logic                    abort;
+    logic                    end_of_stream;
+    seg_ptr_t                seg_ptr;
+  } drain_done_t;
 
   // buffer resources returned to cro_buf
   typedef enum logic [1:0] {

@@ -79,6 +79,10 @@ module cro_seg_ctrl
   logic                     drain_valid;
   logic                     drain_lane;
   drain_t                   drain_out;
+  logic                     end_valid;
+  logic                     end_lane;
+  drain_t                   end_drain;
+  logic       [4:0]         end_free;
   logic                     pop_done;
   logic                     pop_done_lane;
   logic                     link_done;
@@ -175,6 +179,7 @@ module cro_seg_ctrl
       .push_room           (push_room),
       .park_room           (miss_room),
       .dying_room          (dying_room),
+      .end_free            (end_free),
       .commit_done         (commit_done),
       .fill_done           (fill_done),
       .line_array          (line_array),
@@ -196,6 +201,9 @@ module cro_seg_ctrl
       .drain_valid         (drain_valid),
       .drain_lane          (drain_lane),
       .drain               (drain_out),
+      .end_valid           (end_valid),
+      .end_lane            (end_lane),
+      .end_drain           (end_drain),
       .extend_valid        (extend_valid),
       .extend_lane         (extend_lane),
       .extend_flow_id      (extend_flow_id),
@@ -390,6 +398,10 @@ module cro_seg_ctrl
       .drain_valid   (drain_valid),
       .drain_lane    (drain_lane),
       .drain         (drain_out),
+      .end_valid     (end_valid),
+      .end_lane      (end_lane),
+      .end_drain     (end_drain),
+      .end_free      (end_free),
       .extend_valid        (extend_valid),
       .extend_lane         (extend_lane),
       .extend_flow_id      (extend_flow_id),

@@ -19,7 +19,7 @@ module cro_seg_dying
 
   logic     [ENTRIES-1:0]      used;
   flow_id_t [ENTRIES-1:0]      owner;
-  logic     [ENTRIES-1:0][1:0] arrays;
+  logic     [ENTRIES-1:0][2:0] arrays;
   logic     [ENTRIES-1:0]      match;
   logic                        found;
   logic     [INDEX_W-1:0]      found_index;
@@ -44,9 +44,10 @@ module cro_seg_dying
     end
   end
 
-  // a flow leaves the table with its last dying array; a cancelled count returns no handle
-  assign last = release_valid && found && arrays[found_index] == 2'd1;
-  assign gone = (release_valid || cancel) && found && arrays[found_index] == 2'd1;
+  // a flow leaves the table with its last dying array or stream end; a cancelled count returns
+  // no handle
+  assign last = release_valid && found && arrays[found_index] == 3'd1;
+  assign gone = (release_valid || cancel) && found && arrays[found_index] == 3'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,11 +55,11 @@ module cro_seg_dying
     end else begin
       if (add != '0) begin
         if (found) begin
-          arrays[found_index] <= arrays[found_index] + add;
+          arrays[found_index] <= arrays[found_index] + 3'(add);
         end else begin
           used[free_index]   <= 1'b1;
           owner[free_index]  <= flow_id;
-          arrays[free_index] <= add;
+          arrays[free_index] <= 3'(add);
         end
       end else if ((release_valid || cancel) && found) begin
         arrays[found_index] <= arrays[found_index] - 1'b1;

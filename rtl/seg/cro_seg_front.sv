@@ -40,6 +40,7 @@ module cro_seg_front
     input  logic                       push_room,
     input  logic                       park_room,
     input  logic                       dying_room,
+    input  logic       [4:0]           end_free,
     // cache state for the miss engine
     output logic                       commit_done,
     output logic                       fill_done,
@@ -64,6 +65,9 @@ module cro_seg_front
     output logic                       drain_valid,
     output logic                       drain_lane,
     output drain_t                     drain,
+    output logic                       end_valid,
+    output logic                       end_lane,
+    output drain_t                     end_drain,
     output logic                       extend_valid,
     output logic                       extend_lane,
     output flow_id_t                   extend_flow_id,
@@ -144,9 +148,8 @@ module cro_seg_front
     op_req         = '0;
     op_req.kind    = REQ_OP;
     op_req.op      = op;
-    op_req.array   = op.op == SEG_DRAIN_END ? op.detail[SEG_PTR_W-1:0] :
-        (!op.seg_valid && op.peer_seg_valid) ? op.peer_seg_ptr : op.seg_ptr;
-    op_req.peer    = op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !op.seg_valid;
+    op_req.array   = op.op == SEG_DRAIN_END ? op.detail[SEG_PTR_W-1:0] : op.seg_ptr;
+    op_req.peer    = 1'b0;
     op_req.carry_seg_ptr   = op.seg_ptr;
     op_req.carry_seg_valid = op.seg_valid;
     op_req.carry_next_seq  = op.next_seq;
@@ -162,6 +165,23 @@ module cro_seg_front
     commit_req.kind  = REQ_COMMIT;
     commit_req.op    = commit.op;
     commit_req.array = commit.array;
+  end
+
+  // Every deletion or valid rst in flight may still queue a stream end for each direction, so
+  // one is admitted only while the queues of stream ends have room for all of them.
+  logic       [5:0]        ends_owed;
+  logic       [1:0]        ends_done;
+  logic                    end_room;
+
+  assign end_room = ends_owed + 6'd2 <= 6'(end_free);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ends_owed <= '0;
+    end else begin
+      ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) -
+          6'(ends_done);
+    end
   end
 
   // fixed priority, stalled as a whole while stage 1 waits
@@ -206,7 +226,8 @@ module cro_seg_front
     end else if (pop_valid && park_room) begin
       pick      = pop_req;
       pop_ready = take;
-    end else if (op_valid && room && again_free) begin
+    end else if (op_valid && room && again_free &&
+                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE}))) begin
       pick     = op_req;
       op_ready = take;
     end else begin
@@ -214,12 +235,20 @@ module cro_seg_front
     end
   end
 
-  // a data operation of a direction without an array needs no line
   /* verilator lint_off UNUSEDSIGNAL */
+  // a drain-done report of a stream end names no array
+  function automatic logic leafless(logic [31:0] detail);
+    drain_done_t report;
+    report = drain_done_t'(detail);
+    return report.leafless;
+  endfunction
+
+  // a data operation of a direction without an array needs no line
   function automatic logic needs_line(seg_req_t request, seg_commit_t held);
     if (request.kind == REQ_OP) begin
-      return request.op.op == SEG_DRAIN_END ||
-          (request.peer ? request.op.peer_seg_valid : request.op.seg_valid);
+      return (request.op.op == SEG_DRAIN_END && !leafless(request.op.detail)) ||
+          (request.op.op != SEG_DRAIN_END &&
+           (request.peer ? request.op.peer_seg_valid : request.op.seg_valid));
     end
     if (request.kind == REQ_COMMIT) begin
       return !held.new_array || held.outcome == STORE_DONE;
@@ -372,14 +401,26 @@ module cro_seg_front
   logic second_pending;
   logic delete_wait;
 
+  logic pass_open;
+  logic leafless_end;
+  logic [1:0] pass_dying;
+  /* verilator lint_off UNUSEDSIGNAL */
+  drain_done_t done_report;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign delete_pass = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE;
-  assign first_pass = !s2_req.peer || !s2_req.op.seg_valid;
-  assign second_pending = !s2_req.peer && s2_req.op.peer_seg_valid;
+  assign first_pass = !s2_req.peer;
+  assign second_pending = !s2_req.peer && s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} &&
+      (s2_req.op.peer_seg_valid || s2_req.op.peer_open);
+  assign pass_open = s2_req.peer ? s2_req.op.peer_open : s2_req.op.open;
+  assign done_report = drain_done_t'(s2_req.op.detail);
+  assign leafless_end = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DRAIN_END &&
+      done_report.leafless;
 
   // A deletion that finds the dying table full goes round the second-pass queue, so the drain
   // ends that empty the table still get in behind it.
   assign delete_wait = delete_pass && first_pass && !dying_room &&
-      ((on_line && !stale) || second_pending);
+      ((on_line && !stale) || second_pending || pass_open);
 
   // what each request does before the drain rules are applied
   logic     write_line;
@@ -397,6 +438,8 @@ module cro_seg_front
   logic     old_after_flush;
   logic     bounce;
   logic     fin_only;
+  logic     stream_end;
+  logic     leafless_finish;
 
   function automatic seg_entry_t [ARRAY_ENTRIES-1:0] drop_head(
       seg_entry_t [ARRAY_ENTRIES-1:0] entries);
@@ -455,7 +498,7 @@ module cro_seg_front
     raise             = 1'b0;
     raise_event       = '0;
     settle_counted    = 1'b1;
-    settle_cut_count  = s2_req.op.cut_count;
+    settle_cut_count  = s2_req.peer ? s2_req.op.peer_cut_count : s2_req.op.cut_count;
     settle_allow_free = 1'b0;
     array_gone        = 1'b0;
     matched           = 1'b0;
@@ -464,6 +507,8 @@ module cro_seg_front
     old_after_flush   = 1'b0;
     bounce            = 1'b0;
     fin_only          = 1'b0;
+    stream_end        = 1'b0;
+    leafless_finish   = 1'b0;
 
     answer_res               = '0;
     answer_res.tag           = s2_req.op.tag;
@@ -660,6 +705,16 @@ module cro_seg_front
             if (s2_req.op.op == SEG_DELETE) begin
               head.dying = 1'b1;
             end
+            if (s2_req.op.op != SEG_FLUSH) begin
+              if (on_line && !stale) begin
+                if (head.count == '0 && head.drain == DRAIN_NONE && !head.ended) begin
+                  stream_end = 1'b1;
+                  head.ended = 1'b1;
+                end
+              end else begin
+                stream_end = pass_open;
+              end
+            end
             // only bytes still waiting behind a hole make a pressure flush
             if (s2_req.op.op == SEG_FLUSH && head.next_seq != image.header.next_seq && !stale)
             begin
@@ -670,7 +725,7 @@ module cro_seg_front
             settle_allow_free = !stale;
 
             // the peer direction's array is flushed on a second pass
-            if (!s2_req.peer && s2_req.op.op != SEG_FLUSH && s2_req.op.peer_seg_valid) begin
+            if (second_pending) begin
               again_valid = 1'b1;
               answer      = 1'b0;
               again.peer  = 1'b1;
@@ -680,8 +735,12 @@ module cro_seg_front
 
           SEG_DRAIN_END: begin
             write_line = !stale;
-            matched = !stale && head.drain == DRAIN_RUNNING && s2_req.op.seq == seg_stop(ent[0]) &&
-                head.drain_published == seg_stop(ent[0]);
+            // a report from before an extension that only changed the flags is not the end
+            matched = !stale && !leafless_end && head.drain == DRAIN_RUNNING &&
+                s2_req.op.seq == seg_stop(ent[0]) && head.drain_published == seg_stop(ent[0]) &&
+                done_report.end_of_stream == head.published_end_of_stream &&
+                done_report.abort == head.published_abort;
+            leafless_finish = leafless_end;
             if (matched) begin
               finish      = 1'b1;
               head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
@@ -736,9 +795,10 @@ module cro_seg_front
     again_in_req = again;
     if (!bounce) begin
       again_in_req.carry_seg_ptr   = s2_req.array;
-      again_in_req.carry_seg_valid = !settle_free && !stale;
-      again_in_req.carry_next_seq  = stale ? s2_req.op.next_seq : settled_header.next_seq;
-      again_in_req.carry_hold      = s2_req.op.op == SEG_DELETE && !settle_free && !stale;
+      again_in_req.carry_seg_valid = on_line && !settle_free && !stale;
+      again_in_req.carry_next_seq  = (stale || !on_line) ? s2_req.op.next_seq :
+          settled_header.next_seq;
+      again_in_req.carry_hold      = s2_req.op.op == SEG_DELETE && pass_dying != '0;
     end
   end
 
@@ -792,6 +852,39 @@ module cro_seg_front
   end
 
 
+  // a stream with nothing left to drain ends with a drain that has no leaf, whose segment
+  // array field names its lane and whether it belongs to a deletion
+  drain_t end_next;
+  logic   end_lane_next;
+
+  always_comb begin
+    end_next               = '0;
+    end_next.flow_id       = s2_req.op.flow_id;
+    end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
+    end_next.abort         = 1'b1;
+    end_next.dying         = s2_req.op.op == SEG_DELETE;
+    if (on_line && !stale) begin
+      end_lane_next      = head.lane;
+      end_next.start     = head.delivered;
+      end_next.offset    = head.delivered - head.isn - 1'b1;
+      end_next.ctx_valid = image.header.ctx_valid;
+    end else begin
+      end_lane_next      = s2_req.peer ? s2_req.op.peer_lane : s2_req.op.lane;
+      end_next.start     = s2_req.peer ? s2_req.op.peer_next_seq : s2_req.op.next_seq;
+      end_next.offset    = end_next.start - (s2_req.peer ? s2_req.op.peer_isn : s2_req.op.isn) -
+          1'b1;
+      end_next.ctx_valid = s2_req.peer ? s2_req.op.peer_ctx_valid : s2_req.op.ctx_valid;
+    end
+    end_next.stop      = end_next.start;
+    end_next.cut_count = s2_req.peer ? s2_req.op.peer_cut_count : s2_req.op.cut_count;
+    end_next.seg_ptr   = SEG_PTR_W'({end_next.dying, end_lane_next});
+  end
+
+  // a pass that went round again still owes its stream ends
+  assign ends_done = (s2_valid && s2_req.kind == REQ_OP &&
+                      s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !bounce) ?
+      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : '0;
+
   // stage 3: line write and side effects, registered
   logic track_change;
   logic report_push;
@@ -800,9 +893,15 @@ module cro_seg_front
 
   assign own_dying = on_line && !stale && !settle_free;
 
+  // what a deletion pass leaves dying: its array, and a stream end without a leaf
+  assign pass_dying = delete_pass && !delete_wait ? 2'(own_dying) + 2'(stream_end) : '0;
+
   // a report publishes appended bytes to a running drain
   assign report_extend = s2_req.kind == REQ_REPORT && publish_read.valid &&
-      image.header.drain == DRAIN_RUNNING;
+      image.header.drain == DRAIN_RUNNING &&
+      (head.drain_published != image.header.drain_published ||
+       head.published_end_of_stream != image.header.published_end_of_stream ||
+       head.published_abort != image.header.published_abort);
   assign publish_read_plan = s2_req.plan[PLAN_W-1:0];
 
   assign report_push = s2_req.kind == REQ_REPORT && head.drain == DRAIN_WAIT &&
@@ -856,6 +955,7 @@ module cro_seg_front
       build_valid      <= 1'b0;
       push_valid       <= 1'b0;
       drain_valid      <= 1'b0;
+      end_valid        <= 1'b0;
       extend_valid     <= 1'b0;
       finish_valid     <= 1'b0;
       publish_valid    <= 1'b0;
@@ -878,18 +978,27 @@ module cro_seg_front
       push_valid       <= s2_valid && !stale && (settle_push || report_push ||
           (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
       drain_valid      <= s2_valid && pop_out;
+      end_valid        <= s2_valid && stream_end;
       extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
-      finish_valid     <= s2_valid && finish;
+      finish_valid     <= s2_valid && (finish || leafless_finish);
       publish_valid    <= s2_valid && !stale && settle_publish;
       free_root_valid  <= s2_valid && finish;
       free_array_valid <= s2_valid && settle_free;
-      // a deletion with a second pass to come counts the peer's array in advance, so the
-      // handle cannot come back between the passes
-      dying_add        <= (s2_valid && delete_pass && first_pass && !delete_wait) ?
-          2'(own_dying) + 2'(second_pending) : '0;
-      dying_cancel     <= s2_valid && delete_pass && !first_pass && !own_dying;
-      dying_release    <= s2_valid && settle_free && head.dying &&
-          !(s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE);
+      // A deletion with a second pass to come counts the peer in advance, so the handle cannot
+      // come back between the passes. The second pass withdraws or adds to that count.
+      if (!s2_valid || !delete_pass || delete_wait) begin
+        dying_add    <= '0;
+        dying_cancel <= 1'b0;
+      end else if (first_pass) begin
+        dying_add    <= pass_dying + 2'(second_pending);
+        dying_cancel <= 1'b0;
+      end else begin
+        dying_add    <= pass_dying == 2'd2 ? 2'd1 : 2'd0;
+        dying_cancel <= pass_dying == '0;
+      end
+      dying_release    <= s2_valid && ((settle_free && head.dying &&
+          !(s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE)) ||
+          (leafless_end && done_report.seg_ptr[1]));
       track_valid      <= s2_valid && track_change && !array_gone && !stale &&
           s2_req.kind != REQ_FILL;
       event_valid      <= s2_valid && raise;
@@ -902,7 +1011,8 @@ module cro_seg_front
     s3_line <= s2_line;
     res     <= answer_res;
     if (s2_req.kind == REQ_COMMIT || (s2_req.kind == REQ_OP && s2_req.op.seg_valid &&
-                                      s2_req.op.seg_ptr == s2_req.array && !s2_req.peer)) begin
+                                      s2_req.op.seg_ptr == s2_req.array && !s2_req.peer &&
+                                      !leafless_end)) begin
       res.seg_ptr   <= s2_req.array;
       res.seg_valid <= !settle_free && !stale;
       res.next_seq  <= (stale && s2_req.op.op != SEG_DATA) ? s2_req.op.next_seq :
@@ -926,8 +1036,7 @@ module cro_seg_front
       res.fin_reached <= s2_req.op.fin;
     end
     res.count_needed <= settle_created && !settle_counted;
-    res.hold_handle <= s2_req.carry_hold || (s2_req.kind == REQ_OP &&
-        s2_req.op.op == SEG_DELETE && on_line && !stale && !settle_free);
+    res.hold_handle <= s2_req.carry_hold || pass_dying != '0;
     res.event_valid <= 1'b0;
     res.gap <= 1'b0;
 
@@ -959,9 +1068,11 @@ module cro_seg_front
       extend_abort         <= head.published_abort;
     end
 
-    finish_lane    <= head.lane;
-    finish_flow_id <= head.flow_id;
-    finish_dir     <= head.dir;
+    finish_lane    <= leafless_end ? done_report.seg_ptr[0] : head.lane;
+    finish_flow_id <= leafless_end ? s2_req.op.flow_id : head.flow_id;
+    finish_dir     <= leafless_end ? s2_req.op.dir : head.dir;
+    end_lane       <= end_lane_next;
+    end_drain      <= end_next;
     free_root      <= image.entries[0].root;
     free_array     <= s2_req.array;
     dying_flow_id  <= delete_pass ? s2_req.op.flow_id : head.flow_id;

@@ -2,8 +2,10 @@ module cro_seg_ready
   import cro_pkg::*;
   import cro_seg_pkg::*;
 #(
-    parameter int READY_DEPTH = 64,
-    parameter int OUT_DEPTH   = 4
+    parameter  int READY_DEPTH = 64,
+    parameter  int OUT_DEPTH   = 4,
+    parameter  int END_DEPTH   = 16,
+    localparam int END_COUNT_W = $clog2(END_DEPTH + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -24,6 +26,11 @@ module cro_seg_ready
     input  logic             drain_valid,
     input  logic             drain_lane,
     input  drain_t           drain,
+    // stream ends without a leaf, which go to the slots ahead of the ready list
+    input  logic             end_valid,
+    input  logic             end_lane,
+    input  drain_t           end_drain,
+    output logic [END_COUNT_W-1:0] end_free,
     // extensions reach the slot, or the drain while it still waits here
     input  logic             extend_valid,
     input  logic             extend_lane,
@@ -95,10 +102,15 @@ module cro_seg_ready
   seg_req_t [LANES-1:0]                    spill_req;
   logic                                    spill_any;
   logic                                    spill_lane;
+  logic     [LANES-1:0]                    end_waiting;
+  logic     [LANES-1:0]                    end_move;
+  drain_t   [LANES-1:0]                    end_head;
+  logic     [LANES-1:0][  END_COUNT_W-1:0] end_count;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [LANES-1:0]                    list_in_ready;
+  logic     [LANES-1:0]                    end_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -138,8 +150,27 @@ module cro_seg_ready
         .count    (list_count[l])
     );
 
+    // stream ends wait here until no pop of the lane is in flight and the queue has room
+    cro_fifo #(
+        .WIDTH($bits(drain_t)),
+        .DEPTH(END_DEPTH)
+    ) u_ends (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (end_valid && end_lane == 1'(unsigned'(l))),
+        .in_ready (end_in_ready[l]),
+        .in_data  (end_drain),
+        .out_valid(end_waiting[l]),
+        .out_ready(end_move[l]),
+        .out_data (end_head[l]),
+        .count    (end_count[l])
+    );
+
+    assign end_move[l] = end_waiting[l] && asked[l] == '0 &&
+        out_count[l] < OUT_COUNT_W'(unsigned'(OUT_DEPTH));
+
     // drains read from their array wait for a slot in a shift queue, where extensions reach them
-    assign out_push[l] = drain_valid && drain_lane == 1'(unsigned'(l));
+    assign out_push[l] = (drain_valid && drain_lane == 1'(unsigned'(l))) || end_move[l];
     assign out_pop[l] = lane_pop_valid[l] && lane_pop_ready[l];
     assign lane_pop_valid[l] = out_used[l][0];
     assign lane_pop[l] = out_drain[l][0];
@@ -230,7 +261,7 @@ module cro_seg_ready
         end
       end
       if (out_push[l]) begin
-        out_drain[l][out_slot(out_used[l], out_pop[l])] <= drain;
+        out_drain[l][out_slot(out_used[l], out_pop[l])] <= end_move[l] ? end_head[l] : drain;
       end
     end
 
@@ -251,7 +282,7 @@ module cro_seg_ready
       end
     end
 
-    assign wants[l] = list_valid[l] &&
+    assign wants[l] = list_valid[l] && !end_waiting[l] &&
         (OUT_COUNT_W + 1)'(asked[l]) + (OUT_COUNT_W + 1)'(out_count[l]) <
         (OUT_COUNT_W + 1)'(unsigned'(OUT_DEPTH));
     assign list_pop[l] = pop_valid && pop_ready && !spill_any && chosen == 1'(unsigned'(l));
@@ -284,5 +315,14 @@ module cro_seg_ready
   end
 
   assign room = &enter_room;
+
+  always_comb begin
+    end_free = END_COUNT_W'(unsigned'(END_DEPTH));
+    for (int l = 0; l < LANES; l++) begin
+      if (END_COUNT_W'(unsigned'(END_DEPTH)) - end_count[l] < end_free) begin
+        end_free = END_COUNT_W'(unsigned'(END_DEPTH)) - end_count[l];
+      end
+    end
+  end
 
 endmodule

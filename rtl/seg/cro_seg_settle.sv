@@ -115,9 +115,10 @@ module cro_seg_settle
       header.flushing = 1'b0;
     end
 
-    // an empty array with nothing owed is returned; a dying one owes no gap marker or fin
+    // an empty array with nothing owed is returned; a dying one, or one whose stream ended with
+    // abort, owes no gap marker or fin
     free_array = allow_free && header.live && !head_present && header.drain == DRAIN_NONE &&
-        !header.last_plan_valid && (header.dying ||
+        !header.last_plan_valid && (header.dying || (header.aborting && header.ended) ||
         ((header.delivered == header.next_seq ||
           (header.fin_valid && header.delivered == header.fin_seq &&
            header.next_seq == header.fin_seq + 1'b1)) &&

@@ -67,7 +67,26 @@ module cro_tcpst (
     seg_op_e      seg_op;
     logic         event_valid;
     event_t       event_data;
+    seg_dir_t     seg_dir0;
+    seg_dir_t     seg_dir1;
   } stage4_t;
+
+  // a direction whose stream carried payload and has not ended at a fin or rst is open
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seg_dir_t seg_dir(dir_state_t direction);
+    seg_dir_t result;
+    result.seg_ptr    = direction.seg_ptr;
+    result.seg_valid  = direction.seg_valid;
+    result.next_seq   = direction.next_seq;
+    result.isn        = direction.isn;
+    result.lane       = direction.lane;
+    result.open       = direction.ctx_valid && direction.state != TCP_CLOSED &&
+        direction.state != TCP_RESET;
+    result.ctx_valid  = direction.ctx_valid;
+    result.ctx_replay = direction.ctx_replay;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [LATENCY-1:0] valid_pipe;
 
@@ -305,6 +324,7 @@ module cro_tcpst (
     dir_state_t   send;
     dir_state_t   recv;
     logic         old_segments;
+    logic         old_open;
     logic         data_class;
     logic         cut;
     logic         quiet_fin;
@@ -312,6 +332,11 @@ module cro_tcpst (
     desc                  = s3.req.desc;
     fields                = s3.record.fields;
     old_segments          = fields.dir0.seg_valid || fields.dir1.seg_valid;
+
+    // both directions as they were, for a deletion or a valid rst
+    s4_next.seg_dir0      = seg_dir(fields.dir0);
+    s4_next.seg_dir1      = seg_dir(fields.dir1);
+    old_open              = s4_next.seg_dir0.open || s4_next.seg_dir1.open;
 
     s4_next.req           = s3.req;
     s4_next.old_record    = s3.record;
@@ -435,16 +460,17 @@ module cro_tcpst (
 
     // segment store operations
     if (s3.packet) begin
-      if (s3.delete_flow && old_segments) begin
+      if (s3.delete_flow && (old_segments || old_open)) begin
         s4_next.seg_op = SEG_DELETE;
-      end else if (s3.rst_valid && (send.seg_valid || recv.seg_valid)) begin
+      end else if (s3.rst_valid && (send.seg_valid || recv.seg_valid || (old_open && !s3.fresh)))
+      begin
         s4_next.seg_op = SEG_FLUSH_ALL;
       end
     end else begin
       if (s3.req.source == SOURCE_DRAIN) begin
         s4_next.seg_op = SEG_DRAIN_END;
       end else if (s3.req.source == SOURCE_AGE_PROBE) begin
-        s4_next.seg_op = s3.delete_flow && old_segments ? SEG_DELETE : SEG_NONE;
+        s4_next.seg_op = s3.delete_flow && (old_segments || old_open) ? SEG_DELETE : SEG_NONE;
       end else if (s3.found) begin
         s4_next.seg_op = SEG_FLUSH;
       end
@@ -515,6 +541,8 @@ module cro_tcpst (
     out_next.seg_op        = s4.seg_op;
     out_next.event_valid   = s4.event_valid;
     out_next.event_data    = s4.event_data;
+    out_next.seg_dir0      = s4.seg_dir0;
+    out_next.seg_dir1      = s4.seg_dir1;
 
     // seq - isn - 1
     out_next.offset        = (s4.packet && !s4.no_record) ? s4.seq + ~s4.isn : '0;

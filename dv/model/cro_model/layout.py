@@ -382,6 +382,17 @@ tcpst_in_t = Struct("tcpst_in_t", [
     ("now", TIME_W),
 ])
 
+seg_dir_t = Struct("seg_dir_t", [
+    ("seg_ptr", SEG_PTR_W),
+    ("seg_valid", 1),
+    ("next_seq", SEQ_W),
+    ("isn", SEQ_W),
+    ("lane", 1),
+    ("open", 1),
+    ("ctx_valid", 1),
+    ("ctx_replay", 1),
+])
+
 tcpst_out_t = Struct("tcpst_out_t", [
     ("req", pipe_req_t),
     ("record", flow_record_t),
@@ -402,6 +413,8 @@ tcpst_out_t = Struct("tcpst_out_t", [
     ("seg_op", 3),
     ("event_valid", 1),
     ("event_data", event_t),
+    ("seg_dir0", seg_dir_t),
+    ("seg_dir1", seg_dir_t),
 ])
 
 pay_meta_t = Struct("pay_meta_t", [

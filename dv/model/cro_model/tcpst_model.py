@@ -39,6 +39,23 @@ def has_segments(fields):
     return bool(fields["dir0"]["seg_valid"] or fields["dir1"]["seg_valid"])
 
 
+# a stream that carried payload and has not ended at a fin or rst still owes its end
+def is_open(direction):
+    return bool(direction["ctx_valid"]) and direction["state"] not in (L.TCP_CLOSED,
+                                                                       L.TCP_RESET)
+
+
+def has_open(fields):
+    return is_open(fields["dir0"]) or is_open(fields["dir1"])
+
+
+def seg_dir(direction):
+    return {"seg_ptr": direction["seg_ptr"], "seg_valid": direction["seg_valid"],
+            "next_seq": direction["next_seq"], "isn": direction["isn"],
+            "lane": direction["lane"], "open": int(is_open(direction)),
+            "ctx_valid": direction["ctx_valid"], "ctx_replay": direction["ctx_replay"]}
+
+
 def fresh_record(fields):
     created = L.flow_fields_t.zero()
     created["valid"] = 1
@@ -54,6 +71,8 @@ class Expected:
         self.out = L.tcpst_out_t.zero()
         self.out["req"] = copy.deepcopy(tcpst_in["req"])
         self.out["record"] = copy.deepcopy(tcpst_in["record"])
+        for index in (0, 1):
+            self.out[f"seg_dir{index}"] = seg_dir(tcpst_in["record"]["fields"][f"dir{index}"])
         self.free = set()
         self.write_back = None
         self.ambiguous = ""
@@ -79,6 +98,12 @@ class Expected:
         for field in simple:
             if field not in self.free and seen[field] != out[field]:
                 errors.append(f"{field}: expected {out[field]}, seen {seen[field]}")
+        # the old directions matter only to a deletion or a valid rst
+        if seen["seg_op"] in (L.SEG_DELETE, L.SEG_FLUSH_ALL):
+            for index in (0, 1):
+                if seen[f"seg_dir{index}"] != out[f"seg_dir{index}"]:
+                    errors.append(f"seg_dir{index}: expected {out[f'seg_dir{index}']}, "
+                                  f"seen {seen[f'seg_dir{index}']}")
         if out["event_valid"] and seen["event_valid"]:
             if seen["event_data"]["kind"] != out["event_data"]["kind"]:
                 errors.append(f"event kind: expected {out['event_data']['kind']}, "
@@ -135,8 +160,8 @@ def control_request(tcpst_in, cfg):
         expected.set(seg_op=L.SEG_DRAIN_END)
     elif found and source == L.SOURCE_AGE_PROBE:
         if is_expired(fields, tcpst_in["now"], cfg):
-            expected.set(delete_flow=1,
-                         seg_op=L.SEG_DELETE if has_segments(fields) else L.SEG_NONE)
+            expected.set(delete_flow=1, seg_op=L.SEG_DELETE
+                         if has_segments(fields) or has_open(fields) else L.SEG_NONE)
             fields["valid"] = 0
     elif found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
         expected.set(seg_op=L.SEG_FLUSH)
@@ -197,8 +222,8 @@ def packet_request(tcpst_in, cfg):
 
     # expiry
     if lookup == L.LOOKUP_FOUND and is_expired(original, now, cfg):
-        expected.set(delete_flow=1,
-                     seg_op=L.SEG_DELETE if has_segments(original) else L.SEG_NONE)
+        expected.set(delete_flow=1, seg_op=L.SEG_DELETE
+                     if has_segments(original) or has_open(original) else L.SEG_NONE)
         if syn_only or cfg["midstream_pickup"]:
             expected.set(recreate=1)
             expected.free.add("record_flow_id")
@@ -217,7 +242,7 @@ def packet_request(tcpst_in, cfg):
                 and original["dir1"]["state"] == L.TCP_CLOSED)):
         if syn_only:
             expected.set(delete_flow=1, recreate=1)
-            if has_segments(original):
+            if has_segments(original) or has_open(original):
                 expected.free.add("seg_op")
             expected.free.add("record_flow_id")
             expected.out["record"]["fields"] = fields = fresh_record(original)
@@ -304,7 +329,8 @@ def packet_request(tcpst_in, cfg):
             r["state"] = L.TCP_RESET
             fields["reset_seen"] = 1
             expected.event(L.EVENT_RST_VALID, fields)
-            if has_segments(fields):
+            if expected.out["seg_op"] != L.SEG_DELETE and (
+                    has_segments(fields) or (not created and has_open(original))):
                 expected.set(seg_op=L.SEG_FLUSH_ALL)
             expected.set(abort=1)
             expected.free.add("pkt_class")

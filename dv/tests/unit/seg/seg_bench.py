@@ -36,6 +36,14 @@ drain_t = L.Struct("drain_t", [
     ("ctx_valid", 1),
 ])
 
+
+
+# a drain-done report names the array, the stop's flags and a drain without a leaf (entry 0)
+def done_detail(drain):
+    return (drain["seg_ptr"] | drain["end_of_stream"] << SEG_PTR_W | drain["abort"] << (SEG_PTR_W + 1)
+            | int(drain["entry"] == 0) << (SEG_PTR_W + 2))
+
+
 plan_head_t = L.Struct("plan_head_t", [
     ("flow_id", L.flow_id_t),
     ("dir", 1),
@@ -539,7 +547,9 @@ class SegBench:
             self.check_published(L.flow_id_t.unpack(extend["flow"]), extend["dir"], 0,
                                  extend["stop"], "extension")
             if key in self.running:
-                self.running[key]["stop"] = extend["stop"]
+                self.running[key].update(stop=extend["stop"],
+                                         end_of_stream=extend["end_of_stream"],
+                                         abort=extend["abort"])
                 self.report_done(key, self.running[key])
         for finish in seen["finishes"]:
             self.finishes.append(finish)
@@ -566,7 +576,7 @@ class SegBench:
         if direction is None:
             direction = self.dying_direction(flow, dir)
         self.op(direction, L.SEG_DRAIN_END, seq=drain["stop"], flow=flow,
-                detail=drain["seg_ptr"], delay=self.drain_delay)
+                detail=done_detail(drain), delay=self.drain_delay)
 
     def dying_direction(self, flow, dir):
         direction = Direction(flow, dir, 0, 0)

@@ -243,7 +243,8 @@ class Lane:
             slot.reported = slot.stop
             bench.submit(L.SEG_DRAIN_END, direction, seq=slot.stop,
                          offset=direction.offset(slot.stop), slot=slot,
-                         detail=slot.drain["seg_ptr"])
+                         detail=(slot.drain["seg_ptr"] | slot.end_of_stream << 18
+                                 | slot.abort << 19 | int(slot.drain["entry"] == 0) << 20))
             return
         header, entries = bench.store.index.leaf(slot.leaf)
         if slot.entry > header["count"]:
