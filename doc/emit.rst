@@ -250,10 +250,17 @@ Done, extend and finish
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 When every piece up to the stop has been delivered, the slot sends a drain-done report with the
-stop as ``seq`` and the drain's segment array in ``detail`` bits 17:0, and waits. An extension that arrives at any time sets the new stop and flags, and a
-slot that had reached its old stop returns to the fetch engine. A report sent for the old stop is
-then ignored by ``cro_seg``, and the slot reports again at the new stop. A finish frees the kept
-block and the tail leaf.
+stop as ``seq`` and ``drain_done_t`` in ``detail``, and waits. ``drain_done_t`` holds the drain's
+segment array (bits 17:0), the end_of_stream and abort flags the slot holds for that stop (bits 18
+and 19) and ``leafless`` (bit 20). An extension that arrives at any time sets the new stop and
+flags, and a slot that had reached its old stop returns to the fetch engine. A report sent before
+the extension differs from it in the stop or the flags and is then ignored by ``cro_seg``, and the
+slot reports again. A finish frees the kept block and the tail leaf.
+
+A drain with ``entry`` 0 has no leaf. ``cro_seg`` sends one to end a stream that has nothing
+buffered, with start equal to stop and abort set. Its turn reads nothing and queues only the end
+piece, so the lane sends one empty data beat with abort. Its report has ``leafless`` set, and its
+finish frees no leaf.
 
 The stream end is sent with the data. When the drain or an extension carries end_of_stream or
 abort, the beat that reaches the stop carries the flag and tlast. When the stop's bytes were

@@ -89,10 +89,10 @@ return in any order. Apart from drain-done reports, one flow never has two opera
      - A packet of a direction that has a segment array, or whose payload must be stored.
        ``seq`` and ``length`` are the kept bytes after cro_tcpst's trim.
    * - ``SEG_DRAIN_END``
-     - A drain slot reached ``seq``. The slot puts the drain's ``seg_ptr`` in ``detail`` bits
-       17:0, and ``flow_id`` is the drain's own flow ID, so the report is matched by
-       generation. The request carries no flow key, so it is not ordered with the packets of its
-       flow.
+     - A drain slot reached ``seq``. ``detail`` is ``drain_done_t``: the drain's ``seg_ptr``,
+       the slot's end_of_stream and abort for that stop, and ``leafless`` for a stream end.
+       ``flow_id`` is the drain's own flow ID, so the report is matched by generation. The
+       request carries no flow key, so it is not ordered with the packets of its flow.
    * - ``SEG_FLUSH``
      - Pressure flush of ``dir``, raising ``EVENT_PRESSURE_FLUSH`` when bytes were waiting behind a
        hole (the flush moved the in-order point)
@@ -240,8 +240,10 @@ published stop. Reports of one direction arrive in creation order, and a report 
 published stop.
 
 A drain-done report is matched by flow ID and direction, and finishes the drain only when it names
-the drain's current stop and that stop is published. Otherwise it is ignored and the slot waits
-for the extension. Finishing sends ``finish``, frees the segment's root, lowers the block count
+the drain's current stop, that stop is published and its flags equal the published
+end_of_stream and abort. Otherwise it is ignored and the slot waits for the extension. An
+extension that changes nothing is never sent, because the slot would take it as new and report
+again after cro_seg had already finished the drain. Finishing sends ``finish``, frees the segment's root, lowers the block count
 by the segment's blocks and removes entry 0. The next drain is then created if the new head
 segment is deliverable or the direction is being flushed.
 
@@ -254,18 +256,34 @@ In-order bytes that arrive meanwhile extend the last flushed segment and move n 
 opened after the flush is not part of it, and ``flushing`` clears when the last flushed segment
 has drained. A drain that reaches a held FIN ends its stream with end_of_stream, never with
 abort.
-``SEG_FLUSH_ALL`` and ``SEG_DELETE`` handle the sender's array and then, in a second pass, the
-peer's, and set ``aborting``, so the last drain of each direction ends its stream with abort. A
-running drain of the last segment is extended with abort. ``SEG_DELETE`` also sets ``dying``. The
-result of a deletion with a dying array has ``hold_handle`` set, and dispatch then keeps the
-handle. ``cro_seg`` counts the dying arrays of each deleted flow (16 flows at a time) and returns
-the handle with its next generation on ``handle_valid`` when the last one is freed. The first
-pass of a deletion counts the peer's array in advance, and the second pass withdraws that count
-without returning the handle when the peer's array turns out to be empty, so the handle cannot
-come back between the passes.
+``SEG_FLUSH_ALL`` and ``SEG_DELETE`` handle the sender's direction and then, in a second pass,
+the peer's, and set ``aborting``, so the last drain of each direction ends its stream with abort. A
+running drain of the last segment is extended with abort. ``SEG_DELETE`` also sets ``dying``.
+Dispatch takes both directions of the operation from the record as it was before the request
+(``seg_dir_t`` of cro_tcpst), so a recreate deletes the old flow's arrays under the old flow ID.
+
+A direction whose stream is still open but has nothing left to drain ends with a stream end, a
+drain without a leaf (``entry`` 0) whose start and stop are the end of the delivered bytes and
+whose abort is set. This is the case for a direction without an array whose ``open`` flag is set
+in the operation, and for an array with no segment and no drain whose stream has not ended, which
+is then marked ended. The drain's ``seg_ptr`` field carries its lane in bit 0 and whether it
+belongs to a deletion in bit 1, and its cut-through count is that of its own lane
+(``cut_count`` for the sender, ``peer_cut_count`` for the peer). Stream ends wait in a queue of 16
+per lane and go to the lane's slots ahead of the ready list, once no pop of the lane is in flight.
+Their drain-done report has ``leafless`` set and is answered with a finish at once, without an
+array. A deletion or valid RST is admitted only while those queues have room for the two stream
+ends of every deletion or valid RST in flight.
+
+The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
+keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
+(16 flows at a time) and returns the handle with its next generation on ``handle_valid`` when the
+last one is freed or finished. The first pass of a deletion counts the peer in advance, and the
+second pass adds to that count or withdraws it, without returning the handle when the peer leaves
+nothing dying, so the handle cannot come back between the passes.
 
 An array is returned when it holds no segment, no drain is queued or running, no gap is pending,
-no FIN is held unended and every plan has been reported, by whichever request leaves it so. The
+no FIN is held unended and every plan has been reported, by whichever request leaves it so. A
+dying array, or one whose stream has ended with abort, owes no gap and no FIN. The
 record may then still name the array. A freed array keeps its cache line with a cleared header
 (``live`` 0), so an operation whose record names an array that is no longer its own (``live``
 clear, or another flow ID or direction) is handled as for a direction without an array, and its

@@ -76,6 +76,11 @@ the control request ``req.ctl``), the record, the lookup outcome ``lookup`` and 
      - Operation for cro_seg
    * - ``event_valid``, ``event_data``
      - Event for the event queue
+   * - ``seg_dir0``, ``seg_dir1``
+     - ``seg_dir_t`` of each record direction as it was before the request: ``seg_ptr``,
+       ``seg_valid``, ``next_seq``, ``isn``, ``lane``, ``open``, ``ctx_valid`` and
+       ``ctx_replay``. Dispatch builds ``SEG_DELETE`` and ``SEG_FLUSH_ALL`` from them, because
+       a recreate returns the new record.
 
 Directions
 ----------
@@ -222,7 +227,7 @@ greater than the timeout, so a timeout of zero never expires a record. The timeo
 ``close_timeout`` when ``reset_seen`` is set or both directions are ``TCP_CLOSED``,
 ``half_open_timeout`` when no direction is ``TCP_OPEN`` or ``TCP_PICKED``, and ``idle_timeout``
 otherwise. An expired record is deleted (``delete_flow``, and ``SEG_DELETE`` when either direction
-has ``seg_valid``). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then creates
+has ``seg_valid`` or an open stream). A SYN without ACK, or any packet while ``midstream_pickup`` is set, then creates
 a new connection in its place (``recreate``) and is processed as for a created record. Any other
 packet gets ``REASON_NO_FLOW``.
 
@@ -237,7 +242,7 @@ Reset and closed flows
 
 A record with ``reset_seen`` set, or with both directions ``TCP_CLOSED``, accepts only a SYN
 without ACK, which deletes it and recreates the flow on the same key (``delete_flow``,
-``recreate``, and ``SEG_DELETE`` when the old record had segments). Every other packet gets
+``recreate``, and ``SEG_DELETE`` when the old record had segments or an open stream). Every other packet gets
 ``REASON_FLOW_RESET`` and changes nothing, ``last_seen`` included.
 
 Midstream pickup
@@ -265,13 +270,20 @@ of the packet itself.
    * - seq = ``d.next_seq``
      - Valid. Both directions enter ``TCP_RESET``, ``reset_seen`` is set, ``abort`` is set,
        ``EVENT_RST_VALID`` is raised, ``seg_op`` is ``SEG_FLUSH_ALL`` when either direction has
-       ``seg_valid``, and the reason is ``REASON_NONE`` with ``CLASS_CONTROL``.
+       ``seg_valid`` or an open stream, and the reason is ``REASON_NONE`` with
+       ``CLASS_CONTROL``.
    * - 0 < seq - ``d.next_seq`` < window of r
      - ``REASON_RST_INEXACT`` and ``EVENT_RST_INEXACT``, nothing else changes
    * - any other
      - ``REASON_OUT_OF_WINDOW``, ``EVENT_OUT_OF_WINDOW`` and ``CLASS_OUTSIDE``
 
-Payload on a RST is never delivered, so every RST has action none. When the same packet deletes
+Payload on a RST is never delivered, so every RST has action none.
+
+A direction's stream is open when its ``ctx_valid`` is set, which dispatch does for every packet
+that is cut through or stored, and the direction is neither ``TCP_CLOSED`` nor ``TCP_RESET``. An
+open stream must still end with abort, also when nothing of it is buffered, so a deletion or
+valid RST goes to cro_seg whenever either direction is open. The flag is taken from the record
+before the request. When the same packet deletes
 an expired flow and then resets the recreated one, ``seg_op`` stays ``SEG_DELETE`` for the old
 flow's segments.
 
@@ -291,7 +303,7 @@ trim and length.
      - Outcome
    * - ``SOURCE_AGE_PROBE``
      - An expired record (same rule as for packets) is deleted, with ``SEG_DELETE`` when either
-       direction has ``seg_valid``. Otherwise nothing changes.
+       direction has ``seg_valid`` or an open stream. Otherwise nothing changes.
    * - ``SOURCE_AGE_FLUSH``, ``SOURCE_SEG_FLUSH``
      - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found. A ``SOURCE_AGE_FLUSH`` request
        whose direction has ``seg_valid`` also raises ``EVENT_PRESSURE_FLUSH`` with ``seq`` set to

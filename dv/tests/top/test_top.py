@@ -37,7 +37,6 @@ KNOWN_CHECKS = {
     "expiry_aborts_open_streams": "expiry_aborts_open_streams_abort",
     "line_rate": "line_rate_target",
 }
-RST_ABORT = "a valid RST does not end the open streams of its flow with an abort beat"
 
 
 def filelists():
@@ -196,7 +195,6 @@ def test_bypass_reasons():
     expect_pass("bypass_reasons")
 
 
-@known(RST_ABORT)
 def test_bypass_reasons_rst_abort():
     expect_known_failure("bypass_reasons")
 
@@ -205,7 +203,6 @@ def test_flows_context_mode():
     expect_pass("flows_context_mode")
 
 
-@known(RST_ABORT)
 def test_flows_context_mode_rst_abort():
     expect_known_failure("flows_context_mode")
 
@@ -234,7 +231,6 @@ def test_expiry_aborts_open_streams():
     expect_pass("expiry_aborts_open_streams")
 
 
-@known("expiry on access does not end the open streams of the flow with an abort beat")
 def test_expiry_aborts_open_streams_abort():
     expect_known_failure("expiry_aborts_open_streams")
 
@@ -347,3 +343,7 @@ def test_block_fill():
 @missing("out_of_order_buffer")
 def test_quota_and_pool():
     run_checked("quota_and_pool")
+
+
+def test_recreate_with_buffered_data():
+    run_checked("recreate_with_buffered_data")

@@ -1166,3 +1166,27 @@ async def quota_and_pool(dut):
         bench.error(f"the model raises {len(flushed)} quota flushes and {len(refused)} "
                     f"EVENT_POOL_EMPTY, the stimulus asks for one each")
     await bench.finish()
+
+
+@cocotb.test()
+async def recreate_with_buffered_data(dut):
+    # an expired flow with segments behind holes in both directions, recreated by a syn
+    bench = await setup(dut, SEED + 41, features=FULL_DESIGN, name="recreate_buffered",
+                        scan_ready=0.9)
+    await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": 20})
+    rng = bench.rng
+    old = with_body(Conversation(rng, "expired", client_port=0, server_port=1), (4000, 3000))
+    old.clean = False
+    script = old.handshake() + spans(old, 0, [(0, 300), (1000, 1600), (2500, 2700)])
+    script += spans(old, 1, [(0, 200), (1200, 1500)])
+    await bench.run([script])
+    await settle(bench)
+    await ClockCycles(dut.clk, 64 * 40)
+    reconnect = Conversation(rng, "recreated", client=old.endpoints[0], server=old.endpoints[1],
+                             client_port=0, server_port=1)
+    # tshark numbers both connections of the 5-tuple as one stream
+    reconnect.clean = False
+    await bench.run([reconnect.handshake() + [reconnect.data(0, 500), reconnect.data(1, 300)]])
+    await settle(bench)
+    await bench.check_gauges()
+    await bench.finish()

@@ -730,9 +730,62 @@ def paws_precedence():
     return stream
 
 
+def stream_ends():
+    stream = Stream(make_cfg(idle=5000, close=100), seed=21)
+
+    # a valid rst with nothing buffered still ends both open streams through cro_seg
+    conn = open_connection(stream)
+    conn.data(0, 100, port=1)
+    conn.data(1, 50)
+    for side in (0, 1):
+        record_dir(conn.flow, side)["ctx_valid"] = 1
+    before = [copy.deepcopy(record_dir(conn.flow, side)) for side in (0, 1)]
+    result = conn.send(1, "RA")
+    assert result.out["abort"] == 1 and result.out["seg_op"] == L.SEG_FLUSH_ALL
+    client = result.out[f"seg_dir{conn.flow.client_dir ^ conn.flow.fields()['initiator']}"]
+    assert client["open"] == 1 and client["lane"] == 1 and client["seg_valid"] == 0
+    assert client["next_seq"] == before[0]["next_seq"] and client["isn"] == before[0]["isn"]
+
+    # a direction that ended at its fin, or never carried payload, owes nothing
+    conn = open_connection(stream)
+    conn.data(0, 100)
+    record_dir(conn.flow, 0)["ctx_valid"] = 1
+    conn.send(0, "FA")
+    conn.next[0] += 1
+    result = conn.send(1, "RA")
+    assert result.out["abort"] == 1 and result.out["seg_op"] == L.SEG_NONE
+
+    # an expired flow recreated by a syn is deleted with the old record's directions
+    conn = open_connection(stream)
+    conn.data(0, 100, port=1)
+    conn.data(1, 40, offset=300, advance_counter=False)
+    record_dir(conn.flow, 0)["ctx_valid"] = 1
+    server = record_dir(conn.flow, 1)
+    server.update(seg_valid=1, seg_ptr=0x2F00D, ctx_valid=1)
+    old = {side: copy.deepcopy(record_dir(conn.flow, side)) for side in (0, 1)}
+    old_dirs = {side: (conn.flow.client_dir ^ side) ^ conn.flow.fields()["initiator"]
+                for side in (0, 1)}
+    result = stream.send(conn.flow, 1, "S", seq=0x777, advance=5001)
+    assert result.out["delete_flow"] == 1 and result.out["recreate"] == 1
+    assert result.out["seg_op"] == L.SEG_DELETE
+    for side in (0, 1):
+        seen = result.out[f"seg_dir{old_dirs[side]}"]
+        assert seen["seg_valid"] == old[side]["seg_valid"]
+        assert seen["seg_ptr"] == old[side]["seg_ptr"]
+        assert seen["next_seq"] == old[side]["next_seq"] and seen["open"] == 1
+    new_fields = result.out["record"]["fields"]
+    assert new_fields["dir0"]["seg_valid"] == 0 and new_fields["dir1"]["seg_valid"] == 0
+
+    # an expired flow with no open stream and no array needs no deletion in cro_seg
+    conn = open_connection(stream)
+    result = stream.send(conn.flow, 0, "S", seq=0x999, advance=5001)
+    assert result.out["recreate"] == 1 and result.out["seg_op"] == L.SEG_NONE
+    return stream
+
+
 SCENARIOS = [handshake_variants, data_classes, fin_handling, rst_handling, expiry_classes, paws,
              midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes,
-             records_without_flow, paws_precedence]
+             records_without_flow, paws_precedence, stream_ends]
 
 
 # steps of a stream that exercise the lane rules: a fin closing a direction without a lane,
