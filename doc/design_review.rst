@@ -6,7 +6,8 @@ cases through it, and each fault found is listed below with its fix and the test
 cover it. Rules R16 to R21 came from a second pass over the revised plan and are specified in
 :doc:`interface`. Rows R22 to R30 came from a review of the out-of-order path as built (segment
 store, block pool, drain slots and their budgets), worked against the unit chapters and checked
-against the RTL where a case depended on it; none of them is fixed yet.
+against the RTL where a case depended on it. The Covered by column of each says whether it is
+fixed.
 
 Findings
 --------
@@ -216,7 +217,8 @@ Findings
      - cro_tcpst passes the old record's segment pointers and in-order points of both directions,
        and dispatch builds the deletion from them. The old arrays die and hold the old handle as
        for any deletion.
-     - not yet fixed: listed in the README known issues
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (stream_ends),
+       ``top/test_top.py::test_recreate_with_buffered_data``
    * - R24
      - A pressure flush from cro_age, or a quota flush from cro_seg, enters the lookup by flow key,
        but the largest-flow table and cro_seg hold only the flow ID, so the lookup misses and

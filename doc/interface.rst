@@ -1228,6 +1228,11 @@ A scanner model checks the following rules:
    previous context-mode burst.
 7. A change of SCAN.MODE or SCAN.REPLAY_LENGTH applies from each direction's next burst.
 
+A valid RST, and the deletion of a flow, end every stream of the flow that has begun and not
+ended with abort, also when none of its bytes is buffered. A stream has begun once a packet of its
+direction was cut through or stored. With nothing buffered, the abort comes on an empty data beat
+(tkeep zero) whose offset is the end of the bytes delivered on the direction, so it carries no gap.
+
 The block matches returned contexts to bursts by order alone and does not check ctx tuser. A
 context returned for a burst of a flow that has since been deleted, or of a direction that has
 ended, is accepted and discarded. ``s<n>_ctx_tready`` never depends on ``m<n>_scan_tready``.

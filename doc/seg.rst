@@ -876,6 +876,4 @@ Limitations
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.
-* A recreate's ``SEG_DELETE`` cannot name the old flow's arrays, because cro_tcpst returns the new
-  record.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

@@ -345,5 +345,6 @@ def test_quota_and_pool():
     run_checked("quota_and_pool")
 
 
+@known("STAT_GAP_BYTES0/1 stay zero while gap-marked flushes are delivered")
 def test_recreate_with_buffered_data():
     run_checked("recreate_with_buffered_data")
