@@ -185,11 +185,16 @@ module cro_seg_plan
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
+  // the distance is taken in ring indices, so a report past the index wrap keeps its ring position
+  plan_t report_distance;
+
+  assign report_distance = issued_plan - oldest_index;
+
   always_comb begin
     report_in       = '0;
     report_in.kind  = REQ_REPORT;
     report_in.array = plan_array[issued_plan];
-    report_in.plan  = plan_oldest + plan_seq_t'(issued_plan - oldest_index);
+    report_in.plan  = plan_oldest + plan_seq_t'(report_distance);
   end
 
   cro_fifo #(
