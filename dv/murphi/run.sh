@@ -38,7 +38,7 @@ verify() {
             status=1
         fi
     else
-        if grep -q -E "\"$expected\" failed|Assertion failed: .*: $expected\$" "$log"; then
+        if grep -q -E "\"$expected\" failed|Assertion failed: .*: $expected\$|^[[:space:]]*$expected\$" "$log"; then
             echo "pass $name: fails \"$expected\" as expected after $states states in $seconds s"
         else
             echo "FAIL $name: expected \"$expected\" to fail ($log)"
@@ -113,6 +113,13 @@ for model in $models; do
         verify seg_msg_nodying "$(variant seg_msg nodying \
             's/^  FIX_DYING : true;/  FIX_DYING : false;/')" \
             "every block is freed" 1
+        # admission alone, with the dying table and the spill queue at one entry
+        admit='s/^  ADMIT : false;/  ADMIT : true;/; s/^  DATA : true;/  DATA : false;/'
+        verify seg_msg_admit "$(variant seg_msg admit "$admit")" pass 1
+        verify seg_msg_dyingroom "$(variant seg_msg dyingroom \
+            "$admit; s/^  FIX_DYING_ROOM : true;/  FIX_DYING_ROOM : false;/")" deadlock 1
+        verify seg_msg_spillroom "$(variant seg_msg spillroom \
+            "$admit; s/^  FIX_SPILL_ROOM : true;/  FIX_SPILL_ROOM : false;/")" deadlock 1
         ;;
     *)
         echo "unknown model $model"

@@ -17,6 +17,18 @@ const
   FIX_DYING : true;
   LAST_WINS : true;
 
+  -- admission of requests into the array pipe (R22), checked on its own with DATA false
+  ADMIT : false;
+  DATA : true;
+  -- false admits no request while the dying table is full
+  FIX_DYING_ROOM : true;
+  -- false admits no request, links included, while the spill queue is full
+  FIX_SPILL_ROOM : true;
+  ADMIT_FLOWS : 2;
+  DYING_ENTRIES : 1;
+  SPILL_DEPTH : 1;
+  LIST_DEPTH : 1;
+
   UNITS : 4;
   BLOCK_UNITS : 2;
   BLOCKS : 6;
@@ -57,6 +69,12 @@ type
   cut_t : 0..CUTS;
 
   owner_e : enum { FREE, SEG, DRAIN };
+  admit_flow_t : 0..ADMIT_FLOWS-1;
+  -- a flow's drain: none, waiting in the spill queue, threaded in the ready list, in the slot,
+  -- or reported done with its drain-done request not yet admitted
+  admit_drain_e : enum { AD_NONE, AD_SPILL, AD_LIST, AD_SLOT, AD_DONE };
+  -- a flow: live, deletion requested, deletion waiting for the dying table, dying, gone
+  admit_flow_e : enum { AF_LIVE, AF_DELETE, AF_WAIT, AF_DYING, AF_GONE };
   kind_e : enum { K_NEW, K_CMP, K_OVR };
   drain_e : enum { D_NONE, D_PENDING, D_QUEUED, D_RUNNING };
   slot_e : enum { S_IDLE, S_WAIT, S_RUN, S_DONE };
@@ -216,6 +234,15 @@ var
 
   -- plan under construction
   fresh : plan_entry_t;
+
+  -- admission
+  admit_flow : array[admit_flow_t] of admit_flow_e;
+  admit_drain : array[admit_flow_t] of admit_drain_e;
+  admit_pushed : array[admit_flow_t] of boolean;
+  dying_used : 0..DYING_ENTRIES;
+  spill_used : 0..SPILL_DEPTH;
+  list_used : 0..LIST_DEPTH;
+  slot_used : boolean;
 
 function packet_limit(g : gen_t) : 0..PACKETS_OLD;
 begin
@@ -896,6 +923,30 @@ begin
   current := 0;
 end;
 
+procedure admit_init();
+begin
+  for f : admit_flow_t do
+    admit_flow[f] := AF_LIVE;
+    admit_drain[f] := AD_NONE;
+    admit_pushed[f] := false;
+  endfor;
+  dying_used := 0;
+  spill_used := 0;
+  list_used := 0;
+  slot_used := false;
+end;
+
+-- a request that can fill the dying table or the spill queue is held while that one is full; one
+-- that cannot is held only without the fixes
+function admitted(fills_dying : boolean; fills_spill : boolean) : boolean;
+begin
+  if fills_dying & dying_used = DYING_ENTRIES then return false; endif;
+  if fills_spill & spill_used = SPILL_DEPTH then return false; endif;
+  if !FIX_DYING_ROOM & dying_used = DYING_ENTRIES then return false; endif;
+  if !FIX_SPILL_ROOM & spill_used = SPILL_DEPTH then return false; endif;
+  return true;
+end;
+
 function quiet() : boolean;
 begin
   return !live[0] & !live[1] & plans_valid() = 0 & ready_count = 0 & slot.state = S_IDLE
@@ -907,6 +958,7 @@ end;
 startstate "reset"
 begin
   init();
+  admit_init();
 end;
 
 rule "every flow deleted and every drain finished" quiet() ==>
@@ -924,7 +976,7 @@ end;
 -- ingress: start, length, content variant and arrival port of the next packet
 ruleset s : unit_t; length : 1..MAX_LEN; variant : 0..1; port : 0..1 do
   rule "packet"
-    live[current] & sent[current] < packet_limit(current)
+    DATA & live[current] & sent[current] < packet_limit(current)
     & s + length <= UNITS & s + length > next_seq[current]
     & (variant = 0 | overlaps(current, s, s + length))
     & free_plan() != PLANS & cut_count < CUT_DEPTH
@@ -938,7 +990,7 @@ end;
 
 -- the flow is deleted; gen 0 is replaced by gen 1 on the same tuple in the same operation
 rule "delete flow"
-  live[current]
+  DATA & live[current]
 ==>
 var a : array_ref_t;
 begin
@@ -1244,6 +1296,100 @@ begin
   undefine done;
 end;
 
+-- admission: each flow pushes one drain, which goes through the spill queue and the ready list
+-- to the one slot, and the flow may be deleted at any time
+ruleset f : admit_flow_t do
+  rule "a report pushes a drain"
+    ADMIT & admit_flow[f] = AF_LIVE & !admit_pushed[f] & admitted(false, true)
+  ==>
+  begin
+    admit_pushed[f] := true;
+    admit_drain[f] := AD_SPILL;
+    spill_used := spill_used + 1;
+  end;
+
+  rule "a link threads the drain into the ready list"
+    ADMIT & admit_drain[f] = AD_SPILL & list_used < LIST_DEPTH & admitted(false, false)
+  ==>
+  begin
+    admit_drain[f] := AD_LIST;
+    spill_used := spill_used - 1;
+    list_used := list_used + 1;
+  end;
+
+  rule "the slot pops the drain"
+    ADMIT & admit_drain[f] = AD_LIST & !slot_used & admitted(false, false)
+  ==>
+  begin
+    admit_drain[f] := AD_SLOT;
+    list_used := list_used - 1;
+    slot_used := true;
+  end;
+
+  rule "the slot reports drain-done"
+    ADMIT & admit_drain[f] = AD_SLOT
+  ==>
+  begin
+    admit_drain[f] := AD_DONE;
+  end;
+
+  rule "cro_seg takes the drain-done and finishes"
+    ADMIT & admit_drain[f] = AD_DONE & admitted(false, false)
+  ==>
+  begin
+    admit_drain[f] := AD_NONE;
+    slot_used := false;
+    if admit_flow[f] = AF_DYING then
+      admit_flow[f] := AF_GONE;
+      dying_used := dying_used - 1;
+    endif;
+  end;
+
+  rule "the flow is deleted"
+    ADMIT & admit_flow[f] = AF_LIVE & admit_pushed[f]
+  ==>
+  begin
+    admit_flow[f] := AF_DELETE;
+  end;
+
+  -- with the fix a deletion that finds the table full waits in the second-pass queue
+  rule "cro_seg takes the deletion"
+    ADMIT & admit_flow[f] = AF_DELETE & (FIX_DYING_ROOM | admitted(true, false))
+  ==>
+  begin
+    if admit_drain[f] = AD_NONE then
+      admit_flow[f] := AF_GONE;
+    elsif dying_used = DYING_ENTRIES then
+      admit_flow[f] := AF_WAIT;
+    else
+      admit_flow[f] := AF_DYING;
+      dying_used := dying_used + 1;
+    endif;
+  end;
+
+  rule "the waiting deletion finds room"
+    ADMIT & admit_flow[f] = AF_WAIT & (admit_drain[f] = AD_NONE | dying_used < DYING_ENTRIES)
+  ==>
+  begin
+    if admit_drain[f] = AD_NONE then
+      admit_flow[f] := AF_GONE;
+    else
+      admit_flow[f] := AF_DYING;
+      dying_used := dying_used + 1;
+    endif;
+  end;
+end;
+
+rule "every flow gone, the next round starts"
+  ADMIT & forall f : admit_flow_t do admit_flow[f] = AF_GONE endforall
+==>
+begin
+  admit_init();
+end;
+
+invariant "the dying table holds the dying flows"
+  dying_used = (0 + (admit_flow[0] = AF_DYING ? 1 : 0) + (admit_flow[1] = AF_DYING ? 1 : 0));
+
 invariant "segments are sorted, disjoint and not adjacent"
   forall a : array_t do
     arr[a].used ->
@@ -1262,22 +1408,32 @@ invariant "a block is free or owned by exactly one segment or drain"
   endforall;
 
 cover "merge while the head segment drains"
-  slot.state = S_RUN & slot.snap.next != LEAVES;
+  !DATA | (slot.state = S_RUN & slot.snap.next != LEAVES);
 
 cover "drain-done ignored"
-  done_valid & arr[done.owner].used & arr[done.owner].stop > done.stop;
+  !DATA | (done_valid & arr[done.owner].used & arr[done.owner].stop > done.stop);
 
 cover "compare waits for an earlier plan"
-  exists q : plan_t do
+  !DATA | (exists q : plan_t do
     plan[q].valid & !may_issue(q)
     & exists k : 0..MAX_LEN-1 do k < plan[q].pieces & plan[q].piece[k].kind != K_NEW endexists
-  endexists;
+  endexists);
 
 cover "drain waits for a burst in the side queue"
-  slot.state = S_WAIT & taken >= slot.desc.cut & side_count[slot.desc.gen] > 0;
+  !DATA | (slot.state = S_WAIT & taken >= slot.desc.cut & side_count[slot.desc.gen] > 0);
 
 cover "dying array drains while the new flow runs"
-  live[1] & exists a : array_t do arr[a].used & arr[a].dying & arr[a].drain = D_RUNNING endexists;
+  !DATA | (live[1] & exists a : array_t do
+    arr[a].used & arr[a].dying & arr[a].drain = D_RUNNING
+  endexists);
 
 cover "extend merged into a queued drain"
-  exists a : array_t do arr[a].used & arr[a].drain = D_QUEUED & arr[a].pubs > 0 endexists;
+  !DATA | (exists a : array_t do
+    arr[a].used & arr[a].drain = D_QUEUED & arr[a].pubs > 0
+  endexists);
+
+cover "a deletion waits for the dying table"
+  !ADMIT | exists f : admit_flow_t do admit_flow[f] = AF_WAIT endexists;
+
+cover "a drain waits in a full spill queue"
+  !ADMIT | spill_used = SPILL_DEPTH;

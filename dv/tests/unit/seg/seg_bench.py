@@ -121,6 +121,7 @@ class Direction:
         self.next_seq = (isn + 1) & 0xFFFFFFFF
         self.seg_ptr = 0
         self.seg_valid = 0
+        self.open = 0
         self.busy = False
         self.queue = deque()
 
@@ -366,11 +367,15 @@ class SegBench:
                     op["seg_ptr"] = direction.seg_ptr
                     op["seg_valid"] = direction.seg_valid
                     op["next_seq"] = direction.next_seq
+                    op["open"] = direction.open
+                    op["ctx_valid"] = 1
                     if op["op"] == L.SEG_DRAIN_END and not self.drain_end_record:
                         op["seg_valid"] = 0
                     if peer is not None:
                         op["peer_seg_ptr"] = peer.seg_ptr
                         op["peer_seg_valid"] = peer.seg_valid
+                        op.update(peer_next_seq=peer.next_seq, peer_isn=peer.isn,
+                                  peer_lane=peer.lane, peer_ctx_valid=1, peer_open=peer.open)
                     direction.busy = True
                     self.holding = (op, done, direction)
                     self.waiting[tag] = (op, done, direction)

@@ -260,6 +260,40 @@ async def dying_table_full(dut):
 
 
 @cocotb.test()
+async def stream_ends(dut):
+    # a valid rst and a deletion end open streams that have nothing buffered
+    bench = await setup(dut)
+    client = bench.direction(flow=0x90, dir=0, isn=ISN, lane=0)
+    server = bench.direction(flow=0x90, dir=1, isn=ISN + 5000, lane=1)
+    client.next_seq = BASE + 700
+    server.next_seq = ISN + 5000 + 301
+    client.open = server.open = 1
+    result = await bench.wait(bench.op(client, L.SEG_FLUSH_ALL, peer=server))
+    bench.check(not result["hold_handle"] and not result["seg_valid"], f"rst result {result}")
+    await bench.quiet(timeout=20000)
+    seen = sorted((d["lane"], d["dir"], d["entry"], d["start"], d["stop"], d["abort"],
+                   d["offset"]) for d in bench.drains)
+    bench.check(seen == [(0, 0, 0, BASE + 700, BASE + 700, 1, BASE + 700 - ISN - 1),
+                         (1, 1, 0, ISN + 5301, ISN + 5301, 1, 300)],
+                f"stream ends {seen}")
+    bench.check(len(bench.finishes) == 2, f"{len(bench.finishes)} finishes, expected 2")
+
+    # a deletion holds the handle until its stream end has finished
+    open_side = bench.direction(flow=0x91, dir=1, isn=ISN, lane=1)
+    ended = bench.direction(flow=0x91, dir=0, isn=ISN, lane=0)
+    open_side.open = 1
+    result = await bench.wait(bench.op(open_side, L.SEG_DELETE, peer=ended))
+    bench.check(result["hold_handle"], "the deletion returned its handle at once")
+    await bench.quiet(timeout=20000)
+    ends = [d for d in bench.drains if d["flow_id"]["handle"] == 0x91]
+    bench.check(len(ends) == 1 and ends[0]["dying"] and ends[0]["abort"],
+                f"deletion stream ends {ends}")
+    bench.check([handle["handle"] for handle in bench.handles] == [0x91],
+                f"handles returned {bench.handles}")
+    finish(bench)
+
+
+@cocotb.test()
 async def quota_flush(dut):
     bench = await setup(dut, quota=3)
 
