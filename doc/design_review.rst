@@ -207,7 +207,9 @@ Findings
      - Gate each request only on the structures it can fill. Drain-done reports, pops and counts
        bypass the dying-table room, link and unlink requests bypass the spill room, and a deletion
        that finds the table full waits while other requests proceed.
-     - not yet fixed: listed in the README known issues
+     - test: ``unit/seg/test_seg.py::test_seg`` (dying_table_full), ``::test_seg_spill``
+       (murphi_spill_room, murphi_dying_room); ``make model`` (seg_msg_admit, and
+       seg_msg_dyingroom and seg_msg_spillroom without the gating)
    * - R23
      - A flow with buffered data expires and a SYN on the same tuple recreates it in one
        operation. The deletion is built from the new, empty record, so the old arrays, blocks and

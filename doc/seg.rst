@@ -303,15 +303,19 @@ picks one request a cycle in the priority order fill, eviction, commit, second p
 cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line and stalls
 while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line, decides
 the case and applies the request. Stage 3 writes the line and registers the results, pushes,
-extensions, finishes, frees and events. Stages 2 and 3 never stall, so an operation is admitted
-only while the plan builder, the ready lists, the park queue and the free queues have room for
-everything in flight. A commit that flushed for the quota also waits for an empty second-pass
-queue, because it may go round again.
+extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted
+only while the structures it can fill have room for everything in flight: the ready lists' spill
+queues, the park queue and the free queues for every operation, commit, count and report, the
+plan builder for ``SEG_DATA`` only, and the queues of stream ends for ``SEG_FLUSH_ALL`` and
+``SEG_DELETE`` only. Links and unlinks, which empty the spill queues, and pops wait only for the
+park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
+because it may go round again.
 
 The dying table holds 16 flows. A deletion whose first pass finds fewer than two free entries
-changes nothing and goes round the second-pass queue until an entry is released. Drain-done
-operations, pops, reports and counts never wait for the table, so the drains of the dying arrays
-finish and release their entries while the deletion waits.
+changes nothing and waits in a queue of four deletions, apart from the second passes, and goes
+round again once the table has room. A deletion is admitted only while that queue has room for
+it. Drain-done operations, pops, reports and counts never wait for the table, so the drains of
+the dying arrays finish and release their entries while the deletion waits.
 
 The cache is direct-mapped by the array number. A request whose array is not in its line parks
 in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
@@ -842,6 +846,10 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``dying_table_full``
      - Eighteen flows deleted while their drains run, more than the dying table holds, and
        every handle and array returned
+   * - ``stream_ends``
+     - A valid RST and a deletion of directions with nothing buffered: one stream end with abort
+       per open direction on its own lane, finished at once, and the deleted flow's handle
+       returned after its stream end
    * - ``quota_flush``
      - A store over ``DIR_QUOTA``: flush with gaps, then the packet stored behind the new
        in-order point, and a packet continuing the last flushed segment stored in order
@@ -859,6 +867,18 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
      - Twenty directions of one lane queue a drain each while the slots take none, so the list
        spills to the arrays in DRAM, and every drain is then popped exactly once
+   * - ``murphi_spill_room`` (``test_seg_spill``)
+     - ``seg_spill_room``: 28 drains pushed at once while the slots take none fill the spill
+       queue, whose links go on, and every drain is then popped once
+   * - ``murphi_dying_room`` (``test_seg_spill``)
+     - ``seg_dying_room``: 18 flows deleted while their drains wait in the ready list, more than
+       the dying table holds, and every handle returned once the slots take the drains
+
+``make model`` checks the admission of requests into the array pipe on its own in
+``seg_msg_admit`` (``ADMIT`` set, ``DATA`` clear, one entry each in the dying table, the spill
+queue, the ready list and the slot). The variants ``seg_msg_dyingroom`` and
+``seg_msg_spillroom`` gate every request on the dying table or the spill queue and reach a
+deadlock, kept as ``seg_dying_room`` and ``seg_spill_room``.
 
 The counterexamples ``seg_node_word_order``, ``seg_walk_stale_node`` and
 ``seg_rule4_overwrite_order`` concern the store engine, and ``seg_side_queue_start`` and

@@ -1352,7 +1352,7 @@ ruleset f : admit_flow_t do
     admit_flow[f] := AF_DELETE;
   end;
 
-  -- with the fix a deletion that finds the table full waits in the second-pass queue
+  -- with the fix a deletion that finds the table full waits in a queue of its own
   rule "cro_seg takes the deletion"
     ADMIT & admit_flow[f] = AF_DELETE & (FIX_DYING_ROOM | admitted(true, false))
   ==>

@@ -139,7 +139,7 @@ module cro_seg_ctrl
   logic                     dying_room;
   logic                     free_room;
 
-  assign room = back_room && ready_room && miss_room && free_room;
+  assign room = ready_room && miss_room && free_room;
   assign push_room = ready_room && free_room && miss_room;
 
   cro_seg_front #(
@@ -176,6 +176,7 @@ module cro_seg_ctrl
       .op                  (seg.op),
       .op_ready            (seg.op_ready),
       .room                (room),
+      .back_room           (back_room),
       .push_room           (push_room),
       .park_room           (miss_room),
       .dying_room          (dying_room),

@@ -37,6 +37,7 @@ module cro_seg_front
     input  seg_op_t                    op,
     output logic                       op_ready,
     input  logic                       room,
+    input  logic                       back_room,
     input  logic                       push_room,
     input  logic                       park_room,
     input  logic                       dying_room,
@@ -137,6 +138,11 @@ module cro_seg_front
   logic                    again_ready;
   seg_req_t                again_req;
   logic                    again_free;
+  logic                    park_delete;
+  logic                    parked_valid;
+  logic                    parked_ready;
+  seg_req_t                parked_req;
+  logic                    parked_room;
   seg_req_t                pick;
   logic                    pick_valid;
   logic                    take;
@@ -194,6 +200,7 @@ module cro_seg_front
     evict_ready  = 1'b0;
     retry_ready  = 1'b0;
     again_ready  = 1'b0;
+    parked_ready = 1'b0;
     commit_ready = 1'b0;
     report_ready = 1'b0;
     count_ready  = 1'b0;
@@ -214,6 +221,9 @@ module cro_seg_front
     end else if (again_valid_q) begin
       pick        = again_req;
       again_ready = take;
+    end else if (parked_valid && dying_room) begin
+      pick         = parked_req;
+      parked_ready = take;
     end else if (retry_valid) begin
       pick        = retry_req;
       retry_ready = take;
@@ -226,8 +236,9 @@ module cro_seg_front
     end else if (pop_valid && park_room) begin
       pick      = pop_req;
       pop_ready = take;
-    end else if (op_valid && room && again_free &&
-                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE}))) begin
+    end else if (op_valid && room && again_free && (back_room || op.op != SEG_DATA) &&
+                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE})) &&
+                 (parked_room || op.op != SEG_DELETE)) begin
       pick     = op_req;
       op_ready = take;
     end else begin
@@ -790,7 +801,8 @@ module cro_seg_front
   );
 
   // second passes wait here; operations are admitted only while it has room
-  assign again_in = s2_valid && again_valid;
+  assign again_in = s2_valid && again_valid && !delete_wait;
+  assign park_delete = s2_valid && delete_wait;
   always_comb begin
     again_in_req = again;
     if (!bounce) begin
@@ -825,6 +837,33 @@ module cro_seg_front
   );
 
   assign again_free = again_count == '0;
+
+  // Deletions that found the dying table full wait here, apart from the second passes, and go
+  // round again only once the table has room, so every other request keeps flowing.
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        parked_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+  logic [2:0]  parked_count;
+
+  cro_fifo #(
+      .WIDTH($bits(seg_req_t)),
+      .DEPTH(4)
+  ) u_parked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (park_delete),
+      .in_ready (parked_in_ready),
+      .in_data  (again_in_req),
+      .out_valid(parked_valid),
+      .out_ready(parked_ready),
+      .out_data (parked_req),
+      .count    (parked_count)
+  );
+
+  // the deletions in stages 1 and 2 and the one taken back out may all have to wait
+  assign parked_room = parked_count <= 3'd1;
 
   assign commit_done = s2_valid && s2_req.kind == REQ_COMMIT;
   assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;

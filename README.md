@@ -131,10 +131,8 @@ R30 are described in `doc/design_review.rst`.
 
 | Issue | Reason |
 |---|---|
-| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: the lane of a direction whose first payload is out of order, overlaps under write backpressure that lose bytes, finish sent before drain-done, RST-ended streams without abort in reordered traffic, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
+| Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_recreate_with_buffered_data`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: overlaps under write backpressure that lose bytes, block free-stack entries in DRAM with bits set above the pointer, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
 | The random unit bench of cro_seg fails (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`) | with many operations in flight cro_seg frees and reuses segment arrays that still hold data, and hands one array to two directions; the bench's model also still follows the earlier quota rule |
-| With the dying table full a deletion waits in cro_seg's second-pass queue, and the ready-list spill queue still gates the link requests that empty it (R22) | only the dying-table half of R22 is fixed |
-| A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
 | A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
 | The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
 | The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
@@ -146,8 +144,6 @@ R30 are described in `doc/design_review.rst`.
 | cro_frag handles one fragment at a time, about 77 cycles a fragment at a 40-cycle DRAM latency, and a port's read-out waits at a fragment until cro_frag takes its payload | the descriptor under work is read, changed and written back whole (`unit/frag/test_frag.py::test_frag`, datagram_9216_in_8_byte_fragments) |
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned; `cro_frag.sv` is 818 lines | 24-bit signatures and first-fragment ticks are kept in every tag way; the unit is not yet split |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
-| A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without buffered data |
-| Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
 | `test_aging_sweep` fails | the bench's quiescence wait counts the sweep's own DRAM reads, so it never sees the memory idle while the sweep runs |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
