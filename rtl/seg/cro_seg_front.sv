@@ -428,8 +428,8 @@ module cro_seg_front
   assign leafless_end = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DRAIN_END &&
       done_report.leafless;
 
-  // A deletion that finds the dying table full goes round the second-pass queue, so the drain
-  // ends that empty the table still get in behind it.
+  // A deletion that finds the dying table full changes nothing and waits in a queue of its own,
+  // so the drain ends that empty the table still get in behind it.
   assign delete_wait = delete_pass && first_pass && !dying_room &&
       ((on_line && !stale) || second_pending || pass_open);
 
@@ -735,7 +735,7 @@ module cro_seg_front
             end
             settle_allow_free = !stale;
 
-            // the peer direction's array is flushed on a second pass
+            // the peer direction is handled on a second pass
             if (second_pending) begin
               again_valid = 1'b1;
               answer      = 1'b0;
