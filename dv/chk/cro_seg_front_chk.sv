@@ -16,7 +16,13 @@ module cro_seg_front_chk
     input logic       pop_out,
     input seg_array_t image,
     input logic       res_valid,
-    input logic       build_valid
+    input logic       build_valid,
+    input logic       end_valid,
+    input drain_t     end_drain,
+    input logic [5:0] ends_owed,
+    input logic [1:0] ends_done,
+    input logic       park_delete,
+    input logic [2:0] parked_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -67,6 +73,19 @@ module cro_seg_front_chk
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(res_valid && build_valid));
 
+  // a stream end reads nothing and ends its stream with abort
+  a_stream_end_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> end_drain.entry == '0 && end_drain.start == end_drain.stop &&
+      end_drain.abort && !end_drain.end_of_stream);
+
+  // every stream end is counted at admission, and only deletions wait for the dying table
+  a_ends_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 6'(ends_done) <= ends_owed);
+  a_parked_deletion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_delete |-> s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE && parked_count < 3'd4);
+
 endmodule
 
 bind cro_seg_front cro_seg_front_chk #(
@@ -83,5 +102,11 @@ bind cro_seg_front cro_seg_front_chk #(
     .pop_out    (pop_out),
     .image      (image),
     .res_valid  (res_valid),
-    .build_valid(build_valid)
+    .build_valid(build_valid),
+    .end_valid  (end_valid),
+    .end_drain  (end_drain),
+    .ends_owed  (ends_owed),
+    .ends_done  (ends_done),
+    .park_delete(park_delete),
+    .parked_count(parked_count)
 );
