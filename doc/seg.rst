@@ -807,7 +807,9 @@ Checkers
    * - ``cro_seg_front_chk``
      - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry
        0 drains and a drain state other than none has it; a pop takes a queued drain; a request
-       answers or goes to the plan builder, never both.
+       answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
+       stop and abort set; every stream end was counted when its operation was admitted; only a
+       deletion waits for the dying table, and its queue never overflows.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
