@@ -401,7 +401,10 @@ class LookupBench:
         if outcome.event is not None:
             self.expected_events.append(outcome.event)
         if outcome.seg_op != L.SEG_NONE:
-            self.expected_seg_ops.append((outcome.seg_op, outcome.ident or outcome.deleted))
+            # a deletion names the deleted flow, also when the same packet recreates it
+            deleted = outcome.seg_op == L.SEG_DELETE and outcome.deleted is not None
+            self.expected_seg_ops.append((outcome.seg_op,
+                                          outcome.deleted if deleted else outcome.ident))
 
     def accept_control(self, ctl):
         if ctl["source"] == L.SOURCE_FRAG:
