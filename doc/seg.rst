@@ -107,6 +107,9 @@ Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``,
 ``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
+``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
+``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
+notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
 action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
