@@ -901,4 +901,8 @@ Limitations
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.
+* A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
+  dispatch waits for a handle at that request, and the drain-done reports that would return the
+  held handle queue behind it, so the pipeline stops. Deletions of open streams hold the handle
+  until their stream ends have finished, which makes this more likely than before.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
