@@ -902,7 +902,8 @@ Limitations
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.
 * A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
-  dispatch waits for a handle at that request, and the drain-done reports that would return the
-  held handle queue behind it, so the pipeline stops. Deletions of open streams hold the handle
-  until their stream ends have finished, which makes this more likely than before.
+  dispatch completes nothing until a handle comes back, and the drain-done reports that would
+  return the held one still need free wait slots to reach cro_seg, so the pipeline can stop once
+  the wait slots fill. Deletions of open streams hold the handle until their stream ends have
+  finished, which makes this more likely. No test covers it.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
