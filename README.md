@@ -133,6 +133,7 @@ R30 are described in `doc/design_review.rst`.
 |---|---|
 | Out-of-order delivery is not yet clean at the top level (`test_out_of_order_delivery`, `test_reorder`, `test_retransmission_differs`, `test_rst_with_eight_segments`, `test_recreate_with_buffered_data`, `test_overlap_waits_for_store`, `test_scattered_pool_single_connection`, `test_line_rate_out_of_order`, `test_block_fill`, `test_quota_and_pool`) | open cases: overlaps under write backpressure that lose bytes, block free-stack entries in DRAM with bits set above the pointer, `STAT_GAP_BYTES` left at zero, and context beats of drain bursts carrying the wrong context |
 | The random unit bench of cro_seg fails (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`) | with many operations in flight cro_seg frees and reuses segment arrays that still hold data, and hands one array to two directions; the bench's model also still follows the earlier quota rule |
+| With the handle stack empty, a recreate whose deletion holds the old handle can stop the lookup pipeline once dispatch's wait slots fill | dispatch completes nothing until a handle comes back, and the drain-done reports that return the held handle need wait slots; seen in review, no test covers it |
 | A pressure flush from cro_age finds no record (`test_pressure_flush`, R24) | the flush enters the lookup by flow key, and neither `seg_op_t` nor `cro_track_if` carries the key |
 | The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget; `make synth` has not been run on this tree |
 | The segment-array cache (32 lines, 8 fetch slots) and the drain fetch engine (one leaf per DRAM round trip) are too small for line rate at 10% out of order with 65-byte frames (R26, R27) | sized before the live set of arrays and the drain start rate were worked out |
