@@ -6,7 +6,8 @@ cases through it, and each fault found is listed below with its fix and the test
 cover it. Rules R16 to R21 came from a second pass over the revised plan and are specified in
 :doc:`interface`. Rows R22 to R30 came from a review of the out-of-order path as built (segment
 store, block pool, drain slots and their budgets), worked against the unit chapters and checked
-against the RTL where a case depended on it. R24 and R28 are fixed, the others not yet.
+against the RTL where a case depended on it. The Covered by column of each says whether it is
+fixed.
 
 Findings
 --------
@@ -206,7 +207,9 @@ Findings
      - Gate each request only on the structures it can fill. Drain-done reports, pops and counts
        bypass the dying-table room, link and unlink requests bypass the spill room, and a deletion
        that finds the table full waits while other requests proceed.
-     - not yet fixed: listed in the README known issues
+     - test: ``unit/seg/test_seg.py::test_seg`` (dying_table_full), ``::test_seg_spill``
+       (murphi_spill_room, murphi_dying_room); ``make model`` (seg_msg_admit, and
+       seg_msg_dyingroom and seg_msg_spillroom without the gating)
    * - R23
      - A flow with buffered data expires and a SYN on the same tuple recreates it in one
        operation. The deletion is built from the new, empty record, so the old arrays, blocks and
@@ -216,19 +219,16 @@ Findings
      - cro_tcpst passes the old record's segment pointers and in-order points of both directions,
        and dispatch builds the deletion from them. The old arrays die and hold the old handle as
        for any deletion.
-     - not yet fixed: listed in the README known issues
+     - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (stream_ends),
+       ``top/test_top.py::test_recreate_with_buffered_data``
    * - R24
      - A pressure flush from cro_age, or a quota flush from cro_seg, enters the lookup by flow key,
        but the largest-flow table and cro_seg hold only the flow ID, so the lookup misses and
        nothing is flushed while the pool stays under pressure.
      - Hang of out-of-order buffering
      - Carry the flow key in the segment operation and on the block-count report into the
-       largest-flow table, and send it in the request. Built instead without a new field in the
-       segment operation: the report of a store reads the key from the store's wait slot in
-       dispatch (:doc:`interface`, internal rule 9).
-     - test: ``top/test_top.py::test_pressure_flush``, ``unit/age/test_age.py::test_age``
-       (tracker_choice, tracker_random). cro_seg makes its quota flush at the store itself, and
-       its request slot in the lookup arbiter is tied off.
+       largest-flow table, and send it in the request.
+     - not yet fixed: listed in the README known issues
    * - R25
      - The store payload buffers, plan rings, store write queues, drain read rings, side queues
        and the wider lane FIFOs add about 741 kbit that no budget line holds, which brings the
@@ -266,8 +266,7 @@ Findings
      - Wrong delivery
      - Drive the pressure signal from all three gauges, with marks for nodes and arrays, and
        state the array and node limits beside the pool size.
-     - test: ``unit/buf/test_buf.py::test_buf`` and ``::test_buf_small`` (pressure_gauges); no
-       top-level test runs out of nodes or arrays
+     - not yet fixed: listed in the README known issues
    * - R29
      - After a quota flush the flushed blocks count against the quota until their drain finishes,
        so the packet that caused the flush and the in-order packets during the drain are skipped

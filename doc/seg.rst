@@ -91,10 +91,10 @@ return in any order. Apart from drain-done reports, one flow never has two opera
      - A packet of a direction that has a segment array, or whose payload must be stored.
        ``seq`` and ``length`` are the kept bytes after cro_tcpst's trim.
    * - ``SEG_DRAIN_END``
-     - A drain slot reached ``seq``. The slot puts the drain's ``seg_ptr`` in ``detail`` bits
-       17:0, and ``flow_id`` is the drain's own flow ID, so the report is matched by
-       generation. The request carries no flow key, so it is not ordered with the packets of its
-       flow.
+     - A drain slot reached ``seq``. ``detail`` is ``drain_done_t``: the drain's ``seg_ptr``,
+       the slot's end_of_stream and abort for that stop, and ``leafless`` for a stream end.
+       ``flow_id`` is the drain's own flow ID, so the report is matched by generation. The
+       request carries no flow key, so it is not ordered with the packets of its flow.
    * - ``SEG_FLUSH``
      - Pressure flush of ``dir``, raising ``EVENT_PRESSURE_FLUSH`` when bytes were waiting behind a
        hole (the flush moved the in-order point)
@@ -109,6 +109,9 @@ Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``,
 ``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
+``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
+``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
+notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
 action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
@@ -251,8 +254,10 @@ published stop. Reports of one direction arrive in creation order, and a report 
 published stop.
 
 A drain-done report is matched by flow ID and direction, and finishes the drain only when it names
-the drain's current stop and that stop is published. Otherwise it is ignored and the slot waits
-for the extension. Finishing sends ``finish``, frees the segment's root, lowers the block count
+the drain's current stop, that stop is published and its flags equal the published
+end_of_stream and abort. Otherwise it is ignored and the slot waits for the extension. An
+extension that changes nothing is never sent, because the slot would take it as new and report
+again after cro_seg had already finished the drain. Finishing sends ``finish``, frees the segment's root, lowers the block count
 by the segment's blocks and removes entry 0. The next drain is then created if the new head
 segment is deliverable or the direction is being flushed.
 
@@ -265,18 +270,34 @@ In-order bytes that arrive meanwhile extend the last flushed segment and move n 
 opened after the flush is not part of it, and ``flushing`` clears when the last flushed segment
 has drained. A drain that reaches a held FIN ends its stream with end_of_stream, never with
 abort.
-``SEG_FLUSH_ALL`` and ``SEG_DELETE`` handle the sender's array and then, in a second pass, the
-peer's, and set ``aborting``, so the last drain of each direction ends its stream with abort. A
-running drain of the last segment is extended with abort. ``SEG_DELETE`` also sets ``dying``. The
-result of a deletion with a dying array has ``hold_handle`` set, and dispatch then keeps the
-handle. ``cro_seg`` counts the dying arrays of each deleted flow (16 flows at a time) and returns
-the handle with its next generation on ``handle_valid`` when the last one is freed. The first
-pass of a deletion counts the peer's array in advance, and the second pass withdraws that count
-without returning the handle when the peer's array turns out to be empty, so the handle cannot
-come back between the passes.
+``SEG_FLUSH_ALL`` and ``SEG_DELETE`` handle the sender's direction and then, in a second pass,
+the peer's, and set ``aborting``, so the last drain of each direction ends its stream with abort. A
+running drain of the last segment is extended with abort. ``SEG_DELETE`` also sets ``dying``.
+Dispatch takes both directions of the operation from the record as it was before the request
+(``seg_dir_t`` of cro_tcpst), so a recreate deletes the old flow's arrays under the old flow ID.
+
+A direction whose stream is still open but has nothing left to drain ends with a stream end, a
+drain without a leaf (``entry`` 0) whose start and stop are the end of the delivered bytes and
+whose abort is set. This is the case for a direction without an array whose ``open`` flag is set
+in the operation, and for an array with no segment and no drain whose stream has not ended, which
+is then marked ended. The drain's ``seg_ptr`` field carries its lane in bit 0 and whether it
+belongs to a deletion in bit 1, and its cut-through count is that of its own lane
+(``cut_count`` for the sender, ``peer_cut_count`` for the peer). Stream ends wait in a queue of 16
+per lane and go to the lane's slots ahead of the ready list, once no pop of the lane is in flight.
+Their drain-done report has ``leafless`` set and is answered with a finish at once, without an
+array. A deletion or valid RST is admitted only while those queues have room for the two stream
+ends of every deletion or valid RST in flight.
+
+The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
+keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
+(16 flows at a time) and returns the handle with its next generation on ``handle_valid`` when the
+last one is freed or finished. The first pass of a deletion counts the peer in advance, and the
+second pass adds to that count or withdraws it, without returning the handle when the peer leaves
+nothing dying, so the handle cannot come back between the passes.
 
 An array is returned when it holds no segment, no drain is queued or running, no gap is pending,
-no FIN is held unended and every plan has been reported, by whichever request leaves it so. The
+no FIN is held unended and every plan has been reported, by whichever request leaves it so. A
+dying array, or one whose stream has ended with abort, owes no gap and no FIN. The
 record may then still name the array. A freed array keeps its cache line with a cleared header
 (``live`` 0), so an operation whose record names an array that is no longer its own (``live``
 clear, or another flow ID or direction) is handled as for a direction without an array, and its
@@ -296,15 +317,19 @@ picks one request a cycle in the priority order fill, eviction, commit, second p
 cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line and stalls
 while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line, decides
 the case and applies the request. Stage 3 writes the line and registers the results, pushes,
-extensions, finishes, frees and events. Stages 2 and 3 never stall, so an operation is admitted
-only while the plan builder, the ready lists, the park queue and the free queues have room for
-everything in flight. A commit that flushed for the quota also waits for an empty second-pass
-queue, because it may go round again.
+extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted
+only while the structures it can fill have room for everything in flight: the ready lists' spill
+queues, the park queue and the free queues for every operation, commit, count and report, the
+plan builder for ``SEG_DATA`` only, and the queues of stream ends for ``SEG_FLUSH_ALL`` and
+``SEG_DELETE`` only. Links and unlinks, which empty the spill queues, and pops wait only for the
+park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
+because it may go round again.
 
 The dying table holds 16 flows. A deletion whose first pass finds fewer than two free entries
-changes nothing and goes round the second-pass queue until an entry is released. Drain-done
-operations, pops, reports and counts never wait for the table, so the drains of the dying arrays
-finish and release their entries while the deletion waits.
+changes nothing and waits in a queue of four deletions, apart from the second passes, and goes
+round again once the table has room. A deletion is admitted only while that queue has room for
+it. Drain-done operations, pops, reports and counts never wait for the table, so the drains of
+the dying arrays finish and release their entries while the deletion waits.
 
 The cache is direct-mapped by the array number. A request whose array is not in its line parks
 in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
@@ -821,7 +846,9 @@ Checkers
    * - ``cro_seg_front_chk``
      - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry
        0 drains and a drain state other than none has it; a pop takes a queued drain; a request
-       answers or goes to the plan builder, never both.
+       answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
+       stop and abort set; every stream end was counted when its operation was admitted; only a
+       deletion waits for the dying table, and its queue never overflows.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
@@ -860,6 +887,10 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``dying_table_full``
      - Eighteen flows deleted while their drains run, more than the dying table holds, and
        every handle and array returned
+   * - ``stream_ends``
+     - A valid RST and a deletion of directions with nothing buffered: one stream end with abort
+       per open direction on its own lane, finished at once, and the deleted flow's handle
+       returned after its stream end
    * - ``quota_flush``
      - A store over ``DIR_QUOTA``: flush with gaps, then the packet stored behind the new
        in-order point, and a packet continuing the last flushed segment stored in order
@@ -883,6 +914,18 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
      - Twenty directions of one lane queue a drain each while the slots take none, so the list
        spills to the arrays in DRAM, and every drain is then popped exactly once
+   * - ``murphi_spill_room`` (``test_seg_spill``)
+     - ``seg_spill_room``: 28 drains pushed at once while the slots take none fill the spill
+       queue, whose links go on, and every drain is then popped once
+   * - ``murphi_dying_room`` (``test_seg_spill``)
+     - ``seg_dying_room``: 18 flows deleted while their drains wait in the ready list, more than
+       the dying table holds, and every handle returned once the slots take the drains
+
+``make model`` checks the admission of requests into the array pipe on its own in
+``seg_msg_admit`` (``ADMIT`` set, ``DATA`` clear, one entry each in the dying table, the spill
+queue, the ready list and the slot). The variants ``seg_msg_dyingroom`` and
+``seg_msg_spillroom`` gate every request on the dying table or the spill queue and reach a
+deadlock, kept as ``seg_dying_room`` and ``seg_spill_room``.
 
 The counterexamples ``seg_node_word_order``, ``seg_walk_stale_node`` and
 ``seg_rule4_overwrite_order`` concern the store engine, and ``seg_side_queue_start`` and
@@ -898,6 +941,9 @@ Limitations
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.
-* A recreate's ``SEG_DELETE`` cannot name the old flow's arrays, because cro_tcpst returns the new
-  record.
+* A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
+  dispatch completes nothing until a handle comes back, and the drain-done reports that would
+  return the held one still need free wait slots to reach cro_seg, so the pipeline can stop once
+  the wait slots fill. Deletions of open streams hold the handle until their stream ends have
+  finished, which makes this more likely. No test covers it.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

@@ -34,7 +34,6 @@ KNOWN_CHECKS = {
     "aging_sweep": "aging_sweep_abort",
     "line_rate": "line_rate_target",
 }
-RST_ABORT = "a valid RST does not end the open streams of its flow with an abort beat"
 
 
 def filelists():
@@ -193,7 +192,6 @@ def test_bypass_reasons():
     expect_pass("bypass_reasons")
 
 
-@known(RST_ABORT)
 def test_bypass_reasons_rst_abort():
     expect_known_failure("bypass_reasons")
 
@@ -202,7 +200,6 @@ def test_flows_context_mode():
     expect_pass("flows_context_mode")
 
 
-@known(RST_ABORT)
 def test_flows_context_mode_rst_abort():
     expect_known_failure("flows_context_mode")
 
@@ -231,7 +228,6 @@ def test_expiry_aborts_open_streams():
     expect_pass("expiry_aborts_open_streams")
 
 
-@known("expiry on access does not end the open streams of the flow with an abort beat")
 def test_expiry_aborts_open_streams_abort():
     expect_known_failure("expiry_aborts_open_streams")
 
@@ -343,3 +339,8 @@ def test_block_fill():
 @missing("out_of_order_buffer")
 def test_quota_and_pool():
     run_checked("quota_and_pool")
+
+
+@known("STAT_GAP_BYTES0/1 stay zero while gap-marked flushes are delivered")
+def test_recreate_with_buffered_data():
+    run_checked("recreate_with_buffered_data")

@@ -137,14 +137,13 @@ R30 are described in `doc/design_review.rst`.
 | A recreate on an expired flow with buffered data leaks the old flow's arrays, blocks and nodes and returns its handle at once (R23) | the deletion is built from the new record, because cro_tcpst returns only that |
 | The on-chip SRAM of the connected design is estimated at about 6.52 Mbit, over the 6 Mbit target (R25) | store payload buffers, plan rings, drain read rings, side queues and wider lane FIFOs were not in the budget, and cro_seg's queue of operations for the plan builder has since grown from 8 to 16 entries of 2,771 bits (about 22 kbit more); `make synth` has not been run on this tree |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
+| With the handle stack empty, a recreate whose deletion holds the old handle can stop the lookup pipeline once dispatch's wait slots fill | dispatch completes nothing until a handle comes back, and the drain-done reports that return the held handle need wait slots; seen in review, no test covers it |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | Fragments are passed through and never reassembled (`test_fragment_delivery`) | cro_frag is built and unit-tested but not connected in cro_tre, and the parsers there are built without `FRAG_PAYLOAD` |
 | cro_frag handles one fragment at a time, about 77 cycles a fragment at a 40-cycle DRAM latency, and a port's read-out waits at a fragment until cro_frag takes its payload | the descriptor under work is read, changed and written back whole (`unit/frag/test_frag.py::test_frag`, datagram_9216_in_8_byte_fragments) |
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned; `cro_frag.sv` is 818 lines | 24-bit signatures and first-fragment ticks are kept in every tag way; the unit is not yet split |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
-| A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without buffered data |
-| Deleting an expired flow on access or by the background sweep does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`, `test_aging_sweep_abort`) | same cause as the RST abort |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
