@@ -274,7 +274,6 @@ def test_aging_sweep():
     expect_pass("aging_sweep")
 
 
-@known("a flow deleted by the sweep does not end its open streams with an abort beat")
 def test_aging_sweep_abort():
     expect_known_failure("aging_sweep")
 
@@ -285,7 +284,6 @@ def test_pressure_flush():
 
 # out-of-order path
 
-@missing("out_of_order_buffer")
 @pytest.mark.parametrize("percent", (5, 10))
 def test_reorder(percent):
     run_checked(f"reorder_{percent}")
@@ -299,7 +297,6 @@ def test_merge_racing_drain():
     run_checked("merge_racing_drain")
 
 
-@missing("out_of_order_buffer")
 def test_retransmission_differs():
     run_checked("retransmission_differs")
 
@@ -320,7 +317,6 @@ def test_overlap_waits_for_store():
     run_checked("overlap_waits_for_store")
 
 
-@missing("out_of_order_buffer")
 def test_scattered_pool_single_connection():
     run_checked("scattered_pool_single_connection")
 
@@ -341,6 +337,5 @@ def test_quota_and_pool():
     run_checked("quota_and_pool")
 
 
-@known("STAT_GAP_BYTES0/1 stay zero while gap-marked flushes are delivered")
 def test_recreate_with_buffered_data():
     run_checked("recreate_with_buffered_data")
