@@ -8,6 +8,7 @@
 -f rtl/mem/mem.f
 -f rtl/buf/buf.f
 -f rtl/seg/seg.f
+-f rtl/frag/frag.f
 -f rtl/csr/csr.f
 -f rtl/age/age.f
 -f rtl/top/top.f

@@ -341,6 +341,7 @@ module tb_cro_lookup
       .cfg            (cfg),
       .desc           (desc_bus),
       .request        (request_bus),
+      .frag_desc      ('0),
       .lookup         (lookup_bus),
       .pipe           (pipe_bus),
       .table_port     (table_bus),

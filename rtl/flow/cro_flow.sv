@@ -10,6 +10,7 @@ module cro_flow
     input  cfg_t                                  cfg,
            cro_desc_if.pipe                       desc           [   PORTS],
            cro_req_if.pipe                        request        [REQUESTS],
+    input  desc_t                                 frag_desc,
            cro_lookup_if.flow                     lookup,
            cro_pipe_if.flow                       pipe,
            cro_table_if.table_engine              table_port,
@@ -99,10 +100,31 @@ module cro_flow
     assign notice[l].abort         = notice_abort;
   end
 
+  // the fragment slot holds its datagram's descriptor until the request leaves cro_tcpst,
+  // because a parked or replayed request is rebuilt without one
+  logic  frag_held;
+  desc_t frag_held_desc;
+
   for (genvar r = 0; r < REQUESTS; r++) begin : g_request
-    assign ctl_valid[r]     = request[r].valid;
+    assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || !frag_held);
     assign request[r].ready = ctl_ready[r];
-    assign ctl_data[r]      = request[r].req;
+    assign ctl_data[r] = request[r].req;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frag_held <= 1'b0;
+    end else if (ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG]) begin
+      frag_held <= 1'b1;
+    end else if (tcpst_out_valid && tcpst_out_data.req.source == SOURCE_FRAG) begin
+      frag_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG]) begin
+      frag_held_desc <= frag_desc;
+    end
   end
 
   // front pipeline: arbiter, two hash stages, hazard check
@@ -195,6 +217,7 @@ module cro_flow
       .ctl_valid  (ctl_valid),
       .ctl_ready  (ctl_ready),
       .ctl        (ctl_data),
+      .frag_desc  (frag_desc),
       .out_valid  (arb_valid),
       .out_req    (arb_req),
       .out_meta   (arb_meta),
@@ -293,6 +316,7 @@ module cro_flow
       .reread_slot        (reread_slot),
       .reread_rsp_valid   (reread_rsp_valid),
       .reread_rsp_desc    (reread_rsp_desc),
+      .frag_desc          (frag_held_desc),
       .out_valid          (again_valid),
       .out_ready          (again_ready),
       .out_req            (again_req),

@@ -65,6 +65,11 @@ package cro_flow_pkg;
       req.key  = desc.key;
       req.desc = desc;
     end else begin
+      // a reassembled datagram also brings the packet fields of its descriptor
+      if (source == SOURCE_FRAG) begin
+        req.port = desc.port;
+        req.desc = desc;
+      end
       req.key      = ctl.key;
       req.ctl      = ctl;
       req.desc.key = ctl.key;

@@ -31,6 +31,7 @@ module cro_flow_represent
     output slot_t     [ PORTS-1:0] reread_slot,
     input  logic      [ PORTS-1:0] reread_rsp_valid,
     input  desc_t     [ PORTS-1:0] reread_rsp_desc,
+    input  desc_t                  frag_desc,
     // to the arbiter
     output logic                   out_valid,
     input  logic                   out_ready,
@@ -150,7 +151,9 @@ module cro_flow_represent
   assign head_port  = is_port(head.source);
   assign out_valid  = head_valid && (!head_port || rsp_valid[head.port]);
   assign head_ready = out_valid && out_ready;
-  assign out_req    = build_req(head.source, head.port, head.slot, rsp_desc[head.port], head.ctl);
+  assign out_req    = build_req(head.source, head.port, head.slot,
+                                head.source == SOURCE_FRAG ? frag_desc : rsp_desc[head.port],
+                                head.ctl);
   assign out_meta   = head.meta;
 
 endmodule

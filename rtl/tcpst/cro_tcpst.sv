@@ -308,6 +308,7 @@ module cro_tcpst (
     logic         data_class;
     logic         cut;
     logic         quiet_fin;
+    logic         datagram;
 
     desc                  = s3.req.desc;
     fields                = s3.record.fields;
@@ -401,8 +402,10 @@ module cro_tcpst (
 
     // payload action, where a direction still without a lane can only be at an in-order fin
     // with no payload, which closes it without an end-of-stream notice because it has no burst
+    // a reassembled datagram is never cut through, its payload is already in the pool
     data_class = s3.pkt_class inside {CLASS_IN_ORDER, CLASS_PARTLY_OLD};
-    cut = data_class && send.lane_valid && !send.seg_valid && desc.port == send.lane;
+    datagram = s3.req.source == SOURCE_FRAG;
+    cut = data_class && send.lane_valid && !send.seg_valid && desc.port == send.lane && !datagram;
     quiet_fin = data_class && !send.lane_valid && !send.seg_valid;
     if (cut || quiet_fin) begin
       send.next_seq = s3.end_seq;
@@ -415,7 +418,7 @@ module cro_tcpst (
       s4_next.end_of_stream = desc.flags.fin;
     end else if ((data_class && !quiet_fin) || s3.pkt_class == CLASS_FUTURE) begin
       s4_next.action = ACTION_STORE;
-      s4_next.seg_op = SEG_DATA;
+      s4_next.seg_op = datagram ? SEG_DATAGRAM : SEG_DATA;
     end
     if (s3.pkt_class == CLASS_FUTURE && desc.flags.fin) begin
       send.fin_seen = 1'b1;

@@ -135,6 +135,7 @@ module cro_tre
   localparam int FLOW_STATS = 2 + REASONS;
   localparam int FCACHE_STATS = 2;
   localparam int EMIT_STATS = 8;
+  localparam int FRAG_STATS = cro_frag_pkg::FRAG_STATS;
 
   logic                        rst_sync_n;
   time_t                       now;
@@ -147,6 +148,8 @@ module cro_tre
   logic  [   SEG_PTR_W:0]      free_seg_arrays;
   logic                        pressure;
   logic  [     PORTS-1:0][1:0] mem_error;
+  desc_t                       frag_req_desc;
+  logic  [              12:0]  frag_used;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -207,6 +210,7 @@ module cro_tre
   cro_stat_if #(.COUNT(FLOW_STATS)) flow_stat ();
   cro_stat_if #(.COUNT(FCACHE_STATS)) fcache_stat ();
   cro_stat_if #(.COUNT(EMIT_STATS)) emit_stat ();
+  cro_stat_if #(.COUNT(FRAG_STATS)) frag_stat ();
   cro_stat_if #(.COUNT(cro_csr_pkg::STATS)) stat_bus ();
 
   // ingress waits for the table clear sweep
@@ -340,7 +344,8 @@ module cro_tre
   // ports
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     cro_parse #(
-        .PORT(p)
+        .PORT        (p),
+        .FRAG_PAYLOAD(1'b1)
     ) u_parse (
         .clk      (clk),
         .rst_n    (rst_sync_n),
@@ -394,6 +399,7 @@ module cro_tre
       .cfg            (cfg_bus.cfg),
       .desc           (desc_bus),
       .request        (request_bus),
+      .frag_desc      (frag_req_desc),
       .lookup         (lookup_bus),
       .pipe           (pipe_bus),
       .table_port     (table_bus),
@@ -498,6 +504,24 @@ module cro_tre
       .pressure       (pressure)
   );
 
+  // fragment reassembly
+  cro_frag u_frag (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .cfg      (cfg_bus),
+      .now      (now),
+      .frag     (frag_bus),
+      .frag_buf (frag_pool_bus),
+      .frag_free(frag_free_bus),
+      .rd       (rd[CLIENT_FRAG]),
+      .wr       (wr[CLIENT_FRAG]),
+      .req      (request_bus[REQUEST_FRAG]),
+      .req_desc (frag_req_desc),
+      .event_out(event_bus[EVENT_FRAG]),
+      .stat     (frag_stat),
+      .frag_used(frag_used)
+  );
+
   // dram access
   cro_mem u_mem (
       .clk              (clk),
@@ -551,6 +575,7 @@ module cro_tre
       .flow     (flow_stat),
       .fcache   (fcache_stat),
       .emit     (emit_stat),
+      .frag     (frag_stat),
       .axi_error(mem_error),
       .age      (age_pulse),
       .csr      (stat_bus)
@@ -573,53 +598,18 @@ module cro_tre
     cfg_bus.status.free_nodes      = free_nodes;
     cfg_bus.status.free_seg_arrays = free_seg_arrays;
     cfg_bus.status.pressure        = pressure;
+    cfg_bus.status.frag_used       = frag_used;
   end
 
-  // cro_frag is not connected: its ports are held idle
-  for (genvar p = 0; p < PORTS; p++) begin : g_idle_port
-    assign frag_bus[p].ready        = 1'b1;
-    assign frag_bus[p].reread_valid = 1'b0;
-    assign frag_bus[p].reread_slot  = '0;
-    assign frag_bus[p].pay_ready    = 1'b1;
-    assign desc_bus[p].pay_ready    = 1'b0;
+  // the descriptor ports carry no fragment payload
+  for (genvar p = 0; p < PORTS; p++) begin : g_desc_pay
+    assign desc_bus[p].pay_ready = 1'b0;
   end
 
-  assign frag_pool_bus.reserve_valid          = 1'b0;
-  assign frag_pool_bus.reserve_blocks         = '0;
-  assign frag_pool_bus.reserve_nodes          = '0;
-  assign frag_pool_bus.reserve_array          = 1'b0;
-  assign frag_pool_bus.reserve_quota          = 1'b0;
-  assign frag_pool_bus.reserve_dir_blocks     = '0;
-  assign frag_pool_bus.reserve_flow_id        = '0;
-  assign frag_pool_bus.reserve_dir            = 1'b0;
-  assign frag_pool_bus.reserve_seq            = '0;
-  assign frag_pool_bus.reserve_length         = '0;
-  assign frag_pool_bus.block_pop              = 1'b0;
-  assign frag_pool_bus.node_pop               = 1'b0;
-  assign frag_pool_bus.array_pop              = 1'b0;
-  assign frag_free_bus.valid                  = 1'b0;
-  assign frag_free_bus.kind                   = FREE_BLOCK;
-  assign frag_free_bus.ptr                    = '0;
-
-  assign request_bus[REQUEST_FRAG].valid      = 1'b0;
-  assign request_bus[REQUEST_FRAG].req        = '0;
   assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
   assign request_bus[REQUEST_SEG_FLUSH].req   = '0;
 
   for (genvar c = 0; c < MEM_CLIENTS; c++) begin : g_idle_client
-    if (c == CLIENT_FRAG) begin : g_idle
-      assign rd[c].req_valid = 1'b0;
-      assign rd[c].req_addr  = '0;
-      assign rd[c].req_beats = '0;
-      assign rd[c].req_tag   = '0;
-      assign wr[c].req_valid = 1'b0;
-      assign wr[c].req_addr  = '0;
-      assign wr[c].req_data  = '0;
-      assign wr[c].req_strb  = '0;
-      assign wr[c].req_ack   = 1'b0;
-      assign wr[c].req_tag   = '0;
-    end
-
     // drain slots and the sweep only read
     if (c == CLIENT_DRAIN0 || c == CLIENT_DRAIN1 || c == CLIENT_SWEEP) begin : g_read_only
       assign wr[c].req_valid = 1'b0;
@@ -631,8 +621,6 @@ module cro_tre
     end
   end
 
-  assign event_bus[EVENT_FRAG].valid      = 1'b0;
-  assign event_bus[EVENT_FRAG].event_data = '0;
   assign event_bus[EVENT_AGE].valid       = 1'b0;
   assign event_bus[EVENT_AGE].event_data  = '0;
 
@@ -643,10 +631,7 @@ module cro_tre
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
-  // the fragment pool port waits for cro_frag, pool counters for their register slots
-  assign idle_sink = ^{frag_pool_bus.reserve_ready, frag_pool_bus.grant_valid, frag_pool_bus.grant,
-                       frag_pool_bus.block_ptr, frag_pool_bus.node_ptr, frag_pool_bus.array_ptr,
-                       frag_pool_bus.pressure, frag_free_bus.ready, buf_stat.inc,
-                       buf_stat.amount};
+  // pool counters wait for their register slots
+  assign idle_sink = ^{buf_stat.inc, buf_stat.amount};
 
 endmodule

@@ -6,6 +6,7 @@ module cro_tre_stat
     cro_stat_if.sink flow,
     cro_stat_if.sink fcache,
     cro_stat_if.sink emit,
+    cro_stat_if.sink frag,
     input logic [PORTS-1:0][1:0] axi_error,
     input logic [AGE_PULSES-1:0] age,
     cro_stat_if.source csr
@@ -21,6 +22,7 @@ module cro_tre_stat
   localparam int FCACHE_MISS = 1;
   localparam int EMIT_CUT_BYTES = 0;
   localparam int EMIT_DELIVERED_BYTES = 2;
+  localparam int FRAG_COUNTS = int'(STAT_FRAG_MALFORMED) - int'(STAT_FRAG_FRAGMENTS) + 1;
 
   logic [PORTS-1:0][PARSE_REASON+REASONS-1:0]       parse_inc;
   logic [PORTS-1:0][PARSE_REASON+REASONS-1:0][15:0] parse_amount;
@@ -40,6 +42,18 @@ module cro_tre_stat
           flow.inc[r];
       csr.amount[STAT_REASON_BASE+r] = 16'(parse_inc[0][PARSE_REASON+r]) +
           16'(parse_inc[1][PARSE_REASON+r]) + 16'(flow.inc[r]);
+    end
+
+    // a datagram failing its checksum counts with the packets
+    csr.inc[STAT_REASON_TCP_CHECKSUM] = csr.inc[STAT_REASON_TCP_CHECKSUM] ||
+        frag.inc[cro_frag_pkg::FRAG_STAT_CHECKSUM];
+    csr.amount[STAT_REASON_TCP_CHECKSUM] = csr.amount[STAT_REASON_TCP_CHECKSUM] +
+        16'(frag.inc[cro_frag_pkg::FRAG_STAT_CHECKSUM]);
+
+    // fragment reassembly
+    for (int f = 0; f < FRAG_COUNTS; f++) begin
+      csr.inc[int'(STAT_FRAG_FRAGMENTS)+f]    = frag.inc[f];
+      csr.amount[int'(STAT_FRAG_FRAGMENTS)+f] = frag.amount[f];
     end
 
     // per port

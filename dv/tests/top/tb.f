@@ -10,3 +10,4 @@
 -f dv/chk/seg_chk.f
 -f dv/chk/seg_store_chk.f
 -f dv/chk/age_chk.f
+-f dv/chk/frag_chk.f
