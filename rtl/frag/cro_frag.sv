@@ -23,9 +23,6 @@ module cro_frag
   end
 
   localparam logic [5:0] BLOCKS_END = 6'(unsigned'(FRAG_BLOCKS));
-  localparam logic [5:0] LEAF_FULL = 6'(unsigned'(LEAF_ENTRIES));
-  localparam logic [16:0] BYTES_MAX = 17'(unsigned'(DATAGRAM_BYTES));
-  localparam logic [15:0] TCP_MIN = 16'(unsigned'(TCP_MIN_BYTES));
   localparam logic [2:0] DESC_LAST_BEAT = 3'(unsigned'(DESC_BEATS - 1));
 
   typedef enum logic [4:0] {
@@ -118,13 +115,6 @@ module cro_frag
 
   assign l3_len = fmeta.offset[7:0];
   assign data_offset = fmeta.offset[11:8];
-  assign start_bytes = {fd.frag.offset_units, 3'b000};
-  assign end_bytes = 17'(start_bytes) + 17'(fd.payload_len);
-  assign start_units = fd.frag.offset_units;
-  assign end_units = (UNIT_W + 2)'((end_bytes + 17'd7) >> 3);
-  assign length_units = UNIT_W'((15'(fd.payload_len) + 15'd7) >> 3);
-  assign first_block = 6'(start_bytes >> 8);
-  assign last_block = 6'((end_bytes - 17'd1) >> 8);
   assign frag_detail = {1'b0, fd.frag.more, length_units, fd.frag.offset_units};
 
   // addresses from the ip header at the head of the payload stream
@@ -144,32 +134,6 @@ module cro_frag
     end
     return result;
   endfunction
-
-  function automatic logic [15:0] add16(logic [15:0] a, logic [15:0] b);
-    logic [16:0] partial;
-    partial = {1'b0, a} + {1'b0, b};
-    return partial[15:0] + {15'b0, partial[16]};
-  endfunction
-
-  // pseudo-header address sum, settled a few cycles after the key is taken
-  logic [7:0][17:0] addr_quarter;
-  logic [1:0][19:0] addr_half;
-  logic [15:0] addr_sum;
-
-  always_ff @(posedge clk) begin
-    logic [255:0] words;
-    logic [ 20:0] joined;
-    words = {key.src, key.dst};
-    for (int q = 0; q < 8; q++) begin
-      addr_quarter[q] <= 18'(words[64*(q/2)+32*(q%2)+:16]) + 18'(words[64*(q/2)+32*(q%2)+16+:16]);
-    end
-    for (int h = 0; h < 2; h++) begin
-      addr_half[h] <= 20'(addr_quarter[4*h]) + 20'(addr_quarter[4*h+1])
-          + 20'(addr_quarter[4*h+2]) + 20'(addr_quarter[4*h+3]);
-    end
-    joined = 21'(addr_half[0]) + 21'(addr_half[1]);
-    addr_sum <= add16(joined[15:0], 16'(joined[20:16]));
-  end
 
   // hash and tags
   logic hash_valid;
@@ -239,35 +203,13 @@ module cro_frag
 
   assign d_bits = d;
 
-  // checks
-  logic [15:0] length;
+  // checks and completion
   logic malformed;
   logic tiny;
   logic oversize;
   logic overlap;
   logic bad_end;
   logic [5:0] need_blocks;
-
-  always_comb begin
-    length = 16'(fd.payload_len);
-    malformed = length == '0 || (fd.frag.more && length[2:0] != '0);
-    tiny = start_units == '0 && (length < TCP_MIN || data_offset == '0
-        || length < 16'({data_offset, 2'b00}));
-    oversize = end_bytes > BYTES_MAX;
-    overlap = |(d.coverage & mask);
-    bad_end = (!fd.frag.more && d.head.end_known)
-        || (d.head.end_known && end_bytes > 17'(d.head.total))
-        || (!fd.frag.more && end_bytes < 17'(d.head.max_end));
-    need_blocks = '0;
-    for (int b = 0; b < FRAG_BLOCKS; b++) begin
-      if (6'(unsigned'(b)) >= first_block && 6'(unsigned'(b)) <= last_block
-          && !d.blocks[b].valid) begin
-        need_blocks = need_blocks + 6'd1;
-      end
-    end
-  end
-
-  // completion
   logic [UNIT_W-1:0] units_after;
   frame_len_t total_after;
   logic end_after;
@@ -277,16 +219,44 @@ module cro_frag
   frame_len_t stream_bytes;
   logic [15:0] check_sum;
 
-  always_comb begin
-    units_after = d.head.unit_count + length_units;
-    total_after = fd.frag.more ? d.head.total : frame_len_t'(end_bytes);
-    end_after = d.head.end_known || !fd.frag.more;
-    complete = end_after && units_after == UNIT_W'((15'(total_after) + 15'd7) >> 3);
-    block_count = 6'((15'(d.head.total) + 15'd255) >> 8);
-    leaf_count = block_count > LEAF_FULL ? 2'd2 : 2'd1;
-    stream_bytes = d.head.total - frame_len_t'(d.head.hdr_len);
-    check_sum = add16(add16(d.head.l4_sum, addr_sum), add16(16'd6, 16'(d.head.total)));
-  end
+  cro_frag_check u_check (
+      .clk         (clk),
+      .payload_len (fd.payload_len),
+      .more        (fd.frag.more),
+      .offset_units(fd.frag.offset_units),
+      .data_offset (data_offset),
+      .addresses   ({key.src, key.dst}),
+      .end_known   (d.head.end_known),
+      .total       (d.head.total),
+      .max_end     (d.head.max_end),
+      .unit_count  (d.head.unit_count),
+      .hdr_len     (d.head.hdr_len),
+      .l4_sum      (d.head.l4_sum),
+      .coverage    (d.coverage),
+      .mask        (mask),
+      .blocks      (d.blocks),
+      .start_bytes (start_bytes),
+      .end_bytes   (end_bytes),
+      .start_units (start_units),
+      .end_units   (end_units),
+      .length_units(length_units),
+      .first_block (first_block),
+      .last_block  (last_block),
+      .malformed   (malformed),
+      .tiny        (tiny),
+      .oversize    (oversize),
+      .overlap     (overlap),
+      .bad_end     (bad_end),
+      .need_blocks (need_blocks),
+      .units_after (units_after),
+      .total_after (total_after),
+      .end_after   (end_after),
+      .complete    (complete),
+      .block_count (block_count),
+      .leaf_count  (leaf_count),
+      .stream_bytes(stream_bytes),
+      .check_sum   (check_sum)
+  );
 
   // payload placement
   logic write_start;

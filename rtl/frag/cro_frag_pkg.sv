@@ -134,6 +134,13 @@ package cro_frag_pkg;
   localparam int FRAG_STAT_CHECKSUM = 10;
   localparam int FRAG_STATS = 11;
 
+  // ones-complement sum of two 16-bit words
+  function automatic logic [15:0] add16(logic [15:0] a, logic [15:0] b);
+    logic [16:0] partial;
+    partial = {1'b0, a} + {1'b0, b};
+    return partial[15:0] + {15'b0, partial[16]};
+  endfunction
+
   // request detail of a reassembled datagram
   typedef struct packed {
     logic [3:0] spare;
