@@ -149,7 +149,11 @@ module cro_tcpst_chk
       |-> out_data.seg_op == SEG_NONE || (out_data.seg_op == SEG_DELETE && out_data.recreate));
   a_store_seg_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.action == ACTION_STORE |-> out_data.seg_op == SEG_DATA);
+      out_valid && out_data.action == ACTION_STORE
+      |-> out_data.seg_op == (out_data.req.source == SOURCE_FRAG ? SEG_DATAGRAM : SEG_DATA));
+  a_datagram_not_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_data.req.source == SOURCE_FRAG |-> out_data.action != ACTION_CUT);
   a_kept_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.action != ACTION_NONE

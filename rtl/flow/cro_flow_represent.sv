@@ -148,12 +148,16 @@ module cro_flow_represent
   );
 
   // output once the descriptor is back
-  assign head_port  = is_port(head.source);
-  assign out_valid  = head_valid && (!head_port || rsp_valid[head.port]);
+  assign head_port = is_port(head.source);
+  assign out_valid = head_valid && (!head_port || rsp_valid[head.port]);
   assign head_ready = out_valid && out_ready;
-  assign out_req    = build_req(head.source, head.port, head.slot,
-                                head.source == SOURCE_FRAG ? frag_desc : rsp_desc[head.port],
-                                head.ctl);
-  assign out_meta   = head.meta;
+  assign out_req = build_req(
+      head.source,
+      head.port,
+      head.slot,
+      head.source == SOURCE_FRAG ? frag_desc : rsp_desc[head.port],
+      head.ctl
+  );
+  assign out_meta = head.meta;
 
 endmodule

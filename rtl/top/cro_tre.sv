@@ -149,7 +149,7 @@ module cro_tre
   logic                        pressure;
   logic  [     PORTS-1:0][1:0] mem_error;
   desc_t                       frag_req_desc;
-  logic  [              12:0]  frag_used;
+  logic  [          12:0]      frag_used;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -621,8 +621,8 @@ module cro_tre
     end
   end
 
-  assign event_bus[EVENT_AGE].valid       = 1'b0;
-  assign event_bus[EVENT_AGE].event_data  = '0;
+  assign event_bus[EVENT_AGE].valid      = 1'b0;
+  assign event_bus[EVENT_AGE].event_data = '0;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */

@@ -464,7 +464,12 @@ class TopModel:
         direction["seg_valid"] = int(bool(side.array))
 
     def held_blocks(self):
-        return sum(side.array.blocks for flow in self.flows.values() for side in flow.sides)
+        held = sum(side.array.blocks for flow in self.flows.values() for side in flow.sides)
+        # open datagrams hold the blocks their fragments were written to
+        engine = self.datagrams.get("engine")
+        if engine is not None:
+            held += sum(len(engine.table.blocks(entry)) for entry in engine.table.open.values())
+        return held
 
     def held_arrays(self):
         return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)

@@ -14,7 +14,8 @@ SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 NEEDS = {
     "out_of_order_buffer": "out-of-order delivery at the top level still fails its checks "
                            "(open cro_seg and cro_emit findings)",
-    "fragment_reassembly": "cro_frag is built but not connected at the top level",
+    "fragment_reassembly": "cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is "
+                           "never delivered",
     "aging_sweep": "the bench's quiescence wait counts the sweep's own DRAM reads, so it never "
                    "sees the memory idle while the sweep runs",
     "pressure_flush": "a pressure flush enters the lookup by flow key, which cro_age does not "

@@ -12,8 +12,8 @@ from top_traffic import Conversation, bypass_frames, reordered
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
 
-# the blocks built so far: out-of-order buffering without fragments, sweep or pressure flush
-BUILT = Features(out_of_order_buffer=True)
+# the blocks built so far: out-of-order buffering and fragments, without sweep or pressure flush
+BUILT = Features(out_of_order_buffer=True, fragment_reassembly=True)
 SCALE = float(os.environ.get("CRO_TOP_SCALE", "1"))
 
 
