@@ -25,33 +25,6 @@ module cro_frag
   localparam logic [5:0] BLOCKS_END = 6'(unsigned'(FRAG_BLOCKS));
   localparam logic [2:0] DESC_LAST_BEAT = 3'(unsigned'(DESC_BEATS - 1));
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_HASH,
-    S_LOOKUP,
-    S_READ,
-    S_READ_WAIT,
-    S_VERIFY,
-    S_MASK,
-    S_JUDGE,
-    S_INSERT,
-    S_RESERVE,
-    S_GRANT,
-    S_POP,
-    S_WRITE,
-    S_UPDATE,
-    S_DESC_WRITE,
-    S_SUM,
-    S_NODE_RESERVE,
-    S_NODE_GRANT,
-    S_NODE_POP,
-    S_LEAF_WRITE,
-    S_OFFER,
-    S_RELEASE,
-    S_REMOVE,
-    S_SKIP,
-    S_SWEEP
-  } frag_state_e;
 
   frag_state_e state;
 
@@ -117,24 +90,6 @@ module cro_frag
   assign data_offset = fmeta.offset[11:8];
   assign frag_detail = {1'b0, fd.frag.more, length_units, fd.frag.offset_units};
 
-  // addresses from the ip header at the head of the payload stream
-  function automatic frag_key_t key_of(logic is_ipv6, logic [31:0] ident, data_t head);
-    frag_key_t result;
-    result = '0;
-    result.is_ipv6 = is_ipv6;
-    result.ident = ident;
-    for (int i = 0; i < 16; i++) begin
-      if (is_ipv6) begin
-        result.src[127-8*i-:8] = head[8*(8+i)+:8];
-        result.dst[127-8*i-:8] = head[8*(24+i)+:8];
-      end else if (i < 4) begin
-        result.src[31-8*i-:8] = head[8*(12+i)+:8];
-        result.dst[31-8*i-:8] = head[8*(16+i)+:8];
-      end
-    end
-    return result;
-  endfunction
-
   // hash and tags
   logic hash_valid;
   tag_hash_t hash;
@@ -198,6 +153,7 @@ module cro_frag
   logic [DESC_BEATS*DATA_W-1:0] d_bits;
   logic is_new;
   logic sweeping;
+  logic sweep_turn;
   logic pay_pending;
   logic [UNITS-1:0] mask;
 
@@ -404,92 +360,37 @@ module cro_frag
     req_desc.frag.l4_sum = d.head.l4_sum;
   end
 
-  // events and counters
-  logic event_next;
-  event_e event_kind;
-  seq_t event_seq;
-  logic [EVENT_DETAIL_W-1:0] event_detail;
-  logic [FRAG_STATS-1:0] stat_next;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_out.valid <= 1'b0;
-      stat.inc <= '0;
-    end else begin
-      event_out.valid <= event_next;
-      stat.inc <= stat_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    event_out.event_data <= '{
-        kind: event_kind,
-        flow_id: '0,
-        dir: 1'b0,
-        seq: event_seq,
-        detail: event_detail
-    };
-    for (int i = 0; i < FRAG_STATS; i++) begin
-      stat.amount[i] <= 16'd1;
-    end
-  end
-
   // control
-  always_comb begin
-    take_desc = state == S_IDLE && !sweeping && |port_ready && tag_cmd_ready;
-    event_next = 1'b0;
-    event_kind = EVENT_FRAG_OVERLAP;
-    event_seq = fd.frag.ident;
-    event_detail = frag_detail;
-    stat_next = '0;
-    stat_next[FRAG_STAT_RECEIVED] = take_desc;
+  // the sweep takes one table position after every fragment, so a steady stream of fragments
+  // cannot hold the timeout off
+  assign take_desc = state == S_IDLE && !sweeping && !sweep_turn && |port_ready && tag_cmd_ready;
 
-    if (state == S_VERIFY) begin
-      if (!sweeping && d.head.key != key) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TABLE_FULL;
-        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-      end
-    end else if (state == S_READ_WAIT) begin
-      if (sweeping && returned[0] == 3'd4 && returned[1] == 3'd4) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TIMEOUT;
-        event_seq = d.head.key.ident;
-        event_detail = '0;
-        stat_next[FRAG_STAT_TIMEOUT] = 1'b1;
-      end
-    end else if (state == S_JUDGE) begin
-      if (malformed) begin
-        stat_next[FRAG_STAT_MALFORMED] = 1'b1;
-      end else if (tiny) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TINY;
-        stat_next[FRAG_STAT_TINY] = 1'b1;
-      end else if (oversize) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_OVERSIZE;
-        stat_next[FRAG_STAT_OVERSIZE] = 1'b1;
-      end else if (overlap) begin
-        event_next = 1'b1;
-        stat_next[FRAG_STAT_OVERLAP] = 1'b1;
-      end else if (bad_end) begin
-        event_next = 1'b1;
-        stat_next[FRAG_STAT_SECOND_LAST] = 1'b1;
-      end
-    end else if (state == S_INSERT) begin
-      if (tag_rsp_valid && !tag_rsp_found) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TABLE_FULL;
-        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-      end
-    end else if (state == S_GRANT || state == S_NODE_GRANT) begin
-      stat_next[FRAG_STAT_POOL_EMPTY] = frag_buf.grant_valid && frag_buf.grant != RESERVE_OK;
-    end else if (state == S_SUM) begin
-      stat_next[FRAG_STAT_CHECKSUM] = check_sum != 16'hFFFF;
-    end else if (state == S_OFFER) begin
-      stat_next[FRAG_STAT_DATAGRAMS] = req.ready;
-    end
-  end
+  // events and counters
+  cro_frag_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .state         (state),
+      .take_desc     (take_desc),
+      .sweeping      (sweeping),
+      .key_differs   (d.head.key != key),
+      .read_done     (returned[0] == 3'd4 && returned[1] == 3'd4),
+      .malformed     (malformed),
+      .tiny          (tiny),
+      .oversize      (oversize),
+      .overlap       (overlap),
+      .bad_end       (bad_end),
+      .tag_rsp_valid (tag_rsp_valid),
+      .tag_rsp_found (tag_rsp_found),
+      .grant_valid   (frag_buf.grant_valid),
+      .grant_ok      (frag_buf.grant == RESERVE_OK),
+      .sum_ok        (check_sum == 16'hFFFF),
+      .offered       (req.ready),
+      .ident         (fd.frag.ident),
+      .datagram_ident(d.head.key.ident),
+      .frag_detail   (frag_detail),
+      .event_out     (event_out),
+      .stat          (stat)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -498,6 +399,7 @@ module cro_frag
       port_sel <= 1'b0;
       tag_sent <= 1'b0;
       sweeping <= 1'b0;
+      sweep_turn <= 1'b0;
       pay_pending <= 1'b0;
       write_start <= 1'b0;
       hash_start <= 1'b0;
@@ -522,8 +424,10 @@ module cro_frag
             port_sel <= chosen;
             prefer <= !chosen;
             pay_pending <= 1'b1;
+            sweep_turn <= 1'b1;
             state <= S_HASH;
           end else if (tag_cmd_ready && !sweeping) begin
+            sweep_turn <= 1'b0;
             state <= S_SWEEP;
           end
         end

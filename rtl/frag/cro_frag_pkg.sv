@@ -134,6 +134,52 @@ package cro_frag_pkg;
   localparam int FRAG_STAT_CHECKSUM = 10;
   localparam int FRAG_STATS = 11;
 
+  // datagram key from the ip header at the head of the payload stream
+  function automatic frag_key_t key_of(logic is_ipv6, logic [31:0] ident, data_t head);
+    frag_key_t result;
+    result = '0;
+    result.is_ipv6 = is_ipv6;
+    result.ident = ident;
+    for (int i = 0; i < 16; i++) begin
+      if (is_ipv6) begin
+        result.src[127-8*i-:8] = head[8*(8+i)+:8];
+        result.dst[127-8*i-:8] = head[8*(24+i)+:8];
+      end else if (i < 4) begin
+        result.src[31-8*i-:8] = head[8*(12+i)+:8];
+        result.dst[31-8*i-:8] = head[8*(16+i)+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_HASH,
+    S_LOOKUP,
+    S_READ,
+    S_READ_WAIT,
+    S_VERIFY,
+    S_MASK,
+    S_JUDGE,
+    S_INSERT,
+    S_RESERVE,
+    S_GRANT,
+    S_POP,
+    S_WRITE,
+    S_UPDATE,
+    S_DESC_WRITE,
+    S_SUM,
+    S_NODE_RESERVE,
+    S_NODE_GRANT,
+    S_NODE_POP,
+    S_LEAF_WRITE,
+    S_OFFER,
+    S_RELEASE,
+    S_REMOVE,
+    S_SKIP,
+    S_SWEEP
+  } frag_state_e;
+
   // ones-complement sum of two 16-bit words
   function automatic logic [15:0] add16(logic [15:0] a, logic [15:0] b);
     logic [16:0] partial;

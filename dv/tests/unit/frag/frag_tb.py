@@ -141,9 +141,10 @@ async def drops_and_events(dut):
     frames = datagram_v4(rng, 0x305, 9300, 150)
     fragments += [bench.send(frame) for frame in frames]
 
-    # a second last fragment ending elsewhere, and one past the known end
+    # a duplicate last fragment, a second last fragment ending elsewhere, and one past the
+    # known end
     frames = datagram_v6(rng, 0x306, 500, 16)
-    fragments += [bench.send(frame) for frame in frames[:1] + frames[-1:]]
+    fragments += [bench.send(frame) for frame in frames[:1] + frames[-1:] + frames[-1:]]
     late = Ether(frames[-1])
     late[IPv6ExtHdrFragment].offset += 4
     fragments.append(bench.send(bytes(late)))
