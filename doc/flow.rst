@@ -35,6 +35,9 @@ Ports
    * - ``request[6]``
      - ``cro_req_if.pipe``
      - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush
+   * - ``frag_desc``
+     - in, ``desc_t``
+     - Descriptor of the datagram on the frag slot, valid with its ``valid``
    * - ``lookup``
      - ``cro_lookup_if.flow``
      - Requests to cro_fcache, diverts and replays from it
@@ -159,7 +162,8 @@ whatever its ``ctl.source``:
    * - 0
      - ``SOURCE_FRAG``
      - A reassembled datagram. ``desc.key``, ``desc.dir`` and ``desc.seq`` come from ``ctl``,
-       the other descriptor fields are zero.
+       the other descriptor fields from the ``frag_desc`` input, and ``port`` is
+       ``frag_desc.port``.
    * - 1, 2
      - ``SOURCE_DRAIN``
      - Drain-done of lane 0 and lane 1
@@ -172,6 +176,11 @@ whatever its ``ctl.source``:
    * - 5
      - ``SOURCE_SEG_FLUSH``
      - Quota flush
+
+A parked or replayed request is rebuilt without its descriptor, so cro_flow keeps the
+descriptor of the fragment slot's request in a register from the handshake until that request
+leaves cro_tcpst, and does not take the slot again before then. Only one reassembled datagram is
+therefore in the pipeline at a time.
 
 Ports and slots are taken only while ``table_ready`` is set, while the miss credit exceeds the
 requests on their way to cro_fcache by more than two, and while the free parking slots exceed the

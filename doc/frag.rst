@@ -65,7 +65,8 @@ Ports
 Top-level connection
 ~~~~~~~~~~~~~~~~~~~~
 
-cro_frag is not yet instantiated in ``cro_tre``. It needs the connections below.
+cro_frag is instantiated in ``cro_tre`` as ``u_frag``, and both parsers are built with
+``FRAG_PAYLOAD`` set.
 
 .. list-table::
    :header-rows: 1
@@ -74,23 +75,23 @@ cro_frag is not yet instantiated in ``cro_tre``. It needs the connections below.
    * - cro_frag port
      - Connection in cro_tre
    * - ``frag[p]``
-     - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p. Both instances must be
-       built with ``FRAG_PAYLOAD`` set, and the tie-offs of ``frag_bus[p].ready``,
-       ``reread_valid`` and ``reread_slot`` in cro_tre are removed.
+     - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p
    * - ``frag_buf``, ``frag_free``
      - The ``frag_buf`` and ``frag_free`` ports of cro_buf
    * - ``rd``, ``wr``
      - The ``CLIENT_FRAG`` read and write ports of cro_mem
    * - ``req``, ``req_desc``
-     - Request slot ``REQUEST_FRAG`` of the lookup arbiter. The arbiter takes the packet fields
-       of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from ``req.req.detail``.
+     - Request slot ``REQUEST_FRAG`` of cro_flow and its ``frag_desc`` input. The arbiter takes
+       the packet fields of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from
+       ``req.req.detail``.
    * - ``now``
      - The tick count of cro_age
    * - ``event_out``
      - Event source ``EVENT_FRAG`` of cro_csr
    * - ``stat``
-     - Increments 0 to 9 to ``STAT_FRAG_FRAGMENTS`` to ``STAT_FRAG_MALFORMED`` (indices 20 to
-       29), increment 10 to ``STAT_REASON_TCP_CHECKSUM``
+     - ``cro_tre_stat`` maps increments 0 to 9 to ``STAT_FRAG_FRAGMENTS`` to
+       ``STAT_FRAG_MALFORMED`` (indices 20 to 29) and adds increment 10 to
+       ``STAT_REASON_TCP_CHECKSUM``
    * - ``frag_used``
      - ``status_t.frag_used``
 
@@ -225,7 +226,8 @@ checks pass, so a dropped fragment never opens a datagram.
    * - The fragment ends beyond 9,216 bytes
      - Dropped, and an open datagram is discarded with its blocks
      - ``EVENT_FRAG_OVERSIZE``, ``STAT_FRAG_OVERSIZE``
-   * - Any coverage unit of the fragment is already set, an exact duplicate included
+   * - Any coverage unit of the fragment is already set, an exact duplicate (of the last
+       fragment too) included
      - Dropped, datagram kept
      - ``EVENT_FRAG_OVERLAP``, ``STAT_FRAG_OVERLAPS``
    * - A second last fragment (MF clear while the end is known), a fragment ending beyond the
@@ -237,7 +239,10 @@ checks pass, so a dropped fragment never opens a datagram.
      - ``EVENT_FRAG_TABLE_FULL``, ``STAT_FRAG_TABLE_FULL``
    * - The blocks the fragment needs are refused by cro_buf
      - Dropped, datagram kept, a new datagram is not opened
-     - ``EVENT_POOL_EMPTY`` from cro_buf once per run-out, ``STAT_FRAG_POOL_EMPTY``
+     - ``EVENT_POOL_EMPTY`` (detail 0) from cro_buf once per run-out, ``STAT_FRAG_POOL_EMPTY``
+
+A fragment that arrives after its datagram was offered or discarded finds no tag and opens a new
+datagram. Unless that one completes in turn, it expires by the timeout.
 
 An accepted fragment reserves the blocks of its byte range that the datagram does not hold yet
 (at most 37, one reservation), writes its bytes into them at their IP payload offset, sets its
@@ -289,26 +294,44 @@ blocks. The descriptor and its tag are released after the request has been taken
        ``payload_len`` the TCP payload bytes, ``payload_start`` 0, ``frag.is_fragment`` 1,
        ``frag.ident``, and ``frag.l4_sum`` the L4 sum of the datagram
 
-The blocks and leaves of an offered chain belong to the receiver from the handshake on.
+The blocks and leaves of an offered chain belong to the receiver from the handshake on. A
+complete datagram whose leaf nodes cro_buf refuses is discarded with its blocks and counted in
+``STAT_FRAG_POOL_EMPTY``, and cro_buf raises ``EVENT_POOL_EMPTY`` with detail 1 once per run-out.
+
+cro_flow keeps ``req_desc`` from the handshake until the request leaves cro_tcpst and takes no
+other datagram before then, because a parked or replayed request is rebuilt without its
+descriptor. cro_tcpst classes the datagram as a packet of its flow but never cuts it through. Its
+in-order, partly old or future payload becomes ``ACTION_STORE`` with the segment operation
+``SEG_DATAGRAM``, which is to drain the chain in order or link it into the direction's segment
+array without a copy, under internal rule 6 where it overlaps buffered bytes. No verdict or
+pass-through frame belongs to a datagram. It is counted once in the ``STAT_REASON_*`` counters,
+under the reason of its lookup or the one cro_seg returns for it, and never under
+``REASON_OTHER_LANE``, because it is stored whatever port it completed on.
 
 Timeouts
 --------
 
-While no fragment is waiting, cro_frag sweeps its own table one position at a time: the 640 rows
-of table A, the 640 rows of table B and the 16 stash entries, then from the start again. A tag
+cro_frag sweeps its own table one position at a time: the 640 rows of table A, the 640 rows of
+table B and the 16 stash entries, then from the start again. The sweep takes one position after
+every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off. A tag
 whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
 disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
 released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
-is read again until it has none. A position takes four cycles, and each expired datagram adds its
-descriptor read and its block frees, so an idle table is swept in about 5,200 cycles. The cro_age
-sweep does not visit fragments.
+is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
+inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and each expired datagram adds its
+descriptor read and its block frees, so an idle table is swept in about 5,200 cycles. Under
+fragment traffic a pass also includes the handling of up to 1,296 fragments. The cro_age sweep
+does not visit fragments.
 
 Events and counters
 -------------------
 
 Fragment events carry flow ID 0 and direction 0, the identification in ``seq`` and the
 fragment fields in ``detail`` (offset in units in bits 12:0, length in units rounded up in bits
-23:13, MF in bit 24). The timeout event has detail 0.
+23:13, MF in bit 24). The timeout event has detail 0. A reservation of cro_frag that cro_buf
+refuses raises ``EVENT_POOL_EMPTY`` from cro_buf (once per run-out, the arm shared with the
+segment stores) with flow ID 0, direction 0, the identification in ``seq`` and detail 0 for
+blocks or 1 for leaf nodes.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +342,7 @@ fragment fields in ``detail`` (offset in units in bits 12:0, length in units rou
      - Counts
    * - 0
      - 20, ``STAT_FRAG_FRAGMENTS``
-     - Fragments taken from either port
+     - Fragments taken from either port, whatever their outcome
    * - 1
      - 21, ``STAT_FRAG_DATAGRAMS``
      - Datagrams offered on the request slot
@@ -347,10 +370,20 @@ Limits
   latency, 80% ready) the whole test, reset included, takes 228,795 ns, about 87,900 cycles or 77
   cycles a fragment. A port whose read-out reaches a fragment waits until cro_frag takes its
   payload.
+* Only one reassembled datagram is in the lookup pipeline at a time. cro_frag waits with the next
+  one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
+* cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged. A
+  reassembled datagram is therefore not delivered, the in-order point of its direction does not
+  move past it, and the blocks and leaf nodes of its chain are never freed.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
-  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. Nothing has been
-  synthesized.
+  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
+  reduced. The signature and the first-fragment tick take 48 of the 71 bits of a way. With 16-bit
+  signatures a new datagram would be refused for a false match about once in 8,000 at full
+  occupancy instead of once in two million, and a coarser tick would let a datagram outlive
+  ``FRAG_TIMEOUT`` by up to one coarse step. The 10-bit row in the other table could be derived
+  from the signature instead (about 51 kbit less), but that changes the row hash that
+  ``frag_rows`` and stash_and_full_rows depend on. Nothing has been synthesized.
 
 Verification
 ------------

@@ -1142,8 +1142,11 @@ dropped and counted without an event. A first fragment whose TCP header the pars
 read counts as tiny. A fragment that would make the datagram longer than 9,216 bytes of IP
 payload discards the whole datagram (``EVENT_FRAG_OVERSIZE``). A datagram that is not complete
 within ``FRAG_TIMEOUT`` ticks of its first fragment is discarded (``EVENT_FRAG_TIMEOUT``) by the
-fragment table's own sweep, which runs while no fragment waits. A fragment whose datagram is found by its tag signature but whose exact key differs is
-dropped with ``EVENT_FRAG_TABLE_FULL``. A complete datagram has its TCP checksum checked and then
+fragment table's own sweep, not by the flow-table sweep. The fragment sweep visits one table
+position after every fragment and runs on while no fragment waits. A datagram is discarded no
+earlier than ``FRAG_TIMEOUT`` ticks after its first fragment and no later than one tick and one
+pass of the fragment sweep after that (:doc:`frag`). A fragment whose datagram is found by its tag
+signature but whose exact key differs is dropped with ``EVENT_FRAG_TABLE_FULL``. A complete datagram has its TCP checksum checked and then
 enters the lookup as one TCP segment that arrived on the port of its completing fragment. A
 datagram that fails the check is discarded and counted under ``REASON_TCP_CHECKSUM``. A datagram
 whose leaf nodes the pool refuses is discarded and counted in ``STAT_FRAG_POOL_EMPTY``. A datagram

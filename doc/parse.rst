@@ -8,9 +8,9 @@ table and either sends a descriptor to the lookup pipeline or decides the verdic
 read-out engine then reads each frame from the ring exactly once. It sends the frame unchanged to
 the pass-through stream and, in the same read, sends the payload bytes selected by the verdict to
 the emit lane or the store engine, realigned to byte 0. The top instantiates the unit once per
-port with the parameter ``PORT``. The parameter ``FRAG_PAYLOAD`` (default 0) enables the fragment
-payload stream and is set once cro_frag is connected. While it is 0 the ``pay_*`` signals of both
-descriptor ports stay idle.
+port with the parameter ``PORT`` and with ``FRAG_PAYLOAD`` set, which enables the fragment
+payload stream to cro_frag (default 0). While it is 0 the ``pay_*`` signals of both descriptor
+ports stay idle.
 
 The unit accepts one 512-bit beat per cycle and reads one beat per cycle out of the ring, so
 back-to-back 65-byte frames (two beats each) pass without backpressure when the verdicts keep up.

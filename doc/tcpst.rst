@@ -193,6 +193,10 @@ write-back.
 Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``). A FIN on future payload sets
 ``d.fin_seen``.
 
+A reassembled datagram (``SOURCE_FRAG``) is never cut through, because its payload is already in
+pool blocks. Its in-order, partly old or future payload is stored with ``SEG_DATAGRAM`` in place
+of ``SEG_DATA``, and ``d.next_seq`` is left for cro_seg.
+
 A FIN that is cut through reaches its direction's in-order point. The direction enters
 ``TCP_CLOSED`` and ``end_of_stream`` is set. A FIN without payload at s = n is in order, so it is
 cut through with length 0 when the direction has a lane. A direction without a lane has never

@@ -43,7 +43,7 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 | Scanner lanes: cut-through delivery, context mode with open-burst continuation, replay mode, context slots behind a 256-entry cache with a prefetch for every notice, sixteen drain slots per lane with quantum rotation (cro_emit) | built, unit and top-level tests |
 | Out-of-order buffering: segment arrays of eight segments behind a 32-line cache, the five fill cases, two-level segment index, store plans and store engine with overlap compare, first-wins and last-wins, ready lists with DRAM spill, drains with extend and finish, flushes, dying arrays (cro_seg) | built and connected, unit tests; the top-level out-of-order tests still fail (see known issues) |
 | Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built and connected, unit tests, bounded proofs |
-| IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built, unit tests; not yet connected, so fragments pass through with `REASON_FRAGMENT` only |
+| IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built and connected, unit tests; fragments pass through with `REASON_FRAGMENT` and are reassembled, but a reassembled datagram is not yet delivered (see known issues) |
 | Aging: time base, background sweep with probes, largest-flow tracker with pressure flush (cro_age) | built and connected, unit tests; the pressure flush finds no record at the top level (see known issues) |
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
 
@@ -142,9 +142,9 @@ R30 are described in `doc/design_review.rst`.
 | A segment's root fills after 31 merges or prepends, well below 961 blocks, and the direction is then flushed with a gap (R30) | merges and prepends add a leaf each |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
-| Fragments are passed through and never reassembled (`test_fragment_delivery`) | cro_frag is built and unit-tested but not connected in cro_tre, and the parsers there are built without `FRAG_PAYLOAD` |
-| cro_frag handles one fragment at a time, about 77 cycles a fragment at a 40-cycle DRAM latency, and a port's read-out waits at a fragment until cro_frag takes its payload | the descriptor under work is read, changed and written back whole (`unit/frag/test_frag.py::test_frag`, datagram_9216_in_8_byte_fragments) |
-| cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned; `cro_frag.sv` is 818 lines | 24-bit signatures and first-fragment ticks are kept in every tag way; the unit is not yet split |
+| Reassembled datagrams are not delivered (`test_fragment_delivery`) | cro_seg answers `SEG_DATAGRAM` with the record unchanged, so the datagram's direction keeps a hole and the blocks and leaf nodes of its chain are never freed |
+| cro_frag handles one fragment at a time, about 77 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes one reassembled datagram at a time | the descriptor under work is read, changed and written back whole (`unit/frag/test_frag.py::test_frag`, datagram_9216_in_8_byte_fragments), and cro_flow holds one datagram descriptor, because parked and replayed requests are rebuilt without one |
+| cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned | 24-bit signatures and first-fragment ticks are kept in every tag way; the costs of narrowing them are given in `doc/frag.rst` |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | A valid RST does not end the open streams of its flow with an abort beat (`test_bypass_reasons_rst_abort`, `test_flows_context_mode_rst_abort`) | the RST verdict carries no payload, and no path yet sends an abort beat to a lane without buffered data |
 | Deleting an expired flow on access does not end its open streams with an abort beat (`test_expiry_aborts_open_streams_abort`) | same cause as the RST abort |
