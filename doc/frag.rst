@@ -415,12 +415,16 @@ index.
        datagrams interleaved over both ports with backpressure
      - pass
    * - drops_and_events
-     - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, second last
-       fragment, malformed length, a datagram failing its checksum, events, counters and
-       returned blocks
+     - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, duplicate last
+       fragment, second last fragment, malformed length, a datagram failing its checksum,
+       events, counters and returned blocks
      - pass
    * - timeout
      - 20 incomplete datagrams expire by the sweep, blocks and descriptors returned
+     - pass
+   * - timeout_under_traffic
+     - 20 incomplete datagrams expire while both ports stay loaded with 800 two-fragment
+       datagrams, 40-tick timeout of 64 cycles a tick, 40-cycle DRAM latency
      - pass
    * - datagram_9216_in_8_byte_fragments
      - A 9,216-byte datagram as a 40-byte first fragment and 1,147 fragments of 8 bytes in
@@ -442,7 +446,7 @@ index.
        completed
      - pass
 
-``test_frag`` runs the first eight and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs the first nine and ``test_frag_open_4096`` the last, both with seed 12345.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 

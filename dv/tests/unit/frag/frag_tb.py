@@ -213,6 +213,44 @@ async def timeout(dut):
 
 
 @cocotb.test()
+async def timeout_under_traffic(dut):
+    bench = FragBench(dut, "timeout_traffic", latency=40, timeout=40)
+    bench.tick = 64
+    await bench.start()
+    rng = bench.rng
+    fragments = []
+    for ident in range(20):
+        frames = datagram(rng, 0x500 + ident, 100, 8)
+        fragments += [bench.send(frame) for frame in frames[:-1]]
+    await bench.drain(quiet=100)
+    stale = {fragment.key: fragment.ident for fragment in fragments}
+
+    # both ports stay loaded for longer than the timeout and one pass of the sweep
+    for ident in range(800):
+        port = rng.randrange(2)
+        fragments += [bench.send(frame, port) for frame in datagram(rng, 0x1000 + ident, 40, 8)]
+    expired_under_traffic = False
+    for _ in range(4000):
+        await bench.step(50)
+        expired = sum(1 for event in bench.events if event["kind"] == 10)
+        if expired == len(stale) and any(port.busy() for port in bench.ports):
+            expired_under_traffic = True
+        if not bench.busy():
+            break
+    await bench.drain(quiet=400)
+    if not expired_under_traffic:
+        bench.error("the stale datagrams did not all expire while fragments kept arriving")
+
+    gone = set(bench.table.expire(bench.now, 40))
+    if gone != set(stale):
+        bench.error(f"model expired {len(gone)} datagrams, {len(stale)} were left open")
+    for key in gone:
+        bench.expected_events[(10, stale[key], 0)] += 1
+        bench.expected_stats["timeout"] += 1
+    finish(bench, fragments)
+
+
+@cocotb.test()
 async def datagram_9216_in_8_byte_fragments(dut):
     bench = FragBench(dut, "big", latency=40)
     await bench.start()
