@@ -13,6 +13,23 @@ The unit handles one fragment at a time. A fragment of an open datagram costs on
 (two 4-beat reads, one DRAM round trip), the payload writes and an 8-beat descriptor write. A
 fragment that opens a datagram needs no read.
 
+.. list-table:: Sources (``rtl/frag/frag.f``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``cro_frag``
+     - State machine, the descriptor under work, DRAM and pool requests, the request
+   * - ``cro_frag_check``
+     - Fragment geometry, the checks, completion and the TCP checksum
+   * - ``cro_frag_tags``, ``cro_frag_hash``
+     - Tag tables, stash, free list and timeout sweep, and the Toeplitz hash of the key
+   * - ``cro_frag_write``, ``cro_frag_leaf``
+     - Payload placement in blocks, and the beats of the leaf nodes
+   * - ``cro_frag_report``
+     - Events and counter increments
+
 Ports
 -----
 

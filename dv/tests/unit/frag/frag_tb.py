@@ -315,6 +315,14 @@ async def full_pool(dut):
         bench.error("the pool never ran out")
     if not any(event["kind"] == 13 for event in bench.buf_events):
         bench.error("no EVENT_POOL_EMPTY from the pool")
+
+    # a refused fragment names no flow, and its identification is the sequence number
+    idents = {fragment.ident for fragment in fragments}
+    for event in bench.buf_events:
+        if event["kind"] == 13 and (any(event["flow_id"].values()) or event["dir"] != 0
+                                    or event["seq"] not in idents or event["detail"] != 0):
+            bench.error(f"EVENT_POOL_EMPTY {dict(event)}, expected flow 0, direction 0, the "
+                        f"identification and detail 0")
     finish(bench, fragments)
 
 
