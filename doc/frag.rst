@@ -467,7 +467,8 @@ index.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 
-The mutants of cro_frag are m027, m028 and m029 in ``dv/mutants/mutants.tsv``, drawn with
-``make mutants-draw UNIT=frag COUNT=3`` against ``unit/frag/test_frag.py::test_frag``. All three
-are killed by that test (``dv/mutants/run.py --only m027 m028 m029``). They are not enabled in CI.
+The mutants of cro_frag are m027, m028, m029, m033 and m034 in ``dv/mutants/mutants.tsv``,
+drawn with ``make mutants-draw UNIT=frag`` against ``unit/frag/test_frag.py::test_frag`` and
+enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027 m028 m029 m033
+m034``). m033 survived until full_pool checked the fields of the pool's event.
 No formal proof, coverage run or synthesis of cro_frag has been made.
