@@ -335,10 +335,10 @@ whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (mo
 disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
 released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
 is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
-inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and each expired datagram adds its
-descriptor read and its block frees, so an idle table is swept in about 5,200 cycles. Under
-fragment traffic a pass also includes the handling of up to 1,296 fragments. The cro_age sweep
-does not visit fragments.
+inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and
+each expired datagram adds its descriptor read and its block frees, so an idle table is swept in
+about 5,200 cycles. Under fragment traffic a pass also includes the handling of up to 1,296
+fragments. The cro_age sweep does not visit fragments.
 
 Events and counters
 -------------------
@@ -384,9 +384,9 @@ Limits
 * The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
   trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
   is far below line rate. In datagram_9216_in_8_byte_fragments (1,148 fragments, 40-cycle DRAM
-  latency, 80% ready) the whole test, reset included, takes 228,795 ns, about 87,900 cycles or 77
-  cycles a fragment. A port whose read-out reaches a fragment waits until cro_frag takes its
-  payload.
+  latency, 80% ready) the whole test, reset included, takes 240,566 ns, about 92,400 cycles or 80
+  cycles a fragment, of which four go to the timeout sweep. A port whose read-out reaches a
+  fragment waits until cro_frag takes its payload.
 * Only one reassembled datagram is in the lookup pipeline at a time. cro_frag waits with the next
   one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
 * cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged. A
@@ -471,4 +471,7 @@ The mutants of cro_frag are m027, m028, m029, m033 and m034 in ``dv/mutants/muta
 drawn with ``make mutants-draw UNIT=frag`` against ``unit/frag/test_frag.py::test_frag`` and
 enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027 m028 m029 m033
 m034``). m033 survived until full_pool checked the fields of the pool's event.
+
+At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
+``test_fragment_delivery`` fails as an expected failure because ``SEG_DATAGRAM`` is not handled.
 No formal proof, coverage run or synthesis of cro_frag has been made.
