@@ -34,8 +34,26 @@ module cro_frag_chk
     input desc_index_t              release_desc,
     input logic                     pay_take,
     input logic        [       7:0] pay_plan,
-    input slot_t                    desc_slot
+    input slot_t                    desc_slot,
+    input logic                     take,
+    input logic                     sweep_issue
 );
+
+  // the timeout sweep visits one table position between two fragments
+  logic sweep_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_owed <= 1'b0;
+    end else if (take) begin
+      sweep_owed <= 1'b1;
+    end else if (sweep_issue) begin
+      sweep_owed <= 1'b0;
+    end
+  end
+
+  a_sweep_between_fragments :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !sweep_owed);
 
   // request slot, reservations, frees and dram requests hold until taken
   a_req_stable :
@@ -152,5 +170,7 @@ bind cro_frag cro_frag_chk u_cro_frag_chk (
     .release_desc   (dindex),
     .pay_take       (write_pay_ready && in_pay_valid[port_sel]),
     .pay_plan       (in_pay_meta[port_sel].plan),
-    .desc_slot      (fd.slot)
+    .desc_slot      (fd.slot),
+    .take           (take_desc),
+    .sweep_issue    (tag_cmd_valid && state == S_SWEEP)
 );
