@@ -414,8 +414,9 @@ back from the memory model through its leaf chain and compared with scapy's ``de
 ``defragment6`` of the accepted fragments. ``cro_frag_chk`` and ``cro_frag_tags_chk`` are bound
 in every run. They check the request slot, reservation, free and DRAM handshakes, that a payload
 belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
-descriptor is released and matches its unit count, and that the free list never hands out a held
-index.
+descriptor is released and matches its unit count, that the timeout sweep visits a table
+position between two fragments, and that the free list never hands out a held index. Both are
+also bound in the top-level build.
 
 .. list-table::
    :header-rows: 1
