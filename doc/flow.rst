@@ -162,8 +162,8 @@ whatever its ``ctl.source``:
    * - 0
      - ``SOURCE_FRAG``
      - A reassembled datagram. ``desc.key``, ``desc.dir`` and ``desc.seq`` come from ``ctl``,
-       the other descriptor fields from the ``frag_desc`` input, and ``port`` is
-       ``frag_desc.port``.
+       the other descriptor fields from the ``frag_desc`` input, ``port`` is
+       ``frag_desc.port`` and ``slot`` the register that holds the descriptor.
    * - 1, 2
      - ``SOURCE_DRAIN``
      - Drain-done of lane 0 and lane 1
@@ -178,9 +178,9 @@ whatever its ``ctl.source``:
      - Quota flush
 
 A parked or replayed request is rebuilt without its descriptor, so cro_flow keeps the
-descriptor of the fragment slot's request in a register from the handshake until that request
-leaves cro_tcpst, and does not take the slot again before then. Only one reassembled datagram is
-therefore in the pipeline at a time.
+descriptor of each request of the fragment slot in one of four registers from the handshake until
+that request leaves cro_tcpst. The request's ``slot`` names the register. The fragment slot is
+taken only while a register is free, so at most four reassembled datagrams are in the pipeline.
 
 Ports and slots are taken only while ``table_ready`` is set, while the miss credit exceeds the
 requests on their way to cro_fcache by more than two, and while the free parking slots exceed the

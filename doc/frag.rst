@@ -315,9 +315,8 @@ The blocks and leaves of an offered chain belong to the receiver from the handsh
 complete datagram whose leaf nodes cro_buf refuses is discarded with its blocks and counted in
 ``STAT_FRAG_POOL_EMPTY``, and cro_buf raises ``EVENT_POOL_EMPTY`` with detail 1 once per run-out.
 
-cro_flow keeps ``req_desc`` from the handshake until the request leaves cro_tcpst and takes no
-other datagram before then, because a parked or replayed request is rebuilt without its
-descriptor. cro_tcpst classes the datagram as a packet of its flow but never cuts it through. Its
+cro_flow keeps ``req_desc`` in one of four registers from the handshake until the request leaves
+cro_tcpst, because a parked or replayed request is rebuilt without its descriptor. cro_tcpst classes the datagram as a packet of its flow but never cuts it through. Its
 in-order, partly old or future payload becomes ``ACTION_STORE`` with the segment operation
 ``SEG_DATAGRAM``, which is to drain the chain in order or link it into the direction's segment
 array without a copy, under internal rule 6 where it overlaps buffered bytes. No verdict or
@@ -387,8 +386,8 @@ Limits
   latency, 80% ready) the whole test, reset included, takes 240,566 ns, about 92,400 cycles or 80
   cycles a fragment, of which four go to the timeout sweep. A port whose read-out reaches a
   fragment waits until cro_frag takes its payload.
-* Only one reassembled datagram is in the lookup pipeline at a time. cro_frag waits with the next
-  one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
+* At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
+  the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
 * cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged. A
   reassembled datagram is therefore not delivered, the in-order point of its direction does not
   move past it, and the blocks and leaf nodes of its chain are never freed.

@@ -100,30 +100,53 @@ module cro_flow
     assign notice[l].abort         = notice_abort;
   end
 
-  // the fragment slot holds its datagram's descriptor until the request leaves cro_tcpst,
-  // because a parked or replayed request is rebuilt without one
-  logic  frag_held;
-  desc_t frag_held_desc;
+  // the fragment slot holds the descriptor of each datagram until its request leaves cro_tcpst,
+  // because a parked or replayed request is rebuilt without one; the request's slot names it
+  logic  [  FRAG_HELD-1:0] frag_held;
+  desc_t [  FRAG_HELD-1:0] frag_held_desc;
+  logic                    frag_room;
+  logic  [FRAG_HELD_W-1:0] frag_free_index;
+  logic                    frag_take;
+  logic                    frag_leave;
+  logic  [FRAG_HELD_W-1:0] frag_leave_index;
+
+  always_comb begin
+    frag_room = 1'b0;
+    frag_free_index = '0;
+    for (int h = FRAG_HELD - 1; h >= 0; h--) begin
+      if (!frag_held[h]) begin
+        frag_room = 1'b1;
+        frag_free_index = FRAG_HELD_W'(unsigned'(h));
+      end
+    end
+  end
 
   for (genvar r = 0; r < REQUESTS; r++) begin : g_request
-    assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || !frag_held);
+    assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || frag_room);
     assign request[r].ready = ctl_ready[r];
     assign ctl_data[r] = request[r].req;
   end
 
+  assign frag_take = ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG];
+  assign frag_leave = tcpst_out_valid && tcpst_out_data.req.source == SOURCE_FRAG;
+  assign frag_leave_index = tcpst_out_data.req.slot[FRAG_HELD_W-1:0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frag_held <= 1'b0;
-    end else if (ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG]) begin
-      frag_held <= 1'b1;
-    end else if (tcpst_out_valid && tcpst_out_data.req.source == SOURCE_FRAG) begin
-      frag_held <= 1'b0;
+      frag_held <= '0;
+    end else begin
+      if (frag_leave) begin
+        frag_held[frag_leave_index] <= 1'b0;
+      end
+      if (frag_take) begin
+        frag_held[frag_free_index] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG]) begin
-      frag_held_desc <= frag_desc;
+    if (frag_take) begin
+      frag_held_desc[frag_free_index] <= frag_desc;
     end
   end
 
@@ -218,6 +241,7 @@ module cro_flow
       .ctl_ready  (ctl_ready),
       .ctl        (ctl_data),
       .frag_desc  (frag_desc),
+      .frag_slot  (slot_t'(frag_free_index)),
       .out_valid  (arb_valid),
       .out_req    (arb_req),
       .out_meta   (arb_meta),

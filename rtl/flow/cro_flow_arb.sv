@@ -22,6 +22,7 @@ module cro_flow_arb
     output logic      [SLOTS_IN-1:0] ctl_ready,
     input  ctl_req_t  [SLOTS_IN-1:0] ctl,
     input  desc_t                    frag_desc,
+    input  slot_t                    frag_slot,
     // stage register
     output logic                     out_valid,
     output pipe_req_t                out_req,
@@ -106,7 +107,7 @@ module cro_flow_arb
     end else begin
       next_req = build_req(SLOT_SOURCE[slot_index], 1'b0, '0, '0, slot_ctl);
       if (SLOT_SOURCE[slot_index] == SOURCE_FRAG) begin
-        next_req = build_req(SOURCE_FRAG, 1'b0, '0, frag_desc, slot_ctl);
+        next_req = build_req(SOURCE_FRAG, 1'b0, frag_slot, frag_desc, slot_ctl);
       end
     end
   end

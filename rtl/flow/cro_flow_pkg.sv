@@ -12,6 +12,10 @@ package cro_flow_pkg;
   localparam int DISPATCH_DEPTH = 16;
   localparam int SPACE_W = $clog2(DISPATCH_DEPTH + 1);
 
+  // reassembled datagrams in the pipeline at a time
+  localparam int FRAG_HELD = 4;
+  localparam int FRAG_HELD_W = $clog2(FRAG_HELD);
+
   // miss credit reported by the cache
   localparam int CREDIT_W = 8;
 

@@ -2,41 +2,41 @@ module cro_flow_represent
   import cro_pkg::*;
   import cro_flow_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   plain_allowed,
-    input  logic                   replay_allowed,
-    output logic                   reserve,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      plain_allowed,
+    input  logic                      replay_allowed,
+    output logic                      reserve,
     // replays from the cache
-    input  logic                   replay_valid,
-    output logic                   replay_ready,
+    input  logic                      replay_valid,
+    output logic                      replay_ready,
     // only the request's identity is used, its hashes are computed again
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pipe_req_t              replay_req,
+    input  pipe_req_t                 replay_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lookup_e                replay_status,
+    input  lookup_e                   replay_status,
     // parked requests from the hazard table
-    input  logic                   parked_replay_valid,
-    output logic                   parked_replay_ready,
-    input  logic      [PARK_W-1:0] parked_replay_index,
-    input  logic                   parked_plain_valid,
-    output logic                   parked_plain_ready,
-    input  logic      [PARK_W-1:0] parked_plain_index,
-    output logic                   token_read,
-    output logic      [PARK_W-1:0] token_read_index,
-    input  token_t                 token_data,
+    input  logic                      parked_replay_valid,
+    output logic                      parked_replay_ready,
+    input  logic      [   PARK_W-1:0] parked_replay_index,
+    input  logic                      parked_plain_valid,
+    output logic                      parked_plain_ready,
+    input  logic      [   PARK_W-1:0] parked_plain_index,
+    output logic                      token_read,
+    output logic      [   PARK_W-1:0] token_read_index,
+    input  token_t                    token_data,
     // descriptor re-reads
-    output logic      [ PORTS-1:0] reread_valid,
-    input  logic      [ PORTS-1:0] reread_ready,
-    output slot_t     [ PORTS-1:0] reread_slot,
-    input  logic      [ PORTS-1:0] reread_rsp_valid,
-    input  desc_t     [ PORTS-1:0] reread_rsp_desc,
-    input  desc_t                  frag_desc,
+    output logic      [    PORTS-1:0] reread_valid,
+    input  logic      [    PORTS-1:0] reread_ready,
+    output slot_t     [    PORTS-1:0] reread_slot,
+    input  logic      [    PORTS-1:0] reread_rsp_valid,
+    input  desc_t     [    PORTS-1:0] reread_rsp_desc,
+    input  desc_t     [FRAG_HELD-1:0] frag_desc,
     // to the arbiter
-    output logic                   out_valid,
-    input  logic                   out_ready,
-    output pipe_req_t              out_req,
-    output req_meta_t              out_meta
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output pipe_req_t                 out_req,
+    output req_meta_t                 out_meta
 );
 
   localparam int WAIT_DEPTH = 4;
@@ -155,7 +155,7 @@ module cro_flow_represent
       head.source,
       head.port,
       head.slot,
-      head.source == SOURCE_FRAG ? frag_desc : rsp_desc[head.port],
+      head.source == SOURCE_FRAG ? frag_desc[head.slot[FRAG_HELD_W-1:0]] : rsp_desc[head.port],
       head.ctl
   );
   assign out_meta = head.meta;
