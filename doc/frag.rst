@@ -312,6 +312,9 @@ blocks. The descriptor and its tag are released after the request has been taken
        ``frag.ident``, and ``frag.l4_sum`` the L4 sum of the datagram
 
 The blocks and leaves of an offered chain belong to the receiver from the handshake on. A
+datagram that the lookup does not store (no flow, a full table, a reset flow, old data, outside
+the window, PAWS, or a link that cro_seg refuses) has its chain returned to cro_frag, which reads
+each leaf and frees its blocks and the leaf through ``frag_free``. A
 complete datagram whose leaf nodes cro_buf refuses is discarded with its blocks and counted in
 ``STAT_FRAG_POOL_EMPTY``, and cro_buf raises ``EVENT_POOL_EMPTY`` with detail 1 once per run-out.
 
@@ -391,6 +394,8 @@ Limits
 * cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged. A
   reassembled datagram is therefore not delivered, the in-order point of its direction does not
   move past it, and the blocks and leaf nodes of its chain are never freed.
+* The chain return is not built. The chain of a datagram that the lookup does not store is never
+  freed.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
   16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
