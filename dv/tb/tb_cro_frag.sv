@@ -38,6 +38,9 @@ module tb_cro_frag
     input  logic                         req_ready,
     output ctl_req_t                     req,
     output desc_t                        req_desc,
+    input  logic                         chain_valid,
+    output logic                         chain_ready,
+    input  node_ptr_t                    chain_leaf,
     output logic                         event_valid,
     output event_t                       event_data,
     output logic        [FRAG_STATS-1:0] stat_inc,
@@ -116,6 +119,7 @@ module tb_cro_frag
   cro_mem_rd_if seg_stack_rd ();
   cro_mem_wr_if seg_stack_wr ();
   cro_req_if req_bus ();
+  cro_free_if chain_bus ();
   cro_event_if event_bus ();
   cro_event_if buf_event_bus ();
   cro_stat_if #(.COUNT(FRAG_STATS)) stat_bus ();
@@ -252,6 +256,10 @@ module tb_cro_frag
   assign req_valid = req_bus.valid;
   assign req_bus.ready = req_ready;
   assign req = req_bus.req;
+  assign chain_bus.valid = chain_valid;
+  assign chain_bus.kind = FREE_NODE;
+  assign chain_bus.ptr = block_ptr_t'(chain_leaf);
+  assign chain_ready = chain_bus.ready;
   assign event_valid = event_bus.valid;
   assign event_data = event_bus.event_data;
   assign buf_event_valid = buf_event_bus.valid;
@@ -277,20 +285,21 @@ module tb_cro_frag
       frag_bus[1].reread_slot};
 
   cro_frag u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg_bus),
-      .now      (now),
-      .frag     (frag_bus),
-      .frag_buf (frag_buf),
-      .frag_free(frag_free),
-      .rd       (frag_rd),
-      .wr       (frag_wr),
-      .req      (req_bus),
-      .req_desc (req_desc),
-      .event_out(event_bus),
-      .stat     (stat_bus),
-      .frag_used(frag_used)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_bus),
+      .now         (now),
+      .frag        (frag_bus),
+      .frag_buf    (frag_buf),
+      .frag_free   (frag_free),
+      .rd          (frag_rd),
+      .wr          (frag_wr),
+      .req         (req_bus),
+      .req_desc    (req_desc),
+      .chain_return(chain_bus),
+      .event_out   (event_bus),
+      .stat        (stat_bus),
+      .frag_used   (frag_used)
   );
 
   cro_buf u_buf (

@@ -136,6 +136,7 @@ module tb_cro_lookup
 
   cro_desc_if desc_bus[PORTS] ();
   cro_req_if request_bus[6] ();
+  cro_free_if chain_bus ();
   cro_lookup_if lookup_bus ();
   cro_pipe_if #(
       .CREDIT_BITS(cro_flow_pkg::CREDIT_W),
@@ -237,7 +238,10 @@ module tb_cro_lookup
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
   assign seg_side = ^{seg_bus.count_valid, seg_bus.count_seg_ptr, seg_bus.count_cut_count,
-                      seg_bus.handle_ready};
+                      seg_bus.handle_ready, chain_bus.valid, chain_bus.kind, chain_bus.ptr};
+
+  // returned fragment chains are taken at once
+  assign chain_bus.ready = 1'b1;
 
   assign event_valid = event_bus.valid;
   assign event_data = event_bus.event_data;
@@ -342,6 +346,7 @@ module tb_cro_lookup
       .desc           (desc_bus),
       .request        (request_bus),
       .frag_desc      ('0),
+      .chain_return   (chain_bus),
       .lookup         (lookup_bus),
       .pipe           (pipe_bus),
       .table_port     (table_bus),

@@ -11,6 +11,7 @@ module cro_flow
            cro_desc_if.pipe                       desc           [   PORTS],
            cro_req_if.pipe                        request        [REQUESTS],
     input  desc_t                                 frag_desc,
+           cro_free_if.source                     chain_return,
            cro_lookup_if.flow                     lookup,
            cro_pipe_if.flow                       pipe,
            cro_table_if.table_engine              table_port,
@@ -149,6 +150,12 @@ module cro_flow
       frag_held_desc[frag_free_index] <= frag_desc;
     end
   end
+
+  // returned chains name their first leaf
+  node_ptr_t chain_leaf;
+
+  assign chain_return.kind = FREE_NODE;
+  assign chain_return.ptr  = block_ptr_t'(chain_leaf);
 
   // front pipeline: arbiter, two hash stages, hazard check
   logic                     front_advance;
@@ -473,6 +480,9 @@ module cro_flow
       .seg_handle_valid    (seg.handle_valid),
       .seg_handle_ready    (seg.handle_ready),
       .seg_handle_id       (seg.handle_id),
+      .chain_valid         (chain_return.valid),
+      .chain_ready         (chain_return.ready),
+      .chain_leaf          (chain_leaf),
       .alloc_valid         (stack_alloc_valid),
       .alloc_empty         (stack_empty),
       .alloc_take          (dispatch_alloc_take),

@@ -48,6 +48,10 @@ module cro_flow_dispatch
     input  logic                            seg_handle_valid,
     output logic                            seg_handle_ready,
     input  flow_id_t                        seg_handle_id,
+    // chains of reassembled datagrams that are not stored go back to fragment reassembly
+    output logic                            chain_valid,
+    input  logic                            chain_ready,
+    output node_ptr_t                       chain_leaf,
     // flow ids
     input  logic                            alloc_valid,
     input  logic                            alloc_empty,
@@ -110,6 +114,7 @@ module cro_flow_dispatch
   logic                             need_seg;
   logic                             need_alloc;
   logic                             need_free;
+  logic                             need_chain;
   logic                             no_handle;
   logic                             handles_out;
   logic                             raise_event;
@@ -117,6 +122,7 @@ module cro_flow_dispatch
   logic                             hold;
   logic                             ready_verdict;
   logic                             ready_free;
+  logic                             ready_chain;
   logic                             pre;
   logic                             fire;
   logic                             record_dir;
@@ -129,6 +135,7 @@ module cro_flow_dispatch
   logic         [        PORTS-1:0] verdict_load;
   verdict_t                         next_verdict;
   logic                             free_fifo_ready;
+  logic                             chain_fifo_ready;
   flow_id_t                         old_flow_id;
   flow_id_t                         next_flow_id;
 
@@ -297,8 +304,9 @@ module cro_flow_dispatch
   assign verdict_hold = verdict_valid & ~verdict_ready;
   assign ready_verdict = !port_packet || !verdict_hold[cur.out.req.port];
   assign ready_free = !need_free || free_fifo_ready;
+  assign ready_chain = !need_chain || chain_fifo_ready;
   assign pre = cur_valid && (!need_alloc || alloc_valid);
-  assign fire = pre && ready_verdict && ready_free && release_ready;
+  assign fire = pre && ready_verdict && ready_free && ready_chain && release_ready;
   assign pop = (fire && !from_wait) || issue;
 
   assign release_valid = fire;
@@ -459,6 +467,31 @@ module cro_flow_dispatch
     seg_count_seg_ptr   <= cur_res.seg_ptr;
     seg_count_cut_count <= lane_notices[cur.out.lane] + 32'(notice);
   end
+
+  // a datagram's chain is returned unless cro_seg stored it
+  assign need_chain = cur.out.req.source == SOURCE_FRAG && cur.out.req.ctl.detail[NODE_PTR_W] &&
+      !(cur_has_res && cur_res.action == ACTION_STORE);
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] chain_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  cro_fifo #(
+      .WIDTH(NODE_PTR_W),
+      .DEPTH(4)
+  ) u_chain (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire && need_chain),
+      .in_ready (chain_fifo_ready),
+      .in_data  (cur.out.req.ctl.detail[NODE_PTR_W-1:0]),
+      .out_valid(chain_valid),
+      .out_ready(chain_ready),
+      .out_data (chain_leaf),
+      .count    (chain_count)
+  );
 
   // deleted handles come back with the next generation, from here or after the flow's arrays
   logic     free_push;

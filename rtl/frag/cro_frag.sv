@@ -6,13 +6,14 @@ module cro_frag
     input  logic                                 rst_n,
            cro_cfg_if.unit                       cfg,
     input  time_t                                now,
-           cro_desc_if.frag                      frag     [PORTS],
+           cro_desc_if.frag                      frag        [PORTS],
            cro_buf_if.client                     frag_buf,
            cro_free_if.source                    frag_free,
            cro_mem_rd_if.client                  rd,
            cro_mem_wr_if.client                  wr,
            cro_req_if.source                     req,
     output desc_t                                req_desc,
+           cro_free_if.pool                      chain_return,
            cro_event_if.source                   event_out,
            cro_stat_if.source                    stat,
     output logic                [DESC_INDEX_W:0] frag_used
@@ -264,12 +265,26 @@ module cro_frag
       .leaf_beat  (leaf_beat)
   );
 
+  // a returned chain: each leaf is read into the descriptor register, which is free while
+  // idle, and its blocks and the leaf itself are freed
+  node_ptr_t chain_leaf;
+  leaf_header_t chain_header;
+  leaf_entry_t chain_entry;
+
+  assign chain_header = d_bits[NODE_WORD_W-1:0];
+  assign chain_entry = d_bits[{k, 6'b0}+:NODE_WORD_W];
+  assign chain_return.ready = state == S_IDLE && !sweeping;
+
   // dram requests
   always_comb begin
-    rd.req_valid = state == S_READ;
+    rd.req_valid = state == S_READ || state == S_CHAIN_READ;
     rd.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
     rd.req_beats = 2'd3;
     rd.req_tag   = mem_tag_t'(issued[0]);
+    if (state == S_CHAIN_READ) begin
+      rd.req_addr = cfg.cfg.base_link_table + {11'b0, chain_leaf, 8'b0};
+      rd.req_tag  = '0;
+    end
 
     wr.req_ack   = 1'b0;
     wr.req_tag   = '0;
@@ -314,6 +329,14 @@ module cro_frag
     frag_free.valid = state == S_RELEASE && k < BLOCKS_END && d.blocks[k].valid;
     frag_free.kind = FREE_BLOCK;
     frag_free.ptr = d.blocks[k].ptr;
+    if (state == S_CHAIN_FREE) begin
+      frag_free.valid = k <= 6'(chain_header.count);
+      frag_free.ptr   = chain_entry.block;
+    end else if (state == S_CHAIN_NODE) begin
+      frag_free.valid = 1'b1;
+      frag_free.kind  = FREE_NODE;
+      frag_free.ptr   = block_ptr_t'(chain_leaf);
+    end
   end
 
   // slang lint_off unused-but-set-variable
@@ -363,7 +386,8 @@ module cro_frag
   // control
   // the sweep takes one table position after every fragment, so a steady stream of fragments
   // cannot hold the timeout off
-  assign take_desc = state == S_IDLE && !sweeping && !sweep_turn && |port_ready && tag_cmd_ready;
+  assign take_desc = state == S_IDLE && !sweeping && !sweep_turn && !chain_return.valid
+      && |port_ready && tag_cmd_ready;
 
   // events and counters
   cro_frag_report u_report (
@@ -420,7 +444,10 @@ module cro_frag
 
       case (state)
         S_IDLE: begin
-          if (take_desc) begin
+          if (chain_return.valid && !sweeping) begin
+            chain_leaf <= node_ptr_t'(chain_return.ptr);
+            state <= S_CHAIN_READ;
+          end else if (take_desc) begin
             port_sel <= chosen;
             prefer <= !chosen;
             pay_pending <= 1'b1;
@@ -578,6 +605,31 @@ module cro_frag
             state <= stream_bytes == '0 ? S_RELEASE : S_REMOVE;
           end
         end
+        S_CHAIN_READ: begin
+          if (rd.req_ready) begin
+            state <= S_CHAIN_WAIT;
+          end
+        end
+        S_CHAIN_WAIT: begin
+          if (returned[0] == 3'd4) begin
+            returned <= '0;
+            k <= 6'd1;
+            state <= S_CHAIN_FREE;
+          end
+        end
+        S_CHAIN_FREE: begin
+          if (k > 6'(chain_header.count)) begin
+            state <= S_CHAIN_NODE;
+          end else if (frag_free.ready) begin
+            k <= k + 6'd1;
+          end
+        end
+        S_CHAIN_NODE: begin
+          if (frag_free.ready) begin
+            chain_leaf <= chain_header.next;
+            state <= chain_header.next_valid ? S_CHAIN_READ : S_IDLE;
+          end
+        end
         S_RELEASE: begin
           if (k >= BLOCKS_END) begin
             state <= S_REMOVE;
@@ -687,6 +739,7 @@ module cro_frag
 
   assign unused_state = ^{rd.rsp_last, fd.port, fd.slot, fd.payload_start, fmeta.flow_id,
       fmeta.dir, fmeta.offset[31:12], fmeta.length, fmeta.plan, fmeta.gap, fmeta.end_of_stream,
-      fmeta.abort};
+      fmeta.abort, chain_header.spare, chain_entry.spare, chain_entry.span_offset,
+      chain_entry.bytes, chain_entry.first};
 
 endmodule

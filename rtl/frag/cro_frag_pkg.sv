@@ -177,7 +177,11 @@ package cro_frag_pkg;
     S_RELEASE,
     S_REMOVE,
     S_SKIP,
-    S_SWEEP
+    S_SWEEP,
+    S_CHAIN_READ,
+    S_CHAIN_WAIT,
+    S_CHAIN_FREE,
+    S_CHAIN_NODE
   } frag_state_e;
 
   // ones-complement sum of two 16-bit words

@@ -200,6 +200,7 @@ module cro_tre
   cro_buf_if frag_pool_bus ();
   cro_free_if seg_free_bus ();
   cro_free_if frag_free_bus ();
+  cro_free_if chain_bus ();
   cro_free_if drain_free_bus[LANES] ();
   cro_stat_if #(.COUNT(cro_buf_pkg::BUF_STATS)) buf_stat ();
   cro_mem_rd_if rd[MEM_CLIENTS] ();
@@ -400,6 +401,7 @@ module cro_tre
       .desc           (desc_bus),
       .request        (request_bus),
       .frag_desc      (frag_req_desc),
+      .chain_return   (chain_bus),
       .lookup         (lookup_bus),
       .pipe           (pipe_bus),
       .table_port     (table_bus),
@@ -506,20 +508,21 @@ module cro_tre
 
   // fragment reassembly
   cro_frag u_frag (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .cfg      (cfg_bus),
-      .now      (now),
-      .frag     (frag_bus),
-      .frag_buf (frag_pool_bus),
-      .frag_free(frag_free_bus),
-      .rd       (rd[CLIENT_FRAG]),
-      .wr       (wr[CLIENT_FRAG]),
-      .req      (request_bus[REQUEST_FRAG]),
-      .req_desc (frag_req_desc),
-      .event_out(event_bus[EVENT_FRAG]),
-      .stat     (frag_stat),
-      .frag_used(frag_used)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg_bus),
+      .now         (now),
+      .frag        (frag_bus),
+      .frag_buf    (frag_pool_bus),
+      .frag_free   (frag_free_bus),
+      .rd          (rd[CLIENT_FRAG]),
+      .wr          (wr[CLIENT_FRAG]),
+      .req         (request_bus[REQUEST_FRAG]),
+      .req_desc    (frag_req_desc),
+      .chain_return(chain_bus),
+      .event_out   (event_bus[EVENT_FRAG]),
+      .stat        (frag_stat),
+      .frag_used   (frag_used)
   );
 
   // dram access

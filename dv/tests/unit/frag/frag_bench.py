@@ -232,11 +232,16 @@ class FragBench:
         self.held_blocks = 0
         self.held_nodes = 0
         self.pool_free = pool_blocks
+        self.return_chains = False
+        self.returns = []
+        self.chain_driven = 0
         self.accepted = {}
         self.done_fragments = {}
         self.taken = 0
         self.sent = 0
         dut.rst_n.value = 0
+        dut.chain_valid.value = 0
+        dut.chain_leaf.value = 0
         self.write_cfg()
 
     def write_cfg(self):
@@ -343,6 +348,13 @@ class FragBench:
         if ready != self.req_driven:
             self.req_driven = ready
             dut.req_ready.value = ready
+        # chains handed back as the lookup does for a datagram it does not store
+        chain = int(not self.in_reset and bool(self.returns))
+        if chain:
+            dut.chain_leaf.value = self.returns[0][0]
+        if chain != self.chain_driven:
+            self.chain_driven = chain
+            dut.chain_valid.value = chain
         if self.tick and self.cycle % self.tick == 0:
             self.now = (self.now + 1) % (1 << 24)
             dut.now.value = self.now
@@ -358,6 +370,11 @@ class FragBench:
             if fragment is not None:
                 self.judge(fragment)
         handles = self.handles
+        if self.chain_driven and int(dut.chain_ready.value):
+            _, blocks, leaves = self.returns.pop(0)
+            self.held_blocks -= blocks
+            self.held_nodes -= leaves
+            self.pool_free += blocks
         if self.req_driven and int(handles["req_valid"].value):
             self.take_request()
         if int(handles["event_valid"].value):
@@ -380,6 +397,7 @@ class FragBench:
         leaf = detail & ((1 << 21) - 1)
         chain = detail >> 21 & 1
         blocks = detail >> 22 & 0x3F
+        first_leaf = leaf
         data = bytearray()
         leaves = 0
         if chain:
@@ -404,6 +422,8 @@ class FragBench:
                 leaf = header >> 5 & ((1 << 21) - 1)
         self.held_blocks += blocks
         self.held_nodes += leaves
+        if self.return_chains and chain:
+            self.returns.append((first_leaf, blocks, leaves))
         self.completed.append((req, desc, bytes(data), blocks))
         self.stats_seen_req = True
         if req["source"] != L.SOURCE_FRAG:
@@ -412,7 +432,7 @@ class FragBench:
     # settle and compare
 
     def busy(self):
-        return any(port.busy() for port in self.ports) or \
+        return any(port.busy() for port in self.ports) or bool(self.returns) or \
             not all(dram.idle() for dram in self.drams)
 
     # cycle watchdog: the unit must take a fragment or offer a datagram every `limit` cycles
@@ -463,6 +483,7 @@ class FragBench:
         self.expected_stats.clear()
         self.held_blocks = 0
         self.held_nodes = 0
+        self.returns.clear()
         self.pool_free = self.pool_blocks
 
     def check_datagrams(self, fragments=None):

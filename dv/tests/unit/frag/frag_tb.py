@@ -251,6 +251,23 @@ async def timeout_under_traffic(dut):
 
 
 @cocotb.test()
+async def chain_return(dut):
+    bench = FragBench(dut, "chain_return")
+    bench.return_chains = True
+    await bench.start()
+    rng = bench.rng
+    frames_by_port = []
+    for ident in range(24):
+        size = rng.choice([100, 1500, 3000, 9000])
+        frames_by_port.append((ident & 1, datagram(rng, 0x700 + ident, size, 185)))
+    fragments = await run(bench, frames_by_port)
+    if len(bench.completed) != 24 or bench.held_blocks or bench.held_nodes:
+        bench.error(f"{len(bench.completed)} datagrams offered, {bench.held_blocks} blocks and "
+                    f"{bench.held_nodes} nodes not returned")
+    finish(bench, fragments)
+
+
+@cocotb.test()
 async def datagram_9216_in_8_byte_fragments(dut):
     bench = FragBench(dut, "big", latency=40)
     await bench.start()

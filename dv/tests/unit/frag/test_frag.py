@@ -7,7 +7,7 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "rtl/frag/fr
            "dv/chk/common_chk.f", "dv/chk/buf_chk.f", "dv/chk/frag_chk.f",
            "dv/tests/unit/frag/tb.f"]
 TESTS = ["first_cycle_after_reset", "orders_ipv4_ipv6", "drops_and_events", "timeout",
-         "timeout_under_traffic", "datagram_9216_in_8_byte_fragments", "full_pool",
+         "timeout_under_traffic", "chain_return", "datagram_9216_in_8_byte_fragments", "full_pool",
          "reset_mid_traffic", "stash_and_full_rows"]
 
 
