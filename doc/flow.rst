@@ -38,6 +38,10 @@ Ports
    * - ``frag_desc``
      - in, ``desc_t``
      - Descriptor of the datagram on the frag slot, valid with its ``valid``
+   * - ``chain_return``
+     - ``cro_free_if.source``
+     - First leaf (``ptr``, ``kind`` ``FREE_NODE``) of a datagram's chain that was not stored,
+       back to cro_frag
    * - ``lookup``
      - ``cro_lookup_if.flow``
      - Requests to cro_fcache, diverts and replays from it
@@ -181,6 +185,9 @@ A parked or replayed request is rebuilt without its descriptor, so cro_flow keep
 descriptor of each request of the fragment slot in one of four registers from the handshake until
 that request leaves cro_tcpst. The request's ``slot`` names the register. The fragment slot is
 taken only while a register is free, so at most four reassembled datagrams are in the pipeline.
+Dispatch returns the chain of a datagram whose result is not ``ACTION_STORE`` from cro_seg on
+``chain_return`` through a four-entry queue, and a datagram that would find the queue full waits
+at dispatch.
 
 Ports and slots are taken only while ``table_ready`` is set, while the miss credit exceeds the
 requests on their way to cro_fcache by more than two, and while the free parking slots exceed the

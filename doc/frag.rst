@@ -69,6 +69,9 @@ Ports
    * - ``req_desc``
      - out, ``desc_t``
      - Descriptor of the offered datagram, valid with ``req.valid``
+   * - ``chain_return``
+     - ``cro_free_if.pool``
+     - First leaf (``ptr``) of a chain that the lookup did not store, to be freed
    * - ``event_out``
      - ``cro_event_if.source``
      - Event source ``EVENT_FRAG``
@@ -101,6 +104,8 @@ cro_frag is instantiated in ``cro_tre`` as ``u_frag``, and both parsers are buil
      - Request slot ``REQUEST_FRAG`` of cro_flow and its ``frag_desc`` input. The arbiter takes
        the packet fields of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from
        ``req.req.detail``.
+   * - ``chain_return``
+     - The ``chain_return`` port of cro_flow
    * - ``now``
      - The tick count of cro_age
    * - ``event_out``
@@ -313,8 +318,12 @@ blocks. The descriptor and its tag are released after the request has been taken
 
 The blocks and leaves of an offered chain belong to the receiver from the handshake on. A
 datagram that the lookup does not store (no flow, a full table, a reset flow, old data, outside
-the window, PAWS, or a link that cro_seg refuses) has its chain returned to cro_frag, which reads
-each leaf and frees its blocks and the leaf through ``frag_free``. A
+the window, PAWS, or a link that cro_seg refuses) has its chain returned to cro_frag. Dispatch
+queues the first leaf of every ``SOURCE_FRAG`` request with a chain whose result is not
+``ACTION_STORE`` from cro_seg, four deep, and sends it on ``chain_return``. cro_frag takes a
+returned chain while idle, ahead of fragments, reads each leaf (one 4-beat read into the
+descriptor register), frees its blocks and then the leaf through ``frag_free``, and follows the
+leaf's next pointer. A
 complete datagram whose leaf nodes cro_buf refuses is discarded with its blocks and counted in
 ``STAT_FRAG_POOL_EMPTY``, and cro_buf raises ``EVENT_POOL_EMPTY`` with detail 1 once per run-out.
 
@@ -391,11 +400,9 @@ Limits
   fragment waits until cro_frag takes its payload.
 * At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
   the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
-* cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged. A
-  reassembled datagram is therefore not delivered, the in-order point of its direction does not
-  move past it, and the blocks and leaf nodes of its chain are never freed.
-* The chain return is not built. The chain of a datagram that the lookup does not store is never
-  freed.
+* cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged and
+  ``ACTION_NONE``. A reassembled datagram is therefore not delivered and the in-order point of its
+  direction does not move past it. Its chain is returned and freed.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
   16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
@@ -448,6 +455,10 @@ also bound in the top-level build.
      - 20 incomplete datagrams expire while both ports stay loaded with 800 two-fragment
        datagrams, 40-tick timeout of 64 cycles a tick, 40-cycle DRAM latency
      - pass
+   * - chain_return
+     - 24 datagrams of 100 to 9,000 bytes over both ports, every chain returned as the lookup
+       returns an unstored one, blocks and nodes all free again (two-leaf chains included)
+     - pass
    * - datagram_9216_in_8_byte_fragments
      - A 9,216-byte datagram as a 40-byte first fragment and 1,147 fragments of 8 bytes in
        random order over both ports
@@ -468,7 +479,7 @@ also bound in the top-level build.
        completed
      - pass
 
-``test_frag`` runs the first nine and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs the first ten and ``test_frag_open_4096`` the last, both with seed 12345.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 

@@ -142,8 +142,7 @@ R30 are described in `doc/design_review.rst`.
 | A segment's root fills after 31 merges or prepends, well below 961 blocks, and the direction is then flushed with a gap (R30) | merges and prepends add a leaf each |
 | `SEG_DATAGRAM` is not handled, and a packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
-| Reassembled datagrams are not delivered (`test_fragment_delivery`) | cro_seg answers `SEG_DATAGRAM` with the record unchanged, so the datagram's direction keeps a hole and the blocks and leaf nodes of its chain are never freed |
-| The chain of a reassembled datagram that the lookup does not store (no flow, full table, reset flow, old data, outside the window, PAWS) is never freed | the return of such a chain to cro_frag, which would free its blocks and leaves, is specified in `doc/frag.rst` but not built |
+| Reassembled datagrams are not delivered (`test_fragment_delivery`) | cro_seg answers `SEG_DATAGRAM` with the record unchanged, so the datagram's direction keeps a hole; the chain is returned to cro_frag and freed |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole (`unit/frag/test_frag.py::test_frag`, datagram_9216_in_8_byte_fragments), and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned | 24-bit signatures and first-fragment ticks are kept in every tag way; the costs of narrowing them are given in `doc/frag.rst` |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
