@@ -13,6 +13,23 @@ The unit handles one fragment at a time. A fragment of an open datagram costs on
 (two 4-beat reads, one DRAM round trip), the payload writes and an 8-beat descriptor write. A
 fragment that opens a datagram needs no read.
 
+.. list-table:: Sources (``rtl/frag/frag.f``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``cro_frag``
+     - State machine, the descriptor under work, DRAM and pool requests, the request
+   * - ``cro_frag_check``
+     - Fragment geometry, the checks, completion and the TCP checksum
+   * - ``cro_frag_tags``, ``cro_frag_hash``
+     - Tag tables, stash, free list and timeout sweep, and the Toeplitz hash of the key
+   * - ``cro_frag_write``, ``cro_frag_leaf``
+     - Payload placement in blocks, and the beats of the leaf nodes
+   * - ``cro_frag_report``
+     - Events and counter increments
+
 Ports
 -----
 
@@ -52,6 +69,9 @@ Ports
    * - ``req_desc``
      - out, ``desc_t``
      - Descriptor of the offered datagram, valid with ``req.valid``
+   * - ``chain_return``
+     - ``cro_free_if.pool``
+     - First leaf (``ptr``) of a chain that the lookup did not store, to be freed
    * - ``event_out``
      - ``cro_event_if.source``
      - Event source ``EVENT_FRAG``
@@ -65,7 +85,8 @@ Ports
 Top-level connection
 ~~~~~~~~~~~~~~~~~~~~
 
-cro_frag is not yet instantiated in ``cro_tre``. It needs the connections below.
+cro_frag is instantiated in ``cro_tre`` as ``u_frag``, and both parsers are built with
+``FRAG_PAYLOAD`` set.
 
 .. list-table::
    :header-rows: 1
@@ -74,23 +95,25 @@ cro_frag is not yet instantiated in ``cro_tre``. It needs the connections below.
    * - cro_frag port
      - Connection in cro_tre
    * - ``frag[p]``
-     - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p. Both instances must be
-       built with ``FRAG_PAYLOAD`` set, and the tie-offs of ``frag_bus[p].ready``,
-       ``reread_valid`` and ``reread_slot`` in cro_tre are removed.
+     - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p
    * - ``frag_buf``, ``frag_free``
      - The ``frag_buf`` and ``frag_free`` ports of cro_buf
    * - ``rd``, ``wr``
      - The ``CLIENT_FRAG`` read and write ports of cro_mem
    * - ``req``, ``req_desc``
-     - Request slot ``REQUEST_FRAG`` of the lookup arbiter. The arbiter takes the packet fields
-       of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from ``req.req.detail``.
+     - Request slot ``REQUEST_FRAG`` of cro_flow and its ``frag_desc`` input. The arbiter takes
+       the packet fields of a ``SOURCE_FRAG`` request from ``req_desc`` and its chain from
+       ``req.req.detail``.
+   * - ``chain_return``
+     - The ``chain_return`` port of cro_flow
    * - ``now``
      - The tick count of cro_age
    * - ``event_out``
      - Event source ``EVENT_FRAG`` of cro_csr
    * - ``stat``
-     - Increments 0 to 9 to ``STAT_FRAG_FRAGMENTS`` to ``STAT_FRAG_MALFORMED`` (indices 20 to
-       29), increment 10 to ``STAT_REASON_TCP_CHECKSUM``
+     - ``cro_tre_stat`` maps increments 0 to 9 to ``STAT_FRAG_FRAGMENTS`` to
+       ``STAT_FRAG_MALFORMED`` (indices 20 to 29) and adds increment 10 to
+       ``STAT_REASON_TCP_CHECKSUM``
    * - ``frag_used``
      - ``status_t.frag_used``
 
@@ -225,7 +248,8 @@ checks pass, so a dropped fragment never opens a datagram.
    * - The fragment ends beyond 9,216 bytes
      - Dropped, and an open datagram is discarded with its blocks
      - ``EVENT_FRAG_OVERSIZE``, ``STAT_FRAG_OVERSIZE``
-   * - Any coverage unit of the fragment is already set, an exact duplicate included
+   * - Any coverage unit of the fragment is already set, an exact duplicate (of the last
+       fragment too) included
      - Dropped, datagram kept
      - ``EVENT_FRAG_OVERLAP``, ``STAT_FRAG_OVERLAPS``
    * - A second last fragment (MF clear while the end is known), a fragment ending beyond the
@@ -237,7 +261,10 @@ checks pass, so a dropped fragment never opens a datagram.
      - ``EVENT_FRAG_TABLE_FULL``, ``STAT_FRAG_TABLE_FULL``
    * - The blocks the fragment needs are refused by cro_buf
      - Dropped, datagram kept, a new datagram is not opened
-     - ``EVENT_POOL_EMPTY`` from cro_buf once per run-out, ``STAT_FRAG_POOL_EMPTY``
+     - ``EVENT_POOL_EMPTY`` (detail 0) from cro_buf once per run-out, ``STAT_FRAG_POOL_EMPTY``
+
+A fragment that arrives after its datagram was offered or discarded finds no tag and opens a new
+datagram. Unless that one completes in turn, it expires by the timeout.
 
 An accepted fragment reserves the blocks of its byte range that the datagram does not hold yet
 (at most 37, one reservation), writes its bytes into them at their IP payload offset, sets its
@@ -289,26 +316,50 @@ blocks. The descriptor and its tag are released after the request has been taken
        ``payload_len`` the TCP payload bytes, ``payload_start`` 0, ``frag.is_fragment`` 1,
        ``frag.ident``, and ``frag.l4_sum`` the L4 sum of the datagram
 
-The blocks and leaves of an offered chain belong to the receiver from the handshake on.
+The blocks and leaves of an offered chain belong to the receiver from the handshake on. A
+datagram that the lookup does not store (no flow, a full table, a reset flow, old data, outside
+the window, PAWS, or a link that cro_seg refuses) has its chain returned to cro_frag. Dispatch
+queues the first leaf of every ``SOURCE_FRAG`` request with a chain whose result is not
+``ACTION_STORE`` from cro_seg, four deep, and sends it on ``chain_return``. cro_frag takes a
+returned chain while idle, ahead of fragments, reads each leaf (one 4-beat read into the
+descriptor register), frees its blocks and then the leaf through ``frag_free``, and follows the
+leaf's next pointer. A
+complete datagram whose leaf nodes cro_buf refuses is discarded with its blocks and counted in
+``STAT_FRAG_POOL_EMPTY``, and cro_buf raises ``EVENT_POOL_EMPTY`` with detail 1 once per run-out.
+
+cro_flow keeps ``req_desc`` in one of four registers from the handshake until the request leaves
+cro_tcpst, because a parked or replayed request is rebuilt without its descriptor. cro_tcpst classes the datagram as a packet of its flow but never cuts it through. Its
+in-order, partly old or future payload becomes ``ACTION_STORE`` with the segment operation
+``SEG_DATAGRAM``, which is to drain the chain in order or link it into the direction's segment
+array without a copy, under internal rule 6 where it overlaps buffered bytes. No verdict or
+pass-through frame belongs to a datagram. It is counted once in the ``STAT_REASON_*`` counters,
+under the reason of its lookup or the one cro_seg returns for it, and never under
+``REASON_OTHER_LANE``, because it is stored whatever port it completed on.
 
 Timeouts
 --------
 
-While no fragment is waiting, cro_frag sweeps its own table one position at a time: the 640 rows
-of table A, the 640 rows of table B and the 16 stash entries, then from the start again. A tag
+cro_frag sweeps its own table one position at a time: the 640 rows of table A, the 640 rows of
+table B and the 16 stash entries, then from the start again. The sweep takes one position after
+every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off. A tag
 whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
 disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
 released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
-is read again until it has none. A position takes four cycles, and each expired datagram adds its
-descriptor read and its block frees, so an idle table is swept in about 5,200 cycles. The cro_age
-sweep does not visit fragments.
+is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
+inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and
+each expired datagram adds its descriptor read and its block frees, so an idle table is swept in
+about 5,200 cycles. Under fragment traffic a pass also includes the handling of up to 1,296
+fragments. The cro_age sweep does not visit fragments.
 
 Events and counters
 -------------------
 
 Fragment events carry flow ID 0 and direction 0, the identification in ``seq`` and the
 fragment fields in ``detail`` (offset in units in bits 12:0, length in units rounded up in bits
-23:13, MF in bit 24). The timeout event has detail 0.
+23:13, MF in bit 24). The timeout event has detail 0. A reservation of cro_frag that cro_buf
+refuses raises ``EVENT_POOL_EMPTY`` from cro_buf (once per run-out, the arm shared with the
+segment stores) with flow ID 0, direction 0, the identification in ``seq`` and detail 0 for
+blocks or 1 for leaf nodes.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +370,7 @@ fragment fields in ``detail`` (offset in units in bits 12:0, length in units rou
      - Counts
    * - 0
      - 20, ``STAT_FRAG_FRAGMENTS``
-     - Fragments taken from either port
+     - Fragments taken from either port, whatever their outcome
    * - 1
      - 21, ``STAT_FRAG_DATAGRAMS``
      - Datagrams offered on the request slot
@@ -344,13 +395,23 @@ Limits
 * The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
   trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
   is far below line rate. In datagram_9216_in_8_byte_fragments (1,148 fragments, 40-cycle DRAM
-  latency, 80% ready) the whole test, reset included, takes 228,795 ns, about 87,900 cycles or 77
-  cycles a fragment. A port whose read-out reaches a fragment waits until cro_frag takes its
-  payload.
+  latency, 80% ready) the whole test, reset included, takes 240,566 ns, about 92,400 cycles or 80
+  cycles a fragment, of which four go to the timeout sweep. A port whose read-out reaches a
+  fragment waits until cro_frag takes its payload.
+* At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
+  the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
+* cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged and
+  ``ACTION_NONE``. A reassembled datagram is therefore not delivered and the in-order point of its
+  direction does not move past it. Its chain is returned and freed.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
-  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. Nothing has been
-  synthesized.
+  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
+  reduced. The signature and the first-fragment tick take 48 of the 71 bits of a way. With 16-bit
+  signatures a new datagram would be refused for a false match about once in 8,000 at full
+  occupancy instead of once in two million, and a coarser tick would let a datagram outlive
+  ``FRAG_TIMEOUT`` by up to one coarse step. The 10-bit row in the other table could be derived
+  from the signature instead (about 51 kbit less), but that changes the row hash that
+  ``frag_rows`` and stash_and_full_rows depend on. Nothing has been synthesized.
 
 Verification
 ------------
@@ -364,8 +425,9 @@ back from the memory model through its leaf chain and compared with scapy's ``de
 ``defragment6`` of the accepted fragments. ``cro_frag_chk`` and ``cro_frag_tags_chk`` are bound
 in every run. They check the request slot, reservation, free and DRAM handshakes, that a payload
 belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
-descriptor is released and matches its unit count, and that the free list never hands out a held
-index.
+descriptor is released and matches its unit count, that the timeout sweep visits a table
+position between two fragments, and that the free list never hands out a held index. Both are
+also bound in the top-level build.
 
 .. list-table::
    :header-rows: 1
@@ -382,12 +444,20 @@ index.
        datagrams interleaved over both ports with backpressure
      - pass
    * - drops_and_events
-     - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, second last
-       fragment, malformed length, a datagram failing its checksum, events, counters and
-       returned blocks
+     - Exact duplicate, partial overlap, tiny first fragments, oversize datagram, duplicate last
+       fragment, second last fragment, malformed length, a datagram failing its checksum,
+       events, counters and returned blocks
      - pass
    * - timeout
      - 20 incomplete datagrams expire by the sweep, blocks and descriptors returned
+     - pass
+   * - timeout_under_traffic
+     - 20 incomplete datagrams expire while both ports stay loaded with 800 two-fragment
+       datagrams, 40-tick timeout of 64 cycles a tick, 40-cycle DRAM latency
+     - pass
+   * - chain_return
+     - 24 datagrams of 100 to 9,000 bytes over both ports, every chain returned as the lookup
+       returns an unstored one, blocks and nodes all free again (two-leaf chains included)
      - pass
    * - datagram_9216_in_8_byte_fragments
      - A 9,216-byte datagram as a 40-byte first fragment and 1,147 fragments of 8 bytes in
@@ -409,11 +479,15 @@ index.
        completed
      - pass
 
-``test_frag`` runs the first eight and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs the first ten and ``test_frag_open_4096`` the last, both with seed 12345.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 
-The mutants of cro_frag are m027, m028 and m029 in ``dv/mutants/mutants.tsv``, drawn with
-``make mutants-draw UNIT=frag COUNT=3`` against ``unit/frag/test_frag.py::test_frag``. All three
-are killed by that test (``dv/mutants/run.py --only m027 m028 m029``). They are not enabled in CI.
+The mutants of cro_frag are m027, m028, m029, m033 and m034 in ``dv/mutants/mutants.tsv``,
+drawn with ``make mutants-draw UNIT=frag`` against ``unit/frag/test_frag.py::test_frag`` and
+enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027 m028 m029 m033
+m034``). m033 survived until full_pool checked the fields of the pool's event.
+
+At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
+``test_fragment_delivery`` fails as an expected failure because ``SEG_DATAGRAM`` is not handled.
 No formal proof, coverage run or synthesis of cro_frag has been made.

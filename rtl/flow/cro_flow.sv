@@ -10,6 +10,8 @@ module cro_flow
     input  cfg_t                                  cfg,
            cro_desc_if.pipe                       desc           [   PORTS],
            cro_req_if.pipe                        request        [REQUESTS],
+    input  desc_t                                 frag_desc,
+           cro_free_if.source                     chain_return,
            cro_lookup_if.flow                     lookup,
            cro_pipe_if.flow                       pipe,
            cro_table_if.table_engine              table_port,
@@ -99,11 +101,61 @@ module cro_flow
     assign notice[l].abort         = notice_abort;
   end
 
-  for (genvar r = 0; r < REQUESTS; r++) begin : g_request
-    assign ctl_valid[r]     = request[r].valid;
-    assign request[r].ready = ctl_ready[r];
-    assign ctl_data[r]      = request[r].req;
+  // the fragment slot holds the descriptor of each datagram until its request leaves cro_tcpst,
+  // because a parked or replayed request is rebuilt without one; the request's slot names it
+  logic  [  FRAG_HELD-1:0] frag_held;
+  desc_t [  FRAG_HELD-1:0] frag_held_desc;
+  logic                    frag_room;
+  logic  [FRAG_HELD_W-1:0] frag_free_index;
+  logic                    frag_take;
+  logic                    frag_leave;
+  logic  [FRAG_HELD_W-1:0] frag_leave_index;
+
+  always_comb begin
+    frag_room = 1'b0;
+    frag_free_index = '0;
+    for (int h = FRAG_HELD - 1; h >= 0; h--) begin
+      if (!frag_held[h]) begin
+        frag_room = 1'b1;
+        frag_free_index = FRAG_HELD_W'(unsigned'(h));
+      end
+    end
   end
+
+  for (genvar r = 0; r < REQUESTS; r++) begin : g_request
+    assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || frag_room);
+    assign request[r].ready = ctl_ready[r];
+    assign ctl_data[r] = request[r].req;
+  end
+
+  assign frag_take = ctl_valid[REQUEST_FRAG] && ctl_ready[REQUEST_FRAG];
+  assign frag_leave = tcpst_out_valid && tcpst_out_data.req.source == SOURCE_FRAG;
+  assign frag_leave_index = tcpst_out_data.req.slot[FRAG_HELD_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frag_held <= '0;
+    end else begin
+      if (frag_leave) begin
+        frag_held[frag_leave_index] <= 1'b0;
+      end
+      if (frag_take) begin
+        frag_held[frag_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frag_take) begin
+      frag_held_desc[frag_free_index] <= frag_desc;
+    end
+  end
+
+  // returned chains name their first leaf
+  node_ptr_t chain_leaf;
+
+  assign chain_return.kind = FREE_NODE;
+  assign chain_return.ptr  = block_ptr_t'(chain_leaf);
 
   // front pipeline: arbiter, two hash stages, hazard check
   logic                     front_advance;
@@ -195,6 +247,8 @@ module cro_flow
       .ctl_valid  (ctl_valid),
       .ctl_ready  (ctl_ready),
       .ctl        (ctl_data),
+      .frag_desc  (frag_desc),
+      .frag_slot  (slot_t'(frag_free_index)),
       .out_valid  (arb_valid),
       .out_req    (arb_req),
       .out_meta   (arb_meta),
@@ -293,6 +347,7 @@ module cro_flow
       .reread_slot        (reread_slot),
       .reread_rsp_valid   (reread_rsp_valid),
       .reread_rsp_desc    (reread_rsp_desc),
+      .frag_desc          (frag_held_desc),
       .out_valid          (again_valid),
       .out_ready          (again_ready),
       .out_req            (again_req),
@@ -427,6 +482,9 @@ module cro_flow
       .seg_handle_id       (seg.handle_id),
       .seg_key_tag         (seg.key_tag),
       .seg_key             (seg.key),
+      .chain_valid         (chain_return.valid),
+      .chain_ready         (chain_return.ready),
+      .chain_leaf          (chain_leaf),
       .alloc_valid         (stack_alloc_valid),
       .alloc_empty         (stack_empty),
       .alloc_take          (dispatch_alloc_take),

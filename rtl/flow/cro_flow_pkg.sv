@@ -12,6 +12,10 @@ package cro_flow_pkg;
   localparam int DISPATCH_DEPTH = 16;
   localparam int SPACE_W = $clog2(DISPATCH_DEPTH + 1);
 
+  // reassembled datagrams in the pipeline at a time
+  localparam int FRAG_HELD = 4;
+  localparam int FRAG_HELD_W = $clog2(FRAG_HELD);
+
   // miss credit reported by the cache
   localparam int CREDIT_W = 8;
 
@@ -65,6 +69,11 @@ package cro_flow_pkg;
       req.key  = desc.key;
       req.desc = desc;
     end else begin
+      // a reassembled datagram also brings the packet fields of its descriptor
+      if (source == SOURCE_FRAG) begin
+        req.port = desc.port;
+        req.desc = desc;
+      end
       req.key      = ctl.key;
       req.ctl      = ctl;
       req.desc.key = ctl.key;

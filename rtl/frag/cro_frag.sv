@@ -6,13 +6,14 @@ module cro_frag
     input  logic                                 rst_n,
            cro_cfg_if.unit                       cfg,
     input  time_t                                now,
-           cro_desc_if.frag                      frag     [PORTS],
+           cro_desc_if.frag                      frag        [PORTS],
            cro_buf_if.client                     frag_buf,
            cro_free_if.source                    frag_free,
            cro_mem_rd_if.client                  rd,
            cro_mem_wr_if.client                  wr,
            cro_req_if.source                     req,
     output desc_t                                req_desc,
+           cro_free_if.pool                      chain_return,
            cro_event_if.source                   event_out,
            cro_stat_if.source                    stat,
     output logic                [DESC_INDEX_W:0] frag_used
@@ -23,38 +24,8 @@ module cro_frag
   end
 
   localparam logic [5:0] BLOCKS_END = 6'(unsigned'(FRAG_BLOCKS));
-  localparam logic [5:0] LEAF_FULL = 6'(unsigned'(LEAF_ENTRIES));
-  localparam logic [16:0] BYTES_MAX = 17'(unsigned'(DATAGRAM_BYTES));
-  localparam logic [15:0] TCP_MIN = 16'(unsigned'(TCP_MIN_BYTES));
   localparam logic [2:0] DESC_LAST_BEAT = 3'(unsigned'(DESC_BEATS - 1));
 
-  typedef enum logic [4:0] {
-    S_IDLE,
-    S_HASH,
-    S_LOOKUP,
-    S_READ,
-    S_READ_WAIT,
-    S_VERIFY,
-    S_MASK,
-    S_JUDGE,
-    S_INSERT,
-    S_RESERVE,
-    S_GRANT,
-    S_POP,
-    S_WRITE,
-    S_UPDATE,
-    S_DESC_WRITE,
-    S_SUM,
-    S_NODE_RESERVE,
-    S_NODE_GRANT,
-    S_NODE_POP,
-    S_LEAF_WRITE,
-    S_OFFER,
-    S_RELEASE,
-    S_REMOVE,
-    S_SKIP,
-    S_SWEEP
-  } frag_state_e;
 
   frag_state_e state;
 
@@ -118,58 +89,7 @@ module cro_frag
 
   assign l3_len = fmeta.offset[7:0];
   assign data_offset = fmeta.offset[11:8];
-  assign start_bytes = {fd.frag.offset_units, 3'b000};
-  assign end_bytes = 17'(start_bytes) + 17'(fd.payload_len);
-  assign start_units = fd.frag.offset_units;
-  assign end_units = (UNIT_W + 2)'((end_bytes + 17'd7) >> 3);
-  assign length_units = UNIT_W'((15'(fd.payload_len) + 15'd7) >> 3);
-  assign first_block = 6'(start_bytes >> 8);
-  assign last_block = 6'((end_bytes - 17'd1) >> 8);
   assign frag_detail = {1'b0, fd.frag.more, length_units, fd.frag.offset_units};
-
-  // addresses from the ip header at the head of the payload stream
-  function automatic frag_key_t key_of(logic is_ipv6, logic [31:0] ident, data_t head);
-    frag_key_t result;
-    result = '0;
-    result.is_ipv6 = is_ipv6;
-    result.ident = ident;
-    for (int i = 0; i < 16; i++) begin
-      if (is_ipv6) begin
-        result.src[127-8*i-:8] = head[8*(8+i)+:8];
-        result.dst[127-8*i-:8] = head[8*(24+i)+:8];
-      end else if (i < 4) begin
-        result.src[31-8*i-:8] = head[8*(12+i)+:8];
-        result.dst[31-8*i-:8] = head[8*(16+i)+:8];
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [15:0] add16(logic [15:0] a, logic [15:0] b);
-    logic [16:0] partial;
-    partial = {1'b0, a} + {1'b0, b};
-    return partial[15:0] + {15'b0, partial[16]};
-  endfunction
-
-  // pseudo-header address sum, settled a few cycles after the key is taken
-  logic [7:0][17:0] addr_quarter;
-  logic [1:0][19:0] addr_half;
-  logic [15:0] addr_sum;
-
-  always_ff @(posedge clk) begin
-    logic [255:0] words;
-    logic [ 20:0] joined;
-    words = {key.src, key.dst};
-    for (int q = 0; q < 8; q++) begin
-      addr_quarter[q] <= 18'(words[64*(q/2)+32*(q%2)+:16]) + 18'(words[64*(q/2)+32*(q%2)+16+:16]);
-    end
-    for (int h = 0; h < 2; h++) begin
-      addr_half[h] <= 20'(addr_quarter[4*h]) + 20'(addr_quarter[4*h+1])
-          + 20'(addr_quarter[4*h+2]) + 20'(addr_quarter[4*h+3]);
-    end
-    joined = 21'(addr_half[0]) + 21'(addr_half[1]);
-    addr_sum <= add16(joined[15:0], 16'(joined[20:16]));
-  end
 
   // hash and tags
   logic hash_valid;
@@ -234,40 +154,19 @@ module cro_frag
   logic [DESC_BEATS*DATA_W-1:0] d_bits;
   logic is_new;
   logic sweeping;
+  logic sweep_turn;
   logic pay_pending;
   logic [UNITS-1:0] mask;
 
   assign d_bits = d;
 
-  // checks
-  logic [15:0] length;
+  // checks and completion
   logic malformed;
   logic tiny;
   logic oversize;
   logic overlap;
   logic bad_end;
   logic [5:0] need_blocks;
-
-  always_comb begin
-    length = 16'(fd.payload_len);
-    malformed = length == '0 || (fd.frag.more && length[2:0] != '0);
-    tiny = start_units == '0 && (length < TCP_MIN || data_offset == '0
-        || length < 16'({data_offset, 2'b00}));
-    oversize = end_bytes > BYTES_MAX;
-    overlap = |(d.coverage & mask);
-    bad_end = (!fd.frag.more && d.head.end_known)
-        || (d.head.end_known && end_bytes > 17'(d.head.total))
-        || (!fd.frag.more && end_bytes < 17'(d.head.max_end));
-    need_blocks = '0;
-    for (int b = 0; b < FRAG_BLOCKS; b++) begin
-      if (6'(unsigned'(b)) >= first_block && 6'(unsigned'(b)) <= last_block
-          && !d.blocks[b].valid) begin
-        need_blocks = need_blocks + 6'd1;
-      end
-    end
-  end
-
-  // completion
   logic [UNIT_W-1:0] units_after;
   frame_len_t total_after;
   logic end_after;
@@ -277,16 +176,44 @@ module cro_frag
   frame_len_t stream_bytes;
   logic [15:0] check_sum;
 
-  always_comb begin
-    units_after = d.head.unit_count + length_units;
-    total_after = fd.frag.more ? d.head.total : frame_len_t'(end_bytes);
-    end_after = d.head.end_known || !fd.frag.more;
-    complete = end_after && units_after == UNIT_W'((15'(total_after) + 15'd7) >> 3);
-    block_count = 6'((15'(d.head.total) + 15'd255) >> 8);
-    leaf_count = block_count > LEAF_FULL ? 2'd2 : 2'd1;
-    stream_bytes = d.head.total - frame_len_t'(d.head.hdr_len);
-    check_sum = add16(add16(d.head.l4_sum, addr_sum), add16(16'd6, 16'(d.head.total)));
-  end
+  cro_frag_check u_check (
+      .clk         (clk),
+      .payload_len (fd.payload_len),
+      .more        (fd.frag.more),
+      .offset_units(fd.frag.offset_units),
+      .data_offset (data_offset),
+      .addresses   ({key.src, key.dst}),
+      .end_known   (d.head.end_known),
+      .total       (d.head.total),
+      .max_end     (d.head.max_end),
+      .unit_count  (d.head.unit_count),
+      .hdr_len     (d.head.hdr_len),
+      .l4_sum      (d.head.l4_sum),
+      .coverage    (d.coverage),
+      .mask        (mask),
+      .blocks      (d.blocks),
+      .start_bytes (start_bytes),
+      .end_bytes   (end_bytes),
+      .start_units (start_units),
+      .end_units   (end_units),
+      .length_units(length_units),
+      .first_block (first_block),
+      .last_block  (last_block),
+      .malformed   (malformed),
+      .tiny        (tiny),
+      .oversize    (oversize),
+      .overlap     (overlap),
+      .bad_end     (bad_end),
+      .need_blocks (need_blocks),
+      .units_after (units_after),
+      .total_after (total_after),
+      .end_after   (end_after),
+      .complete    (complete),
+      .block_count (block_count),
+      .leaf_count  (leaf_count),
+      .stream_bytes(stream_bytes),
+      .check_sum   (check_sum)
+  );
 
   // payload placement
   logic write_start;
@@ -338,12 +265,26 @@ module cro_frag
       .leaf_beat  (leaf_beat)
   );
 
+  // a returned chain: each leaf is read into the descriptor register, which is free while
+  // idle, and its blocks and the leaf itself are freed
+  node_ptr_t chain_leaf;
+  leaf_header_t chain_header;
+  leaf_entry_t chain_entry;
+
+  assign chain_header = d_bits[NODE_WORD_W-1:0];
+  assign chain_entry = d_bits[{k, 6'b0}+:NODE_WORD_W];
+  assign chain_return.ready = state == S_IDLE && !sweeping;
+
   // dram requests
   always_comb begin
-    rd.req_valid = state == S_READ;
+    rd.req_valid = state == S_READ || state == S_CHAIN_READ;
     rd.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
     rd.req_beats = 2'd3;
     rd.req_tag   = mem_tag_t'(issued[0]);
+    if (state == S_CHAIN_READ) begin
+      rd.req_addr = cfg.cfg.base_link_table + {11'b0, chain_leaf, 8'b0};
+      rd.req_tag  = '0;
+    end
 
     wr.req_ack   = 1'b0;
     wr.req_tag   = '0;
@@ -388,6 +329,14 @@ module cro_frag
     frag_free.valid = state == S_RELEASE && k < BLOCKS_END && d.blocks[k].valid;
     frag_free.kind = FREE_BLOCK;
     frag_free.ptr = d.blocks[k].ptr;
+    if (state == S_CHAIN_FREE) begin
+      frag_free.valid = k <= 6'(chain_header.count);
+      frag_free.ptr   = chain_entry.block;
+    end else if (state == S_CHAIN_NODE) begin
+      frag_free.valid = 1'b1;
+      frag_free.kind  = FREE_NODE;
+      frag_free.ptr   = block_ptr_t'(chain_leaf);
+    end
   end
 
   // slang lint_off unused-but-set-variable
@@ -434,92 +383,38 @@ module cro_frag
     req_desc.frag.l4_sum = d.head.l4_sum;
   end
 
-  // events and counters
-  logic event_next;
-  event_e event_kind;
-  seq_t event_seq;
-  logic [EVENT_DETAIL_W-1:0] event_detail;
-  logic [FRAG_STATS-1:0] stat_next;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_out.valid <= 1'b0;
-      stat.inc <= '0;
-    end else begin
-      event_out.valid <= event_next;
-      stat.inc <= stat_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    event_out.event_data <= '{
-        kind: event_kind,
-        flow_id: '0,
-        dir: 1'b0,
-        seq: event_seq,
-        detail: event_detail
-    };
-    for (int i = 0; i < FRAG_STATS; i++) begin
-      stat.amount[i] <= 16'd1;
-    end
-  end
-
   // control
-  always_comb begin
-    take_desc = state == S_IDLE && !sweeping && |port_ready && tag_cmd_ready;
-    event_next = 1'b0;
-    event_kind = EVENT_FRAG_OVERLAP;
-    event_seq = fd.frag.ident;
-    event_detail = frag_detail;
-    stat_next = '0;
-    stat_next[FRAG_STAT_RECEIVED] = take_desc;
+  // the sweep takes one table position after every fragment, so a steady stream of fragments
+  // cannot hold the timeout off
+  assign take_desc = state == S_IDLE && !sweeping && !sweep_turn && !chain_return.valid
+      && |port_ready && tag_cmd_ready;
 
-    if (state == S_VERIFY) begin
-      if (!sweeping && d.head.key != key) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TABLE_FULL;
-        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-      end
-    end else if (state == S_READ_WAIT) begin
-      if (sweeping && returned[0] == 3'd4 && returned[1] == 3'd4) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TIMEOUT;
-        event_seq = d.head.key.ident;
-        event_detail = '0;
-        stat_next[FRAG_STAT_TIMEOUT] = 1'b1;
-      end
-    end else if (state == S_JUDGE) begin
-      if (malformed) begin
-        stat_next[FRAG_STAT_MALFORMED] = 1'b1;
-      end else if (tiny) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TINY;
-        stat_next[FRAG_STAT_TINY] = 1'b1;
-      end else if (oversize) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_OVERSIZE;
-        stat_next[FRAG_STAT_OVERSIZE] = 1'b1;
-      end else if (overlap) begin
-        event_next = 1'b1;
-        stat_next[FRAG_STAT_OVERLAP] = 1'b1;
-      end else if (bad_end) begin
-        event_next = 1'b1;
-        stat_next[FRAG_STAT_SECOND_LAST] = 1'b1;
-      end
-    end else if (state == S_INSERT) begin
-      if (tag_rsp_valid && !tag_rsp_found) begin
-        event_next = 1'b1;
-        event_kind = EVENT_FRAG_TABLE_FULL;
-        stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
-      end
-    end else if (state == S_GRANT || state == S_NODE_GRANT) begin
-      stat_next[FRAG_STAT_POOL_EMPTY] = frag_buf.grant_valid && frag_buf.grant != RESERVE_OK;
-    end else if (state == S_SUM) begin
-      stat_next[FRAG_STAT_CHECKSUM] = check_sum != 16'hFFFF;
-    end else if (state == S_OFFER) begin
-      stat_next[FRAG_STAT_DATAGRAMS] = req.ready;
-    end
-  end
+  // events and counters
+  cro_frag_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .state         (state),
+      .take_desc     (take_desc),
+      .sweeping      (sweeping),
+      .key_differs   (d.head.key != key),
+      .read_done     (returned[0] == 3'd4 && returned[1] == 3'd4),
+      .malformed     (malformed),
+      .tiny          (tiny),
+      .oversize      (oversize),
+      .overlap       (overlap),
+      .bad_end       (bad_end),
+      .tag_rsp_valid (tag_rsp_valid),
+      .tag_rsp_found (tag_rsp_found),
+      .grant_valid   (frag_buf.grant_valid),
+      .grant_ok      (frag_buf.grant == RESERVE_OK),
+      .sum_ok        (check_sum == 16'hFFFF),
+      .offered       (req.ready),
+      .ident         (fd.frag.ident),
+      .datagram_ident(d.head.key.ident),
+      .frag_detail   (frag_detail),
+      .event_out     (event_out),
+      .stat          (stat)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -528,6 +423,7 @@ module cro_frag
       port_sel <= 1'b0;
       tag_sent <= 1'b0;
       sweeping <= 1'b0;
+      sweep_turn <= 1'b0;
       pay_pending <= 1'b0;
       write_start <= 1'b0;
       hash_start <= 1'b0;
@@ -548,12 +444,17 @@ module cro_frag
 
       case (state)
         S_IDLE: begin
-          if (take_desc) begin
+          if (chain_return.valid && !sweeping) begin
+            chain_leaf <= node_ptr_t'(chain_return.ptr);
+            state <= S_CHAIN_READ;
+          end else if (take_desc) begin
             port_sel <= chosen;
             prefer <= !chosen;
             pay_pending <= 1'b1;
+            sweep_turn <= 1'b1;
             state <= S_HASH;
           end else if (tag_cmd_ready && !sweeping) begin
+            sweep_turn <= 1'b0;
             state <= S_SWEEP;
           end
         end
@@ -704,6 +605,31 @@ module cro_frag
             state <= stream_bytes == '0 ? S_RELEASE : S_REMOVE;
           end
         end
+        S_CHAIN_READ: begin
+          if (rd.req_ready) begin
+            state <= S_CHAIN_WAIT;
+          end
+        end
+        S_CHAIN_WAIT: begin
+          if (returned[0] == 3'd4) begin
+            returned <= '0;
+            k <= 6'd1;
+            state <= S_CHAIN_FREE;
+          end
+        end
+        S_CHAIN_FREE: begin
+          if (k > 6'(chain_header.count)) begin
+            state <= S_CHAIN_NODE;
+          end else if (frag_free.ready) begin
+            k <= k + 6'd1;
+          end
+        end
+        S_CHAIN_NODE: begin
+          if (frag_free.ready) begin
+            chain_leaf <= chain_header.next;
+            state <= chain_header.next_valid ? S_CHAIN_READ : S_IDLE;
+          end
+        end
         S_RELEASE: begin
           if (k >= BLOCKS_END) begin
             state <= S_REMOVE;
@@ -813,6 +739,7 @@ module cro_frag
 
   assign unused_state = ^{rd.rsp_last, fd.port, fd.slot, fd.payload_start, fmeta.flow_id,
       fmeta.dir, fmeta.offset[31:12], fmeta.length, fmeta.plan, fmeta.gap, fmeta.end_of_stream,
-      fmeta.abort};
+      fmeta.abort, chain_header.spare, chain_entry.spare, chain_entry.span_offset,
+      chain_entry.bytes, chain_entry.first};
 
 endmodule

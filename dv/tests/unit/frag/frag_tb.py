@@ -141,9 +141,10 @@ async def drops_and_events(dut):
     frames = datagram_v4(rng, 0x305, 9300, 150)
     fragments += [bench.send(frame) for frame in frames]
 
-    # a second last fragment ending elsewhere, and one past the known end
+    # a duplicate last fragment, a second last fragment ending elsewhere, and one past the
+    # known end
     frames = datagram_v6(rng, 0x306, 500, 16)
-    fragments += [bench.send(frame) for frame in frames[:1] + frames[-1:]]
+    fragments += [bench.send(frame) for frame in frames[:1] + frames[-1:] + frames[-1:]]
     late = Ether(frames[-1])
     late[IPv6ExtHdrFragment].offset += 4
     fragments.append(bench.send(bytes(late)))
@@ -212,6 +213,61 @@ async def timeout(dut):
 
 
 @cocotb.test()
+async def timeout_under_traffic(dut):
+    bench = FragBench(dut, "timeout_traffic", latency=40, timeout=40)
+    bench.tick = 64
+    await bench.start()
+    rng = bench.rng
+    fragments = []
+    for ident in range(20):
+        frames = datagram(rng, 0x500 + ident, 100, 8)
+        fragments += [bench.send(frame) for frame in frames[:-1]]
+    await bench.drain(quiet=100)
+    stale = {fragment.key: fragment.ident for fragment in fragments}
+
+    # both ports stay loaded for longer than the timeout and one pass of the sweep
+    for ident in range(800):
+        port = rng.randrange(2)
+        fragments += [bench.send(frame, port) for frame in datagram(rng, 0x1000 + ident, 40, 8)]
+    expired_under_traffic = False
+    for _ in range(4000):
+        await bench.step(50)
+        expired = sum(1 for event in bench.events if event["kind"] == 10)
+        if expired == len(stale) and any(port.busy() for port in bench.ports):
+            expired_under_traffic = True
+        if not bench.busy():
+            break
+    await bench.drain(quiet=400)
+    if not expired_under_traffic:
+        bench.error("the stale datagrams did not all expire while fragments kept arriving")
+
+    gone = set(bench.table.expire(bench.now, 40))
+    if gone != set(stale):
+        bench.error(f"model expired {len(gone)} datagrams, {len(stale)} were left open")
+    for key in gone:
+        bench.expected_events[(10, stale[key], 0)] += 1
+        bench.expected_stats["timeout"] += 1
+    finish(bench, fragments)
+
+
+@cocotb.test()
+async def chain_return(dut):
+    bench = FragBench(dut, "chain_return")
+    bench.return_chains = True
+    await bench.start()
+    rng = bench.rng
+    frames_by_port = []
+    for ident in range(24):
+        size = rng.choice([100, 1500, 3000, 9000])
+        frames_by_port.append((ident & 1, datagram(rng, 0x700 + ident, size, 185)))
+    fragments = await run(bench, frames_by_port)
+    if len(bench.completed) != 24 or bench.held_blocks or bench.held_nodes:
+        bench.error(f"{len(bench.completed)} datagrams offered, {bench.held_blocks} blocks and "
+                    f"{bench.held_nodes} nodes not returned")
+    finish(bench, fragments)
+
+
+@cocotb.test()
 async def datagram_9216_in_8_byte_fragments(dut):
     bench = FragBench(dut, "big", latency=40)
     await bench.start()
@@ -276,6 +332,14 @@ async def full_pool(dut):
         bench.error("the pool never ran out")
     if not any(event["kind"] == 13 for event in bench.buf_events):
         bench.error("no EVENT_POOL_EMPTY from the pool")
+
+    # a refused fragment names no flow, and its identification is the sequence number
+    idents = {fragment.ident for fragment in fragments}
+    for event in bench.buf_events:
+        if event["kind"] == 13 and (any(event["flow_id"].values()) or event["dir"] != 0
+                                    or event["seq"] not in idents or event["detail"] != 0):
+            bench.error(f"EVENT_POOL_EMPTY {dict(event)}, expected flow 0, direction 0, the "
+                        f"identification and detail 0")
     finish(bench, fragments)
 
 
