@@ -227,8 +227,12 @@ Findings
        nothing is flushed while the pool stays under pressure.
      - Hang of out-of-order buffering
      - Carry the flow key in the segment operation and on the block-count report into the
-       largest-flow table, and send it in the request.
-     - not yet fixed: listed in the README known issues
+       largest-flow table, and send it in the request. Built instead without a new field in the
+       segment operation: the report of a store reads the key from the store's wait slot in
+       dispatch (:doc:`interface`, internal rule 9).
+     - test: ``top/test_top.py::test_pressure_flush``, ``unit/age/test_age.py::test_age``
+       (tracker_choice, tracker_random). cro_seg makes its quota flush at the store itself, and
+       its request slot in the lookup arbiter is tied off.
    * - R25
      - The store payload buffers, plan rings, store write queues, drain read rings, side queues
        and the wider lane FIFOs add about 741 kbit that no budget line holds, which brings the
@@ -266,7 +270,8 @@ Findings
      - Wrong delivery
      - Drive the pressure signal from all three gauges, with marks for nodes and arrays, and
        state the array and node limits beside the pool size.
-     - not yet fixed: listed in the README known issues
+     - test: ``unit/buf/test_buf.py::test_buf`` and ``::test_buf_small`` (pressure_gauges); no
+       top-level test runs out of nodes or arrays
    * - R29
      - After a quota flush the flushed blocks count against the quota until their drain finishes,
        so the packet that caused the flush and the in-order packets during the drain are skipped
