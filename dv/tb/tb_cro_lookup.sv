@@ -230,6 +230,7 @@ module tb_cro_lookup
   assign seg_bus.res = seg_res;
   assign seg_bus.handle_valid = 1'b0;
   assign seg_bus.handle_id = '0;
+  assign seg_bus.key_tag = '0;
 
   // drain counts and handle returns have no segment store behind them here
   // slang lint_off unused-but-set-variable
@@ -238,7 +239,8 @@ module tb_cro_lookup
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
   assign seg_side = ^{seg_bus.count_valid, seg_bus.count_seg_ptr, seg_bus.count_cut_count,
-                      seg_bus.handle_ready, chain_bus.valid, chain_bus.kind, chain_bus.ptr};
+                      seg_bus.handle_ready, seg_bus.key, chain_bus.valid, chain_bus.kind,
+                      chain_bus.ptr};
 
   // returned fragment chains are taken at once
   assign chain_bus.ready = 1'b1;

@@ -190,6 +190,9 @@ module tb_cro_seg
   assign handle_id           = seg.handle_id;
   assign seg.handle_ready    = handle_ready;
 
+  // the unit bench has no flow keys for the block-count reports
+  assign seg.key             = '0;
+
   // lanes
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign pop_valid[l]            = drain[l].pop_valid;
