@@ -71,16 +71,16 @@ Storage
    * - Home of each line
      - 8,192 x 29 bits
      - 4 RAMs of 2,048 x 29 bits, one per way, written without a read
-   * - Valid bits and replacement pointer of each set
-     - 2,048 x 6 bits
-     - RAM, read with the homes and written at an install
-   * - Dirty and pin bits
-     - 2 x 8,192 bits
-     - Registers, because write-backs and unpins update them in the same cycle as the
-       pipeline
+   * - Valid, dirty and replacement state of each set
+     - 2,048 x 10 bits
+     - RAM, read with the homes and written back at the decision stage
+   * - Pins
+     - 9 entries of key, set and way or miss entry
+     - Registers, one entry for each record a displacement chain may pin. No pin bit is kept
+       per line.
    * - Write queues
-     - 8 x 8 records
-     - Registers, one queue per data RAM, because a queue takes two writes a cycle
+     - 8 x 8 records and sets
+     - Registers, one queue per data RAM
    * - Miss entries
      - 64
      - Key, buckets, set, state and queue pointers in registers, the arrived fill in a RAM of
@@ -89,13 +89,10 @@ Storage
      - 128 x 274 bits
      - RAM, linked per miss entry
    * - Write-back buffer
-     - 8 records
+     - 8 records with key and home
      - Registers
    * - Lines in use
      - 32 entries of set and way
-     - Registers
-   * - Pins
-     - 4 entries
      - Registers
 
 The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
@@ -103,6 +100,79 @@ candidates the valid ways whose home bucket is one of its two buckets, and every
 a stash slot. It reads the data of all candidates in the same cycle, because each way has its own
 RAMs, and the key in the record decides the hit. The home therefore serves as a partial tag of
 about 20 bits without a tag field of its own.
+
+A line is marked dirty at the decision stage that sends a request to cro_tcpst with it, not when
+its write-back arrives. Every such request writes its line back, and a line in use is never
+replaced, so the bit is set early but never wrongly. The dirty bits then change only at the
+decision stage, like the valid bits, and share their RAM word. A line is pinned exactly while the
+pin list holds its set and way, and the list is searched with the set of the operation at T.
+
+Registers and RAMs
+~~~~~~~~~~~~~~~~~~
+
+The RAM wrappers place an array of more than 4,096 bits in a PDK macro when the design is built
+with ``CRO_RAM_MACROS``, and keep smaller arrays in flops. These structures stay in registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Structure
+     - Reason
+   * - Write queues
+     - A queue takes up to two writes a cycle, and the read of its data RAM takes the newest
+       queued write of the line from any entry. Split by slot parity into two single-write
+       halves it would give arrays of 4 x 512 bits, which the wrapper keeps in flops, so nothing
+       would move into a macro. The depth of 8 covers two writes a cycle during the three
+       cycles in which operations already admitted still read the RAM.
+   * - Write-back buffer
+     - Its 8 records make 4,096 bits, which the wrapper would keep in flops. The keys are
+       compared at D with every lookup, and a record is read in the same cycle by that search
+       and by the offered write-back.
+   * - Miss-entry keys
+     - Every lookup compares its key with all 64 keys at T. The key of an entry is also read
+       in the same cycle by the miss request, the replay and the install. A short signature in
+       registers with the keys in a RAM leaves two entries of one signature to be told apart
+       by a second read, and an allocation cannot be refused, because the lookup credit has
+       already promised the entry.
+
+The flop bits below were counted on the elaboration that ``syn/synth.sh`` makes for its macro
+count (``read_slang -D CRO_RAM_MACROS --keep-hierarchy --top cro_tre``, then ``proc``), as the
+width of every flip-flop cell plus width times depth of every array left in flops, summed over
+the instance and its children. Arrays inside the RAM wrappers that stay in flops are included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Instance
+     - Before
+     - After
+     - Moved
+   * - ``u_fcache.u_tags`` (dirty and pin bits)
+     - TAGS_BEFORE
+     - TAGS_AFTER
+     - TAGS_MOVED
+   * - ``u_fcache.u_data`` (write queues)
+     - DATA_BEFORE
+     - DATA_AFTER
+     - 0
+   * - ``u_fcache.u_wb`` (write-back buffer)
+     - WB_BEFORE
+     - WB_AFTER
+     - 0
+   * - ``u_fcache.u_miss`` (miss entries)
+     - MISS_BEFORE
+     - MISS_AFTER
+     - 0
+   * - ``u_flow.u_table`` (stash keys and lookup slots)
+     - TABLE_BEFORE
+     - TABLE_AFTER
+     - 0
+   * - ``u_fcache`` in all
+     - FC_BEFORE
+     - FC_AFTER
+     - FC_MOVED
 
 Pipeline
 --------
@@ -116,7 +186,8 @@ Pipeline
    * - Admission
      - Takes one operation: a held rehome, then an install, then a lookup. Reads the home RAMs.
    * - T
-     - Reads valid, dirty and pin. Searches the miss entries and the lines in use. Chooses the
+     - Receives valid, dirty and the replacement pointer with the homes, and searches the
+       pin list, the miss entries and the lines in use. Chooses the
        candidates of a lookup, the line of a rehome or the victim of an install, and reads
        their data.
    * - C
@@ -190,8 +261,8 @@ queue.
 
 Every request sent to cro_tcpst with a line is entered in the list of lines in use, and its
 write-back from dispatch removes the entry of the written set and way. Dispatch completes requests
-that wait for cro_seg out of order, so write-backs may come in any order. The write-back marks the line dirty and
-queues its data.
+that wait for cro_seg out of order, so write-backs may come in any order. The write-back queues
+the line's data. The line was marked dirty when the request was sent.
 
 Miss entries
 ~~~~~~~~~~~~
@@ -280,14 +351,15 @@ nothing. While it is in the pipeline the buffer starts no new write-back.
      - Not cached
 
 A pinned line still serves requests and may become dirty, but it is not replaced. ``unpin`` names
-a key, and the pin of its line or miss entry is cleared.
+a key, and its entry leaves the pin list, which unpins its line or miss entry in the same cycle.
+An unpin in the cycle of the install that passes the pin to the line leaves the line unpinned.
 
 Checks
 ------
 
 ``cro_fcache_chk`` asserts that no lookup is taken in reset, that replays, misses and stash
 write-backs hold until taken, that a replay with a record finds its line, that every record sent
-to cro_tcpst as found is valid, and that an install
-never picks a pinned victim or a line in use. ``cro_fcache_inflight_chk`` asserts that a line is
+to cro_tcpst as found is valid, that an install never picks a pinned victim or a line in use, and
+that a pin is never added to a full pin list. ``cro_fcache_inflight_chk`` asserts that a line is
 never in use by two requests, that every write-back finds a line in use, and that the list of
 lines in use never overflows.

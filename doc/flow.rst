@@ -371,7 +371,7 @@ Storage
      - RAM
    * - Stash keys
      - 64 x 161 bits
-     - Registers, compared with every lookup in one cycle
+     - Registers (see below)
    * - Keys of the buckets read by the engine
      - 64 x 161 bits
      - RAM, two banks of 8 x 4 keys used by turns
@@ -381,6 +381,13 @@ Storage
    * - Chain slots and probe buckets
      - 9 slots and 8 probes of bucket, way and cache set
      - Registers
+
+The stash keys stay in registers for two reasons. The resolver compares the key of a lookup with
+all 64 keys in one cycle, and the displacement engine reads the key of the slot it picks in the
+cycle it picks it. With a short signature in registers and the keys in a RAM, two used slots of
+one signature would need a second read, or a creation whose signature a used slot already holds
+would have to be refused while the stash still has room, which the refusal rule above does not
+allow. The arrays that do stay in flops are counted in :doc:`fcache`.
 
 Clear sweep
 ~~~~~~~~~~~

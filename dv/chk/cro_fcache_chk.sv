@@ -31,7 +31,9 @@ module cro_fcache_chk
     input way_mask_t               tag_valid,
     input way_mask_t               tag_pin,
     input logic                    launch_line,
-    input way_mask_t               busy
+    input way_mask_t               busy,
+    input logic                    pin_add,
+    input logic      [   PINS-1:0] pin_used
 );
 
   logic [1:0] history = 2'b00;
@@ -76,6 +78,9 @@ module cro_fcache_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
       |-> !tag_pin[t_victim]);
+  // a pin is never added to a full list, because the list is the only record of a pin
+  a_pin_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_add |-> !(&pin_used));
   a_busy_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
@@ -108,5 +113,7 @@ bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
     .tag_valid     (tag_valid),
     .tag_pin       (u_tags.pin),
     .launch_line   (launch_line),
-    .busy          (busy)
+    .busy          (busy),
+    .pin_add       (pin_add),
+    .pin_used      (u_pins.used)
 );

@@ -99,11 +99,7 @@ module cro_fcache
   logic                       line_update;
   logic                       line_valid_new;
   logic                       line_dirty_new;
-  logic                       line_pin_update;
-  logic                       line_pin_new;
-  logic                       tag_unpin;
-  fcache_set_t                tag_unpin_set;
-  way_t                       tag_unpin_way;
+  way_mask_t                  tag_pin;
 
   // data
   way_mask_t                  read_mask;
@@ -165,7 +161,6 @@ module cro_fcache
   logic                       pin_on_line;
   logic                       unpin_entry;
   logic         [ MISS_W-1:0] unpin_index;
-  logic                       unpin_now;
 
   // decision outputs
   logic                       launch;
@@ -236,38 +231,31 @@ module cro_fcache
   end
 
   cro_fcache_tags u_tags (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ready          (tags_ready),
-      .read           (admit),
-      .read_set       (op_in.set),
-      .state_set      (t_op.set),
-      .home           (tag_home),
-      .valid          (tag_valid),
-      .dirty          (tag_dirty),
-      .pick_valid     (t_valid),
-      .pick_op        (t_op),
-      .busy           (busy),
-      .held           (held),
-      .read_mask      (read_mask),
-      .victim_found   (t_victim_found),
-      .victim         (t_victim),
-      .installed      (installed),
-      .home_write     (home_write),
-      .write_set      (d_op.set),
-      .write_way      (home_write_way),
-      .write_home     (home_write_value),
-      .line_update    (line_update),
-      .line_valid     (line_valid_new),
-      .line_dirty     (line_dirty_new),
-      .line_pin_update(line_pin_update),
-      .line_pin       (line_pin_new),
-      .dirty_set      (writeback.valid),
-      .dirty_set_index(writeback.set),
-      .dirty_way      (writeback.way),
-      .unpin          (tag_unpin),
-      .unpin_set      (tag_unpin_set),
-      .unpin_way      (tag_unpin_way)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ready       (tags_ready),
+      .read        (admit),
+      .read_set    (op_in.set),
+      .home        (tag_home),
+      .valid       (tag_valid),
+      .dirty       (tag_dirty),
+      .pick_valid  (t_valid),
+      .pick_op     (t_op),
+      .busy        (busy),
+      .held        (held),
+      .read_mask   (read_mask),
+      .victim_found(t_victim_found),
+      .victim      (t_victim),
+      .installed   (installed),
+      .home_write  (home_write),
+      .write_set   (d_op.set),
+      .write_way   (home_write_way),
+      .write_home  (home_write_value),
+      .line_update (line_update),
+      .line_valid  (line_valid_new),
+      .line_dirty  (line_dirty_new),
+      .line_used   (launch && launch_line),
+      .pin         (tag_pin)
   );
 
   // lines in use by a request in flight, written back in launch order
@@ -351,7 +339,6 @@ module cro_fcache
   end
 
   // decision stage
-  assign unpin_now = table_port.unpin_valid && table_port.unpin_key == d_op.key;
 
   always_comb begin
     token = '0;
@@ -386,7 +373,6 @@ module cro_fcache
       .wb_left          (wb_left),
       .wb_left_index    (wb_left_index),
       .fill_record      (fill_read_record),
-      .unpin_now        (unpin_now),
       .launch           (launch),
       .launch_record    (launch_record),
       .launch_status    (launch_status),
@@ -412,8 +398,6 @@ module cro_fcache
       .line_update      (line_update),
       .line_valid_new   (line_valid_new),
       .line_dirty_new   (line_dirty_new),
-      .line_pin_update  (line_pin_update),
-      .line_pin_new     (line_pin_new),
       .ack_valid        (table_port.rehome_ack_valid),
       .ack_cached       (table_port.rehome_ack_cached),
       .ack_record       (table_port.rehome_ack_record),
@@ -566,11 +550,10 @@ module cro_fcache
       .install_way      (d_way),
       .unpin            (table_port.unpin_valid),
       .unpin_key        (table_port.unpin_key),
-      .line_unpin       (tag_unpin),
-      .line_unpin_set   (tag_unpin_set),
-      .line_unpin_way   (tag_unpin_way),
       .entry_unpin      (unpin_entry),
-      .entry_unpin_index(unpin_index)
+      .entry_unpin_index(unpin_index),
+      .query_set        (t_op.set),
+      .query_pin        (tag_pin)
   );
 
   // slang lint_off unused-but-set-variable

@@ -27,7 +27,6 @@ module cro_fcache_decide
     input  logic                    wb_left,
     input  logic         [WB_W-1:0] wb_left_index,
     input  flow_record_t            fill_record,
-    input  logic                    unpin_now,
     // to cro_tcpst and back to cro_flow
     output logic                    launch,
     output flow_record_t            launch_record,
@@ -57,8 +56,6 @@ module cro_fcache_decide
     output logic                    line_update,
     output logic                    line_valid_new,
     output logic                    line_dirty_new,
-    output logic                    line_pin_update,
-    output logic                    line_pin_new,
     // rehome acknowledgement and pins
     output logic                    ack_valid,
     output logic                    ack_cached,
@@ -122,8 +119,6 @@ module cro_fcache_decide
     line_update = 1'b0;
     line_valid_new = 1'b0;
     line_dirty_new = 1'b0;
-    line_pin_update = 1'b0;
-    line_pin_new = 1'b0;
     acked = 1'b0;
     acked_cached = 1'b0;
     acked_record = record;
@@ -175,14 +170,12 @@ module cro_fcache_decide
           if (!victim_found) begin
             install_failed = 1'b1;
           end else begin
-            installed       = 1'b1;
-            install_write   = 1'b1;
-            wb_push         = line_valid && dirty;
-            home_write      = 1'b1;
-            line_update     = 1'b1;
-            line_valid_new  = 1'b1;
-            line_pin_update = 1'b1;
-            line_pin_new    = op.pin && !unpin_now;
+            installed      = 1'b1;
+            install_write  = 1'b1;
+            wb_push        = line_valid && dirty;
+            home_write     = 1'b1;
+            line_update    = 1'b1;
+            line_valid_new = 1'b1;
           end
         end
         OP_REHOME: begin
@@ -191,10 +184,8 @@ module cro_fcache_decide
           if (hit) begin
             acked_cached = 1'b1;
             if (record.fields.valid) begin
-              home_write      = 1'b1;
-              line_pin_update = 1'b1;
-              line_pin_new    = 1'b1;
-              pin_add         = 1'b1;
+              home_write = 1'b1;
+              pin_add    = 1'b1;
             end
           end else if (wb_hit) begin
             acked_cached = 1'b1;

@@ -19,11 +19,11 @@ module cro_fcache_pins
     // the engine's writes are issued
     input  logic                     unpin,
     input  flow_key_t                unpin_key,
-    output logic                     line_unpin,
-    output fcache_set_t              line_unpin_set,
-    output way_t                     line_unpin_way,
     output logic                     entry_unpin,
-    output logic        [MISS_W-1:0] entry_unpin_index
+    output logic        [MISS_W-1:0] entry_unpin_index,
+    // pinned ways of one set
+    input  fcache_set_t              query_set,
+    output way_mask_t                query_pin
 );
 
   localparam int PIN_W = $clog2(PINS);
@@ -38,28 +38,40 @@ module cro_fcache_pins
   } pin_t;
 
   pin_t             pins       [PINS];
+  logic [ PINS-1:0] used;
   logic             hit;
   logic [PIN_W-1:0] hit_index;
   logic [PIN_W-1:0] free_index;
+
+  for (genvar p = 0; p < PINS; p++) begin : g_used
+    assign used[p] = pins[p].valid;
+  end
 
   always_comb begin
     hit        = 1'b0;
     hit_index  = '0;
     free_index = '0;
     for (int p = PINS - 1; p >= 0; p--) begin
-      if (pins[p].valid && pins[p].key == unpin_key) begin
+      if (used[p] && pins[p].key == unpin_key) begin
         hit       = unpin;
         hit_index = PIN_W'(unsigned'(p));
       end
-      if (!pins[p].valid) begin
+      if (!used[p]) begin
         free_index = PIN_W'(unsigned'(p));
       end
     end
   end
 
-  assign line_unpin        = hit && pins[hit_index].on_line;
-  assign line_unpin_set    = pins[hit_index].set;
-  assign line_unpin_way    = pins[hit_index].way;
+  // the list is the only record of a line's pin, so an unpin needs no write to the set state
+  always_comb begin
+    query_pin = '0;
+    for (int p = 0; p < PINS; p++) begin
+      if (pins[p].valid && pins[p].on_line && pins[p].set == query_set) begin
+        query_pin[pins[p].way] = 1'b1;
+      end
+    end
+  end
+
   assign entry_unpin       = hit && !pins[hit_index].on_line;
   assign entry_unpin_index = pins[hit_index].entry;
 

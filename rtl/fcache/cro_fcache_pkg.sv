@@ -11,7 +11,8 @@ package cro_fcache_pkg;
   localparam int WRITE_QUEUE_HIGH = 2;
   localparam int INFLIGHT = 32;
   localparam int INFLIGHT_W = $clog2(INFLIGHT);
-  localparam int PINS = 4;
+  // a displacement chain may pin the mover and every victim at once
+  localparam int PINS = MAX_DISPLACEMENTS + 1;
   localparam int HOME_W = $bits(home_t);
 
   typedef logic [FCACHE_WAYS-1:0] way_mask_t;

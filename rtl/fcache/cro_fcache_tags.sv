@@ -6,11 +6,10 @@ module cro_fcache_tags
     input  logic        rst_n,
     // line state is cleared set by set after reset
     output logic        ready,
-    // read: homes one cycle after the address, state of the registered set
+    // read: homes and line state one cycle after the address
     input  logic        read,
     input  fcache_set_t read_set,
-    input  fcache_set_t state_set,
-    output home_t       home           [FCACHE_WAYS],
+    output home_t       home        [FCACHE_WAYS],
     output way_mask_t   valid,
     output way_mask_t   dirty,
     // ways a lookup or rehome reads, or the victim of an install
@@ -33,25 +32,17 @@ module cro_fcache_tags
     input  logic        line_update,
     input  logic        line_valid,
     input  logic        line_dirty,
-    input  logic        line_pin_update,
-    input  logic        line_pin,
-    // record write-back and unpin
-    input  logic        dirty_set,
-    input  fcache_set_t dirty_set_index,
-    input  way_t        dirty_way,
-    input  logic        unpin,
-    input  fcache_set_t unpin_set,
-    input  way_t        unpin_way
+    input  logic        line_used,
+    // pinned ways of the registered set
+    input  way_mask_t   pin
 );
 
-  way_mask_t   dirty_bits[FCACHE_SETS];
-  way_mask_t   pin_bits  [FCACHE_SETS];
-  way_mask_t   pin;
   way_t        turn;
   logic        clearing;
   fcache_set_t clear_set;
 
   typedef struct packed {
+    way_mask_t dirty;
     way_t      turn;
     way_mask_t valid;
   } set_state_t;
@@ -64,6 +55,8 @@ module cro_fcache_tags
   way_mask_t  valid_d;
   way_t       turn_c;
   way_t       turn_d;
+  way_mask_t  dirty_c;
+  way_mask_t  dirty_d;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -97,16 +90,22 @@ module cro_fcache_tags
 
   // the word read at admission is carried to the decision stage and written back from there,
   // which is safe because no other operation of the set is admitted in between
-  assign state_write  = clearing || line_update || installed;
-  assign state_word_d = {turn_d, valid_d};
+  assign state_write  = clearing || line_update || installed || line_used;
+  assign state_word_d = {dirty_d, turn_d, valid_d};
 
+  // a line sent to cro_tcpst is marked dirty at once rather than at its write-back, because
+  // every such request writes the line back and the line cannot be replaced while in use
   always_comb begin
     state_new = state_word_d;
     if (clearing) begin
-      state_new = {way_t'(clear_set >> 1), way_mask_t'(0)};
+      state_new = {way_mask_t'(0), way_t'(clear_set >> 1), way_mask_t'(0)};
     end else begin
       if (line_update) begin
         state_new.valid[write_way] = line_valid;
+        state_new.dirty[write_way] = line_dirty;
+      end
+      if (line_used) begin
+        state_new.dirty[write_way] = 1'b1;
       end
       if (installed) begin
         state_new.turn = write_way + way_t'(1'b1);
@@ -129,40 +128,15 @@ module cro_fcache_tags
 
   assign valid = state_word.valid;
   assign turn  = state_word.turn;
+  assign dirty = state_word.dirty;
 
   always_ff @(posedge clk) begin
     valid_c <= valid;
     valid_d <= valid_c;
     turn_c  <= turn;
     turn_d  <= turn_c;
-  end
-
-  assign dirty = dirty_bits[state_set];
-  assign pin   = pin_bits[state_set];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < FCACHE_SETS; s++) begin
-        pin_bits[s] <= '0;
-      end
-    end else begin
-      if (unpin) begin
-        pin_bits[unpin_set][unpin_way] <= 1'b0;
-      end
-      if (line_pin_update) begin
-        pin_bits[write_set][write_way] <= line_pin;
-      end
-    end
-  end
-
-  // the write-back of a line in use and a pipeline update never meet on one line
-  always_ff @(posedge clk) begin
-    if (line_update) begin
-      dirty_bits[write_set][write_way] <= line_dirty;
-    end
-    if (dirty_set) begin
-      dirty_bits[dirty_set_index][dirty_way] <= 1'b1;
-    end
+    dirty_c <= dirty;
+    dirty_d <= dirty_c;
   end
 
   // candidates to read, and the victim of an install

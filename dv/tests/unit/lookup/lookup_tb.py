@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from cro_model import layout as L
 from cro_model.lookup_model import bucket_address
@@ -932,3 +932,60 @@ async def recreate_after_reset(dut):
     report("recreate_after_reset", f"flow ID {old >> 22}:{old & 0x3FFFFF} became "
            f"{new >> 22}:{new & 0x3FFFFF}")
     bench.assert_clean("recreate_after_reset")
+
+
+async def watch_storage_races(dut, seen):
+    data = dut.u_fcache.u_data
+    tags = dut.u_fcache.u_tags
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.rst_n.value) or not int(data.write_a.value):
+            continue
+        a_set = int(data.write_a_set.value)
+        if int(data.write_b.value) and int(data.write_a_way.value) == int(
+                data.write_b_way.value) and (a_set ^ int(data.write_b_set.value)) & 1 == 0:
+            seen["one_bank"] += 1
+        if int(tags.state_write.value) and not int(tags.clearing.value) and int(
+                tags.write_set.value) == a_set:
+            seen["set_state"] += 1
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def storage_same_cycle(dut):
+    bench = await fresh_bench(dut, 137)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    seen = {"one_bank": 0, "set_state": 0}
+    watcher = cocotb.start_soon(watch_storage_races(dut, seen))
+
+    # sets of one parity share the data banks, so write-backs of one meet installs of another
+    sets = rng.sample(range(0, 1 << L.FCACHE_SET_W, 2), 8)
+    residents = []
+    for index in sets:
+        residents += solver.in_set(T.random_key(rng), index, rng, 4)
+    connections = await establish(bench, residents, ports=(0, 1))
+
+    # write-backs of lines in use race installs and hits of their own set and bank, so the
+    # fills arrive while the data packets still flow
+    fillers = []
+    for index in sets:
+        fillers += solver.in_set(T.random_key(rng), index, rng, 6)
+    steps = [[connection.data(0, 40 + step) for step in range(10)] for connection in connections]
+    steps += [[T.Connection(key, rng, ports=(1, 1)).desc(0, "S")] for key in fillers]
+    await bench.feed(interleave(steps, rng))
+    await bench.drain()
+
+    await bench.feed([connection.data(0, 10) for connection in connections])
+    await bench.drain()
+    await evict_sets(bench, residents, per_set=6)
+    checked = check_dram_records(bench, residents)
+    watcher.cancel()
+    bench.check_all()
+    for name, count in seen.items():
+        if count == 0:
+            bench.failures.add(f"no cycle with the {name} race")
+    report("storage_same_cycle", f"{seen['one_bank']} cycles with two writes into one bank, "
+           f"{seen['set_state']} write-backs in the cycle their set state was written, "
+           f"{checked} table records checked")
+    bench.assert_clean("storage_same_cycle")
