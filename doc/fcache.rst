@@ -123,8 +123,7 @@ with ``CRO_RAM_MACROS``, and keep smaller arrays in flops. These structures stay
      - A queue takes up to two writes a cycle, and the read of its data RAM takes the newest
        queued write of the line from any entry. Split by slot parity into two single-write
        halves it would give arrays of 4 x 512 bits, which the wrapper keeps in flops, so nothing
-       would move into a macro. The depth of 8 covers two writes a cycle during the three
-       cycles in which operations already admitted still read the RAM.
+       would move into a macro.
    * - Write-back buffer
      - Its 8 records make 4,096 bits, which the wrapper would keep in flops. The keys are
        compared at D with every lookup, and a record is read in the same cycle by that search
@@ -136,43 +135,46 @@ with ``CRO_RAM_MACROS``, and keep smaller arrays in flops. These structures stay
        by a second read, and an allocation cannot be refused, because the lookup credit has
        already promised the entry.
 
-The flop bits below were counted on the elaboration that ``syn/synth.sh`` makes for its macro
-count (``read_slang -D CRO_RAM_MACROS --keep-hierarchy --top cro_tre``, then ``proc``), as the
-width of every flip-flop cell plus width times depth of every array left in flops, summed over
-the instance and its children. Arrays inside the RAM wrappers that stay in flops are included.
+The flop bits below were counted by ``python3 syn/flops.py u_fcache u_flow``. It elaborates
+``cro_tre`` as ``syn/synth.sh`` does for its macro count, with ``CRO_RAM_MACROS`` defined, and
+adds up the width of every flip-flop and the size of every array left in flops in the instance
+and its children. Arrays that a RAM wrapper keeps in flops are included. The first column is the
+tree with the dirty and pin bits in registers and a pin list of 4 entries.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 52 24 24
 
    * - Instance
-     - Before
-     - After
-     - Moved
+     - Flop bits before
+     - Flop bits after
    * - ``u_fcache.u_tags`` (dirty and pin bits)
-     - TAGS_BEFORE
-     - TAGS_AFTER
-     - TAGS_MOVED
+     - 16,428
+     - 54
+   * - ``u_fcache.u_pins`` (pin list, 4 to 9 entries)
+     - 728
+     - 1,638
    * - ``u_fcache.u_data`` (write queues)
-     - DATA_BEFORE
-     - DATA_AFTER
-     - 0
+     - 33,633
+     - 33,633
    * - ``u_fcache.u_wb`` (write-back buffer)
-     - WB_BEFORE
-     - WB_AFTER
-     - 0
-   * - ``u_fcache.u_miss`` (miss entries)
-     - MISS_BEFORE
-     - MISS_AFTER
-     - 0
-   * - ``u_flow.u_table`` (stash keys and lookup slots)
-     - TABLE_BEFORE
-     - TABLE_AFTER
-     - 0
+     - 5,632
+     - 5,632
+   * - ``u_fcache.u_miss`` (miss entries, 10,304 of them keys)
+     - 20,687
+     - 20,687
    * - ``u_fcache`` in all
-     - FC_BEFORE
-     - FC_AFTER
-     - FC_MOVED
+     - 84,043
+     - 68,579
+   * - ``u_flow.u_table`` (10,304 of them stash keys)
+     - 16,115
+     - 16,115
+   * - ``u_flow`` in all
+     - 50,614
+     - 50,614
+
+The dirty bits take 4 bits of each word of the set-state RAM, whose macros come to 285,696 bits
+against 278,528 for the valid bits and pointers alone.
 
 Pipeline
 --------

@@ -152,7 +152,7 @@ R30 are described in `doc/design_review.rst`.
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
-| About 75 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), its dirty and pin bits (16 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, the dirty and pin bits are updated from several places in one cycle, and the stash and miss-entry keys are compared with every lookup |
+| About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse fails setup at the slow corner by up to 514 ps before placement: the read pointer of the 256-entry slot queues drives the slot-table read address in the same cycle (17 cells), and `s*_rx_tkeep` reaches the ring write enable and end pointers in the cycle it arrives (38 to 45 cells) | no fix has been attempted yet |
 | cro_fcache, cro_flow, cro_emit, cro_seg, cro_buf and cro_frag have not been synthesized or timed | a run of the whole design takes more than an hour; the synthesis table predates the out-of-order units |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
