@@ -121,7 +121,6 @@ module cro_fcache
   flow_key_t                  info_key;
   fcache_set_t                info_set;
   home_t                      info_home;
-  logic                       info_pin;
   logic                       alloc;
   miss_state_e                alloc_state;
   logic                       launch_fresh;
@@ -159,8 +158,6 @@ module cro_fcache
   // pins
   logic                       pin_add;
   logic                       pin_on_line;
-  logic                       unpin_entry;
-  logic         [ MISS_W-1:0] unpin_index;
 
   // decision outputs
   logic                       launch;
@@ -199,7 +196,6 @@ module cro_fcache
       .info_key      (info_key),
       .info_set      (info_set),
       .info_home     (info_home),
-      .info_pin      (info_pin),
       .take_maint    (take_maint),
       .lookup_valid  (lookup.valid),
       .lookup_req    (lookup.req),
@@ -446,7 +442,6 @@ module cro_fcache
       .info_key         (info_key),
       .info_set         (info_set),
       .info_home        (info_home),
-      .info_pin         (info_pin),
       .alloc            (alloc),
       .alloc_state      (alloc_state),
       .alloc_key        (d_op.key),
@@ -478,8 +473,6 @@ module cro_fcache
       .refusal_no_handle(refusal_no_handle),
       .wb_left          (wb_left),
       .wb_left_index    (wb_left_index),
-      .unpin_entry      (unpin_entry),
-      .unpin_index      (unpin_index),
       .miss_valid       (table_port.miss_valid),
       .miss_ready       (table_port.miss_ready),
       .miss_entry       (table_port.miss_entry),
@@ -536,24 +529,22 @@ module cro_fcache
 
   // pinned lines and filled entries
   cro_fcache_pins u_pins (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .add              (pin_add),
-      .add_key          (d_op.key),
-      .add_on_line      (pin_on_line),
-      .add_set          (d_op.set),
-      .add_way          (d_way),
-      .add_entry        (d_miss_index),
-      .installed        (installed),
-      .install_entry    (d_op.entry),
-      .install_set      (d_op.set),
-      .install_way      (d_way),
-      .unpin            (table_port.unpin_valid),
-      .unpin_key        (table_port.unpin_key),
-      .entry_unpin      (unpin_entry),
-      .entry_unpin_index(unpin_index),
-      .query_set        (t_op.set),
-      .query_pin        (tag_pin)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .add          (pin_add),
+      .add_key      (d_op.key),
+      .add_on_line  (pin_on_line),
+      .add_set      (d_op.set),
+      .add_way      (d_way),
+      .add_entry    (d_miss_index),
+      .installed    (installed),
+      .install_entry(d_op.entry),
+      .install_set  (d_op.set),
+      .install_way  (d_way),
+      .unpin        (table_port.unpin_valid),
+      .unpin_key    (table_port.unpin_key),
+      .query_set    (t_op.set),
+      .query_pin    (tag_pin)
   );
 
   // slang lint_off unused-but-set-variable

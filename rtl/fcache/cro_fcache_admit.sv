@@ -34,7 +34,6 @@ module cro_fcache_admit
     input  flow_key_t                 info_key,
     input  fcache_set_t               info_set,
     input  home_t                     info_home,
-    input  logic                      info_pin,
     output logic                      take_maint,
     // lookups from cro_flow
     input  logic                      lookup_valid,
@@ -101,7 +100,6 @@ module cro_fcache_admit
       op_in.key     = info_key;
       op_in.entry   = install_index;
       op_in.home_to = info_home;
-      op_in.pin     = info_pin;
     end else begin
       op_in.kind    = OP_LOOKUP;
       op_in.set     = lookup_req.set;

@@ -16,7 +16,6 @@ module cro_fcache_miss
     output flow_key_t                  info_key,
     output fcache_set_t                info_set,
     output home_t                      info_home,
-    output logic                       info_pin,
     // pipeline actions
     input  logic                       alloc,
     input  miss_state_e                alloc_state,
@@ -50,8 +49,6 @@ module cro_fcache_miss
     output logic                       refusal_no_handle,
     input  logic                       wb_left,
     input  logic         [   WB_W-1:0] wb_left_index,
-    input  logic                       unpin_entry,
-    input  logic         [ MISS_W-1:0] unpin_index,
     // requests
     output logic                       miss_valid,
     input  logic                       miss_ready,
@@ -88,7 +85,6 @@ module cro_fcache_miss
   way_t                           way             [MISS_ENTRIES];
   home_t                          home            [MISS_ENTRIES];
   lookup_e                        status          [MISS_ENTRIES];
-  logic        [MISS_ENTRIES-1:0] pin;
   logic        [MISS_ENTRIES-1:0] first;
   logic        [MISS_ENTRIES-1:0] create;
   logic        [        WB_W-1:0] wait_wb         [MISS_ENTRIES];
@@ -174,7 +170,6 @@ module cro_fcache_miss
   assign info_key = key[info_index];
   assign info_set = set[info_index];
   assign info_home = home[info_index];
-  assign info_pin = pin[info_index];
 
   // a refusal names the stash in its home when the stash was full, otherwise no handle was left
   assign refusal_no_handle = !home[refusal_index].in_stash;
@@ -360,7 +355,6 @@ module cro_fcache_miss
     if (fill_valid) begin
       status[fill_entry] <= fill_status;
       home[fill_entry]   <= fill_home;
-      pin[fill_entry]    <= 1'b0;
       first[fill_entry]  <= 1'b1;
     end
     if (send_state == SN_READ && !restart) begin
@@ -371,14 +365,9 @@ module cro_fcache_miss
     end
     if (installed) begin
       way[install_index] <= install_way;
-      pin[install_index] <= 1'b0;
     end
     if (rehomed) begin
       home[rehome_index] <= rehome_home;
-      pin[rehome_index]  <= 1'b1;
-    end
-    if (unpin_entry) begin
-      pin[unpin_index] <= 1'b0;
     end
     if (alloc) begin
       key[alloc_index]     <= alloc_key;
@@ -388,7 +377,6 @@ module cro_fcache_miss
       wait_wb[alloc_index] <= alloc_wait;
       create[alloc_index]  <= token.create;
       first[alloc_index]   <= 1'b0;
-      pin[alloc_index]     <= 1'b0;
     end
   end
 

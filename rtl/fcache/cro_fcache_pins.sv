@@ -19,8 +19,6 @@ module cro_fcache_pins
     // the engine's writes are issued
     input  logic                     unpin,
     input  flow_key_t                unpin_key,
-    output logic                     entry_unpin,
-    output logic        [MISS_W-1:0] entry_unpin_index,
     // pinned ways of one set
     input  fcache_set_t              query_set,
     output way_mask_t                query_pin
@@ -72,8 +70,6 @@ module cro_fcache_pins
     end
   end
 
-  assign entry_unpin       = hit && !pins[hit_index].on_line;
-  assign entry_unpin_index = pins[hit_index].entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -56,7 +56,6 @@ package cro_fcache_pkg;
     logic [MISS_W-1:0] entry;
     home_t             home_from;
     home_t             home_to;
-    logic              pin;
     way_t              way;
     logic              counted;
   } op_t;
