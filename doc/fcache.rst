@@ -139,7 +139,8 @@ The flop bits below were counted by ``python3 syn/flops.py u_fcache u_flow``. It
 ``cro_tre`` as ``syn/synth.sh`` does for its macro count, with ``CRO_RAM_MACROS`` defined, and
 adds up the width of every flip-flop and the size of every array left in flops in the instance
 and its children. Arrays that a RAM wrapper keeps in flops are included. The first column is the
-tree with the dirty and pin bits in registers and a pin list of 4 entries.
+tree with the dirty and pin bits in registers, a pin bit in every miss entry and a pin list of 4
+entries.
 
 .. list-table::
    :header-rows: 1
@@ -162,10 +163,10 @@ tree with the dirty and pin bits in registers and a pin list of 4 entries.
      - 5,632
    * - ``u_fcache.u_miss`` (miss entries, 10,304 of them keys)
      - 20,687
-     - 20,687
+     - 20,623
    * - ``u_fcache`` in all
      - 84,043
-     - 68,579
+     - 68,512
    * - ``u_flow.u_table`` (10,304 of them stash keys)
      - 16,115
      - 16,115
