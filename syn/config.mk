@@ -33,7 +33,11 @@ UNIT_INSTANCES = \
 	cro_emit$$cro_tre.u_emit \
 	cro_mem$$cro_tre.u_mem \
 	cro_csr$$cro_tre.u_csr \
-	cro_age$$cro_tre.u_age
+	cro_age$$cro_tre.u_age \
+	cro_age_sweep$$cro_tre.u_sweep \
+	cro_age_track$$cro_tre.u_track \
+	cro_seg$$cro_tre.u_seg \
+	cro_buf$$cro_tre.u_buf
 export SYNTH_HIERARCHICAL = 1
 ifneq ($(strip $(CRO_BLACKBOX)),)
 export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl

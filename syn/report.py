@@ -18,6 +18,10 @@ UNITS = [
     ("mem", "cro_mem$cro_tre.u_mem"),
     ("csr", "cro_csr$cro_tre.u_csr"),
     ("age", "cro_age$cro_tre.u_age"),
+    ("sweep", "cro_age_sweep$cro_tre.u_sweep"),
+    ("track", "cro_age_track$cro_tre.u_track"),
+    ("seg", "cro_seg$cro_tre.u_seg"),
+    ("buf", "cro_buf$cro_tre.u_buf"),
 ]
 TOP = "cro_tre"
 MACRO = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")

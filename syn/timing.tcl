@@ -20,6 +20,10 @@ set units {
   mem u_mem/
   csr u_csr/
   age u_age/
+  sweep u_sweep/
+  track u_track/
+  seg u_seg/
+  buf u_buf/
 }
 
 proc unit_of {name} {

@@ -43,7 +43,7 @@ bind cro_parse_rx cro_parse_rx_chk u_cro_parse_rx_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .enable       (enable),
-    .in_frame     (in_frame),
+    .in_frame     (port_in_frame),
     .rx_valid     (rx_valid),
     .rx_ready     (rx_ready),
     .rx_last      (rx_last),

@@ -58,9 +58,17 @@ module cro_parse_rx
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
+  logic beat_valid;
+  data_t beat_data;
+  keep_t beat_keep;
+  logic beat_last;
+  logic beat_error;
+  logic [6:0] beat_bytes;
+  logic [6:0] rx_bytes;
+  logic port_in_frame;
+
   logic accept;
   logic first;
-  logic [6:0] beat_bytes;
   logic [LEN_W-1:0] len_next;
   logic over_next;
   logic write_beat;
@@ -71,27 +79,48 @@ module cro_parse_rx
   data_t data_masked;
 
   // room checks
+  // The beat in the ingress register has not reached the pointers yet, so it is counted here as
+  // one more ring beat and, if it starts a frame, one more slot.
   assign ring_used = ring_wr - ring_free_ptr;
   assign slots_used = slot_tail - slot_head;
+  assign port_in_frame = beat_valid ? !beat_last : in_frame;
 
   // a frame already started ignores enable, so a pause never cuts a frame in two
-  assign rx_ready = rst_n && (enable || in_frame) && (ring_used < RING_BEATS[RING_PTR_W:0])
-      && (in_frame || slots_used < SLOTS[SLOT_W:0])
+  assign rx_ready = rst_n && (enable || port_in_frame)
+      && (ring_used + (RING_PTR_W + 1)'(beat_valid) < RING_BEATS[RING_PTR_W:0])
+      && (port_in_frame || slots_used + (SLOT_W + 1)'(beat_valid && first) < SLOTS[SLOT_W:0])
       && (fe_count < FE_LIMIT[FE_COUNT_W-1:0]);
 
-  assign accept = rx_valid && rx_ready;
-  assign first = !in_frame;
-
+  // ingress register
   always_comb begin
-    beat_bytes = '0;
+    rx_bytes = '0;
     for (int i = 0; i < KEEP_W; i++) begin
-      beat_bytes = beat_bytes + 7'(rx_keep[i]);
+      rx_bytes = rx_bytes + 7'(rx_keep[i]);
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= rx_valid && rx_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_data  <= rx_data;
+    beat_keep  <= rx_keep;
+    beat_last  <= rx_last;
+    beat_error <= rx_error;
+    beat_bytes <= rx_bytes;
+  end
+
+  assign accept = beat_valid;
+  assign first  = !in_frame;
+
   always_comb begin
     for (int i = 0; i < KEEP_W; i++) begin
-      data_masked[8*i+:8] = rx_keep[i] ? rx_data[8*i+:8] : 8'h00;
+      data_masked[8*i+:8] = beat_keep[i] ? beat_data[8*i+:8] : 8'h00;
     end
   end
 
@@ -104,7 +133,7 @@ module cro_parse_rx
   // ring write
   assign ring_we = write_beat;
   assign ring_waddr = ring_wr[RING_PTR_W-1:0];
-  assign ring_wdata = rx_data;
+  assign ring_wdata = beat_data;
 
   // Beats past the size limit are not written, and the last beat of an oversize frame moves the
   // write pointer back to the frame start. The slot stays and is retired as already read out.
@@ -117,7 +146,7 @@ module cro_parse_rx
       frame_len <= '0;
       frame_over <= 1'b0;
     end else if (accept) begin
-      if (rx_last && over_next) begin
+      if (beat_last && over_next) begin
         ring_wr <= start_now;
       end else if (write_beat) begin
         ring_wr <= ring_wr + 1'b1;
@@ -125,8 +154,8 @@ module cro_parse_rx
       if (first) begin
         slot_tail <= slot_tail + 1'b1;
       end
-      in_frame   <= !rx_last;
-      beat_idx   <= rx_last ? '0 : (&beat_idx ? beat_idx : beat_idx + 1'b1);
+      in_frame   <= !beat_last;
+      beat_idx   <= beat_last ? '0 : (&beat_idx ? beat_idx : beat_idx + 1'b1);
       frame_len  <= (len_next > LEN_SATURATE) ? LEN_SATURATE : len_next;
       frame_over <= over_next;
     end
@@ -142,7 +171,7 @@ module cro_parse_rx
   // slot reservation and frame end
   assign reserve_valid = accept && first;
   assign reserve_slot = slot_tail[SLOT_W-1:0];
-  assign end_valid = accept && rx_last;
+  assign end_valid = accept && beat_last;
   assign end_slot = slot_now;
   assign end_ring = over_next ? start_now : ring_wr + (RING_PTR_W + 1)'(write_beat);
 
@@ -158,19 +187,19 @@ module cro_parse_rx
     logic [15:0] v4_len;
     logic [15:0] v6_len;
     if (accept && first) begin
-      type0 = be16(rx_data[8*12+:8], rx_data[8*13+:8]);
-      type1 = be16(rx_data[8*16+:8], rx_data[8*17+:8]);
-      type2 = be16(rx_data[8*20+:8], rx_data[8*21+:8]);
+      type0 = be16(beat_data[8*12+:8], beat_data[8*13+:8]);
+      type1 = be16(beat_data[8*16+:8], beat_data[8*17+:8]);
+      type2 = be16(beat_data[8*20+:8], beat_data[8*21+:8]);
       tag1 = type0 == TPID_CTAG || type0 == TPID_STAG;
       tag2 = tag1 && (type1 == TPID_CTAG || type1 == TPID_STAG);
       ether_type = tag2 ? type2 : (tag1 ? type1 : type0);
       l3 = tag2 ? 5'd22 : (tag1 ? 5'd18 : 5'd14);
-      v4_len = tag2 ? be16(rx_data[8*24+:8], rx_data[8*25+:8]) :
-          (tag1 ? be16(rx_data[8*20+:8], rx_data[8*21+:8]) :
-           be16(rx_data[8*16+:8], rx_data[8*17+:8]));
-      v6_len = tag2 ? be16(rx_data[8*26+:8], rx_data[8*27+:8]) :
-          (tag1 ? be16(rx_data[8*22+:8], rx_data[8*23+:8]) :
-           be16(rx_data[8*18+:8], rx_data[8*19+:8]));
+      v4_len = tag2 ? be16(beat_data[8*24+:8], beat_data[8*25+:8]) :
+          (tag1 ? be16(beat_data[8*20+:8], beat_data[8*21+:8]) :
+           be16(beat_data[8*16+:8], beat_data[8*17+:8]));
+      v6_len = tag2 ? be16(beat_data[8*26+:8], beat_data[8*27+:8]) :
+          (tag1 ? be16(beat_data[8*22+:8], beat_data[8*23+:8]) :
+           be16(beat_data[8*18+:8], beat_data[8*19+:8]));
       if (ether_type == ETH_IPV4) begin
         frame_ip_end <= IP_END_W'(l3) + IP_END_W'(v4_len);
       end else if (ether_type == ETH_IPV6) begin
@@ -192,7 +221,8 @@ module cro_parse_rx
     if (!rst_n) begin
       hdr_valid <= 1'b0;
     end else begin
-      hdr_valid <= accept && (beat_idx == HDR_LAST_BEAT || (rx_last && beat_idx <= HDR_LAST_BEAT));
+      hdr_valid <= accept
+          && (beat_idx == HDR_LAST_BEAT || (beat_last && beat_idx <= HDR_LAST_BEAT));
     end
   end
 
@@ -259,7 +289,7 @@ module cro_parse_rx
 
   always_ff @(posedge clk) begin
     t0_first <= first;
-    t0_last  <= rx_last;
+    t0_last  <= beat_last;
     t0_data  <= data_masked;
     if (beat_idx <= HDR_LAST_BEAT) begin
       t0_limit <= '0;
@@ -269,7 +299,7 @@ module cro_parse_rx
     t0_end.slot <= slot_now;
     t0_end.ring_start <= start_now[RING_PTR_W-1:0];
     t0_end.frame_len <= (len_next > LEN_SATURATE) ? '1 : FRAME_LEN_W'(len_next);
-    t0_end.mac_error <= rx_error;
+    t0_end.mac_error <= beat_error;
     t0_end.oversize <= over_next;
     t0_end.tail_sum <= '0;
   end
@@ -330,7 +360,7 @@ module cro_parse_rx
   );
 
   // statistics
-  assign stat_packet = accept && rx_last;
+  assign stat_packet = accept && beat_last;
   assign stat_bytes_valid = accept;
   assign stat_bytes = 16'(beat_bytes);
   assign stat_backpressure = rst_n && rx_valid && !rx_ready;

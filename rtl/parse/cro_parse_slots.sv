@@ -42,6 +42,8 @@ module cro_parse_slots
   logic frag_q_in_ready;
   logic pipe_out_in_ready;
   logic frag_out_in_ready;
+  logic [1:0] pipe_head_count;
+  logic [1:0] frag_head_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -125,9 +127,17 @@ module cro_parse_slots
   );
 
   // slots waiting to send a descriptor
+  // The long queues are read through a two-entry queue each, so the table read address comes from
+  // flops and not from a 256-way select on the read pointer.
+  logic  pipe_wait_valid;
+  logic  pipe_wait_ready;
+  slot_t pipe_wait_slot;
   logic  pipe_q_valid;
   logic  pipe_q_pop;
   slot_t pipe_q_slot;
+  logic  frag_wait_valid;
+  logic  frag_wait_ready;
+  slot_t frag_wait_slot;
   logic  frag_q_valid;
   logic  frag_q_pop;
   slot_t frag_q_slot;
@@ -141,10 +151,25 @@ module cro_parse_slots
       .in_valid (commit_valid && commit_kind == SLOT_PIPE && !pipe_direct),
       .in_ready (pipe_q_in_ready),
       .in_data  (commit_desc.slot),
+      .out_valid(pipe_wait_valid),
+      .out_ready(pipe_wait_ready),
+      .out_data (pipe_wait_slot),
+      .count    (pipe_q_count)
+  );
+
+  cro_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(2)
+  ) u_pipe_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pipe_wait_valid),
+      .in_ready (pipe_wait_ready),
+      .in_data  (pipe_wait_slot),
       .out_valid(pipe_q_valid),
       .out_ready(pipe_q_pop),
       .out_data (pipe_q_slot),
-      .count    (pipe_q_count)
+      .count    (pipe_head_count)
   );
 
   cro_fifo #(
@@ -156,10 +181,25 @@ module cro_parse_slots
       .in_valid (commit_valid && commit_kind == SLOT_FRAG && !frag_direct),
       .in_ready (frag_q_in_ready),
       .in_data  (commit_desc.slot),
+      .out_valid(frag_wait_valid),
+      .out_ready(frag_wait_ready),
+      .out_data (frag_wait_slot),
+      .count    (frag_q_count)
+  );
+
+  cro_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(2)
+  ) u_frag_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (frag_wait_valid),
+      .in_ready (frag_wait_ready),
+      .in_data  (frag_wait_slot),
       .out_valid(frag_q_valid),
       .out_ready(frag_q_pop),
       .out_data (frag_q_slot),
-      .count    (frag_q_count)
+      .count    (frag_head_count)
   );
 
   // one table read a cycle: re-reads first, then the two send queues in turn
@@ -189,10 +229,10 @@ module cro_parse_slots
   end
 
   // a descriptor skips its empty queue and the table read
-  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_q_valid && !read_pipe_q
-      && pipe_room;
-  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_q_valid && !read_frag_q
-      && frag_room;
+  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_wait_valid && !pipe_q_valid
+      && !read_pipe_q && pipe_room;
+  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_wait_valid && !frag_q_valid
+      && !read_frag_q && frag_room;
 
   assign send_fire = pipe_q_pop || frag_q_pop;
   assign send_slot = pipe_q_pop ? pipe_q_slot : frag_q_slot;
