@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint test elab measure mutants mutants-draw mutants-prove model coverage formal pnr synth clean
+.PHONY: all ci lint test elab measure mutants mutants-draw mutants-prove model coverage formal pnr synth sram clean
 
 all: ci
 
@@ -88,6 +88,10 @@ pnr:
 # BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:
 	@CRO_BLACKBOX="$(BLACKBOX)" bash syn/synth.sh
+
+# macro count of the elaborated design alone, no synthesis
+sram:
+	@bash syn/synth.sh sram
 
 clean:
 	rm -rf $(BUILD)

@@ -118,13 +118,44 @@ def read_timing(path):
     return units, paths
 
 
+def sram_report(elaborated):
+    """Macros and SRAM bits of every unit, from the elaborated design alone."""
+    memo = {}
+    left = Counter(expand(elaborated, TOP, memo))
+    rows = []
+    for unit, module in UNITS:
+        macros = expand(elaborated, module, memo)
+        left.subtract(macros)
+        rows.append((unit, macros))
+    rows.append(("top", +left))
+    print("cro_tre on-chip SRAM from the elaborated design")
+    print()
+    print(f"{'unit':8} {'macros':>7} {'SRAM bits':>10}")
+    total_bits = 0
+    total_macros = 0
+    for unit, macros in rows:
+        bits, count = sram_bits(macros)
+        total_bits += bits
+        total_macros += count
+        print(f"{unit:8} {count:7,} {bits:10,}")
+    print(f"{'total':8} {total_macros:7,} {total_bits:10,}")
+    print()
+    verdict = "within" if total_bits <= SRAM_TARGET else "over"
+    print(f"on-chip SRAM {total_bits:,} bits in macros, {verdict} the {SRAM_TARGET:,}-bit target")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--stat", required=True, help="yosys stat of the synthesized netlist")
     parser.add_argument("--macros", required=True, help="yosys stat of the elaborated design")
-    parser.add_argument("--timing", required=True)
     parser.add_argument("--blackbox", default="", help="units left out of synthesis")
+    parser.add_argument("--stat", help="yosys stat of the synthesized netlist")
+    parser.add_argument("--timing")
     args = parser.parse_args()
+    if args.stat is None and args.timing is None:
+        sram_report(read_stat(args.macros))
+        return
+    if args.stat is None or args.timing is None:
+        fail("--stat and --timing go together")
 
     blackbox = set(args.blackbox.split())
     empty = {module for _, module in UNITS if module.split("$")[0] in blackbox}

@@ -29,6 +29,12 @@ if ! yosys -q -l "$out/macros.log" -p "$script" >/dev/null 2>&1; then
   exit 1
 fi
 
+# make sram stops here with the macro count alone
+if [[ ${1:-} == sram ]]; then
+  python3 syn/report.py --macros "$out/macros.txt" | tee "$out/sram.txt"
+  exit "${PIPESTATUS[0]}"
+fi
+
 # the flow does not see a change of defines or black boxes, so always start afresh
 "${flow[@]}" clean_synth >/dev/null
 if ! "${flow[@]}" "$results/1_2_yosys.v" >"$out/flow.log" 2>&1; then
