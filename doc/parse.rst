@@ -73,10 +73,15 @@ Frame acceptance
 ``rx.tready`` is high when all of the following hold. It is low during reset.
 
 * ``cfg.enable`` is set, or the beat continues a frame whose first beat has been accepted.
-* The ring has a free beat.
-* A slot is free, or the beat continues a frame that already has one. The slot is taken on the
-  first beat.
+* The ring has a free beat besides the one held for the beat in the ingress register.
+* A slot is free besides the one held for a first beat in the ingress register, or the beat
+  continues a frame that already has one. The slot is taken on the first beat.
 * Fewer than 24 frame-end records wait for their header results.
+
+An accepted beat is first written into the ingress register together with its byte count, and
+the ring write, the frame length and the frame-end pointer are computed from that register in the
+next cycle. ``tready`` depends on registered state and ``cfg.enable`` only, never on ``tkeep`` or
+``tdata``.
 
 Every cycle with ``tvalid`` high and ``tready`` low is counted as backpressure. Bytes of a beat
 are counted from ``tkeep``, which must be contiguous from byte 0, and only the last beat of a frame
@@ -313,7 +318,9 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
      - Read-out done, descriptor pending, ring end pointer, in flops
    * - Send and bypass queues
      - 3 x 256 x 8 bits
-     - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out
+     - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out. Each
+       send queue is read through a two-entry queue of flops, so the table's read address never
+       comes from a 256-way select.
 
 A descriptor is sent from the table in slot order for its port. When its send queue is empty, a
 descriptor goes straight to the port's two-entry output buffer as the slot is written, without the
@@ -360,8 +367,8 @@ Pipeline
 --------
 
 The parse pipeline never stalls. Its stages are listed below with the cycle in which each
-completes, counted from the beat that completes the header window (beat 3, or the last beat of a
-shorter frame).
+completes, counted from the cycle in which the beat that completes the header window (beat 3, or
+the last beat of a shorter frame) is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -370,27 +377,30 @@ shorter frame).
    * - Stage
      - Cycle
      - Work
-   * - capture
+   * - ingress
      - 1
+     - The beat and its byte count are registered
+   * - capture
+     - 2
      - The first 256 bytes of the frame are copied, with missing bytes as zero
    * - s1
-     - 2
+     - 3
      - VLAN tags and ethertype
    * - s2
-     - 3
+     - 4
      - IP header fields, IP end, and the table of 25 possible IPv6 extension header positions
    * - w1, w2
-     - 4, 5
+     - 5, 6
      - Extension header walk, four headers per stage
    * - x
-     - 6
+     - 7
      - TCP header extract, chain outcome, checksum byte ranges, pseudo-header
    * - side units
-     - 11
+     - 12
      - Checksum trees (two 32-bit add levels per stage, four stages), option walk (five stages),
        endpoint order and Toeplitz hash, policy match, all aligned to five stages
    * - join
-     - 12 or later
+     - 13 or later
      - The header result waits for its frame-end record, which carries the frame length, the
        MAC flag and the sum of the payload beyond byte 256
    * - c1, c2
@@ -398,12 +408,13 @@ shorter frame).
      - Checksum fold, reason, descriptor. The slot entry is written.
 
 The tail sum covers bytes 256 and beyond up to the IP end, masked beat by beat with the IP end
-that is taken from the first beat. It is ready five cycles after the last beat.
+that is taken from the first beat. It is ready six cycles after the last beat is accepted.
 
-Measured with a single frame and an idle pipeline, the descriptor is valid on ``desc`` 14 cycles
-after the last beat of a 65-byte frame and 8 to 9 cycles after the last beat of frames of 500
-bytes or more. After a verdict is accepted, the first pass-through beat is valid 8 cycles later
-and the first payload beat 9 cycles later.
+With a single frame and an idle pipeline, ``latency_test`` of ``dv/tests/unit/parse/parse_tb.py``
+measures the cycles from the clock edge that accepts a beat or a verdict to the edge that raises
+the next valid. The descriptor is valid on ``desc`` 15 cycles after the last beat of a 65-byte
+frame, 10 cycles after that of a 554-byte frame and 9 cycles after that of a 1,454-byte frame.
+The first pass-through beat is valid 7 cycles after the verdict is accepted.
 
 Statistics
 ----------

@@ -949,3 +949,39 @@ async def send_fairness_test(dut):
                        f"{name} descriptor waited with its port ready")
     await bench.check_statistics()
     bench.finish()
+
+
+# descriptor and read-out latency of a lone frame, reported for doc/parse.rst
+@cocotb.test()
+async def latency_test(dut):
+    bench = await start(dut, "latency")
+    bench.action_weights = (0, 1, 0)
+    for payload in (11, 500, 1400):
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+        edges = {}
+        edge = 0
+        sent = cocotb.start_soon(bench.send(F.frame(payload=bytes(payload))))
+        while edge < 400:
+            await RisingEdge(dut.clk)
+            edge += 1
+            await ReadOnly()
+            # a handshake seen here completes at the next edge, a valid was raised at this one
+            if int(dut.s_rx_tvalid.value) and int(dut.s_rx_tready.value) \
+                    and int(dut.s_rx_tlast.value):
+                edges.setdefault("last", edge + 1)
+            if int(dut.verdict_valid.value) and int(dut.verdict_ready.value):
+                edges.setdefault("verdict", edge + 1)
+            if int(dut.desc_valid.value):
+                edges.setdefault("desc", edge)
+            if int(dut.m_pt_tvalid.value):
+                edges.setdefault("pt", edge)
+        await sent
+        if len(edges) != 4:
+            bench.fail(f"frame of {payload + 54} bytes: only {sorted(edges)} seen in 400 cycles")
+            continue
+        dut._log.info("frame of %d bytes: descriptor %d cycles after the last beat, first "
+                      "pass-through beat %d cycles after the verdict", payload + 54,
+                      edges["desc"] - edges["last"], edges["pt"] - edges["verdict"])
+    await bench.wait_idle()
+    bench.finish()
