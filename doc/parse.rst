@@ -318,13 +318,13 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
      - Read-out done, descriptor pending, ring end pointer, in flops
    * - Send and bypass queues
      - 3 x 256 x 8 bits
-     - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out. Each
-       send queue is read through a two-entry queue of flops, so the table's read address never
-       comes from a 256-way select.
+     - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out
 
 A descriptor is sent from the table in slot order for its port. When its send queue is empty, a
-descriptor goes straight to the port's two-entry output buffer as the slot is written, without the
-table read. A good TCP segment then waits in its slot for the verdict that names it. Verdicts are accepted
+descriptor goes straight to the port's three-entry output buffer as the slot is written, without
+the table read. The table's read address and enable are registered, because they drive every
+macro of the table, so a descriptor read from the table reaches its output buffer two cycles
+after its slot leaves the send queue. A good TCP segment then waits in its slot for the verdict that names it. Verdicts are accepted
 whenever ``verdict_ready`` is high, which is always outside reset, because the verdict FIFO holds
 one entry per slot. Every other frame (``REASON_FRAGMENT`` included) is queued for read-out at
 once with the parser's reason code. A verdict must name a slot whose descriptor was delivered and

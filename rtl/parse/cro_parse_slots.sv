@@ -30,7 +30,7 @@ module cro_parse_slots
     output desc_t                     frag_data
 );
 
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // slang lint_off unused-but-set-variable
@@ -42,8 +42,6 @@ module cro_parse_slots
   logic frag_q_in_ready;
   logic pipe_out_in_ready;
   logic frag_out_in_ready;
-  logic [1:0] pipe_head_count;
-  logic [1:0] frag_head_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -109,8 +107,12 @@ module cro_parse_slots
   end
 
   // descriptor store
+  // The read address and enable are registered because they fan out to every macro of the
+  // table, so a read lands two cycles after it is chosen.
   logic  ram_read;
   slot_t ram_raddr;
+  logic  ram_read_q;
+  slot_t ram_raddr_q;
   desc_t ram_rdata;
 
   cro_ram_1r1w #(
@@ -121,23 +123,15 @@ module cro_parse_slots
       .we   (commit_valid),
       .waddr(commit_desc.slot),
       .wdata(commit_desc),
-      .re   (ram_read),
-      .raddr(ram_raddr),
+      .re   (ram_read_q),
+      .raddr(ram_raddr_q),
       .rdata(ram_rdata)
   );
 
   // slots waiting to send a descriptor
-  // The long queues are read through a two-entry queue each, so the table read address comes from
-  // flops and not from a 256-way select on the read pointer.
-  logic  pipe_wait_valid;
-  logic  pipe_wait_ready;
-  slot_t pipe_wait_slot;
   logic  pipe_q_valid;
   logic  pipe_q_pop;
   slot_t pipe_q_slot;
-  logic  frag_wait_valid;
-  logic  frag_wait_ready;
-  slot_t frag_wait_slot;
   logic  frag_q_valid;
   logic  frag_q_pop;
   slot_t frag_q_slot;
@@ -151,25 +145,10 @@ module cro_parse_slots
       .in_valid (commit_valid && commit_kind == SLOT_PIPE && !pipe_direct),
       .in_ready (pipe_q_in_ready),
       .in_data  (commit_desc.slot),
-      .out_valid(pipe_wait_valid),
-      .out_ready(pipe_wait_ready),
-      .out_data (pipe_wait_slot),
-      .count    (pipe_q_count)
-  );
-
-  cro_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2)
-  ) u_pipe_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pipe_wait_valid),
-      .in_ready (pipe_wait_ready),
-      .in_data  (pipe_wait_slot),
       .out_valid(pipe_q_valid),
       .out_ready(pipe_q_pop),
       .out_data (pipe_q_slot),
-      .count    (pipe_head_count)
+      .count    (pipe_q_count)
   );
 
   cro_fifo #(
@@ -181,25 +160,10 @@ module cro_parse_slots
       .in_valid (commit_valid && commit_kind == SLOT_FRAG && !frag_direct),
       .in_ready (frag_q_in_ready),
       .in_data  (commit_desc.slot),
-      .out_valid(frag_wait_valid),
-      .out_ready(frag_wait_ready),
-      .out_data (frag_wait_slot),
-      .count    (frag_q_count)
-  );
-
-  cro_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2)
-  ) u_frag_head (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (frag_wait_valid),
-      .in_ready (frag_wait_ready),
-      .in_data  (frag_wait_slot),
       .out_valid(frag_q_valid),
       .out_ready(frag_q_pop),
       .out_data (frag_q_slot),
-      .count    (frag_head_count)
+      .count    (frag_q_count)
   );
 
   // one table read a cycle: re-reads first, then the two send queues in turn
@@ -208,13 +172,18 @@ module cro_parse_slots
   logic pipe_room;
   logic frag_room;
   logic prefer_frag;
+  logic read_pipe_issued;
+  logic read_frag_issued;
+  logic read_reread_issued;
   logic read_pipe_q;
   logic read_frag_q;
   logic read_reread_q;
 
   assign reread_ready = rst_n;
-  assign pipe_room = pipe_out_count + OUT_COUNT_W'(read_pipe_q) < OUT_DEPTH[OUT_COUNT_W-1:0];
-  assign frag_room = frag_out_count + OUT_COUNT_W'(read_frag_q) < OUT_DEPTH[OUT_COUNT_W-1:0];
+  assign pipe_room = pipe_out_count + OUT_COUNT_W'(read_pipe_issued) + OUT_COUNT_W'(read_pipe_q)
+      < OUT_DEPTH[OUT_COUNT_W-1:0];
+  assign frag_room = frag_out_count + OUT_COUNT_W'(read_frag_issued) + OUT_COUNT_W'(read_frag_q)
+      < OUT_DEPTH[OUT_COUNT_W-1:0];
 
   always_comb begin
     pipe_q_pop = 1'b0;
@@ -229,10 +198,10 @@ module cro_parse_slots
   end
 
   // a descriptor skips its empty queue and the table read
-  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_wait_valid && !pipe_q_valid
-      && !read_pipe_q && pipe_room;
-  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_wait_valid && !frag_q_valid
-      && !read_frag_q && frag_room;
+  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_q_valid
+      && !read_pipe_issued && !read_pipe_q && pipe_room;
+  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_q_valid
+      && !read_frag_issued && !read_frag_q && frag_room;
 
   assign send_fire = pipe_q_pop || frag_q_pop;
   assign send_slot = pipe_q_pop ? pipe_q_slot : frag_q_slot;
@@ -242,26 +211,34 @@ module cro_parse_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_frag <= 1'b0;
+      read_pipe_issued <= 1'b0;
+      read_frag_issued <= 1'b0;
+      read_reread_issued <= 1'b0;
       read_pipe_q <= 1'b0;
       read_frag_q <= 1'b0;
       read_reread_q <= 1'b0;
-      reread_rsp_valid <= 1'b0;
+      ram_read_q <= 1'b0;
     end else begin
       if (send_fire) begin
         prefer_frag <= pipe_q_pop;
       end
-      read_pipe_q <= pipe_q_pop;
-      read_frag_q <= frag_q_pop;
-      read_reread_q <= reread_valid && reread_ready;
-      reread_rsp_valid <= read_reread_q;
+      read_pipe_issued <= pipe_q_pop;
+      read_frag_issued <= frag_q_pop;
+      read_reread_issued <= reread_valid && reread_ready;
+      read_pipe_q <= read_pipe_issued;
+      read_frag_q <= read_frag_issued;
+      read_reread_q <= read_reread_issued;
+      ram_read_q <= ram_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_reread_q) begin
-      reread_rsp_desc <= ram_rdata;
-    end
+    ram_raddr_q <= ram_raddr;
   end
+
+  // re-read answer straight from the table
+  assign reread_rsp_valid = read_reread_q;
+  assign reread_rsp_desc  = ram_rdata;
 
   cro_fifo #(
       .WIDTH(DESC_W),
