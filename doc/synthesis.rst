@@ -47,6 +47,8 @@ takes more than an hour: the coarse passes take about 35 minutes, cro_emit maps 
 cro_fcache reaches abc with about 735,000 gates. ``make synth BLACKBOX="cro_fcache cro_flow"``
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
+``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
+of every unit without synthesizing anything.
 
 RAM mapping
 -----------
@@ -128,7 +130,10 @@ Reading the report
 
 The first table has one row per unit and a row ``top`` for the logic of ``cro_tre`` itself (reset
 synchronizer, statistics mapping, AXI flattening). The parser row ``parse0`` is the instance of
-port 0 and ``parse1`` that of port 1.
+port 0 and ``parse1`` that of port 1. The rows ``sweep`` and ``track`` are the background sweep
+(``cro_age_sweep``) and the largest-flow tracker (``cro_age_track``), which sit beside ``cro_age``
+in ``cro_tre``. A name given to ``BLACKBOX`` is a module name, so leaving out the aging logic takes
+``cro_age cro_age_sweep cro_age_track``.
 
 .. list-table::
    :header-rows: 1
@@ -152,3 +157,64 @@ the unit of its endpoint, and an endpoint group is the endpoint name with its bi
 so the columns of one tiled RAM or the bits of one register form one group. Its logic depth counts the cells between the launching flop or macro (or
 input port) and the endpoint. A path that starts in another unit runs through a unit port, so both
 units are named by the start and end points.
+
+Because the netlist is not buffered before placement, a gate that drives the address or enable
+pins of a tiled RAM carries the pin load of every macro of the array (5 fF each on the
+fakeregfile macros). A path that ends on such a pin is then dominated by that one gate, and a
+layout buffers the net only if the logic before it leaves room. The address and enable of a
+large array should therefore come straight from registers, as those of the descriptor table of
+cro_parse do.
+
+SRAM
+----
+
+The table below was read from ``make sram`` on this tree, which counts the macros of the elaborated
+design exactly as ``make synth`` does. Padding is included, so a wrapper that does not fill its
+macros costs the whole macro.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20
+
+   * - Unit
+     - Macros
+     - SRAM bits
+   * - cro_parse, port 0
+     - 124
+     - 424,448
+   * - cro_parse, port 1
+     - 124
+     - 424,448
+   * - cro_flow
+     - 78
+     - 156,800
+   * - cro_fcache
+     - 130
+     - 4,540,928
+   * - cro_emit
+     - 328
+     - 697,856
+   * - cro_seg
+     - 216
+     - 667,392
+   * - cro_buf
+     - 12
+     - 17,664
+   * - cro_mem
+     - 26
+     - 38,272
+   * - cro_age_sweep
+     - 6
+     - 8,832
+   * - cro_tcpst, cro_csr, cro_age, cro_age_track, top
+     - 0
+     - 0
+   * - Total
+     - 1,044
+     - 6,976,640
+
+The total is 976,640 bits over the target of 6,000,000 bits. cro_frag is not instantiated in
+``cro_tre`` and is not counted. The largest arrays are the eight data banks of the record cache
+(524,288 bits each), the packet rings of the two parsers (262,144 bits each), the store plan items
+of cro_seg (131,072 bits) and the descriptor tables of the parsers (105,984 bits each).
+

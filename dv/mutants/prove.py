@@ -16,19 +16,27 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--top", help="enclosing module to prove, for a mutant whose changed outputs "
-                        "its parent ignores (default: the module of the mutated file)")
+    parser.add_argument("--harness", type=Path,
+                        help="module around the mutated one that uses its outputs as the parent "
+                        "does, proved in its place")
     parser.add_argument("--nomatch", nargs="*", default=[],
-                        help="nets of the flattened top left unmatched, those the mutant changes")
+                        help="nets of the flattened harness that the mutant changes, left unmatched")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_rows(TABLE)}
     row = rows[args.id]
     source = REPO / row["file"]
-    top = args.top or source.stem
+    top = source.stem
     files = []
     for filelist in ("rtl/pkg/pkg.f", "rtl/common/common.f", f"rtl/{row['unit']}/{row['unit']}.f"):
         files += [path for path in read_filelist(filelist) if path not in files]
+    # a harness is flattened with the mutated module, so only its own ports are compared
+    prepare = f"prep -top {top}"
+    if args.harness:
+        harness = args.harness.resolve()
+        files.append(harness)
+        top = harness.stem
+        prepare = f"prep -top {top}\nflatten\nmemory_map\nopt_clean"
 
     work = Path(os.environ.get("CRO_BUILD", REPO / "build")).resolve() / "mutants-prove" / args.id
     work.mkdir(parents=True, exist_ok=True)
@@ -42,15 +50,12 @@ def main():
     gold_files = " ".join(str(path) for path in files)
     gate_files = " ".join(str(gate if path == source else path) for path in files)
     config = work / f"{args.id}.eqy"
-    # an enclosing top is flattened so that the nets the mutant changes can be left unmatched
-    # and the proof runs to the registers that take them
-    flatten = "flatten\n" if args.top else ""
     match = "".join(f"gold-nomatch {net}\n" for net in args.nomatch)
     config.write_text(
         f"[gold]\nread_slang {gold_files} --top {top} --allow-toplevel-iface-ports\n"
-        f"prep -top {top}\n{flatten}\n"
+        f"{prepare}\n\n"
         f"[gate]\nread_slang {gate_files} --top {top} --allow-toplevel-iface-ports\n"
-        f"prep -top {top}\n{flatten}\n"
+        f"{prepare}\n\n"
         + (f"[match *]\n{match}\n" if match else "")
         + "[strategy sat]\nuse sat\n")
     environment = dict(os.environ, TMPDIR="/tmp")
