@@ -21,6 +21,7 @@ def main():
                         "does, proved in its place")
     parser.add_argument("--nomatch", nargs="*", default=[],
                         help="nets of the flattened harness that the mutant changes, left unmatched")
+    parser.add_argument("--depth", type=int, help="induction depth of the sat strategy (eqy: 5)")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_rows(TABLE)}
@@ -57,7 +58,8 @@ def main():
         f"[gate]\nread_slang {gate_files} --top {top} --allow-toplevel-iface-ports\n"
         f"{prepare}\n\n"
         + (f"[match *]\n{match}\n" if match else "")
-        + "[strategy sat]\nuse sat\n")
+        + "[strategy sat]\nuse sat\n"
+        + (f"depth {args.depth}\n" if args.depth else ""))
     environment = dict(os.environ, TMPDIR="/tmp")
     status = subprocess.call(["eqy", "-f", "-j", str(args.jobs), config.name],
                              cwd=work, env=environment, stdin=subprocess.DEVNULL)

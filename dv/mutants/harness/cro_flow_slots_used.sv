@@ -58,7 +58,8 @@ module cro_flow_slots_used
   mem_addr_t slots_rd_addr;
   mem_tag_t  slots_rd_tag;
 
-  // cro_flow_table takes a read and its address and tag only when rd_found is set
+  // as in cro_flow_table, a read is taken and its address and tag are registered only while
+  // rd_found is set
   cro_flow_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
@@ -108,8 +109,12 @@ module cro_flow_slots_used
       .slot_free2(slot_free2)
   );
 
-  assign rd_found = slots_rd_found;
-  assign rd_addr  = slots_rd_found ? slots_rd_addr : '0;
-  assign rd_tag   = slots_rd_found ? slots_rd_tag : '0;
+  always_ff @(posedge clk) begin
+    rd_found <= slots_rd_found;
+    if (slots_rd_found) begin
+      rd_addr <= slots_rd_addr;
+      rd_tag  <= slots_rd_tag;
+    end
+  end
 
 endmodule
