@@ -101,27 +101,32 @@ The two flow-table figures and the lane-alone drain and rotation figures were re
 
 ### Synthesis
 
-The table below was read from one `make synth BLACKBOX="cro_fcache cro_flow cro_emit"` run of the
-design before cro_seg, cro_buf, cro_frag and the drain slots were added (`doc/synthesis.rst`); it
-has not been repeated on this tree. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
-worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
-2,604 ps. cro_fcache, cro_flow and cro_emit were left out as black boxes because a run of the
-whole design takes more than an hour. Their macros are counted from the elaborated design, and
-the paths between them and the other units are not timed.
+The cro_parse rows below were read from one run of `make synth BLACKBOX="cro_flow cro_fcache
+cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf"` on this
+tree, which synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from
+the same command with `cro_parse` in place of `cro_buf`. Paths from and to the units left out are
+not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup
+slack at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and SRAM bits of every unit come
+from `make sram`, which counts the macros of the elaborated design as `make synth` does.
+cro_frag is not instantiated in `cro_tre` and is not counted.
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| cro_parse, port 0 | 314,709 | 116 | 412,672 | -492.5 | 2,066 of 54,985 |
-| cro_parse, port 1 | 319,152 | 116 | 412,672 | -514.0 | 1,425 of 54,969 |
-| cro_flow | not synthesized | 58 | 127,360 | not timed | |
-| cro_fcache | not synthesized | 128 | 4,524,544 | not timed | |
-| cro_tcpst | 14,520 | 0 | 0 | 1,949.2 | 0 of 6,502 |
-| cro_emit | not synthesized | 256 | 484,352 | not timed | |
-| cro_mem | 165,251 | 26 | 38,272 | 678.2 | 0 of 21,039 |
-| cro_csr | 205,504 | 0 | 0 | 1,270.7 | 0 of 32,086 |
-| cro_age | 885 | 0 | 0 | 2,147.0 | 0 of 88 |
-| cro_tre glue | 81 | 0 | 0 | 799.8 | 0 of 2,628 |
-| Total | 1,020,102 of the synthesized units | 700 | 5,999,872 | -514.0 | |
+| cro_parse, port 0 | 329,341 | 124 | 424,448 | 683.6 | 0 of 57,007 |
+| cro_parse, port 1 | 331,673 | 124 | 424,448 | 682.7 | 0 of 57,007 |
+| cro_flow | not synthesized | 78 | 156,800 | not timed | |
+| cro_fcache | not synthesized | 130 | 4,540,928 | not timed | |
+| cro_emit | not synthesized | 328 | 697,856 | not timed | |
+| cro_seg | not synthesized | 216 | 667,392 | not timed | |
+| cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
+| cro_mem | not synthesized | 26 | 38,272 | not timed | |
+| cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
+| cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
+| Total | | 1,044 | 6,976,640 | | |
+
+The total SRAM is 976,640 bits over the 6,000,000-bit target. No run of the whole design has
+finished on this tree. A run with cro_seg and cro_buf together stopped when the machine ran out of
+memory while abc mapped cro_seg (8.6 GB).
 
 ## Known issues
 
