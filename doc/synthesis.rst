@@ -48,7 +48,8 @@ cro_fcache reaches abc with about 735,000 gates. ``make synth BLACKBOX="cro_fcac
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
 ``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
-of every unit without synthesizing anything.
+of every unit without synthesizing anything. A run that keeps cro_seg needs more than 8.6 GB for
+abc alone, because abc maps the unit as one netlist.
 
 RAM mapping
 -----------
