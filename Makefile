@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 endif
 
-.PHONY: all ci lint test elab measure mutants mutants-draw mutants-prove model coverage formal pnr synth clean
+.PHONY: all ci lint test elab measure mutants mutants-draw mutants-prove model coverage formal pnr synth sram clean
 
 all: ci
 
@@ -67,8 +67,9 @@ mutants-draw:
 
 # outside ci: a surviving mutant proved equivalent with eqy
 mutants-prove:
-	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id>"; exit 1; }
-	@$(PYTHON) dv/mutants/prove.py $(ID) --jobs $(JOBS)
+	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id> [HARNESS=<file> NOMATCH=<nets> DEPTH=<n>]"; exit 1; }
+	@$(PYTHON) dv/mutants/prove.py $(ID) --jobs $(JOBS) $(if $(HARNESS),--harness $(HARNESS)) \
+		$(if $(NOMATCH),--nomatch $(NOMATCH)) $(if $(DEPTH),--depth $(DEPTH))
 
 model:
 	@[[ -f dv/murphi/run.sh ]] || { echo "model: dv/murphi/run.sh is missing"; exit 1; }
@@ -88,6 +89,10 @@ pnr:
 # BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:
 	@CRO_BLACKBOX="$(BLACKBOX)" bash syn/synth.sh
+
+# macro count of the elaborated design alone, no synthesis
+sram:
+	@bash syn/synth.sh sram
 
 clean:
 	rm -rf $(BUILD)

@@ -30,7 +30,7 @@ module cro_parse_slots
     output desc_t                     frag_data
 );
 
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // slang lint_off unused-but-set-variable
@@ -107,8 +107,12 @@ module cro_parse_slots
   end
 
   // descriptor store
+  // The read address and enable are registered because they fan out to every macro of the
+  // table, so a read lands two cycles after it is chosen.
   logic  ram_read;
   slot_t ram_raddr;
+  logic  ram_read_q;
+  slot_t ram_raddr_q;
   desc_t ram_rdata;
 
   cro_ram_1r1w #(
@@ -119,8 +123,8 @@ module cro_parse_slots
       .we   (commit_valid),
       .waddr(commit_desc.slot),
       .wdata(commit_desc),
-      .re   (ram_read),
-      .raddr(ram_raddr),
+      .re   (ram_read_q),
+      .raddr(ram_raddr_q),
       .rdata(ram_rdata)
   );
 
@@ -168,13 +172,18 @@ module cro_parse_slots
   logic pipe_room;
   logic frag_room;
   logic prefer_frag;
+  logic read_pipe_issued;
+  logic read_frag_issued;
+  logic read_reread_issued;
   logic read_pipe_q;
   logic read_frag_q;
   logic read_reread_q;
 
   assign reread_ready = rst_n;
-  assign pipe_room = pipe_out_count + OUT_COUNT_W'(read_pipe_q) < OUT_DEPTH[OUT_COUNT_W-1:0];
-  assign frag_room = frag_out_count + OUT_COUNT_W'(read_frag_q) < OUT_DEPTH[OUT_COUNT_W-1:0];
+  assign pipe_room = pipe_out_count + OUT_COUNT_W'(read_pipe_issued) + OUT_COUNT_W'(read_pipe_q)
+      < OUT_DEPTH[OUT_COUNT_W-1:0];
+  assign frag_room = frag_out_count + OUT_COUNT_W'(read_frag_issued) + OUT_COUNT_W'(read_frag_q)
+      < OUT_DEPTH[OUT_COUNT_W-1:0];
 
   always_comb begin
     pipe_q_pop = 1'b0;
@@ -189,10 +198,10 @@ module cro_parse_slots
   end
 
   // a descriptor skips its empty queue and the table read
-  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_q_valid && !read_pipe_q
-      && pipe_room;
-  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_q_valid && !read_frag_q
-      && frag_room;
+  assign pipe_direct = commit_valid && commit_kind == SLOT_PIPE && !pipe_q_valid
+      && !read_pipe_issued && !read_pipe_q && pipe_room;
+  assign frag_direct = commit_valid && commit_kind == SLOT_FRAG && !frag_q_valid
+      && !read_frag_issued && !read_frag_q && frag_room;
 
   assign send_fire = pipe_q_pop || frag_q_pop;
   assign send_slot = pipe_q_pop ? pipe_q_slot : frag_q_slot;
@@ -202,26 +211,34 @@ module cro_parse_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_frag <= 1'b0;
+      read_pipe_issued <= 1'b0;
+      read_frag_issued <= 1'b0;
+      read_reread_issued <= 1'b0;
       read_pipe_q <= 1'b0;
       read_frag_q <= 1'b0;
       read_reread_q <= 1'b0;
-      reread_rsp_valid <= 1'b0;
+      ram_read_q <= 1'b0;
     end else begin
       if (send_fire) begin
         prefer_frag <= pipe_q_pop;
       end
-      read_pipe_q <= pipe_q_pop;
-      read_frag_q <= frag_q_pop;
-      read_reread_q <= reread_valid && reread_ready;
-      reread_rsp_valid <= read_reread_q;
+      read_pipe_issued <= pipe_q_pop;
+      read_frag_issued <= frag_q_pop;
+      read_reread_issued <= reread_valid && reread_ready;
+      read_pipe_q <= read_pipe_issued;
+      read_frag_q <= read_frag_issued;
+      read_reread_q <= read_reread_issued;
+      ram_read_q <= ram_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_reread_q) begin
-      reread_rsp_desc <= ram_rdata;
-    end
+    ram_raddr_q <= ram_raddr;
   end
+
+  // re-read answer straight from the table
+  assign reread_rsp_valid = read_reread_q;
+  assign reread_rsp_desc  = ram_rdata;
 
   cro_fifo #(
       .WIDTH(DESC_W),
