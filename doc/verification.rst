@@ -257,9 +257,9 @@ frame to ``TopModel`` as it is sent.
        whole segment array written back is decoded by the layout of :doc:`seg`, and its valid
        segments must be sorted, disjoint and non-adjacent, at most eight besides a draining head,
        none empty and none longer than its blocks. Pointers that never leave the on-chip stack
-       caches are not seen. Ownership by one segment is not walked through the index nodes,
-       because an array's DRAM copy is current only at its eviction and cro_mem may reorder it
-       against later node writes and frees.
+       caches are not seen. At every quiescent point the arrays whose last access was a live
+       write-back (so their DRAM copy is current) are walked from the root and the leaf chain
+       down to the blocks, as described below.
    * - Scanner model
      - One ``ScannerLane`` per lane with random ``tready``. It checks the scanner rules of
        :doc:`interface` beat by beat and returns a context a set number of cycles after each
@@ -286,14 +286,31 @@ At the end of each test ``Bench.finish()`` checks the following:
    tshark is an error. Reordered frames and retransmissions with equal contents count as
    conversations without errors, because tshark reassembles them as well.
 7. The ownership shadow reported nothing.
+8. The segment walk found no fault.
+
+The segment walk runs in ``Bench.finish()`` and at each quiescent point a test waits for with
+``Bench.settle()``. For every segment array whose DRAM copy is current it follows each valid
+entry's leaf chain from its head leaf as a drain does (the tail leaf's count and last block are
+taken from the entry, leaf headers and root words from DRAM) and checks the following:
+
+* no block and no index node is listed twice, whether by one segment or two;
+* no listed block, node or array lies in a free-stack entry that was spilled and not read back;
+* the leaves of the chain are those listed in the segment's root, and the listed bytes add up to
+  the segment's length and its blocks to the entry's block count;
+* the array holds exactly the segments the model holds for the direction, each with the block
+  placement of the placement rules and with the payload bytes the model predicts.
+
+Arrays held in the segment-array cache are not walked, so the walk sees only directions whose
+array was evicted, in practice tests with more than 32 buffered directions (``test_block_fill``)
+or with long waits. The log line ``segments walked from DRAM to their blocks`` gives the count.
 
 The segment-array invariant (sorted, disjoint and non-adjacent) is asserted by the model at every
 store. In the design it is checked on the segment arrays written back to DRAM and, for arrays
 that stay cached, only through the delivered streams.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
-``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt`` and
-``latency.txt``. ``make test`` runs the out-of-order line-rate and block-fill tests with 300
+``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt``,
+``drain_latency.txt`` and ``latency.txt``. ``make test`` runs the out-of-order line-rate and block-fill tests with 300
 frames per port and 48 flows. ``make measure`` runs them at full length (``CRO_MEASURE=1``, 1,200
 frames per port and 256 flows) together with ``test_line_rate`` and
 ``test_scattered_pool_single_connection``, and it fails where a test still marked as an expected
@@ -854,7 +871,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_emit: rotation among ready flows (``EMIT_QUANTUM``)
      - test: ``unit/emit/test_emit.py::test_emit`` (drain_rotation: a 1 MiB drain and 16 short
        in-order directions on one lane, no in-order packet waits for the end of the drain, the
-       worst latency is logged; the checker asserts the quantum rule on every burst)
+       worst latency is logged; the checker asserts the quantum rule on every burst);
+       ``top/test_top.py::test_drain_latency`` (five drains of 210,100 bytes, about 1 MiB, on
+       lane 0 and in-order packets of 32 other directions every 120 cycles, the worst latency
+       during the drains written to ``drain_latency.txt``, reported only)
    * - F25
      - cro_emit: lane binding, payload on the other port
      - test: ``top/test_top.py::test_lanes_and_other_port``, ``::test_other_port_delivery``,
@@ -942,9 +962,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - I2
      - Every block is free or owned by one segment, never both
      - test: ``unit/common/test_common.py::test_free_stack`` (no number handed out twice, none
-       lost); every top-level test of the full design (ownership shadow, free gauges against
-       the model at quiescence). Ownership by one segment is not shadowed. planned: a checker
-       in cro_buf and a SymbiYosys proof on cro_seg and cro_buf
+       lost); ``cro_buf_own_chk`` in every simulation that contains cro_buf, the top level
+       included; every top-level test of the full design (ownership shadow, segment walk of the
+       arrays in DRAM at quiescence, free gauges against the model at quiescence). Arrays held
+       in the segment-array cache are not walked. planned: a SymbiYosys proof on cro_seg
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
      - test: asserted by the model at every store, checked in every top-level test of the full
@@ -965,7 +986,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - A differing retransmission under each overlap policy
      - test: ``top/test_top.py::test_retransmission_differs`` (a /32 last-wins entry and a /8
        first-wins entry, overlaps at the start, middle and end of an 82-block segment, 72 blocks
-       deep and past its end, events and delivered bytes checked)
+       deep and past its end, events and delivered bytes checked),
+       ``::test_retransmission_differs_deep`` (last-wins, a 900-block segment, overlaps 72
+       blocks deep, across leaf boundaries at blocks 93 and 620, in the last leaf, equal at
+       block 80 and past the end)
    * - C4
      - A valid RST with eight segments buffered
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);
@@ -1064,8 +1088,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        flows)
    * - R18
      - A deep last-wins overlap is resolved first-wins without a compare
-     - test: ``top/test_top.py::test_retransmission_differs`` (82-block segment). planned: the
-       same on a 240 KB segment
+     - test: ``top/test_top.py::test_retransmission_differs`` (82-block segment),
+       ``::test_retransmission_differs_deep`` (900-block segment, 230,400 bytes)
    * - R19
      - An overlap compare reads bytes before an earlier store plan has written them
      - test: ``top/test_top.py::test_overlap_waits_for_store`` (AXI ready 30% of cycles)

@@ -6,6 +6,15 @@ ARRAY_BYTES = 256
 ARRAY_ENTRIES = 9
 SEGMENT_LIMIT = 8
 SEGMENT_BLOCKS_MAX = 961
+NODE_WORDS = 32
+
+# segment-array image (doc/seg.rst, "Segment array")
+ARRAY_LIVE = 29
+ARRAY_COUNT = (209, 206)
+ARRAY_DIR = 275
+ARRAY_FLOW_ID = (307, 276)
+ENTRY_BASE = 308
+ENTRY_BITS = 192
 
 # owned region, its free stack and the size register behind both
 POOLS = {
@@ -33,10 +42,13 @@ class OwnershipShadow:
     def reset(self):
         self.entries = {kind: {} for kind in POOLS}
         self.free = {kind: Counter() for kind in POOLS}
+        # array pointer to its last whole write-back, None once read again
+        self.written_back = {}
 
     def configure(self, regions, counts):
         """regions maps a region name to (base, size), counts a pool kind to its size."""
         self.regions = sorted((base, base + size, name) for name, (base, size) in regions.items())
+        self.bases = {name: base for name, (base, _) in regions.items()}
         self.limits = dict(counts)
         self.reset()
 
@@ -58,8 +70,11 @@ class OwnershipShadow:
         if name == "seg_array" and offset % ARRAY_BYTES == 0 and len(beats) == 4 and all(
                 strb == (1 << LINE_BYTES) - 1 for _, strb, _ in beats):
             image = b"".join(data.to_bytes(LINE_BYTES, "little") for data, _, _ in beats)
-            released = not self._check_array(cycle, offset // ARRAY_BYTES,
-                                             int.from_bytes(image, "little"))
+            value = int.from_bytes(image, "little")
+            released = not self._check_array(cycle, offset // ARRAY_BYTES, value)
+            self.written_back[offset // ARRAY_BYTES] = None if released else value
+        elif name == "seg_array":
+            self.written_back.pop(offset // ARRAY_BYTES, None)
         for index, (data, strb, _) in enumerate(beats):
             line = addr + LINE_BYTES * index
             if not strb:
@@ -83,6 +98,8 @@ class OwnershipShadow:
             if name is None:
                 self.error(f"read at {line:#x} outside every region (cycle {cycle})")
                 continue
+            if name == "seg_array":
+                self.written_back.pop(offset // ARRAY_BYTES, None)
             for kind, (_, stack, _) in POOLS.items():
                 if name != stack:
                     continue
@@ -140,9 +157,9 @@ class OwnershipShadow:
         def bits(high, low, base=0):
             return (image >> (base + low)) & ((1 << (high - low + 1)) - 1)
 
-        if not bits(11, 11):
+        if not bits(ARRAY_LIVE, ARRAY_LIVE):
             return False
-        count = bits(191, 188)
+        count = bits(*ARRAY_COUNT)
         where = f"segment array {pointer} written at cycle {cycle}"
         if count > ARRAY_ENTRIES:
             self.error(f"{where}: count {count}")
@@ -150,7 +167,7 @@ class OwnershipShadow:
         previous_end = None
         waiting = 0
         for index in range(count):
-            base = 290 + 192 * index
+            base = ENTRY_BASE + ENTRY_BITS * index
             draining = bits(191, 191, base)
             blocks = bits(190, 181, base)
             start = bits(180, 149, base)
@@ -172,3 +189,111 @@ class OwnershipShadow:
             self.error(f"{where}: {waiting} segments besides a draining head")
         self.counts["arrays_checked"] += 1
         return True
+
+    def walk(self, memory):
+        """Segments of the arrays whose DRAM copy is current, read down to their blocks.
+
+        An array is current in DRAM when its last access was a whole live write-back, so the
+        walk is only meaningful with the memory quiet. Index nodes are never cached on chip.
+        Returns (flow_id, dir, start, length, [(block, first, bytes)], data) per segment. A block
+        or node listed twice, or listed while its pointer lies in a spilled free-stack entry, is
+        an error."""
+        found = []
+        blocks_seen = {}
+        nodes_seen = {}
+        for pointer, image in sorted(self.written_back.items()):
+            if image is None or self.free["array"][pointer]:
+                continue
+
+            def bits(high, low, base=0):
+                return (image >> (base + low)) & ((1 << (high - low + 1)) - 1)
+
+            flow_id = bits(*ARRAY_FLOW_ID)
+            direction = bits(ARRAY_DIR, ARRAY_DIR)
+            for index in range(min(bits(*ARRAY_COUNT), ARRAY_ENTRIES)):
+                base = ENTRY_BASE + ENTRY_BITS * index
+                start = bits(180, 149, base)
+                length = bits(148, 131, base)
+                count = bits(190, 181, base)
+                where = f"array {pointer} entry {index} (seq {start:#x})"
+                listed = self._walk_chain(memory, bits(191, 0, base), where, nodes_seen)
+                for block, _, _ in listed:
+                    owner = blocks_seen.get(block)
+                    if owner is not None:
+                        self.error(f"block {block} is listed by {owner} and by {where}")
+                    blocks_seen[block] = where
+                    if block >= self.limits.get("block", 1 << 23):
+                        self.error(f"{where}: block {block} beyond the pool")
+                    elif self.free["block"][block]:
+                        self.error(f"{where}: block {block} is listed while its pointer lies in "
+                                   f"the free stack")
+                if len(listed) != count:
+                    self.error(f"{where}: {len(listed)} blocks listed, the entry says {count}")
+                pool = self.bases["block_pool"]
+                data = b"".join(memory.read_bytes(pool + 256 * block + first, size)
+                                for block, first, size in listed)
+                found.append((flow_id, direction, start, length, listed, data))
+                self.counts["segments_walked"] += 1
+        return found
+
+    def _walk_chain(self, memory, entry, where, nodes_seen):
+        """Follows the leaf chain from the head leaf as a drain does, the tail from the array."""
+
+        def bits(high, low):
+            return (entry >> low) & ((1 << (high - low + 1)) - 1)
+
+        def node_words(pointer):
+            raw = memory.read_bytes(self.bases["link_table"] + 256 * pointer, 256)
+            return [int.from_bytes(raw[8 * word:8 * word + 8], "little")
+                    for word in range(NODE_WORDS)]
+
+        def claim(pointer, role):
+            owner = nodes_seen.get(pointer)
+            if owner is not None:
+                self.error(f"node {pointer} is {owner} and the {role} of {where}")
+            nodes_seen[pointer] = f"the {role} of {where}"
+            if pointer >= self.limits.get("node", 1 << 21):
+                self.error(f"{where}: {role} node {pointer} beyond NODE_COUNT")
+            elif self.free["node"][pointer]:
+                self.error(f"{where}: {role} node {pointer} while its pointer lies in the free "
+                           f"stack")
+
+        length = bits(148, 131)
+        root = bits(130, 110)
+        tail_leaf = bits(83, 63)
+        tail = (bits(39, 17), bits(16, 9), bits(8, 0))
+        claim(root, "root")
+        root_words = node_words(root)
+        if root_words[0] & 0x1F != bits(109, 105):
+            self.error(f"{where}: root {root} lists {root_words[0] & 0x1F} leaves, the entry "
+                       f"says {bits(109, 105)}")
+        in_root = {word & ((1 << 21) - 1) for word in root_words[1:1 + (root_words[0] & 0x1F)]}
+
+        listed = []
+        chain = []
+        leaf = bits(104, 84)
+        total = 0
+        while True:
+            if leaf in chain or len(chain) > 31:
+                self.error(f"{where}: leaf chain loops at {leaf}")
+                break
+            chain.append(leaf)
+            claim(leaf, "leaf")
+            words = node_words(leaf)
+            count = bits(62, 58) if leaf == tail_leaf else words[0] & 0x1F
+            for position, word in enumerate(words[1:1 + count], 1):
+                block = (word & ((1 << 23) - 1), (word >> 23) & 0xFF, (word >> 31) & 0x1FF)
+                if leaf == tail_leaf and position == count:
+                    block = tail
+                listed.append(block)
+                total += block[2]
+            if leaf == tail_leaf or total >= length or not (words[0] >> 26) & 1:
+                break
+            leaf = (words[0] >> 5) & ((1 << 21) - 1)
+        if chain[-1] != tail_leaf:
+            self.error(f"{where}: leaf chain ends at {chain[-1]}, the tail leaf is {tail_leaf}")
+        if total != length:
+            self.error(f"{where}: blocks listed hold {total} bytes, the segment {length}")
+        if set(chain) != in_root:
+            self.error(f"{where}: chain {chain} and root {root} leaves {sorted(in_root)} differ")
+        return listed

@@ -309,6 +309,10 @@ def test_retransmission_differs():
     run_checked("retransmission_differs")
 
 
+def test_retransmission_differs_deep():
+    run_checked("retransmission_differs_deep")
+
+
 @missing("out_of_order_buffer")
 def test_rst_with_eight_segments():
     run_checked("rst_with_eight_segments")
@@ -330,6 +334,11 @@ def test_overlap_waits_for_store():
 @missing("out_of_order_buffer")
 def test_scattered_pool_single_connection():
     run_checked("scattered_pool_single_connection")
+
+
+@known("block free-stack entries spilled to DRAM carry bits above the pointer")
+def test_drain_latency():
+    run_checked("drain_latency")
 
 
 # shorter than the measured run of make measure (CRO_MEASURE=1)

@@ -166,6 +166,7 @@ class Bench:
         self.backpressure = [0, 0]
         self.offered = [0, 0]
         self.accepted_beats = [0, 0]
+        self.walked = 0
         self._reset_tracking()
 
         dut.rst_n.value = 0
@@ -654,6 +655,47 @@ class Bench:
             self.error(text)
         self.shadow.errors = []
 
+    def check_arrays(self):
+        """Segments of the arrays whose DRAM copy is current, walked to their blocks and
+        compared with the model's segments, their placement and their bytes."""
+        if not self.features.out_of_order_buffer:
+            return
+        arrays = defaultdict(list)
+        for flow_id, index, start, length, listed, data in self.shadow.walk(self.memory):
+            arrays[(flow_id, index)].append((start, length, listed, data))
+        for (flow_id, index), entries in arrays.items():
+            flow = self.bound.get(flow_id)
+            label = f"segment array of flow_id {flow_id:#x} dir {index}"
+            if flow is None:
+                self.error(f"{label}: flow never seen on pass-through")
+                continue
+            held = {segment.start: segment for segment in flow.sides[index].array.segments}
+            offsets = [flow.offset_of(index, start) for start, _, _, _ in entries]
+            if sorted(offsets) != sorted(held):
+                self.error(f"{label}: segments at offsets {offsets} in DRAM, the model holds "
+                           f"{sorted(held)}")
+            for offset, (start, length, listed, data) in zip(offsets, entries):
+                segment = held.get(offset)
+                if segment is None:
+                    continue
+                where = f"{label}: segment at offset {offset}"
+                if length != len(segment.data):
+                    self.error(f"{where}: {length} bytes, the model holds {len(segment.data)}")
+                    continue
+                placement = [[first, size] for _, first, size in listed]
+                if placement != segment.blocks:
+                    self.error(f"{where}: blocks placed {placement[:6]}..., the placement rules "
+                               f"give {segment.blocks[:6]}...")
+                if data != bytes(segment.data):
+                    wrong = next(position for position, (a, b) in
+                                 enumerate(zip(data, segment.data)) if a != b) \
+                        if len(data) == len(segment.data) else min(len(data), len(segment.data))
+                    self.error(f"{where}: block bytes differ from the payload from byte {wrong}")
+        self.walked += sum(len(entries) for entries in arrays.values())
+        for text in self.shadow.errors:
+            self.error(text)
+        self.shadow.errors = []
+
     def accepted_ranges(self, flow, index):
         # without the store path a packet on the other lane is passed through undelivered
         accepted = ACCEPTED_REASONS if self.features.out_of_order_buffer else (L.REASON_NONE,)
@@ -795,8 +837,17 @@ class Bench:
             return b""
         return b"".join(bytes(data) for _, data in seen.runs)
 
+    async def settle(self):
+        await self.quiesce(quiet=300)
+        self.check_arrays()
+
     async def finish(self, conversations=(), counters=True, events=True):
         await self.quiesce()
+        self.check_arrays()
+        if self.features.out_of_order_buffer:
+            cocotb.log.info(f"segments walked from DRAM to their blocks: {self.walked}, "
+                            f"segment arrays checked at write-back: "
+                            f"{self.shadow.counts['arrays_checked']}")
         if self.model.segment_cases:
             cases = ", ".join(f"{name} {count}" for name, count in
                               sorted(self.model.segment_cases.items()))

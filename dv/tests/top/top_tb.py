@@ -442,26 +442,30 @@ async def line_rate_run(bench, rate, per_port, results, test, target_missed):
     await bench.quiesce()
 
     data = [[], []]
-    late = {}
     sent_late = 0
     for port in (0, 1):
         group = [conversation for conversation in conversations if conversation.ports[0] == port]
+        picks = []
         for _ in range(per_port):
             conversation = rng.choice(group)
-            item = conversation.data(0, rng.randint(65, 1518) - 54)
-            held = late.setdefault(conversation.name, [])
-            for entry in held:
-                entry[0] -= 1
-            for entry in [entry for entry in held if entry[0] <= 0]:
-                held.remove(entry)
-                data[port].append(entry[1])
-            if rate and len(held) < 8 and rng.random() < rate:
-                held.append([rng.randint(1, 3), item])
-                sent_late += 1
-            else:
-                data[port].append(item)
-        for conversation in group:
-            data[port] += [item for _, item in late.pop(conversation.name, [])]
+            picks.append((conversation.name, conversation.data(0, rng.randint(65, 1518) - 54)))
+        order = [item for _, item in picks]
+        if rate:
+            # a late frame goes behind one to three later frames of its own flow, so only
+            # frames that have a successor in their flow can be chosen
+            following = {}
+            for position, (name, item) in enumerate(picks):
+                following.setdefault(name, []).append(item)
+            eligible = [item for items in following.values() for item in items[:-1]]
+            chosen = rng.sample(eligible, min(len(eligible), round(rate * per_port)))
+            for item in sorted(chosen, key=order.index):
+                items = following[next(name for name, other in picks if other is item)]
+                later = items[items.index(item) + 1:]
+                target = later[min(len(later), rng.randint(1, 3)) - 1]
+                order.remove(item)
+                order.insert(order.index(target) + 1, item)
+            sent_late += len(chosen)
+        data[port] = order
     bench.backpressure = [0, 0]
     bench.offered = [0, 0]
     before = [await bench.read_counter(f"backpressure{port}") for port in (0, 1)]
@@ -495,7 +499,8 @@ async def line_rate_run(bench, rate, per_port, results, test, target_missed):
         f"ingress backpressure cycles (testbench) port0 {bench.backpressure[0]} "
         f"port1 {bench.backpressure[1]}",
         f"STAT_BACKPRESSURE0 {counted[0]}, STAT_BACKPRESSURE1 {counted[1]}",
-        f"frames sent {frames}, frames sent late {sent_late}, "
+        f"frames sent {frames}, frames sent late {sent_late} (each behind one to three later "
+        f"frames of its flow), "
         f"frames classed out of order by the model {out_of_order}",
         "target: zero backpressure cycles, "
         + ("met" if not any(bench.backpressure) else "MISSED"),
@@ -588,9 +593,11 @@ async def out_of_order_delivery(dut):
     bench = await setup(dut, SEED + 12, features=FULL_DESIGN, name="reorder", scan_ready=0.8)
     await bench.bring_up()
     rng = bench.rng
+    conversations = []
     scripts = []
     for index in range(scaled(16)):
         conversation = random_conversation(rng, f"o{index}", client_port=0, server_port=0)
+        conversations.append(conversation)
         script = conversation.handshake()
         body = [conversation.data(0, rng.randint(100, 1200)) for _ in range(6)]
         order = list(range(len(body)))
@@ -601,7 +608,7 @@ async def out_of_order_delivery(dut):
         script.append(conversation.fin(1))
         scripts.append(script)
     await bench.run(scripts)
-    await bench.finish()
+    await bench.finish(conversations)
 
 
 @cocotb.test()
@@ -694,7 +701,7 @@ async def pressure_flush(dut):
 
 
 def settle(bench):
-    return bench.quiesce(quiet=300)
+    return bench.settle()
 
 
 async def reorder_traffic(dut, seed, name, rate):
@@ -856,6 +863,52 @@ async def retransmission_differs(dut):
     if len(differ) != 10:
         bench.error(f"the model raises {len(differ)} EVENT_RETRANS_DIFFER, the stimulus "
                     f"asks for 10")
+    await bench.finish()
+
+
+@cocotb.test()
+async def retransmission_differs_deep(dut):
+    bench = await setup(dut, SEED + 34, features=FULL_DESIGN, name="differ_deep",
+                        scan_ready=0.9)
+    await bench.bring_up()
+    await bench.set_quota(961)
+    rng = bench.rng
+    conversation = Conversation(rng, "deep", client_port=0, server_port=0)
+    await bench.set_policy(2, conversation.endpoints[1][0], 32, last_wins=True)
+    start = 1000
+    blocks = 900
+    stop = start + 256 * blocks
+    with_body(conversation, (stop + 1000, 0))
+    conversation.clean = False
+    body = conversation.body[0]
+    script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+    script += spans(conversation, 0, [(low, min(low + 1400, stop))
+                                      for low in range(start, stop, 1400)])
+    await bench.run([script])
+    await settle(bench)
+
+    # a leaf holds 31 blocks: block 72 in the third leaf, across leaves 3 and 4, across 20 and
+    # 21, and the last leaf
+    script = []
+    for low, high in ((start + 72 * 256 + 40, start + 72 * 256 + 240),
+                      (start + 93 * 256 - 100, start + 93 * 256 + 100),
+                      (start + 620 * 256 - 700, start + 620 * 256 + 700),
+                      (start + 897 * 256, start + 898 * 256)):
+        script.append(conversation.at(0, low, flipped(body[low:high], range(1, high - low, 29)),
+                                      "deep differ"))
+    script.append(conversation.at(0, start + 80 * 256, body[start + 80 * 256:start + 81 * 256],
+                                  "deep equal"))
+    script.append(conversation.at(0, stop - 50, flipped(body[stop - 50:stop + 300], [20]),
+                                  "differ past the end"))
+    await bench.run([script])
+    await settle(bench)
+    script = spans(conversation, 0, [(stop + 300, stop + 1000), (100, start)])
+    finish_body(conversation, 0)
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    differ = [event for event in bench.model.events if event.kind == L.EVENT_RETRANS_DIFFER]
+    if len(differ) != 5:
+        bench.error(f"the model raises {len(differ)} EVENT_RETRANS_DIFFER, the stimulus asks for 5")
     await bench.finish()
 
 
@@ -1030,6 +1083,88 @@ async def scattered_pool_single_connection(dut):
     finish_body(single, 0)
     await bench.run([[single.fin(0), single.fin(1), single.ack(0)]])
     await bench.finish([single])
+
+
+@cocotb.test()
+async def drain_latency(dut):
+    bench = await setup(dut, SEED + 35, features=FULL_DESIGN, name="drain_latency")
+    await bench.bring_up(pool=8192, nodes=4096)
+    await bench.set_quota(961)
+    rng = bench.rng
+
+    # five directions of lane 0 buffer 210,000 bytes each behind a 100-byte hole
+    length = 210000
+    long = [with_body(Conversation(rng, f"long{index}", client_port=0, server_port=0,
+                                   timestamps=False), (length + 200, 0)) for index in range(5)]
+    others = [Conversation(rng, f"short{index}", client_port=0, server_port=0, timestamps=False)
+              for index in range(32)]
+    scripts = []
+    for conversation in long:
+        script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+        script += spans(conversation, 0, [(low, min(low + 1400, length + 200))
+                                          for low in range(200, length + 200, 1400)])
+        scripts.append(script)
+    scripts += [conversation.handshake() + [conversation.data(0, 200)] for conversation in others]
+    await bench.run(scripts, depth=16)
+    await settle(bench)
+
+    # the fills release the drains, in-order packets of the other flows follow every 120 cycles
+    released = bench.cycle
+    fills = [spans(conversation, 0, [(100, 200)], "fill")[0] for conversation in long]
+    for fill in fills:
+        bench.send(fill)
+    probes = []
+    for _ in range(scaled(140)):
+        conversation = rng.choice(others)
+        offset = conversation.offset(0)
+        item = conversation.data(0, rng.randint(65, 1518) - 54)
+        probes.append((item, offset))
+        bench.send(item)
+        await ClockCycles(dut.clk, 120)
+    await settle(bench)
+
+    drained = []
+    for fill in fills:
+        flow_id = bench.binding.get(fill.outcome.flow.number)
+        drained += [cycle for (lane, key, offset), cycle in bench.first_data.items()
+                    if lane == 0 and key == (flow_id, 0) and offset >= 100]
+    window = (min(drained), max(drained)) if drained else (released, released)
+    during = []
+    after = []
+    for item, offset in probes:
+        flow_id = bench.binding.get(item.outcome.flow.number)
+        delivered = bench.first_data.get((0, (flow_id, 0), offset))
+        if delivered is None:
+            bench.error(f"{item}: payload at offset {offset} never reached lane 0")
+            continue
+        arrived = bench.rx_last[0][item.index]
+        (during if window[0] <= arrived <= window[1] else after).append(delivered - arrived)
+    drain_bytes = len(long) * (length + 100)
+    lines = [
+        "in-order latency of other flows while drains of about 1 MiB run on their lane",
+        f"drains {len(long)} x {length + 100} bytes = {drain_bytes} bytes on lane 0, "
+        f"first to last drained beat {window[1] - window[0]} cycles",
+        f"probes {len(probes)} in-order packets of 32 other directions, one every 120 cycles, "
+        f"frames of 65 to 1518 bytes, dram latency 120 cycles, scanner always ready",
+        f"last beat at s0_rx to first data byte at m0_scan during the drains: "
+        + (f"worst {max(during)}, median {sorted(during)[len(during) // 2]} cycles over "
+           f"{len(during)} packets" if during else "no packet arrived during the drains"),
+        "after the drains: " + (f"worst {max(after)} cycles over {len(after)} packets"
+                                if after else "none"),
+        "target: reported only",
+        B.rerun_command("test_drain_latency"),
+    ]
+    results_file("drain_latency.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        cocotb.log.info(line)
+    if not during:
+        bench.error("no probe arrived while the drains ran, the latency was not measured")
+
+    for conversation in long:
+        finish_body(conversation, 0)
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in long + others])
+    await bench.finish(long + others)
 
 
 # measured targets of the out-of-order path, full length under CRO_MEASURE=1
