@@ -691,7 +691,10 @@ class Bench:
                                  enumerate(zip(data, segment.data)) if a != b) \
                         if len(data) == len(segment.data) else min(len(data), len(segment.data))
                     self.error(f"{where}: block bytes differ from the payload from byte {wrong}")
-        self.walked += sum(len(entries) for entries in arrays.values())
+        walked = sum(len(entries) for entries in arrays.values())
+        if walked:
+            cocotb.log.info(f"segment walk: {walked} segments of {len(arrays)} arrays in DRAM")
+        self.walked += walked
         for text in self.shadow.errors:
             self.error(text)
         self.shadow.errors = []
