@@ -352,3 +352,14 @@ def test_other_port_store_refused_unpredicted():
     feed(model, [talk.data(0, 100), at(talk, 2000, bytes(500))])
     with pytest.raises(NotModelled):
         feed(model, [talk.data(0, 100, port=1)])
+
+
+def test_pending_bytes_must_be_buffered():
+    from cro_model.streams import Run
+    runs = [Run(0, b"x" * 100, False)]
+    accepted = [(0, 100), (100, 50), (300, 200)]
+    assert not check_delivery([(0, 100), (300, 200)], runs, False, True, [(300, 500)])
+    problems = check_delivery(accepted, runs, False, True, [(350, 500)])
+    assert problems == [
+        "accepted bytes 100..150 neither delivered, under a gap nor buffered (delivered up to 100)",
+        "accepted bytes 300..350 neither delivered, under a gap nor buffered (delivered up to 100)"]

@@ -635,8 +635,10 @@ class Bench:
             elif stream.ended and seen.end is not None and seen.end != stream.end_offset:
                 self.error(f"{label}: stream ends at {seen.end}, expected {stream.end_offset}")
             accepted = self.accepted_ranges(flow, index)
+            buffered = [(segment.start, segment.end)
+                        for segment in flow.sides[index].array.segments]
             for problem in check_delivery(accepted, runs, stream.ended,
-                                          self.features.out_of_order_buffer):
+                                          self.features.out_of_order_buffer, buffered):
                 self.error(f"{label}: {problem}")
         for lane in self.lanes:
             for key, seen in lane.streams.items():
