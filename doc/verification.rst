@@ -261,7 +261,8 @@ frame to ``TopModel`` as it is sent.
        write-back (so their DRAM copy is current) are walked from the root and the leaf chain
        down to the blocks, as described below.
    * - Scanner model
-     - One ``ScannerLane`` per lane with random ``tready``. It checks the scanner rules of
+     - One ``ScannerLane`` per lane with random ``tready`` and, in ``test_reorder``, pauses of
+       50 to 400 cycles started with a chance of 1 in 1,500 per cycle. It checks the scanner rules of
        :doc:`interface` beat by beat and returns a context a set number of cycles after each
        context-mode burst. The returned context is a hash of the previous context and the bytes
        delivered, so a lost, stale or reordered context is detected.
@@ -274,7 +275,8 @@ At the end of each test ``Bench.finish()`` checks the following:
 
 1. Each scanner stream equals the model's stream run by run, with its gaps and its end kind.
 2. Every accepted byte was delivered once, in order, or lies under a gap marker (the first
-   invariant).
+   invariant). Where the stream has not ended, an accepted byte past the last delivered one
+   must lie in a segment that the model still holds.
 3. Streams cut by a reset in mid-traffic match the model's streams as far as they got.
 4. The statistics counters that the model predicts have their predicted values, record cache hits
    and misses add up to the lookups, and the AXI error and event overflow counters are zero. In
@@ -314,8 +316,10 @@ The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
 frames per port and 48 flows. ``make measure`` runs them at full length (``CRO_MEASURE=1``, 1,200
 frames per port and 256 flows) together with ``test_line_rate`` and
 ``test_scattered_pool_single_connection``, and it fails where a test still marked as an expected
-failure fails. In the line-rate tests a share of 5% or 10% of the data frames is sent late, each
-behind one to three later frames of its flow, with at most eight late at once per flow.
+failure fails. In the line-rate tests 5% or 10% of the data frames of each port are sent late. They are
+drawn from the frames that have a later frame in their flow, and each is sent behind one to
+three later frames of its flow. The result file gives the number of frames that the model
+classes as out of order.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,

@@ -113,10 +113,15 @@ class Stream:
 class ScannerLane:
 
     def __init__(self, dut, lane, seed, ready_rate=1.0, ctx_latency=20, replay_length=None,
-                 max_burst_bytes=None):
+                 max_burst_bytes=None, pauses=None):
         self.lane = lane
         self.rng = random.Random(seed)
         self.ready_rate = ready_rate
+        # (chance per cycle, shortest, longest): long pauses of tready on top of ready_rate
+        self.pauses = pauses
+        self.pause_rng = random.Random(f"{seed}:pause")
+        self.pause_left = 0
+        self.paused_cycles = 0
         self.ctx_latency = ctx_latency
         self.replay_length = replay_length
         self.max_burst_bytes = max_burst_bytes
@@ -192,6 +197,12 @@ class ScannerLane:
                 self._beat(beat)
 
         self.tready = int(self.ready_rate >= 1.0 or self.rng.random() < self.ready_rate)
+        if self.pause_left:
+            self.pause_left -= 1
+            self.paused_cycles += 1
+            self.tready = 0
+        elif self.pauses and self.pause_rng.random() < self.pauses[0]:
+            self.pause_left = self.pause_rng.randint(*self.pauses[1:])
         self.scan["tready"].value = self.tready
         if not self.ctx_valid and self.pending and self.pending[0][0] <= cycle:
             _, context, user, stream = self.pending.popleft()

@@ -126,7 +126,8 @@ def flow_id_of(word):
 
 class Bench:
     def __init__(self, dut, seed=1, features=FIRST_INTEGRATION, scan_ready=1.0, pt_ready=1.0,
-                 ctx_latency=20, dram_latency=120, dram_ready=1.0, name="top", known=()):
+                 ctx_latency=20, dram_latency=120, dram_ready=1.0, name="top", known=(),
+                 scan_pauses=None):
         self.dut = dut
         self.known = {category: [] for category in known}
         self.name = name
@@ -145,7 +146,8 @@ class Bench:
             dram.observers.append(self.shadow)
         ports = _Ports(dut)
         self.lanes = [ScannerLane(ports, lane, seed * 10 + 5 + lane, ready_rate=scan_ready,
-                                  ctx_latency=ctx_latency) for lane in (0, 1)]
+                                  ctx_latency=ctx_latency, pauses=scan_pauses)
+                      for lane in (0, 1)]
         for lane in self.lanes:
             lane.on_data = self._on_data
             lane.on_burst = self._on_burst

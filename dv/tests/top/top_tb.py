@@ -705,8 +705,9 @@ def settle(bench):
 
 
 async def reorder_traffic(dut, seed, name, rate):
+    # the scanner also pauses for up to 400 cycles, so drains and cut-through queue up behind it
     bench = await setup(dut, seed, features=FULL_DESIGN, name=name, scan_ready=0.8,
-                        pt_ready=0.9, ctx_latency=30)
+                        pt_ready=0.9, ctx_latency=30, scan_pauses=(1 / 1500, 50, 400))
     await bench.bring_up()
     rng = bench.rng
     conversations = []
@@ -727,6 +728,8 @@ async def reorder_traffic(dut, seed, name, rate):
             conversation.clean = False
         scripts.append(script)
     await bench.run(scripts)
+    await bench.quiesce()
+    cocotb.log.info(f"scanner paused {[lane.paused_cycles for lane in bench.lanes]} cycles")
     await bench.finish(conversations)
 
 
