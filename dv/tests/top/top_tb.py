@@ -454,12 +454,14 @@ async def line_rate_run(bench, rate, per_port, results, test, target_missed):
             # a late frame goes behind one to three later frames of its own flow, so only
             # frames that have a successor in their flow can be chosen
             following = {}
-            for position, (name, item) in enumerate(picks):
+            flow_of = {}
+            for name, item in picks:
                 following.setdefault(name, []).append(item)
+                flow_of[id(item)] = name
             eligible = [item for items in following.values() for item in items[:-1]]
             chosen = rng.sample(eligible, min(len(eligible), round(rate * per_port)))
             for item in sorted(chosen, key=order.index):
-                items = following[next(name for name, other in picks if other is item)]
+                items = following[flow_of[id(item)]]
                 later = items[items.index(item) + 1:]
                 target = later[min(len(later), rng.randint(1, 3)) - 1]
                 order.remove(item)
