@@ -109,6 +109,8 @@ The top-level tests build ``cro_tre`` once with the same options from ``rtl/cro_
 ``dv/tests/top/tb.f``, which adds the checker lists of the units, and run each cocotb test in a
 folder of its own. Parallel pytest workers take turns on that build through a lock file. Without
 ``rtl/cro_tre.f`` all top-level tests fail.
+cocotb picks the tests of a run by the end of their names, so the name of a top-level test must
+not end in the name of another (``latency`` would also run a test named ``drain_latency``).
 
 Seeds
 ~~~~~
@@ -312,8 +314,8 @@ that stay cached, only through the delivered streams.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
 ``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt``,
-``drain_latency.txt`` and ``latency.txt``. ``make test`` runs the out-of-order line-rate and block-fill tests with 300
-frames per port and 48 flows. ``make measure`` runs them at full length (``CRO_MEASURE=1``, 1,200
+``latency_during_drains.txt`` and ``latency.txt``. ``make test`` runs the out-of-order line-rate
+and block-fill tests with 300 frames per port and 48 flows. ``make measure`` runs them at full length (``CRO_MEASURE=1``, 1,200
 frames per port and 256 flows) together with ``test_line_rate`` and
 ``test_scattered_pool_single_connection``, and it fails where a test still marked as an expected
 failure fails. In the line-rate tests 5% or 10% of the data frames of each port are sent late. They are
@@ -876,9 +878,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - test: ``unit/emit/test_emit.py::test_emit`` (drain_rotation: a 1 MiB drain and 16 short
        in-order directions on one lane, no in-order packet waits for the end of the drain, the
        worst latency is logged; the checker asserts the quantum rule on every burst);
-       ``top/test_top.py::test_drain_latency`` (five drains of 210,100 bytes, about 1 MiB, on
-       lane 0 and in-order packets of 32 other directions every 120 cycles, the worst latency
-       during the drains written to ``drain_latency.txt``, reported only)
+       ``top/test_top.py::test_latency_during_drains`` (five drains of 210,100 bytes, about
+       1 MiB, on lane 0 and in-order packets of 32 other directions every 120 cycles, the worst
+       latency during the drains written to ``latency_during_drains.txt``, reported only)
    * - F25
      - cro_emit: lane binding, payload on the other port
      - test: ``top/test_top.py::test_lanes_and_other_port``, ``::test_other_port_delivery``,

@@ -337,8 +337,8 @@ def test_scattered_pool_single_connection():
 
 
 @known("block free-stack entries spilled to DRAM carry bits above the pointer")
-def test_drain_latency():
-    run_checked("drain_latency")
+def test_latency_during_drains():
+    run_checked("latency_during_drains")
 
 
 # shorter than the measured run of make measure (CRO_MEASURE=1)

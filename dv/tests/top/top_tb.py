@@ -1091,8 +1091,8 @@ async def scattered_pool_single_connection(dut):
 
 
 @cocotb.test()
-async def drain_latency(dut):
-    bench = await setup(dut, SEED + 35, features=FULL_DESIGN, name="drain_latency")
+async def latency_during_drains(dut):
+    bench = await setup(dut, SEED + 35, features=FULL_DESIGN, name="latency_during_drains")
     await bench.bring_up(pool=8192, nodes=4096)
     await bench.set_quota(961)
     rng = bench.rng
@@ -1157,9 +1157,9 @@ async def drain_latency(dut):
         "after the drains: " + (f"worst {max(after)} cycles over {len(after)} packets"
                                 if after else "none"),
         "target: reported only",
-        B.rerun_command("test_drain_latency"),
+        B.rerun_command("test_latency_during_drains"),
     ]
-    results_file("drain_latency.txt").write_text("\n".join(lines) + "\n")
+    results_file("latency_during_drains.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         cocotb.log.info(line)
     if not during:
