@@ -72,16 +72,23 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 
 The top-level and unit figures below were read from the logs and from `build/results/` of one
 `make test` run of this tree with seed 12345, except where the test column names another command.
-Rows marked provisional come from tests that still fail some of their checks.
+Rows marked provisional come from tests that still fail some of their checks. The figures of the
+out-of-order path (the rows naming `make measure`, `test_block_fill`,
+`test_scattered_pool_single_connection` and `test_latency_during_drains`) were read from runs of
+the named tests with seed 12345 on the design with the cro_seg, cro_buf, cro_age and cro_emit
+fixes of this release, `make measure` running only `test_line_rate_out_of_order` and
+`test_block_fill`.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 43 cycles | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing | reported only | 160 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.510 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| The same at 5% and 10% of frames sent late | none | not met as a target: the short runs of `make test` (300 frames per port) saw no backpressure, but the tests still fail their delivery checks, and `make measure` was not run | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order`) |
-| Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% (provisional), with 111,104 index-node bytes and 12,288 segment-array bytes beside it | `dv/tests/top/test_top.py::test_block_fill` |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.729 beats per cycle (provisional) | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| The same with 5% of the data frames sent late (120 of 2,400, 171 classed out of order) | none | none (0.507 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 305 classed out of order) | none | not met: 1,440 and 1,723 backpressure cycles in 30,734 (0.498 and 0.493 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` (provisional) | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.743 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 128 cycles (median 51 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone | lane rate | 0.951 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
