@@ -302,6 +302,10 @@ def test_retransmission_differs():
     run_checked("retransmission_differs")
 
 
+def test_retransmission_differs_deep():
+    run_checked("retransmission_differs_deep")
+
+
 def test_rst_with_eight_segments():
     run_checked("rst_with_eight_segments")
 
@@ -320,6 +324,10 @@ def test_overlap_waits_for_store():
 
 def test_scattered_pool_single_connection():
     run_checked("scattered_pool_single_connection")
+
+
+def test_latency_during_drains():
+    run_checked("latency_during_drains")
 
 
 # shorter than the measured run of make measure (CRO_MEASURE=1)

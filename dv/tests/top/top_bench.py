@@ -126,7 +126,8 @@ def flow_id_of(word):
 
 class Bench:
     def __init__(self, dut, seed=1, features=FIRST_INTEGRATION, scan_ready=1.0, pt_ready=1.0,
-                 ctx_latency=20, dram_latency=120, dram_ready=1.0, name="top", known=()):
+                 ctx_latency=20, dram_latency=120, dram_ready=1.0, name="top", known=(),
+                 scan_pauses=None):
         self.dut = dut
         self.known = {category: [] for category in known}
         self.name = name
@@ -145,7 +146,8 @@ class Bench:
             dram.observers.append(self.shadow)
         ports = _Ports(dut)
         self.lanes = [ScannerLane(ports, lane, seed * 10 + 5 + lane, ready_rate=scan_ready,
-                                  ctx_latency=ctx_latency) for lane in (0, 1)]
+                                  ctx_latency=ctx_latency, pauses=scan_pauses)
+                      for lane in (0, 1)]
         for lane in self.lanes:
             lane.on_data = self._on_data
             lane.on_burst = self._on_burst
@@ -166,6 +168,7 @@ class Bench:
         self.backpressure = [0, 0]
         self.offered = [0, 0]
         self.accepted_beats = [0, 0]
+        self.walked = 0
         self._reset_tracking()
 
         dut.rst_n.value = 0
@@ -634,8 +637,10 @@ class Bench:
             elif stream.ended and seen.end is not None and seen.end != stream.end_offset:
                 self.error(f"{label}: stream ends at {seen.end}, expected {stream.end_offset}")
             accepted = self.accepted_ranges(flow, index)
+            buffered = [(segment.start, segment.end)
+                        for segment in flow.sides[index].array.segments]
             for problem in check_delivery(accepted, runs, stream.ended,
-                                          self.features.out_of_order_buffer):
+                                          self.features.out_of_order_buffer, buffered):
                 self.error(f"{label}: {problem}")
         for lane in self.lanes:
             for key, seen in lane.streams.items():
@@ -650,6 +655,50 @@ class Bench:
             for text in dram.errors:
                 self.error(text)
             dram.errors = []
+        for text in self.shadow.errors:
+            self.error(text)
+        self.shadow.errors = []
+
+    def check_arrays(self):
+        """Segments of the arrays whose DRAM copy is current, walked to their blocks and
+        compared with the model's segments, their placement and their bytes."""
+        if not self.features.out_of_order_buffer:
+            return
+        arrays = defaultdict(list)
+        for flow_id, index, start, length, listed, data in self.shadow.walk(self.memory):
+            arrays[(flow_id, index)].append((start, length, listed, data))
+        for (flow_id, index), entries in arrays.items():
+            flow = self.bound.get(flow_id)
+            label = f"segment array of flow_id {flow_id:#x} dir {index}"
+            if flow is None:
+                self.error(f"{label}: flow never seen on pass-through")
+                continue
+            held = {segment.start: segment for segment in flow.sides[index].array.segments}
+            offsets = [flow.offset_of(index, start) for start, _, _, _ in entries]
+            if sorted(offsets) != sorted(held):
+                self.error(f"{label}: segments at offsets {offsets} in DRAM, the model holds "
+                           f"{sorted(held)}")
+            for offset, (start, length, listed, data) in zip(offsets, entries):
+                segment = held.get(offset)
+                if segment is None:
+                    continue
+                where = f"{label}: segment at offset {offset}"
+                if length != len(segment.data):
+                    self.error(f"{where}: {length} bytes, the model holds {len(segment.data)}")
+                    continue
+                placement = [[first, size] for _, first, size in listed]
+                if placement != segment.blocks:
+                    self.error(f"{where}: blocks placed {placement[:6]}..., the placement rules "
+                               f"give {segment.blocks[:6]}...")
+                if data != bytes(segment.data):
+                    wrong = next(position for position, (a, b) in
+                                 enumerate(zip(data, segment.data)) if a != b) \
+                        if len(data) == len(segment.data) else min(len(data), len(segment.data))
+                    self.error(f"{where}: block bytes differ from the payload from byte {wrong}")
+        walked = sum(len(entries) for entries in arrays.values())
+        if walked:
+            cocotb.log.info(f"segment walk: {walked} segments of {len(arrays)} arrays in DRAM")
+        self.walked += walked
         for text in self.shadow.errors:
             self.error(text)
         self.shadow.errors = []
@@ -795,8 +844,17 @@ class Bench:
             return b""
         return b"".join(bytes(data) for _, data in seen.runs)
 
+    async def settle(self):
+        await self.quiesce(quiet=300)
+        self.check_arrays()
+
     async def finish(self, conversations=(), counters=True, events=True):
         await self.quiesce()
+        self.check_arrays()
+        if self.features.out_of_order_buffer:
+            cocotb.log.info(f"segments walked from DRAM to their blocks: {self.walked}, "
+                            f"segment arrays checked at write-back: "
+                            f"{self.shadow.counts['arrays_checked']}")
         if self.model.segment_cases:
             cases = ", ".join(f"{name} {count}" for name, count in
                               sorted(self.model.segment_cases.items()))
