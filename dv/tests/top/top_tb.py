@@ -1141,6 +1141,10 @@ async def block_fill(dut):
 async def quota_and_pool(dut):
     bench = await setup(dut, SEED + 33, features=FULL_DESIGN, name="quota_pool", scan_ready=0.9)
     await bench.bring_up(pool=256)
+
+    # the reset watermarks would start pressure flushes at the first allocation of this pool
+    await bench.write(B.LOW_WATERMARK, 0)
+    await bench.write(B.HIGH_WATERMARK, 0)
     rng = bench.rng
 
     # quota: two segments of four blocks, then a third store crosses DIR_QUOTA
