@@ -141,6 +141,14 @@ module cro_seg_back
     return sum;
   endfunction
 
+  // A packet at or before the in-order point adds nothing behind a hole, so only one that starts
+  // after it is held to the quota.
+  function automatic logic seq_after(seq_t a, seq_t b);
+    seq_t difference;
+    difference = b - a;
+    return difference[SEQ_W-1];
+  endfunction
+
   assign r_needs = fifo_head.decision.blocks != '0 || fifo_head.decision.nodes != '0 ||
       fifo_head.new_array;
 
@@ -148,7 +156,7 @@ module cro_seg_back
   assign reserve_blocks     = fifo_head.decision.blocks;
   assign reserve_nodes      = fifo_head.decision.nodes;
   assign reserve_array      = fifo_head.new_array;
-  assign reserve_quota      = 1'b1;
+  assign reserve_quota      = seq_after(fifo_head.op.seq, fifo_head.header.next_seq);
   assign reserve_dir_blocks = quota_blocks(fifo_head.header.next_seq, fifo_head.header.count,
                                            fifo_head.entries);
   assign reserve_flow_id    = fifo_head.op.flow_id;

@@ -238,10 +238,10 @@ class DirectionModel:
             return outcome
         blocks = self._blocks_needed(offset, payload, plan, joins_drain)
 
-        # Only segments after the in-order point count against the quota. A flush that moves
-        # the point raises the event, and the packet is then decided again against the new
-        # point if it starts at or after it.
-        if self.segments.blocks + blocks > self.quota:
+        # Only segments after the in-order point count against the quota, so a packet at or
+        # before the point is never held to it. A flush that moves the point raises the event,
+        # and the packet is then decided again against the new point if it starts at or after it.
+        if offset > self.point and self.segments.blocks + blocks > self.quota:
             if not self.segments:
                 return self._refused(outcome, variant, "quota", offset, end)
             outcome.events.append((L.EVENT_QUOTA_FLUSH, start_point, self.blocks))

@@ -136,9 +136,12 @@ def test_model_gap_behind_drain():
     outcome, model, _ = store(model, 0, 100, port=1)
     assert [(d.start, d.stop) for d in model.drains] == [(0, 200)]
 
-    # in-order bytes refused at the quota leave a gap, the next ones start a drain after it
-    outcome, model, labels = store(model, 200, 1000)
-    assert labels == ["refused"] and outcome.refusal == "quota" and outcome.next_offset == 1200
+    # in-order bytes are never held to the quota, but refused by the pool they leave a gap and
+    # the next ones start a drain after it
+    outcomes = dict((o.label, (o, m)) for o, m in model.data(200, payload(200, 1000), 0, 0, 0))
+    assert sorted(outcomes) == ["refused", "stored"]
+    outcome, model = outcomes["refused"]
+    assert outcome.refusal == "pool" and outcome.next_offset == 1200
     outcomes = model.data(1200, payload(1200, 10), 0, 1, 0)
     outcome, after = outcomes[0]
     assert outcome.next_offset == 1210 and [(d.start, d.gap) for d in after.drains] == \
