@@ -779,8 +779,7 @@ module cro_emit_lane
     end
   end
 
-  // cut-through payload carries no gap length, because cro_seg stores every packet that
-  // follows skipped bytes
+  // cut-through payload carries no gap length, so only drains count gap bytes
   always_ff @(posedge clk) begin
     stat_gap_bytes <= drain_gap_bytes;
   end

@@ -127,6 +127,8 @@ module cro_flow_dispatch
   flow_id_t                         new_flow_id;
   flow_record_t                     record;
   dir_state_t                       dir_state;
+  logic                             gap_owed;
+  logic                             cut_gap;
   action_e                          action;
   reason_e                          reason;
   logic         [        PORTS-1:0] verdict_hold;
@@ -258,6 +260,12 @@ module cro_flow_dispatch
   assign next_flow_id = '{gen: old_flow_id.gen + gen_t'(1'b1), handle: old_flow_id.handle};
   assign new_flow_id = reuse ? next_flow_id : flow_id_t'(alloc_id);
 
+  // A direction without a segment array keeps an owed gap marker in bit 0 of its array pointer,
+  // because the record has a single spare bit and the pointer means nothing there.
+  function automatic logic owes_gap(dir_state_t direction);
+    return !direction.seg_valid && direction.seg_ptr[0];
+  endfunction
+
   // the segment result decides what happens to stored payload
   always_comb begin
     action = cur.out.action;
@@ -273,6 +281,19 @@ module cro_flow_dispatch
   always_comb begin
     record    = cur.out.record;
     dir_state = record_dir ? record.fields.dir1 : record.fields.dir0;
+    gap_owed  = owes_gap(dir_state);
+    cut_gap   = 1'b0;
+
+    // An owed gap goes on the first beat of the next payload cut through here, or to cro_seg with
+    // the next store. A store's result says whether the direction still owes it.
+    if (packet && !cur_has_res && cur.out.action == ACTION_CUT && cur.out.length != '0) begin
+      cut_gap  = gap_owed;
+      gap_owed = 1'b0;
+    end
+    if (cur_has_res && cur.out.seg_op == SEG_DATA) begin
+      cut_gap  = cur_res.action == ACTION_CUT && cur_res.gap && cur.out.length != '0;
+      gap_owed = cur_res.action != ACTION_CUT && !cur_res.seg_valid && cur_res.gap;
+    end
     if (cur_has_res && cur.out.seg_op != SEG_DELETE) begin
       dir_state.seg_ptr   = cur_res.seg_ptr;
       dir_state.seg_valid = cur_res.seg_valid;
@@ -281,6 +302,9 @@ module cro_flow_dispatch
       if (cur_res.fin_reached) begin
         dir_state.state = TCP_CLOSED;
       end
+    end
+    if (!dir_state.seg_valid) begin
+      dir_state.seg_ptr = seg_ptr_t'(gap_owed);
     end
     if (need_alloc || reuse) begin
       record.fields.flow_id = new_flow_id;
@@ -387,6 +411,8 @@ module cro_flow_dispatch
                          head.out.record.fields.dir0.ctx_replay) == replay_mode);
     seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
     seg_op.detail         = head.out.req.ctl.detail;
+    seg_op.gap            = head.out.seg_op == SEG_DATA &&
+        owes_gap(head.out.dir ? head.out.record.fields.dir1 : head.out.record.fields.dir0);
     if (whole_flow) begin
       seg_op.lane           = sender.lane;
       seg_op.seg_ptr        = sender.seg_ptr;
@@ -434,6 +460,7 @@ module cro_flow_dispatch
     next_verdict.end_of_stream = cur.out.end_of_stream || (cur_has_res && cur_res.end_of_stream);
     next_verdict.abort         = cur.out.abort;
     next_verdict.plan          = (cur_has_res && action == ACTION_STORE) ? cur_res.plan : '0;
+    next_verdict.gap           = action == ACTION_CUT && cut_gap;
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_verdict

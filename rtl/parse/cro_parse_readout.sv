@@ -222,7 +222,7 @@ module cro_parse_readout
     r1_ctx.meta.offset = r1_verdict.offset;
     r1_ctx.meta.length = r1_verdict.length;
     r1_ctx.meta.plan = r1_verdict.plan;
-    r1_ctx.meta.gap = 1'b0;
+    r1_ctx.meta.gap = r1_verdict.gap;
     r1_ctx.meta.end_of_stream = r1_verdict.end_of_stream;
     r1_ctx.meta.abort = r1_verdict.abort;
 

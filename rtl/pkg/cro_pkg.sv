@@ -309,6 +309,7 @@ package cro_pkg;
     logic       end_of_stream;
     logic       abort;
     plan_t      plan;
+    logic       gap;
   } verdict_t;
 
   localparam int VERDICT_W = $bits(verdict_t);
@@ -471,6 +472,7 @@ package cro_pkg;
     logic        ctx_valid;
     logic [31:0] cut_count;
     logic [31:0] detail;
+    logic        gap;
   } seg_op_t;
 
   typedef struct packed {

@@ -385,7 +385,9 @@ module cro_seg_front
       image.header.lane      = s2_fresh_op.lane;
       image.header.isn       = s2_fresh_op.isn;
       image.header.next_seq  = s2_fresh_op.next_seq;
-      image.header.delivered = s2_fresh_op.next_seq;
+      // A gap owed by the record is kept as a delivered point one byte short, so the next drain
+      // starts with the marker and the array is kept until then.
+      image.header.delivered = s2_fresh_op.next_seq - seq_t'(s2_fresh_op.gap);
       image.header.ctx_valid = s2_fresh_op.ctx_valid;
     end
   end
@@ -1071,9 +1073,11 @@ module cro_seg_front
       res.seg_valid <= s2_req.carry_seg_valid;
       res.next_seq  <= s2_req.carry_next_seq;
     end
+    res.gap <= 1'b0;
     if (s2_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
       res.seg_valid   <= 1'b0;
       res.fin_reached <= 1'b0;
+      res.gap         <= commit.op.gap || settled_header.next_seq != commit.op.next_seq;
     end
     if (fin_only) begin
       res.seg_ptr     <= s2_req.op.seg_ptr;
@@ -1084,7 +1088,6 @@ module cro_seg_front
     res.count_needed <= settle_created && !settle_counted;
     res.hold_handle <= s2_req.carry_hold || pass_dying != '0;
     res.event_valid <= 1'b0;
-    res.gap <= 1'b0;
 
     build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
     build.array     <= s2_req.array;

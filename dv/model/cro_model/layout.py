@@ -352,6 +352,7 @@ verdict_t = Struct("verdict_t", [
     ("end_of_stream", 1),
     ("abort", 1),
     ("plan", PLAN_W),
+    ("gap", 1),
 ])
 
 ctl_req_t = Struct("ctl_req_t", [
@@ -501,7 +502,7 @@ STRUCTS = {
 # widths the package is expected to give
 EXPECTED_WIDTHS = {
     "desc_t": 385,
-    "verdict_t": 121,
+    "verdict_t": 122,
     "flow_record_t": 512,
     "cfg_t": 3914,
     "event_t": 96,

@@ -528,6 +528,7 @@ seg_op_t = L.Struct("seg_op_t", [
     ("ctx_valid", 1),
     ("cut_count", 32),
     ("detail", 32),
+    ("gap", 1),
 ])
 
 seg_res_t = L.Struct("seg_res_t", [

@@ -97,6 +97,7 @@ class Direction:
         self.seg_ptr = 0
         self.seg_valid = 0
         self.next_seq = (isn + 1) & MASK32
+        self.gap_owed = 0
         self.busy = False
         self.deleted = False
         self.length = bench.rng.randint(1500, 4000)
@@ -323,7 +324,8 @@ class SegRandomBench:
                   isn=direction.isn, seq=fields.get("seq", 0) & MASK32,
                   length=fields.get("length", 0), fin=fields.get("fin", 0),
                   policy=fields.get("policy", 0), cut_count=self.notices[direction.lane],
-                  detail=fields.get("detail", 0), ctx_valid=1)
+                  detail=fields.get("detail", 0), ctx_valid=1,
+                  gap=int(kind == L.SEG_DATA and direction.gap_owed))
         peer = fields.get("peer")
         if peer is not None:
             op.update(peer_seg_ptr=peer.seg_ptr, peer_seg_valid=peer.seg_valid)
@@ -380,8 +382,14 @@ class SegRandomBench:
                 and not model.holds()):
             # dispatch cuts a direction without segments through on its own
             outcome, after = model.data(offset, payload, fin, port, policy)[0]
-            # dispatch knows of no skipped bytes, so its cut-through never carries a gap
-            outcome.gap = 0
+            # dispatch puts the record's owed gap on its cut-through and clears it
+            if direction.gap_owed != outcome.gap:
+                direction.fail(f"cycle {self.cycle}: {direction.key} cut {offset}+{length} by "
+                               f"dispatch with gap owed {direction.gap_owed}, expected "
+                               f"{outcome.gap}")
+            outcome.gap = direction.gap_owed
+            direction.gap_owed = 0
+            direction.seg_ptr = 0
             direction.model = after
             direction.next_seq = direction.seq(after.point)
             self.labels["dispatch_cut"] = self.labels.get("dispatch_cut", 0) + 1
@@ -612,7 +620,7 @@ class SegRandomBench:
                                        op["seq"])))
         if any(event[0] == L.EVENT_QUOTA_FLUSH for event in outcome.events):
             self.stats["quota"] += 1
-        self.update_record(direction, res)
+        self.update_record(direction, res, data=True)
 
         # the lanes and the store engine follow the unit's action, also after a mismatch
         if res["action"] == L.ACTION_CUT:
@@ -637,14 +645,20 @@ class SegRandomBench:
             self.holding is not None and (self.holding[2] is direction
                                           or self.holding[3].get("peer") is direction))
 
-    def update_record(self, direction, res):
+    def update_record(self, direction, res, data=False):
         if res["seg_valid"]:
             owner = self.array_owner.get(res["seg_ptr"])
             if owner is not None and owner != direction.key:
                 self.fail(f"cycle {self.cycle}: array {res['seg_ptr']} given to "
                           f"{direction.key} while {owner} holds it")
             self.array_owner[res["seg_ptr"]] = direction.key
-        direction.seg_ptr = res["seg_ptr"]
+        # a direction without an array keeps an owed gap in bit 0 of its array pointer
+        if data:
+            direction.gap_owed = int(res["action"] != L.ACTION_CUT and not res["seg_valid"]
+                                     and bool(res["gap"]))
+        elif direction.seg_valid:
+            direction.gap_owed = 0
+        direction.seg_ptr = res["seg_ptr"] if res["seg_valid"] else direction.gap_owed
         direction.seg_valid = res["seg_valid"]
         direction.next_seq = res["next_seq"]
 
