@@ -376,9 +376,9 @@ Index  Name                         Amount
 
 The skipped bytes of a gap are owed from the drain's first beat and paid out at up to 65,535 a
 cycle, so a gap of n bytes is counted within n / 65,535 + 2 cycles. The debt is held in 40 bits
-per lane and saturates. Cut-through payload never carries a gap, because ``cro_seg`` stores every
-packet that follows skipped bytes, and ``pay_meta_t`` has no field for a gap length. A
-cut-through beat with gap set is passed on and counts no bytes.
+per lane and saturates. Cut-through payload carries a gap only when its direction skipped bytes
+while it had no segment array (the flow record keeps that marker), and ``pay_meta_t`` has no field
+for a gap length. A cut-through beat with gap set is passed on and counts no bytes.
 
 On-chip memory
 --------------

@@ -1102,7 +1102,8 @@ bytes appended to a segment continue in the free space of its last block, and by
 a segment are placed so that they end at a block boundary. Bytes that fill the hole between two
 segments are appended to the first of them. A direction's block count is the number of blocks
 holding its buffered or queued bytes. The quota limits only the blocks of segments that start after
-the in-order point, because queued and flushed bytes are bounded by the pressure flush.
+the in-order point, because queued and flushed bytes are bounded by the pressure flush. A packet
+that starts at or before the in-order point adds no such blocks and is never held to the quota.
 
 Where a packet overlaps bytes already buffered, the overlapped bytes are compared and any
 difference raises ``EVENT_RETRANS_DIFFER``. The packet's policy then decides. Under first-wins
@@ -1127,6 +1128,16 @@ past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY``
 ``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
 store. The pool, the index nodes and the segment arrays count separately, and a resource runs out
 again only after a store has obtained some of it since its last event.
+
+A direction without a segment array has nowhere in cro_seg to keep such a gap, so its flow record
+keeps it. The marker is owed when the in-order point of a direction without an array moves past
+bytes that are neither delivered nor buffered. It is held in bit 0 of the direction's ``seg_ptr``,
+which has no other use while ``seg_valid`` is clear, because the record has a single spare bit and
+two directions. The next in-order payload that dispatch cuts through for the direction carries the
+marker on its first data beat, and the same record write clears it. When the next payload is stored
+instead, the marker goes to cro_seg with the store, and the first drain of the new array starts
+with it, as after a gap behind a running drain. The length of such a gap is not kept, and
+``STAT_GAP_BYTES`` counts one byte for it.
 
 Fragments
 ~~~~~~~~~

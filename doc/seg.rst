@@ -109,13 +109,18 @@ Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``,
 ``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
+``SEG_DATA`` carries ``gap`` when the record owes a gap marker for the direction (see
+:doc:`interface`, "Buffering and overlaps"). A new array then starts with ``delivered`` one byte
+before n, so its first drain starts with the marker and the array is not returned before.
 ``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
 ``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
 notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
 action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
-and ``fin_reached``. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
+and ``fin_reached``. A ``SEG_DATA`` result that gets no array (``seg_valid`` 0, not cut) sets
+``gap`` when the direction owes a marker afterwards: the operation brought one, or its refusal
+skipped in-order bytes. Dispatch keeps that marker in the record. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
 reason of a ``SEG_DATA`` packet with the result's. ``fin_reached`` is set when the in-order point
 has passed a held FIN, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
 for a FIN that is cut through. An offered operation keeps its tag and ``cut_count`` until
@@ -205,7 +210,10 @@ Reservation
 ~~~~~~~~~~~
 
 A store reserves its blocks, nodes and, for a direction without an array, one segment array in
-one ``cro_buf`` request with ``reserve_quota`` set. ``reserve_dir_blocks`` is the quota count,
+one ``cro_buf`` request. ``reserve_quota`` is set only for a packet that starts after the array's
+in-order point, because a packet at or before it adds nothing behind a hole (an in-order fill
+that merges with the first segment makes that segment deliverable, so the quota count can only
+fall). ``reserve_dir_blocks`` is the quota count,
 the blocks of the segments that start after the in-order point. Segments that are queued, draining
 or flushed do not count, because the pool pressure flush bounds them. The counts are exact: the plan
 builder pops exactly the reserved pointers. A refusal stores nothing.
@@ -217,8 +225,8 @@ in-order point then goes through the array pipe again as a new operation and is 
 the flushed array, whose quota count is now zero. A packet wholly before the new point is answered
 with ``REASON_OLD_DATA``, and one that straddles it is handled as refused, so its bytes after the
 new point are skipped. A direction without segments after the in-order point is not flushed, and
-the packet is refused. A packet that alone exceeds the quota is therefore refused after at most
-one flush. The other refusals
+the packet is refused. An out-of-order packet that alone exceeds the quota is therefore refused
+after at most one flush. The other refusals
 (``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
 refusals against the current one.
 

@@ -193,7 +193,9 @@ In-order and partly old payload is cut through (``ACTION_CUT``) when the directi
 array (``d.seg_valid`` clear) and the packet arrived on the lane's port. The stage then moves
 ``d.next_seq`` to s + L + F. Otherwise the payload is stored (``ACTION_STORE``, ``SEG_DATA``), and
 ``d.next_seq`` is left for cro_seg, whose result carries the new in-order point into the
-write-back.
+write-back. A direction without an array may owe a gap marker, held in bit 0 of ``d.seg_ptr``
+(see :doc:`interface`, "Buffering and overlaps"). The stage passes it through unchanged, and
+dispatch puts it on the cut or hands it to cro_seg with the store.
 
 Future payload is always stored (``ACTION_STORE``, ``SEG_DATA``). A FIN on future payload sets
 ``d.fin_seen``.
