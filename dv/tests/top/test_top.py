@@ -336,11 +336,9 @@ def test_block_fill():
     run_checked("block_fill")
 
 
-@missing("out_of_order_buffer")
 def test_quota_and_pool():
     run_checked("quota_and_pool")
 
 
-@known("STAT_GAP_BYTES0/1 stay zero while gap-marked flushes are delivered")
 def test_recreate_with_buffered_data():
     run_checked("recreate_with_buffered_data")
