@@ -387,6 +387,14 @@ class LookupModel:
             fields[d_name]["ctx_valid"] = 1
             fields[d_name]["ctx_replay"] = self.cfg["replay_mode"]
 
+        # a cut-through carries the gap marker the direction owes, and clears it
+        owed = 0
+        if action == L.ACTION_CUT and has_record and out["length"]:
+            sender = input_fields[d_name]
+            owed = int(not sender["seg_valid"] and bool(sender["seg_ptr"] & 1))
+            if not fields[d_name]["seg_valid"]:
+                fields[d_name]["seg_ptr"] = 0
+
         if has_record and "record" not in expected.free:
             flow.fields = copy.deepcopy(fields)
             flow.fields["flow_id"] = L.flow_id_t.zero()
@@ -398,7 +406,7 @@ class LookupModel:
                        dir=out["dir"] if has_record else 0,
                        reason=out["reason"], action=action, lane=out["lane"],
                        offset=out["offset"], trim=out["trim"], length=out["length"],
-                       end_of_stream=out["end_of_stream"], abort=out["abort"])
+                       end_of_stream=out["end_of_stream"], abort=out["abort"], gap=owed)
         free = {"plan", "flow_id"} | {name for name in ("lane", "offset", "trim")
                                       if name in expected.free}
         if "dir" in expected.free and has_record:

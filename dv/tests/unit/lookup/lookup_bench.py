@@ -60,6 +60,8 @@ class LookupBench:
 
         # stimulus and back-pressure
         self.gap_rate = 0.0
+        # refused in-order stores of a direction without an array skip their bytes, as cro_seg does
+        self.skip_refused = False
         self.verdict_ready_rate = 1.0
         # the slot table may refuse a re-read while the ring read-out uses its port
         self.reread_ready_rate = 1.0
@@ -463,6 +465,10 @@ class LookupBench:
         if op["op"] == L.SEG_DATA:
             in_order = op["seq"] == op["next_seq"]
             result["reason"] = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
+            if self.skip_refused and in_order and not op["seg_valid"] and op["length"]:
+                result.update(next_seq=(op["seq"] + op["length"]) & 0xFFFFFFFF, gap=1)
+            elif not op["seg_valid"]:
+                result["gap"] = op["gap"]
         self.seg_results.append((self.cycle + SEG_LATENCY, result))
 
     # waiting

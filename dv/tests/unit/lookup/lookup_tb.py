@@ -932,3 +932,38 @@ async def recreate_after_reset(dut):
     report("recreate_after_reset", f"flow ID {old >> 22}:{old & 0x3FFFFF} became "
            f"{new >> 22}:{new & 0x3FFFFF}")
     bench.assert_clean("recreate_after_reset")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def owed_gap_on_cut(dut):
+    # in-order bytes refused on the other port are skipped while the direction has no array
+    bench = await fresh_bench(dut, 151)
+    bench.skip_refused = True
+    connection = T.Connection(T.random_key(bench.rng), bench.rng, ports=(0, 0))
+    await bench.feed(connection.handshake() + [connection.data(0, 200)])
+    await bench.drain()
+
+    refused = connection.desc(0, "AP", length=300, port=1)
+    connection.sent[0] += 300
+    await bench.feed([refused])
+    await bench.drain()
+    flow = bench.model.flow_of(connection.key)
+    side = flow.fields[f"dir{bench.verdict_log[-1].verdict['dir']}"]
+    side["next_seq"] = (refused["seq"] + 300) & 0xFFFFFFFF
+    side["seg_ptr"] = 1
+    flow.remember()
+
+    # the next cut-through carries the gap marker, the one after it does not
+    await bench.feed([connection.data(0, 100)])
+    await bench.drain()
+    marked = bench.verdict_log[-1].seen
+    await bench.feed([connection.data(0, 100)])
+    await bench.drain()
+    plain = bench.verdict_log[-1].seen
+    if (marked["action"], marked["gap"], plain["action"], plain["gap"]) != (
+            L.ACTION_CUT, 1, L.ACTION_CUT, 0):
+        bench.failures.add(f"cuts after the skipped bytes: action {marked['action']} gap "
+                           f"{marked['gap']}, then action {plain['action']} gap {plain['gap']}")
+    bench.check_all()
+    report("owed_gap_on_cut", "300 bytes skipped, gap on the next cut only")
+    bench.assert_clean("owed_gap_on_cut")

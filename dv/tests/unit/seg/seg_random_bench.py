@@ -98,6 +98,7 @@ class Direction:
         self.seg_valid = 0
         self.next_seq = (isn + 1) & MASK32
         self.gap_owed = 0
+        self.handed_gap = None
         self.busy = False
         self.deleted = False
         self.length = bench.rng.randint(1500, 4000)
@@ -154,7 +155,7 @@ class SegRandomBench:
         self.stats = {"ops": 0, "data": 0, "stored": 0, "cut": 0, "refused": 0, "ninth": 0,
                       "quota": 0, "flush": 0, "delete": 0, "drains": 0, "extends": 0,
                       "finishes": 0, "plans": 0, "differ": 0, "resets": 0, "array_writes": 0,
-                      "bytes": 0, "old": 0}
+                      "bytes": 0, "old": 0, "owed_cut": 0, "handed_gap": 0}
         self.labels = {}
         self.pool_base = BLOCK_POOL_BASE
         self.link_base = LINK_TABLE_BASE
@@ -388,6 +389,7 @@ class SegRandomBench:
                                f"dispatch with gap owed {direction.gap_owed}, expected "
                                f"{outcome.gap}")
             outcome.gap = direction.gap_owed
+            self.stats["owed_cut"] += direction.gap_owed
             direction.gap_owed = 0
             direction.seg_ptr = 0
             direction.model = after
@@ -654,6 +656,9 @@ class SegRandomBench:
             self.array_owner[res["seg_ptr"]] = direction.key
         # a direction without an array keeps an owed gap in bit 0 of its array pointer
         if data:
+            if direction.gap_owed and res["seg_valid"]:
+                direction.handed_gap = direction.offset(direction.next_seq)
+                self.stats["handed_gap"] += 1
             direction.gap_owed = int(res["action"] != L.ACTION_CUT and not res["seg_valid"]
                                      and bool(res["gap"]))
         elif direction.seg_valid:

@@ -274,7 +274,12 @@ class Lane:
         addr = bench.pool_base + 256 * entry["block"] + entry["first"] + slot.skip
         data = bench.memory.read_bytes(addr, take)
         offset = direction.offset(slot.position)
-        if slot.gap and slot.drain["gap_bytes"] != offset - direction.stream.position:
+        skipped = offset - direction.stream.position
+        if slot.gap and direction.handed_gap is not None:
+            # the record keeps no gap length, so the array counts from one byte before its point
+            skipped = offset - direction.handed_gap + 1
+            direction.handed_gap = None
+        if slot.gap and slot.drain["gap_bytes"] != skipped:
             direction.fail(f"cycle {bench.cycle}: {direction.key} drain gap of "
                            f"{slot.drain['gap_bytes']} bytes, previous byte ended at "
                            f"{direction.stream.position}, drain starts at {offset}")

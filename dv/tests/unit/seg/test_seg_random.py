@@ -15,9 +15,8 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "rtl/seg/seg
 PARAMETERS = {"LINES": 4}
 
 
-@pytest.mark.xfail(strict=True, reason="random_seed_12: in-order bytes refused before their "
-                   "direction has a segment array owe a gap marker that neither the flow record "
-                   "nor cro_seg keeps")
+@pytest.mark.xfail(strict=True, reason="serial_seed_13: after the deletions at the end, stream "
+                   "ends on both lanes are never finished and their handles stay held")
 def test_seg_random():
     """Seeds 11 and 12 with 16 operations in flight and seed 13 with one. SEG_RANDOM_SEEDS,
     SEG_RANDOM_SERIAL_SEEDS and SEG_RANDOM_OPS select a longer sweep."""
