@@ -262,8 +262,8 @@ module cro_flow_dispatch
 
   // A direction without a segment array keeps an owed gap marker in bit 0 of its array pointer,
   // because the record has a single spare bit and the pointer means nothing there.
-  function automatic logic owes_gap(dir_state_t direction);
-    return !direction.seg_valid && direction.seg_ptr[0];
+  function automatic logic owes_gap(logic seg_valid, logic pointer_low);
+    return !seg_valid && pointer_low;
   endfunction
 
   // the segment result decides what happens to stored payload
@@ -281,7 +281,7 @@ module cro_flow_dispatch
   always_comb begin
     record    = cur.out.record;
     dir_state = record_dir ? record.fields.dir1 : record.fields.dir0;
-    gap_owed  = owes_gap(dir_state);
+    gap_owed  = owes_gap(dir_state.seg_valid, dir_state.seg_ptr[0]);
     cut_gap   = 1'b0;
 
     // An owed gap goes on the first beat of the next payload cut through here, or to cro_seg with
@@ -412,7 +412,7 @@ module cro_flow_dispatch
     seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
     seg_op.detail         = head.out.req.ctl.detail;
     seg_op.gap            = head.out.seg_op == SEG_DATA &&
-        owes_gap(head.out.dir ? head.out.record.fields.dir1 : head.out.record.fields.dir0);
+        owes_gap(seg_op.seg_valid, seg_op.seg_ptr[0]);
     if (whole_flow) begin
       seg_op.lane           = sender.lane;
       seg_op.seg_ptr        = sender.seg_ptr;
