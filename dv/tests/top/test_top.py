@@ -341,7 +341,6 @@ def test_block_fill():
     run_checked("block_fill")
 
 
-@missing("out_of_order_buffer")
 def test_quota_and_pool():
     run_checked("quota_and_pool")
 
