@@ -19,11 +19,26 @@ def fragment_detail(offset_units, length, more):
 
 
 class Reassembly:
-    """IP fragment reassembly as the fragment table does it, feeding the model's lookup."""
+    """IP fragment reassembly as the fragment table does it, feeding the model's lookup.
+
+    Blocks of open datagrams are taken from the model's pool, so a fragment that needs more
+    than the free blocks is refused. A complete datagram hands its blocks on with its chain."""
 
     def __init__(self, model):
         self.model = model
         self.table = FragmentTable()
+        self.idents = {}
+        self.completed = []
+        self.verdicts = []
+
+    def held_blocks(self):
+        return sum(len(FragmentTable.blocks(entry)) for entry in self.table.open.values())
+
+    def free_blocks(self):
+        return self.model.cfg["pool_blocks"] - self.model.held_blocks() - self.held_blocks()
+
+    def count(self, name):
+        self.model.counters[f"frag_{name}"] += 1
 
     def add(self, port, data, result, now, outcome):
         packet = Ether(data)
@@ -41,12 +56,43 @@ class Reassembly:
         detail = fragment_detail(offset_units, len(payload), more)
         meta = getattr(result, "frag_meta", None)
         data_offset = (meta["offset"] >> 8) & 0xF if meta else 0
+        self.count("fragments")
 
-        verdict, entry = self.table.add(key, offset_units, more, payload, data_offset, now)
+        before = self.table.open.get(key)
+        had = set(FragmentTable.blocks(before)) if before is not None else set()
+        verdict, entry = self.table.check(key, offset_units, more, payload, data_offset)
+        if verdict == ACCEPTED:
+            start = offset_units * UNIT
+            wanted = set(range(start // 256, (start + len(payload) - 1) // 256 + 1))
+            if len(wanted - had) > self.free_blocks():
+                verdict = POOL_EMPTY
+        if verdict == ACCEPTED:
+            verdict, entry = self.table.add(key, offset_units, more, payload, data_offset, now)
+            self.idents[key] = ident
+            if len(wanted - had):
+                self.model.empty_raised["blocks"] = False
+        self.count(COUNTER_OF.get(verdict, "accepted"))
+        self.verdicts.append((key, offset_units, more, verdict))
         if verdict in OUTCOME_EVENTS:
             self.model._event(outcome, OUTCOME_EVENTS[verdict], None, 0, ident, detail)
+        if verdict == POOL_EMPTY and not self.model.empty_raised["blocks"]:
+            # the pool's own event, raised once per run-out
+            self.model._event(outcome, L.EVENT_POOL_EMPTY, None, 0, ident, 0)
+            self.model.empty_raised["blocks"] = True
         if verdict == COMPLETE:
+            self.idents.pop(key, None)
             self._complete(port, key, FragmentTable.body(entry), now)
+        return verdict
+
+    def expire(self, now, timeout=None):
+        """Discards the datagrams the fragment table's own sweep times out."""
+        if timeout is None:
+            timeout = self.model.cfg["frag_timeout"]
+        gone = self.table.expire(now, timeout)
+        for key in gone:
+            self.count("timeouts")
+            self.model._event(None, L.EVENT_FRAG_TIMEOUT, None, 0, self.idents.pop(key, 0), 0)
+        return gone
 
     def _complete(self, port, key, body, now):
         if key[0]:
@@ -58,8 +104,10 @@ class Reassembly:
         outcome = Outcome(port, bytes(rebuilt))
         outcome.reason = result.reason
         if result.kind == "tcp":
+            self.count("datagrams")
             outcome.desc = result.desc
             self.model._lookup(result, port, now, outcome, datagram=True)
+        self.completed.append((key, outcome))
         self.model.counters[f"reason{outcome.reason}"] += 1
 
 
@@ -70,6 +118,7 @@ OVERSIZE = "oversize"
 OVERLAP = "overlap"
 SECOND_LAST = "second_last"
 TABLE_FULL = "table_full"
+POOL_EMPTY = "pool_empty"
 ACCEPTED = "accepted"
 COMPLETE = "complete"
 
@@ -79,6 +128,23 @@ OUTCOME_EVENTS = {
     OVERLAP: L.EVENT_FRAG_OVERLAP,
     SECOND_LAST: L.EVENT_FRAG_OVERLAP,
     TABLE_FULL: L.EVENT_FRAG_TABLE_FULL,
+}
+
+
+# statistics counter of each outcome, by the name of STAT_FRAG_<name>
+COUNTER_OF = {
+    MALFORMED: "malformed",
+    TINY: "tiny",
+    OVERSIZE: "oversize",
+    OVERLAP: "overlaps",
+    SECOND_LAST: "second_last",
+    TABLE_FULL: "table_full",
+    POOL_EMPTY: "pool_empty",
+}
+FRAG_COUNTERS = {
+    "frag_fragments": 20, "frag_datagrams": 21, "frag_overlaps": 22, "frag_tiny": 23,
+    "frag_oversize": 24, "frag_timeouts": 25, "frag_table_full": 26, "frag_pool_empty": 27,
+    "frag_second_last": 28, "frag_malformed": 29,
 }
 
 
@@ -99,6 +165,35 @@ class FragmentTable:
         self.capacity = capacity
         self.limit = limit
         self.open = {}
+
+    def check(self, key, offset_units, more, payload, data_offset):
+        """The outcome add would give, without changing the table (ACCEPTED for both accepted
+        and completing fragments)."""
+        verdict, entry = self._decide(key, offset_units, more, payload, data_offset)
+        return verdict, entry
+
+    def _decide(self, key, offset_units, more, payload, data_offset):
+        length = len(payload)
+        start = offset_units * UNIT
+        stop = start + length
+        entry = self.open.get(key)
+        if length == 0 or (more and length % UNIT):
+            return MALFORMED, None
+        if offset_units == 0 and (length < 20 or data_offset == 0 or length < 4 * data_offset):
+            return TINY, None
+        if stop > self.limit:
+            return OVERSIZE, entry
+        units = set(range(offset_units, -(-stop // UNIT)))
+        if entry is not None:
+            if entry.units & units:
+                return OVERLAP, None
+            known = entry.total is not None
+            if (not more and known) or (known and stop > entry.total) or \
+                    (not more and stop < entry.max_end):
+                return SECOND_LAST, None
+        elif len(self.open) >= self.capacity:
+            return TABLE_FULL, None
+        return ACCEPTED, entry
 
     def add(self, key, offset_units, more, payload, data_offset, now=0):
         length = len(payload)

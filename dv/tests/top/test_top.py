@@ -78,7 +78,7 @@ def build():
     return runner, build_dir
 
 
-def simulate(case, testcases, seed=None, extra_env=None):
+def simulate(case, testcases, seed=None, extra_env=None, module="top_tb"):
     runner, build_dir = build()
     if seed is None:
         seed = int(os.environ.get("CRO_SEED", "12345"))
@@ -91,7 +91,7 @@ def simulate(case, testcases, seed=None, extra_env=None):
     # a failing case ends the run with SystemExit, and its results file tells why
     try:
         runner.test(
-            test_module="top_tb",
+            test_module=module,
             hdl_toplevel="cro_tre",
             build_dir=build_dir,
             test_dir=test_dir,
@@ -111,7 +111,7 @@ def run_case(case, seed=None, extra_env=None):
     cro_sim.check_results(simulate(case, [case], seed, extra_env))
 
 
-def run_checked(case):
+def run_checked(case, module="top_tb"):
     """Runs a case and tells a failed check from a case that could not check.
 
     A failed check, or an assertion of the design stopping the simulation, raises
@@ -120,7 +120,7 @@ def run_checked(case):
     results = cro_sim.BUILD / "sim" / f"top_{case}" / "results.xml"
     # a design assertion stops the simulator with an exit code, and its results file tells why
     try:
-        results = simulate(case, [case])
+        results = simulate(case, [case], module=module)
     except RuntimeError as failure:
         if not results.exists():
             raise RuntimeError(f"cocotb test {case} left no results: {failure}") from failure

@@ -1,0 +1,100 @@
+import fcntl
+
+import pytest
+
+import cro_sim
+from test_top import SESSION, run_checked, simulate, verdicts
+
+MODULE = "top_age_tb"
+NO_ABORT = ("a deleted flow's open streams do not end with an abort beat when nothing of the "
+            "direction is buffered")
+NO_FLUSH = ("a pressure flush enters the lookup by flow key, which cro_age does not have, so "
+            "it finds no record")
+
+
+def known(reason):
+    # only a failed check is the expected failure, a build or testbench error is not
+    return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
+
+
+def run_pair(case, check):
+    """Runs a case and its known-issue check in one simulation, once per pytest session."""
+    test_dir = cro_sim.BUILD / "sim" / f"top_{case}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    stamp = test_dir / "session"
+    with open(test_dir / "shared.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        results = test_dir / "results.xml"
+        if not (stamp.exists() and stamp.read_text() == SESSION and results.exists()):
+            if stamp.exists():
+                stamp.unlink()
+            if results.exists():
+                results.unlink()
+            try:
+                results = simulate(case, [case, check], module=MODULE)
+            except RuntimeError:
+                # a design assertion ends the run, and the results file tells why
+                pass
+            stamp.write_text(SESSION)
+        return verdicts(results) if results.exists() else {}
+
+
+def expect(case, check, name):
+    found = run_pair(case, check)
+    if name not in found:
+        raise RuntimeError(f"cocotb test {name} did not run")
+    if found[name] is None:
+        return
+    kind, message = found[name]
+    if kind in ("AssertionError", "SimFailure") and "did not run" not in message:
+        raise AssertionError(f"{kind}: {message}")
+    raise RuntimeError(f"cocotb test {name} could not check: {kind}: {message}")
+
+
+def test_age_sweep_idle():
+    expect("age_sweep_idle", "age_sweep_idle_abort", "age_sweep_idle")
+
+
+@known(NO_ABORT)
+def test_age_sweep_idle_abort():
+    expect("age_sweep_idle", "age_sweep_idle_abort", "age_sweep_idle_abort")
+
+
+def test_age_syn_flood():
+    run_checked("age_syn_flood", module=MODULE)
+
+
+def test_age_close_timeout():
+    run_checked("age_close_timeout", module=MODULE)
+
+
+def test_age_probe_race():
+    expect("age_probe_race", "age_probe_race_abort", "age_probe_race")
+
+
+@known(NO_ABORT)
+def test_age_probe_race_abort():
+    expect("age_probe_race", "age_probe_race_abort", "age_probe_race_abort")
+
+
+@known(NO_FLUSH)
+def test_age_pressure_largest():
+    run_checked("age_pressure_largest", module=MODULE)
+
+
+def test_age_eviction_race():
+    expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race")
+
+
+@known(NO_ABORT)
+def test_age_eviction_race_abort():
+    expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race_abort")
+
+
+def test_age_abort_beats():
+    expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats")
+
+
+@known(NO_ABORT)
+def test_age_abort_beats_abort():
+    expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats_abort")

@@ -1,0 +1,49 @@
+import os
+
+import pytest
+
+from test_top import run_checked
+
+MODULE = "top_frag_tb"
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
+UNCONNECTED = "cro_frag is built but not connected at the top level, so fragments only pass through"
+
+
+def known(reason):
+    # only a failed check is the expected failure, a build or testbench error is not
+    return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
+
+
+@known(UNCONNECTED)
+def test_frag_orders():
+    run_checked("frag_orders", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_drops():
+    run_checked("frag_drops", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_size_limit():
+    run_checked("frag_size_limit", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_timeout():
+    run_checked("frag_timeout", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_placement():
+    run_checked("frag_placement", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_open_4096():
+    run_checked("frag_open_4096", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_full_pool():
+    run_checked("frag_full_pool", module=MODULE)

@@ -1,0 +1,604 @@
+import os
+from collections import Counter, deque
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from cro_model import layout as L
+from cro_model.aging import check_choice, largest_first, pressure_flush
+from cro_model.invariants import ACCEPTED_REASONS, check_delivery, observed_runs
+from cro_model.top_model import Features
+
+import top_bench as B
+from top_bench import Bench
+from top_traffic import MASK32, Conversation
+
+SEED = int(os.environ.get("CRO_SEED", "12345"))
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
+AGING = Features(out_of_order_buffer=True, aging_sweep=True, pressure_flush=True)
+SWEEP_INTERVAL = 0x0214
+STAT_SWEEP_BUCKETS = 61
+STAT_AGE_PROBES = 62
+STAT_PRESSURE_FLUSHES = 63
+INT_PRESSURE = 4
+
+# streams ended by the sweep are checked on their own, like those ended by a RST or on access
+B.KNOWN_CAUSES.setdefault("sweep", "sweep_abort")
+
+
+class DramActivity:
+    """DRAM traffic apart from flow-table reads, which the sweep issues on its own."""
+
+    def __init__(self):
+        self.table = (0, 0)
+        self.other_reads = 0
+        self.table_reads = 0
+        self.writes = 0
+
+    def configure(self, base, size):
+        self.table = (base, base + size)
+
+    def read(self, cycle, addr, length):
+        if self.table[0] <= addr < self.table[1]:
+            self.table_reads += 1
+        else:
+            self.other_reads += 1
+
+    def write(self, cycle, addr, beats):
+        self.writes += 1
+
+
+class AgingBench(Bench):
+    def __init__(self, dut, **options):
+        super().__init__(dut, **options)
+        self.activity = DramActivity()
+        for dram in self.drams:
+            dram.observers.append(self.activity)
+        self.table_log2 = 10
+        self.sweep_interval = 0
+
+    async def bring_up(self, table_log2=10, sweep_interval=0, **options):
+        self.table_log2 = table_log2
+        self.activity.configure(B.REGION_BASE, 256 << table_log2)
+        await super().bring_up(table_log2=table_log2, **options)
+        if sweep_interval:
+            await self.set_sweep(sweep_interval)
+
+    async def set_sweep(self, interval):
+        await self.write(SWEEP_INTERVAL, interval)
+        self.sweep_interval = interval
+
+    def sweep_cycles(self):
+        # one pass at the interval, or at eight reads per DRAM round trip when that is slower
+        per_bucket = max(self.sweep_interval, 16)
+        return (1 << self.table_log2) * per_bucket
+
+    async def quiesce(self, quiet=400, limit=200000):
+        """Waits for quiet ports and DRAM, not counting the sweep's flow-table reads."""
+        start = self.cycle
+        last_activity = self.cycle
+        seen = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            activity = (self.pt_frames, sum(lane.beats for lane in self.lanes),
+                        sum(lane.returns for lane in self.lanes), self.activity.other_reads,
+                        self.activity.writes)
+            if activity != seen:
+                seen = activity
+                last_activity = self.cycle
+            busy = (self.pending_pt() or any(source.queue_occupancy_frames or source.active
+                                             for source in self.sources)
+                    or not all(lane.idle() for lane in self.lanes))
+            if not busy and self.cycle - last_activity >= quiet:
+                return True
+            if self.cycle - start > limit:
+                self.error(f"no quiescence after {limit} cycles: {self.pending_pt()} frames "
+                           f"owed on pass-through, lanes idle "
+                           f"{[lane.idle() for lane in self.lanes]}")
+                self.report_pending()
+                return False
+
+    async def counter(self, index):
+        low = await self.read(B.STATS + 8 * index)
+        high = await self.read(B.STATS + 8 * index + 4)
+        return (high << 32) | low
+
+    async def wait_ticks(self, ticks):
+        await ClockCycles(self.dut.clk, ticks * self.tick_cycles)
+
+    async def wait_until_tick(self, tick):
+        while self.now() < tick:
+            await RisingEdge(self.dut.clk)
+
+
+async def setup(dut, seed, name, **options):
+    bench = AgingBench(dut, seed=seed, features=AGING, name=name, **options)
+    await bench.start()
+    return bench
+
+
+def conversation_at(rng, name, index, **options):
+    placement = ((0, 0), (1, 1), (0, 1), (1, 0))[index % 4]
+    settings = dict(ipv6=bool(index & 1), client_port=placement[0], server_port=placement[1],
+                    wscale=(7, 7), timestamps=False)
+    settings.update(options)
+    return Conversation(rng, name, **settings)
+
+
+def talk(rng, conversation, rounds=1):
+    script = conversation.handshake()
+    for _ in range(rounds):
+        script.append(conversation.data(0, rng.randint(40, 1400)))
+        script.append(conversation.data(1, rng.randint(40, 1400)))
+    return script
+
+
+async def deadline(bench, last_tick, timeout):
+    """Waits out the latest deletion time the sweep allows for a flow last seen at last_tick."""
+    await bench.wait_until_tick(last_tick + timeout + 2)
+    await ClockCycles(bench.dut.clk, bench.sweep_cycles() + 1000)
+
+
+async def deleted_by_sweep(bench, expected, label):
+    seen = await bench.read_counter("flows_deleted")
+    if seen != expected:
+        bench.error(f"{label}: {seen} flows deleted by the sweep alone, expected {expected}")
+
+
+async def check_sweep_counters(bench, probes_at_least):
+    buckets = await bench.counter(STAT_SWEEP_BUCKETS)
+    probes = await bench.counter(STAT_AGE_PROBES)
+    if buckets < 1 << bench.table_log2:
+        bench.error(f"STAT_SWEEP_BUCKETS {buckets}, less than one pass of the table")
+    if probes < probes_at_least:
+        bench.error(f"STAT_AGE_PROBES {probes}, expected at least {probes_at_least}")
+    return buckets, probes
+
+
+async def check_pool_whole(bench, label):
+    for name, size in (("free_blocks", "pool_blocks"), ("free_nodes", "node_count"),
+                       ("free_seg_arrays", "seg_arrays")):
+        seen = await bench.read_counter(name)
+        if seen != bench.model.cfg[size]:
+            bench.error(f"{label}: gauge {name} {seen}, expected {bench.model.cfg[size]}")
+
+
+def compare_events(bench, seen):
+    """Events popped by the test against the model's, as Bench.check_events does."""
+    seen = Counter(seen)
+    expected = Counter()
+    for event in bench.model.events:
+        flow_id = 0 if event.flow is None else bench.binding.get(event.flow.number, -1)
+        expected[(event.kind, flow_id, event.dir, event.seq, event.detail)] += 1
+    for event, count in (expected - seen).items():
+        bench.error(f"event missing: kind {event[0]} flow {event[1]:#x} dir {event[2]} "
+                    f"seq {event[3]:#x} detail {event[4]:#x} (x{count})")
+    for event, count in (seen - expected).items():
+        bench.error(f"event not expected: kind {event[0]} flow {event[1]:#x} dir {event[2]} "
+                    f"seq {event[3]:#x} detail {event[4]:#x} (x{count})")
+
+
+def unknown_after(conversations):
+    # a plain ack of a deleted flow finds no record
+    return [[conversation.ack(0)] for conversation in conversations]
+
+
+# idle flows expired by the sweep alone
+
+@cocotb.test()
+async def age_sweep_idle(dut):
+    bench = await setup(dut, SEED + 50, "age_sweep_idle", known=("sweep_abort",))
+    timeout = 100
+    await bench.bring_up(tick_cycles=64, handles=64,
+                         timeouts={"idle_timeout": timeout, "half_open_timeout": 4000,
+                                   "close_timeout": 4000})
+    rng = bench.rng
+    old = [conversation_at(rng, f"idle{index}", index) for index in range(24)]
+    first = bench.now()
+    await bench.run([talk(rng, conversation) for conversation in old])
+    await bench.quiesce()
+    last = bench.now()
+    await bench.set_sweep(16)
+
+    # nothing may go before its timeout
+    if bench.now() <= first + timeout:
+        await bench.wait_until_tick(first + timeout)
+        await deleted_by_sweep(bench, 0, "before the idle timeout")
+    await deadline(bench, last, timeout)
+    await deleted_by_sweep(bench, len(old), "after the deadline")
+    bench.model.sweep(bench.now())
+    await check_sweep_counters(bench, len(old))
+
+    # records gone and handles back: 64 new flows fit in 64 handles
+    await bench.set_sweep(0)
+    new = [conversation_at(rng, f"new{index}", index) for index in range(64)]
+    await bench.run(unknown_after(old) + [talk(rng, conversation) for conversation in new])
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_sweep_idle_abort(dut):
+    B.check_known("sweep_abort")
+
+
+# a half-open flood expires while established flows stay
+
+@cocotb.test()
+async def age_syn_flood(dut):
+    bench = await setup(dut, SEED + 51, "age_syn_flood", known=("sweep_abort",))
+    timeout = 30
+    await bench.bring_up(tick_cycles=64,
+                         timeouts={"idle_timeout": 100000, "half_open_timeout": timeout,
+                                   "close_timeout": 100000})
+    rng = bench.rng
+    kept = [conversation_at(rng, f"kept{index}", index) for index in range(4)]
+    await bench.run([talk(rng, conversation) for conversation in kept])
+    await bench.quiesce()
+
+    server = kept[0].endpoints[1]
+    flood = [Conversation(rng, f"syn{index}", client_port=index & 1, server_port=index & 1,
+                          server=server) for index in range(160)]
+    await bench.set_sweep(16)
+    await bench.run([[conversation.syn()] for conversation in flood[0::2]]
+                    + [[conversation.syn()] for conversation in flood[1::2]])
+    await bench.quiesce()
+    await deadline(bench, bench.now(), timeout)
+    await deleted_by_sweep(bench, len(flood), "half-open flows")
+    bench.model.sweep(bench.now())
+    await check_sweep_counters(bench, len(flood))
+
+    # the flood's late answers find nothing, the kept flows carry on and close
+    await bench.set_sweep(0)
+    late = [[conversation.syn_ack()] for conversation in flood[:8]]
+    closing = [[conversation.data(0, 300), conversation.data(1, 200), conversation.fin(0),
+                conversation.fin(1), conversation.ack(0)] for conversation in kept]
+    await bench.run(late + closing)
+    await bench.finish()
+
+
+# the close timeout after FIN and FIN
+
+@cocotb.test()
+async def age_close_timeout(dut):
+    bench = await setup(dut, SEED + 52, "age_close_timeout")
+    timeout = 20
+    await bench.bring_up(tick_cycles=64,
+                         timeouts={"idle_timeout": 100000, "half_open_timeout": 100000,
+                                   "close_timeout": timeout})
+    rng = bench.rng
+    done = [conversation_at(rng, f"done{index}", index) for index in range(6)]
+    still = [conversation_at(rng, f"open{index}", index + 2) for index in range(2)]
+    scripts = [talk(rng, conversation) + [conversation.fin(0), conversation.fin(1),
+                                          conversation.ack(0)] for conversation in done]
+    scripts += [talk(rng, conversation) for conversation in still]
+    await bench.run(scripts)
+    await bench.quiesce()
+    await bench.set_sweep(16)
+    await deadline(bench, bench.now(), timeout)
+    await deleted_by_sweep(bench, len(done), "closed flows")
+    bench.model.sweep(bench.now())
+    await check_sweep_counters(bench, len(done))
+
+    # a closed flow still held would answer REASON_FLOW_RESET, a deleted one REASON_NO_FLOW
+    await bench.set_sweep(0)
+    tail = [[conversation.data(0, 200), conversation.fin(0), conversation.fin(1),
+             conversation.ack(0)] for conversation in still]
+    await bench.run(unknown_after(done) + tail)
+    await bench.finish()
+
+
+# sweep probes racing packets of the same flow
+
+async def send_at(bench, schedule, depth=4):
+    """Sends (cycle, item) pairs no earlier than their cycle, in cycle order."""
+    pending = deque(sorted(schedule, key=lambda entry: entry[0]))
+    while pending:
+        when, item = pending[0]
+        if bench.cycle >= when and bench.sources[item.port].queue_occupancy_frames < depth:
+            bench.send(item)
+            pending.popleft()
+            continue
+        await RisingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def age_probe_race(dut):
+    bench = await setup(dut, SEED + 53, "age_probe_race", known=("sweep_abort",
+                                                                 "expiry_abort"))
+    timeout = 30
+    await bench.bring_up(tick_cycles=64,
+                         timeouts={"idle_timeout": timeout, "half_open_timeout": timeout,
+                                   "close_timeout": timeout})
+    rng = bench.rng
+    live = [conversation_at(rng, f"live{index}", index) for index in range(8)]
+    fading = [conversation_at(rng, f"fade{index}", index) for index in range(4)]
+    await bench.run([talk(rng, conversation) for conversation in live + fading])
+    await bench.quiesce()
+    await bench.set_sweep(1)
+    start = bench.cycle
+    span = 3 * bench.sweep_cycles() if MEASURE else bench.sweep_cycles() + 8000
+
+    # live flows send well inside their timeout, so their cached records never expire while
+    # the copies in DRAM look expired and draw probes
+    schedule = []
+    for conversation in live:
+        when = start + rng.randint(0, 10 * 64)
+        while when < start + span:
+            side = rng.randint(0, 1)
+            schedule.append((when, conversation.data(side, rng.randint(1, 600))))
+            when += rng.randint(4, 20) * 64
+
+    # fading flows fall silent and send once more while the sweep may be probing them
+    for conversation in fading:
+        when = start + rng.randint(timeout + 3, timeout + 3 + bench.sweep_cycles() // 64) * 64
+        schedule.append((min(when, start + span), conversation.data(0, 100)))
+    await send_at(bench, schedule)
+    await bench.quiesce()
+    await bench.set_sweep(0)
+    await check_sweep_counters(bench, 1)
+
+    closing = [[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+               for conversation in live]
+    await bench.run(closing)
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_probe_race_abort(dut):
+    B.check_known("sweep_abort")
+    B.check_known("expiry_abort")
+
+
+# pressure flush of the largest directions
+
+def held_segment(conversation, side, blocks, hole=100):
+    """Out-of-order payload of whole blocks behind a hole at the start of the direction."""
+    body = conversation.payload(hole + 1024 * ((blocks + 3) // 4))
+    conversation.body[side] = body
+    return [conversation.at(side, start, body[start:start + 1024], "held")
+            for start in range(hole, len(body), 1024)][:(blocks + 3) // 4]
+
+
+@cocotb.test()
+async def age_pressure_largest(dut):
+    bench = await setup(dut, SEED + 54, "age_pressure_largest")
+    low, high = 130, 200
+    await bench.bring_up(pool=256)
+    await bench.write(B.LOW_WATERMARK, low)
+    await bench.write(B.HIGH_WATERMARK, high)
+    rng = bench.rng
+    sizes = (48, 36, 24, 16, 8)
+    conversations = [conversation_at(rng, f"big{blocks}", index)
+                     for index, blocks in enumerate(sizes)]
+    await bench.run([conversation.handshake() for conversation in conversations])
+    await bench.quiesce()
+    for conversation in conversations:
+        conversation.body = [b"", b""]
+
+    # every direction is reported before the store that crosses the low watermark
+    stores = [held_segment(conversation, 0, blocks)
+              for conversation, blocks in zip(conversations, sizes)]
+    crossing = [store.pop() for store in stores[:2]]
+    await bench.run(stores)
+    await bench.quiesce()
+    free = await bench.read_counter("free_blocks")
+    if free < low:
+        bench.error(f"free blocks {free} below LOW_WATERMARK before the crossing store")
+    await bench.run([[item] for item in crossing])
+    await bench.quiesce()
+    candidates = [(flow, index) for _, flow, index in largest_first(bench.model)]
+
+    # learn the choice from the events, then hold it against the largest-first rule
+    events = await bench.pop_events()
+    chosen = []
+    for event in events:
+        if event[0] != L.EVENT_PRESSURE_FLUSH:
+            continue
+        for flow, index in candidates:
+            if bench.binding.get(flow.number) == event[1] and index == event[2]:
+                chosen.append((flow, index))
+    for text in check_choice(bench.model, chosen, high):
+        bench.error(text)
+    if not chosen:
+        bench.error("no EVENT_PRESSURE_FLUSH after free blocks fell below LOW_WATERMARK")
+    for flow, index in chosen:
+        pressure_flush(bench.model, flow, index)
+    compare_events(bench, events)
+    bench.model.events = []
+    interrupts = await bench.read(B.INT_STATUS)
+    if not interrupts & INT_PRESSURE:
+        bench.error("INT_STATUS.PRESSURE not set")
+    flushes = await bench.counter(STAT_PRESSURE_FLUSHES)
+    if flushes < len(chosen):
+        bench.error(f"STAT_PRESSURE_FLUSHES {flushes}, {len(chosen)} flush events")
+
+    # the holes are filled and every stream closes
+    await bench.run([[conversation.at(0, 0, conversation.body[0][:100], "hole")]
+                     for conversation in conversations])
+    await bench.quiesce()
+    for conversation in conversations:
+        conversation.sent[0] = bytearray(conversation.body[0])
+        conversation.next[0] = (conversation.isn[0] + 1 + len(conversation.body[0])) & MASK32
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    await bench.finish()
+
+
+# pool exhaustion while an eviction races the flow's own in-order packet
+
+class InvariantBench(AgingBench):
+    """Predicts no outcome. Pass-through is checked for unchanged bytes, and delivery against
+    the invariants alone."""
+
+    def send(self, item, now=None):
+        item.outcome = None
+        item.index = self.sent_per_port[item.port]
+        self.sent_per_port[item.port] += 1
+        self.items.append(item)
+        self.pending[item.port].append(item)
+        from cocotbext.axi import AxiStreamFrame
+        self.sources[item.port].send_nowait(AxiStreamFrame(item.data,
+                                                           tuser=int(item.mac_error)))
+
+    def _reset_tracking(self):
+        super()._reset_tracking()
+        self.pending = [[], []]
+        self.seen_pt = []
+        self.spans = {}
+
+    def spanned(self, item, start, length):
+        self.spans[id(item)] = (start, length)
+        return item
+
+    def pending_pt(self):
+        return len(self.pending[0]) + len(self.pending[1])
+
+    def _pt_frame(self, port, data, word):
+        user = L.pt_user_t.unpack(word)
+        self.pt_frames += 1
+        for position, item in enumerate(self.pending[port]):
+            if item.data == data:
+                del self.pending[port][position]
+                flow_id = (user["flow_id"]["gen"] << 22) | user["flow_id"]["handle"]
+                self.seen_pt.append((item, user["reason"], user["flow_valid"], flow_id,
+                                     user["dir"]))
+                return
+        self.error(f"pt{port}: frame of {len(data)} bytes that was not sent")
+
+
+def accepted_ranges(bench, conversation, side):
+    ranges = []
+    for item, reason, flow_valid, _, direction in bench.seen_pt:
+        span = bench.spans.get(id(item))
+        if item.conversation is not conversation or reason not in ACCEPTED_REASONS or not span:
+            continue
+        offset, length = span
+        if direction == side and length:
+            ranges.append((offset, length))
+    return ranges
+
+
+def stream_of(bench, conversation, side):
+    ids = {flow_id for item, _, flow_valid, flow_id, direction in bench.seen_pt
+           if item.conversation is conversation and flow_valid and direction == side
+           and id(item) in bench.spans}
+    found = [lane.streams[(flow_id, side)] for lane in bench.lanes for flow_id in ids
+             if (flow_id, side) in lane.streams]
+    return found
+
+
+@cocotb.test()
+async def age_eviction_race(dut):
+    bench = InvariantBench(dut, seed=SEED + 55, features=AGING, name="age_eviction_race",
+                           scan_ready=0.9, known=("sweep_abort",))
+    await bench.start()
+    timeout = 300
+    await bench.bring_up(pool=256, tick_cycles=128,
+                         timeouts={"idle_timeout": timeout, "half_open_timeout": timeout,
+                                   "close_timeout": timeout})
+    await bench.write(B.LOW_WATERMARK, 48)
+    await bench.write(B.HIGH_WATERMARK, 96)
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"race{index}", index) for index in range(8)]
+    await bench.run([conversation.handshake() for conversation in conversations])
+    await bench.quiesce()
+
+    # each direction buffers behind a hole while its own in-order bytes arrive in between
+    scripts = []
+    for conversation in conversations:
+        body = conversation.payload(12 * 1024)
+        conversation.body = [body, b""]
+        pieces = [(start, min(start + 1024, len(body))) for start in range(1024, len(body),
+                                                                           1024)]
+        rng.shuffle(pieces)
+        hole = (0, 1024)
+        pieces.insert(rng.randint(len(pieces) // 2, len(pieces)), hole)
+        script = []
+        for start, end in pieces:
+            item = conversation.at(0, start, body[start:end], "race")
+            script.append(bench.spanned(item, start, end - start))
+        scripts.append(script)
+    await bench.run(scripts)
+    await bench.quiesce()
+
+    # the rest in order, then every flow is left to expire and be swept
+    tail = []
+    for conversation in conversations:
+        body = conversation.body[0]
+        tail.append([bench.spanned(conversation.at(0, start, body[start:start + 1400], "all"),
+                                   start, len(body[start:start + 1400]))
+                     for start in range(0, len(body), 1400)])
+    await bench.run(tail)
+    await bench.quiesce()
+    await bench.set_sweep(16)
+    await bench.wait_ticks(timeout + 2)
+    await ClockCycles(dut.clk, bench.sweep_cycles() + 1000)
+    await bench.quiesce()
+    await bench.set_sweep(0)
+
+    # nothing twice or out of order, every gap marked, bytes as sent
+    for conversation in conversations:
+        accepted = accepted_ranges(bench, conversation, 0)
+        streams = stream_of(bench, conversation, 0)
+        if len(streams) != 1:
+            bench.error(f"{conversation.name}: {len(streams)} streams on the lanes")
+            continue
+        runs = observed_runs(streams[0].runs)
+        for problem in check_delivery(accepted, runs, True, False):
+            bench.error(f"{conversation.name}: {problem}")
+        body = conversation.body[0]
+        for run in runs:
+            if bytes(run.data) != body[run.offset:run.end]:
+                bench.error(f"{conversation.name}: bytes at {run.offset}..{run.end} differ "
+                            f"from those sent")
+        if streams[0].closed is None:
+            bench.known_error("sweep_abort", f"{conversation.name}: deleted by the sweep, its "
+                                             f"stream did not end with abort")
+    for problem in (bench.lanes[0].errors + bench.lanes[1].errors + bench.shadow.errors
+                    + bench.drams[0].errors + bench.drams[1].errors):
+        bench.error(problem)
+
+    # no block leaked
+    deleted = await bench.read_counter("flows_deleted")
+    created = await bench.read_counter("flows_created")
+    if deleted != created or created != len(conversations):
+        bench.error(f"{created} flows created, {deleted} deleted, {len(conversations)} sent")
+    await check_pool_whole(bench, "after every flow was swept")
+    refused = sum(1 for _, reason, _, _, _ in bench.seen_pt if reason == L.REASON_NO_BUFFER)
+    cocotb.log.info(f"stores refused for want of buffer: {refused}")
+    B.KNOWN.update(bench.known)
+    if bench.errors:
+        raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
+
+
+@cocotb.test()
+async def age_eviction_race_abort(dut):
+    B.check_known("sweep_abort")
+
+
+# abort beats after a valid RST and after expiry on access
+
+@cocotb.test()
+async def age_abort_beats(dut):
+    bench = await setup(dut, SEED + 56, "age_abort_beats", known=("rst_abort", "expiry_abort"))
+    timeout = 20
+    await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": timeout})
+    rng = bench.rng
+    reset = [conversation_at(rng, f"rst{index}", index) for index in range(4)]
+    idle = [conversation_at(rng, f"stale{index}", index) for index in range(4)]
+    scripts = [talk(rng, conversation) + [conversation.rst(index & 1)]
+               for index, conversation in enumerate(reset)]
+    scripts += [talk(rng, conversation) for conversation in idle]
+    await bench.run(scripts)
+    await bench.quiesce()
+    await bench.wait_ticks(timeout + 4)
+
+    # the next packet of an expired flow deletes it, and then finds nothing
+    await bench.run(unknown_after(idle))
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_abort_beats_abort(dut):
+    B.check_known("rst_abort")
+    B.check_known("expiry_abort")

@@ -1,0 +1,607 @@
+import logging
+import os
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from cro_model import layout as L
+from cro_model.fragments import FRAG_COUNTERS
+from cro_model.top_model import Features
+
+import top_bench as B
+from top_bench import Bench
+from top_traffic import MASK32, Conversation, Item, ethernet
+
+logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
+
+from scapy.layers.inet import IP, TCP, defragment, fragment  # noqa: E402
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment, defragment6, fragment6  # noqa: E402
+from scapy.layers.l2 import Ether  # noqa: E402
+from scapy.packet import Raw  # noqa: E402
+
+SEED = int(os.environ.get("CRO_SEED", "12345"))
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
+FRAGMENTS = Features(out_of_order_buffer=True, fragment_reassembly=True)
+FRAG_TIMEOUT = 0x0210
+
+
+class Datagram:
+    """One TCP segment of a conversation, cut into IP fragments at chosen byte ranges."""
+
+    def __init__(self, conversation, side, offset, payload, ident, port=None, corrupt=False):
+        self.conversation = conversation
+        self.side = side
+        self.offset = offset
+        self.payload = bytes(payload)
+        self.ident = ident
+        self.port = conversation.ports[side] if port is None else port
+        self.clean = not corrupt
+        self.good = []
+        source, destination = conversation.endpoints[side], conversation.endpoints[side ^ 1]
+        self.addresses = (source[0], destination[0])
+        seq = (conversation.isn[side] + 1 + offset) & MASK32
+        segment = TCP(sport=source[1], dport=destination[1], seq=seq,
+                      ack=conversation.next[side ^ 1], flags="PA",
+                      window=conversation.window) / Raw(self.payload)
+        if conversation.ipv6:
+            self.whole = IPv6(src=source[0], dst=destination[0]) / segment
+            self.transport = bytearray(bytes(self.whole)[40:])
+        else:
+            self.whole = IP(src=source[0], dst=destination[0], id=ident) / segment
+            self.transport = bytearray(bytes(self.whole)[20:])
+        if corrupt:
+            self.transport[-1] ^= 0x5A
+
+    def __len__(self):
+        return len(self.transport)
+
+    def network(self, start, data, more):
+        if self.conversation.ipv6:
+            return (IPv6(src=self.addresses[0], dst=self.addresses[1], nh=44)
+                    / IPv6ExtHdrFragment(nh=6, id=self.ident, offset=start // 8, m=int(more))
+                    / Raw(data))
+        return (IP(src=self.addresses[0], dst=self.addresses[1], id=self.ident, proto=6,
+                   flags="MF" if more else 0, frag=start // 8) / Raw(data))
+
+    def piece(self, start, stop, more=None, port=None, good=True, note="fragment", data=None):
+        if more is None:
+            more = stop < len(self.transport)
+        if data is None:
+            data = bytes(self.transport[start:stop])
+        frame = bytes(ethernet(self.conversation.tags) / self.network(start, data, more))
+        if good:
+            self.good.append(frame)
+        return Item(self.port if port is None else port, frame, self.conversation, note)
+
+    def bounds(self, size):
+        return [(start, min(start + size, len(self))) for start in range(0, len(self), size)]
+
+    def pieces(self, size, order="in order", rng=None, port=None):
+        items = [self.piece(start, stop, port=port) for start, stop in self.bounds(size)]
+        return arrange(items, order, rng)
+
+    def scapy_pieces(self, size, order="in order", rng=None):
+        """scapy's own fragmentation of the whole segment."""
+        if self.conversation.ipv6:
+            packet = IPv6(src=self.addresses[0], dst=self.addresses[1]) / IPv6ExtHdrFragment(
+                nh=6, id=self.ident) / Raw(bytes(self.transport))
+            parts = fragment6(packet, size + 48)
+        else:
+            packet = IP(src=self.addresses[0], dst=self.addresses[1], id=self.ident,
+                        proto=6) / Raw(bytes(self.transport))
+            parts = fragment(packet, fragsize=size)
+        items = []
+        for part in parts:
+            frame = bytes(ethernet(self.conversation.tags) / part)
+            self.good.append(frame)
+            items.append(Item(self.port, frame, self.conversation, "fragment"))
+        return arrange(items, order, rng)
+
+    def reference(self):
+        """The TCP segment as scapy's defragment rebuilds it from the accepted fragments."""
+        if self.conversation.ipv6:
+            packets = [Ether(frame)[IPv6] for frame in self.good]
+            whole = defragment6(packets)
+            # scapy leaves the rebuilt payload raw, so it is dissected again
+            whole = IPv6(bytes(whole)) if whole is not None else None
+        else:
+            packets = [Ether(frame)[IP] for frame in self.good]
+            rebuilt = [packet for packet in defragment(packets)
+                       if not packet.flags.MF and packet.frag == 0]
+            whole = rebuilt[0] if len(rebuilt) == 1 else None
+        if whole is None or not whole.haslayer(TCP):
+            return None
+        segment = whole[TCP]
+        return segment.seq, bytes(segment.payload)
+
+
+def arrange(items, order, rng):
+    if order == "reversed":
+        return items[::-1]
+    if order == "shuffled":
+        items = list(items)
+        rng.shuffle(items)
+    return items
+
+
+def conversation_at(rng, name, index, ipv6=None, **options):
+    placement = ((0, 0), (1, 1), (0, 1), (1, 0))[index % 4]
+    settings = dict(ipv6=bool(index & 1) if ipv6 is None else ipv6,
+                    tags=((), ("q",), ("ad", "q"))[index % 3], client_port=placement[0],
+                    server_port=placement[1], wscale=(7, 7), timestamps=False)
+    settings.update(options)
+    return Conversation(rng, name, **settings)
+
+
+def send_datagram(conversation, side, datagram):
+    """Moves the script past a datagram sent in order."""
+    conversation.sent[side] += datagram.payload
+    conversation.next[side] = (conversation.next[side] + len(datagram.payload)) & MASK32
+
+
+async def setup(dut, seed, name, **options):
+    bench = Bench(dut, seed=seed, features=FRAGMENTS, name=name, **options)
+    await bench.start()
+    return bench
+
+
+async def phases(bench, *steps):
+    for scripts in steps:
+        await bench.run([script for script in scripts if script])
+        await bench.quiesce()
+
+
+def reassembly(bench):
+    return bench.model.datagrams.get("engine")
+
+
+def frag_held(bench):
+    engine = reassembly(bench)
+    return engine.held_blocks() if engine else 0
+
+
+def expire(bench, timeout):
+    engine = reassembly(bench)
+    return engine.expire(bench.now(), timeout) if engine else []
+
+
+def delivered_at(bench, conversation, side, offset, length):
+    """Bytes the scanner saw for a stream range, None where a byte was not delivered."""
+    flow = None
+    for item in bench.items:
+        if item.conversation is conversation and item.outcome.flow is not None:
+            flow = item.outcome.flow
+            break
+    if flow is None or flow.sides[side].stream is None:
+        return None
+    flow_id = bench.binding.get(flow.number)
+    seen = bench.lanes[flow.sides[side].stream.lane].streams.get((flow_id, side))
+    if seen is None:
+        return None
+    out = bytearray()
+    for position in range(offset, offset + length):
+        for start, data in seen.runs:
+            if start <= position < start + len(data):
+                out.append(data[position - start])
+                break
+        else:
+            return None
+    return bytes(out)
+
+
+def check_reference(bench, datagrams):
+    """Each clean datagram as scapy reassembles it must sit in its delivered stream."""
+    for datagram in datagrams:
+        if not datagram.clean:
+            continue
+        conversation = datagram.conversation
+        reference = datagram.reference()
+        label = f"{conversation.name} datagram {datagram.ident:#x}"
+        if reference is None:
+            bench.error(f"{label}: scapy could not reassemble its accepted fragments")
+            continue
+        seq, payload = reference
+        offset = (seq - conversation.isn[datagram.side] - 1) & MASK32
+        if payload != datagram.payload:
+            bench.error(f"{label}: scapy's reassembly differs from the segment sent")
+        seen = delivered_at(bench, conversation, datagram.side, offset, len(payload))
+        if seen != payload:
+            bench.error(f"{label}: {len(payload)} bytes at offset {offset} not delivered as "
+                        f"scapy reassembles them")
+
+
+async def check_fragment_counters(bench):
+    for name, index in FRAG_COUNTERS.items():
+        low = await bench.read(B.STATS + 8 * index)
+        high = await bench.read(B.STATS + 8 * index + 4)
+        seen = (high << 32) | low
+        expected = bench.model.counters[name]
+        if seen != expected:
+            bench.error(f"counter {name}: expected {expected}, seen {seen}")
+
+
+async def check_pool(bench):
+    """Blocks held by buffered data and incomplete datagrams, nothing else."""
+    expected = bench.model.cfg["pool_blocks"] - bench.model.held_blocks() - frag_held(bench)
+    seen = await bench.read_counter("free_blocks")
+    if seen != expected:
+        bench.error(f"gauge free_blocks: expected {expected}, seen {seen} "
+                    f"({frag_held(bench)} blocks in open datagrams)")
+    if not frag_held(bench) and not bench.model.held_blocks():
+        for name, size in (("free_nodes", "node_count"), ("free_seg_arrays", "seg_arrays")):
+            seen = await bench.read_counter(name)
+            if seen != bench.model.cfg[size]:
+                bench.error(f"gauge {name}: expected {bench.model.cfg[size]}, seen {seen}")
+
+
+async def finish(bench, datagrams=(), conversations=()):
+    await bench.quiesce()
+    bench.check_streams()
+    check_reference(bench, datagrams)
+    await check_pool(bench)
+    await check_fragment_counters(bench)
+    await check_counters(bench)
+    await bench.check_events()
+    if conversations:
+        bench.check_tshark(conversations)
+    if bench.errors:
+        raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
+
+
+async def check_counters(bench):
+    for name, value in bench.model.expected_counters().items():
+        seen = await bench.read_counter(name)
+        if seen != value:
+            bench.error(f"counter {name}: expected {value}, seen {seen}")
+    hits = await bench.read_counter("fcache_hits")
+    misses = await bench.read_counter("fcache_misses")
+    if hits + misses != bench.model.lookups:
+        bench.error(f"record cache hits {hits} + misses {misses} != {bench.model.lookups} "
+                    f"lookups")
+    for name in ("axi_errors0", "axi_errors1", "event_overflows"):
+        seen = await bench.read_counter(name)
+        if seen:
+            bench.error(f"counter {name}: {seen}")
+
+
+def opened(rng, conversations, side=0, length=100):
+    scripts = []
+    for conversation in conversations:
+        script = conversation.handshake()
+        if length:
+            script.append(conversation.data(side, length))
+        scripts.append(script)
+    return scripts
+
+
+def closed(conversations):
+    return [[conversation.data(0, 60), conversation.fin(0), conversation.fin(1),
+             conversation.ack(0)] for conversation in conversations]
+
+
+# orders, families and ports
+
+@cocotb.test()
+async def frag_orders(dut):
+    bench = await setup(dut, SEED + 40, "frag_orders", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"order{index}", index) for index in range(12)]
+    opening = opened(rng, conversations)
+    datagrams = []
+
+    # one datagram per flow, cut by scapy, in order, reversed or shuffled, flows interleaved
+    first = []
+    for index, conversation in enumerate(conversations):
+        side = index % 2
+        datagram = Datagram(conversation, side, conversation.offset(side),
+                            conversation.payload(rng.randint(60, 3000)), rng.getrandbits(16))
+        order = ("in order", "reversed", "shuffled")[index % 3]
+        first.append(datagram.scapy_pieces(8 * rng.randint(8, 60), order, rng))
+        send_datagram(conversation, side, datagram)
+        datagrams.append(datagram)
+
+    # a second datagram spread over both ports, its last fragment sent once the rest is taken
+    spread = []
+    last = []
+    for index, conversation in enumerate(conversations):
+        side = index % 2
+        datagram = Datagram(conversation, side, conversation.offset(side),
+                            conversation.payload(rng.randint(200, 2400)), rng.getrandbits(16))
+        items = [datagram.piece(start, stop, port=rng.randint(0, 1))
+                 for start, stop in datagram.bounds(8 * rng.randint(6, 40))]
+        rng.shuffle(items)
+        spread.append(items[:-1])
+        last.append(items[-1:])
+        send_datagram(conversation, side, datagram)
+        datagrams.append(datagram)
+
+    await phases(bench, opening, first, spread, last, closed(conversations))
+    # tshark follows the IPv4 conversations, the bench cannot number IPv6 fragments' streams
+    await finish(bench, datagrams, [item for item in conversations if not item.ipv6])
+
+
+# drops with their events, counters and returned blocks
+
+@cocotb.test()
+async def frag_drops(dut):
+    bench = await setup(dut, SEED + 41, "frag_drops")
+    await bench.bring_up()
+    rng = bench.rng
+    cases = ("duplicate", "partial_overlap", "tiny_first", "short_header_first",
+             "duplicate_last", "second_last", "beyond_end", "last_before_received",
+             "malformed", "checksum")
+    conversations = [conversation_at(rng, name, index, ipv6=index % 2 == 1)
+                     for index, name in enumerate(cases)]
+    opening = opened(rng, conversations)
+    datagrams = []
+    scripts = []
+    for conversation in conversations:
+        case = conversation.name
+        datagram = Datagram(conversation, 0, conversation.offset(0),
+                            conversation.payload(rng.randint(600, 1600)), rng.getrandbits(16),
+                            corrupt=case == "checksum")
+        cut = datagram.bounds(8 * rng.randint(10, 25))
+        good = [datagram.piece(start, stop) for start, stop in cut]
+        end = len(datagram)
+        head, middle, tail = cut[0], cut[1], cut[-1]
+        bad = []
+        if case == "duplicate":
+            bad = [(2, datagram.piece(*middle, good=False, note="duplicate"))]
+        elif case == "partial_overlap":
+            bad = [(2, datagram.piece(middle[0] + 8, middle[1] + 8, more=True, good=False,
+                                      note="overlap"))]
+        elif case == "tiny_first":
+            bad = [(0, datagram.piece(0, 16, more=True, good=False, note="tiny"))]
+        elif case == "short_header_first":
+            # 24 bytes of a 20-byte header with options announced as 32 bytes
+            data = bytearray(datagram.transport[:24])
+            data[12] = (8 << 4) | (data[12] & 0xF)
+            bad = [(0, datagram.piece(0, 24, more=True, good=False, data=bytes(data),
+                                      note="tiny"))]
+        elif case == "duplicate_last":
+            good = good[1:] + good[:1]
+            bad = [(len(good) - 1, datagram.piece(*tail, good=False, note="duplicate last"))]
+        elif case == "second_last":
+            good = [good[-1]] + good[:-1]
+            bad = [(1, datagram.piece(middle[0], middle[0] + 8, more=False, good=False,
+                                      note="second last"))]
+        elif case == "beyond_end":
+            good = [good[-1]] + good[:-1]
+            bad = [(1, datagram.piece(end + 16, end + 32, more=True, good=False,
+                                      data=bytes(16), note="beyond end"))]
+        elif case == "last_before_received":
+            # a last fragment in the hole before bytes already taken
+            good = [good[0], good[2], good[1]] + good[3:]
+            bad = [(2, datagram.piece(middle[0], middle[0] + 8, more=False, good=False,
+                                      note="early last"))]
+        elif case == "malformed":
+            bad = [(1, datagram.piece(middle[0], middle[0] + 12, more=True, good=False,
+                                      note="odd length")),
+                   (1, datagram.piece(middle[0], middle[0], more=True, good=False,
+                                      note="empty"))]
+        script = list(good)
+        for position, item in sorted(bad, key=lambda entry: -entry[0]):
+            script.insert(position, item)
+        scripts.append(script)
+        if case != "checksum":
+            send_datagram(conversation, 0, datagram)
+        datagrams.append(datagram)
+
+    await phases(bench, opening, scripts, closed(conversations))
+    await finish(bench, datagrams)
+
+
+# the size limit and the fragment timeout
+
+@cocotb.test()
+async def frag_size_limit(dut):
+    bench = await setup(dut, SEED + 42, "frag_size_limit")
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"size{index}", index, ipv6=index >= 2)
+                     for index in range(4)]
+    opening = opened(rng, conversations)
+    datagrams = []
+    scripts = []
+    for index, conversation in enumerate(conversations):
+        # 9,216 bytes of IP payload exactly, then one that ends 8 bytes beyond
+        limit = 9216 - 20 + (8 if index % 2 else 0)
+        datagram = Datagram(conversation, 0, conversation.offset(0),
+                            conversation.payload(limit), rng.getrandbits(16))
+        order = "in order" if index < 2 else "shuffled"
+        scripts.append(datagram.pieces(1480, order, rng))
+        if index % 2:
+            datagram.clean = False
+        else:
+            send_datagram(conversation, 0, datagram)
+        datagrams.append(datagram)
+    await phases(bench, opening, scripts, closed(conversations))
+    await finish(bench, datagrams)
+
+
+@cocotb.test()
+async def frag_timeout(dut):
+    bench = await setup(dut, SEED + 43, "frag_timeout")
+    await bench.bring_up(tick_cycles=64)
+    timeout = 200
+    await bench.write(FRAG_TIMEOUT, timeout)
+    bench.model.configure(frag_timeout=timeout)
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"late{index}", index) for index in range(8)]
+    opening = opened(rng, conversations)
+    datagrams = []
+    held = []
+    missing = []
+    for index, conversation in enumerate(conversations):
+        datagram = Datagram(conversation, 0, conversation.offset(0),
+                            conversation.payload(rng.randint(400, 2000)), rng.getrandbits(16))
+        items = datagram.pieces(8 * rng.randint(30, 60), "shuffled", rng)
+        if index < 6:
+            # one fragment held back, so the datagram stays open until the timeout
+            datagram.clean = False
+            missing.append(items.pop())
+        else:
+            send_datagram(conversation, 0, datagram)
+        held.append(items)
+        datagrams.append(datagram)
+    await phases(bench, opening, held)
+
+    # nothing expires before the timeout
+    early = await bench.read(B.STATS + 8 * FRAG_COUNTERS["frag_timeouts"])
+    if early:
+        bench.error(f"{early} datagrams timed out before FRAG_TIMEOUT")
+    expected_free = bench.model.cfg["pool_blocks"] - frag_held(bench)
+    seen = await bench.read_counter("free_blocks")
+    if seen != expected_free:
+        bench.error(f"free blocks {seen} while six datagrams are open, expected {expected_free}")
+
+    # table sweep of about 5,200 cycles plus a descriptor read and frees per datagram
+    await ClockCycles(dut.clk, 64 * (timeout + 2) + 5200 + 6 * 400)
+    expire(bench, timeout)
+
+    # a fragment held back opens a datagram of its own, which times out again
+    await phases(bench, [missing[:1]])
+    await ClockCycles(dut.clk, 64 * (timeout + 2) + 5200 + 400)
+    expire(bench, timeout)
+    await phases(bench, closed(conversations))
+    await finish(bench, datagrams)
+
+
+# datagrams against buffered bytes
+
+@cocotb.test()
+async def frag_placement(dut):
+    bench = await setup(dut, SEED + 44, "frag_placement", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    names = ("lands_late", "fills_hole", "surrounds_first_wins", "surrounds_last_wins")
+    conversations = [conversation_at(rng, name, index) for index, name in enumerate(names)]
+    opening = opened(rng, conversations, length=0)
+    for conversation in conversations:
+        conversation.body = [conversation.payload(6000), b""]
+    for conversation in conversations[2:]:
+        server = conversation.endpoints[1][0]
+        await bench.set_policy(conversations.index(conversation), server,
+                               128 if conversation.ipv6 else 32,
+                               conversation.name.endswith("last_wins"),
+                               ipv6=conversation.ipv6)
+
+    def at(conversation, start, end, data=None):
+        payload = conversation.body[0][start:end] if data is None else data
+        return conversation.at(0, start, payload, "range")
+
+    def datagram(conversation, start, end, data=None):
+        payload = conversation.body[0][start:end] if data is None else data
+        gram = Datagram(conversation, 0, start, payload, rng.getrandbits(16))
+        return gram, gram.pieces(8 * rng.randint(20, 60), "shuffled", rng)
+
+    datagrams = []
+    first, second, third = [], [], []
+
+    # lands out of order, then in-order bytes reach it
+    late = conversations[0]
+    gram, items = datagram(late, 2000, 3500)
+    datagrams.append(gram)
+    first.append([at(late, 0, 1000)] + items)
+    second.append([at(late, 1000, 2000)])
+    third.append([at(late, 3500, 4000)])
+
+    # fills the hole between the in-order point and a buffered segment
+    hole = conversations[1]
+    gram, items = datagram(hole, 1000, 2500)
+    datagrams.append(gram)
+    first.append([at(hole, 0, 1000), at(hole, 2500, 3200)])
+    second.append(items)
+    third.append([at(hole, 3200, 4000)])
+
+    # surrounds a buffered segment whose bytes differ, under each policy
+    for conversation in conversations[2:]:
+        changed = bytes(byte ^ 0xFF for byte in conversation.body[0][1500:1800])
+        gram, items = datagram(conversation, 1000, 2600)
+        gram.clean = False
+        datagrams.append(gram)
+        first.append([at(conversation, 0, 800), at(conversation, 1500, 1800, changed)])
+        second.append(items)
+        third.append([at(conversation, 800, 1000), at(conversation, 2600, 4000)])
+
+    for conversation in conversations:
+        conversation.sent[0] = bytearray(conversation.body[0][:4000])
+        conversation.next[0] = (conversation.isn[0] + 1 + 4000) & MASK32
+    await phases(bench, opening, first, second, third,
+                 closed(conversations))
+    await finish(bench, datagrams)
+
+
+# full descriptor table and full pool
+
+@cocotb.test()
+async def frag_open_4096(dut):
+    bench = await setup(dut, SEED + 45, "frag_open_4096")
+    await bench.bring_up(pool=8192, nodes=4096)
+    rng = bench.rng
+    owner = conversation_at(rng, "owner", 0, ipv6=False)
+    conversations = [owner]
+    await phases(bench, opened(rng, conversations))
+
+    # 4,096 datagrams opened by their second fragment, then a 4,097th refused
+    start = owner.offset(0)
+    grams = []
+    payload = owner.payload(64)
+    for index in range(4097):
+        grams.append(Datagram(owner, 0, start, payload, index, port=index & 1))
+    opening = [gram.piece(32, 40, more=True) for gram in grams]
+    grams[4096].good.clear()
+    await phases(bench, [opening[0:4096:2], opening[1:4096:2]], [opening[4096:]])
+    seen = await bench.read_counter("free_blocks")
+    if seen != 8192 - 4096:
+        bench.error(f"free blocks {seen} with 4,096 datagrams open, expected {8192 - 4096}")
+
+    # the last opened datagram completes in order and frees its descriptor for a new one
+    chosen = grams[4095]
+    for gram in grams:
+        gram.clean = False
+    chosen.clean = True
+    rest = [chosen.piece(0, 32), chosen.piece(40, len(chosen))]
+    owner.sent[0] += payload
+    owner.next[0] = (owner.next[0] + len(payload)) & MASK32
+    late = Datagram(owner, 0, owner.offset(0), owner.payload(300), 0xF000)
+    send_datagram(owner, 0, late)
+    await phases(bench, [rest], [late.pieces(64)], closed(conversations))
+    await finish(bench, [chosen, late])
+
+
+@cocotb.test()
+async def frag_full_pool(dut):
+    bench = await setup(dut, SEED + 46, "frag_full_pool")
+    await bench.bring_up(pool=256, tick_cycles=64)
+    await bench.write(B.LOW_WATERMARK, 0)
+    await bench.write(B.HIGH_WATERMARK, 1)
+    timeout = 300
+    await bench.write(FRAG_TIMEOUT, timeout)
+    bench.model.configure(frag_timeout=timeout)
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"pool{index}", index) for index in range(2)]
+    await phases(bench, opened(rng, conversations))
+
+    # eight datagrams of 9,216 bytes without their first fragment hold 31 blocks each
+    owner = conversations[0]
+    grams = [Datagram(owner, 0, owner.offset(0), owner.payload(9196), 0x100 + index)
+             for index in range(10)]
+    for gram in grams:
+        gram.clean = False
+    holding = [gram.pieces(1480)[1:] for gram in grams[:9]]
+    newcomer = [grams[9].piece(1480, 2960)]
+    await phases(bench, [sum(holding, [])], [newcomer])
+    seen = await bench.read_counter("free_blocks")
+    expected = 256 - frag_held(bench)
+    if seen != expected:
+        bench.error(f"free blocks {seen} with the pool exhausted, expected {expected}")
+
+    # every open datagram times out and the pool is whole again
+    await ClockCycles(dut.clk, 64 * (timeout + 2) + 5200 + 9 * 600)
+    expire(bench, timeout)
+    whole = Datagram(owner, 0, owner.offset(0), owner.payload(3000), 0x200)
+    send_datagram(owner, 0, whole)
+    await phases(bench, [whole.pieces(8 * 100)], closed(conversations))
+    await finish(bench, [whole])
