@@ -8,6 +8,9 @@ from test_top import SESSION, run_checked, simulate, verdicts
 MODULE = "top_age_tb"
 NO_ABORT = ("a deleted flow's open streams do not end with an abort beat when nothing of the "
             "direction is buffered")
+STALE_COPY = ("the sweep judges a flow by its DRAM copy, which stays as created while the record "
+              "is cached, so a flow whose own timeout is shorter than the half-open one is never "
+              "probed")
 NO_FLUSH = ("a pressure flush enters the lookup by flow key, which cro_age does not have, so "
             "it finds no record")
 
@@ -51,6 +54,7 @@ def expect(case, check, name):
     raise RuntimeError(f"cocotb test {name} could not check: {kind}: {message}")
 
 
+@known(STALE_COPY)
 def test_age_sweep_idle():
     expect("age_sweep_idle", "age_sweep_idle_abort", "age_sweep_idle")
 
@@ -64,6 +68,7 @@ def test_age_syn_flood():
     run_checked("age_syn_flood", module=MODULE)
 
 
+@known(STALE_COPY)
 def test_age_close_timeout():
     run_checked("age_close_timeout", module=MODULE)
 

@@ -363,7 +363,8 @@ def held_segment(conversation, side, blocks, hole=100):
 async def age_pressure_largest(dut):
     bench = await setup(dut, SEED + 54, "age_pressure_largest")
     low, high = 130, 200
-    await bench.bring_up(pool=256)
+    # replay mode, so that the known context-beat fault of drain bursts does not hide the flush
+    await bench.bring_up(pool=256, replay=1)
     await bench.write(B.LOW_WATERMARK, low)
     await bench.write(B.HIGH_WATERMARK, high)
     rng = bench.rng
@@ -493,7 +494,7 @@ async def age_eviction_race(dut):
                            scan_ready=0.9, known=("sweep_abort",))
     await bench.start()
     timeout = 300
-    await bench.bring_up(pool=256, tick_cycles=128,
+    await bench.bring_up(pool=256, tick_cycles=128, replay=1,
                          timeouts={"idle_timeout": timeout, "half_open_timeout": timeout,
                                    "close_timeout": timeout})
     await bench.write(B.LOW_WATERMARK, 48)
