@@ -18,6 +18,11 @@ def fragment_detail(offset_units, length, more):
     return (offset_units & 0x1FFF) | ((-(-length // UNIT) & 0x7FF) << 13) | (more << 24)
 
 
+def segment_blocks(model):
+    """Blocks held by the segment arrays of the model's flows, open datagrams left out."""
+    return sum(side.array.blocks for flow in model.flows.values() for side in flow.sides)
+
+
 class Reassembly:
     """IP fragment reassembly as the fragment table does it, feeding the model's lookup.
 
@@ -35,7 +40,7 @@ class Reassembly:
         return sum(len(FragmentTable.blocks(entry)) for entry in self.table.open.values())
 
     def free_blocks(self):
-        return self.model.cfg["pool_blocks"] - self.model.held_blocks() - self.held_blocks()
+        return self.model.cfg["pool_blocks"] - segment_blocks(self.model) - self.held_blocks()
 
     def count(self, name):
         self.model.counters[f"frag_{name}"] += 1

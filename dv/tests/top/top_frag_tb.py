@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from cro_model import layout as L
-from cro_model.fragments import FRAG_COUNTERS
+from cro_model.fragments import FRAG_COUNTERS, segment_blocks
 from cro_model.top_model import Features
 
 import top_bench as B
@@ -222,12 +222,12 @@ async def check_fragment_counters(bench):
 
 async def check_pool(bench):
     """Blocks held by buffered data and incomplete datagrams, nothing else."""
-    expected = bench.model.cfg["pool_blocks"] - bench.model.held_blocks() - frag_held(bench)
+    expected = bench.model.cfg["pool_blocks"] - segment_blocks(bench.model) - frag_held(bench)
     seen = await bench.read_counter("free_blocks")
     if seen != expected:
         bench.error(f"gauge free_blocks: expected {expected}, seen {seen} "
                     f"({frag_held(bench)} blocks in open datagrams)")
-    if not frag_held(bench) and not bench.model.held_blocks():
+    if not frag_held(bench) and not segment_blocks(bench.model):
         for name, size in (("free_nodes", "node_count"), ("free_seg_arrays", "seg_arrays")):
             seen = await bench.read_counter(name)
             if seen != bench.model.cfg[size]:
