@@ -1,5 +1,6 @@
 import logging
 import os
+import shutil
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -8,6 +9,7 @@ from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, segment_blocks
 from cro_model.top_model import Features
 
+import cro_sim
 import top_bench as B
 from top_bench import Bench
 from top_traffic import MASK32, Conversation, Item, ethernet
@@ -18,6 +20,7 @@ from scapy.layers.inet import IP, TCP, defragment, fragment  # noqa: E402
 from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment, defragment6, fragment6  # noqa: E402
 from scapy.layers.l2 import Ether  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
+from scapy.utils import wrpcap  # noqa: E402
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
@@ -210,6 +213,51 @@ def check_reference(bench, datagrams):
                         f"scapy reassembles them")
 
 
+def stream_numbers(frames, wanted):
+    """tshark's TCP stream numbers of the wanted conversations, fragments' headers skipped."""
+    numbers = {}
+    chosen = []
+    for data in frames:
+        packet = Ether(data)
+        if not packet.haslayer(TCP):
+            continue
+        network = packet[IPv6] if packet.haslayer(IPv6) else packet[IP]
+        segment = packet[TCP]
+        ends = tuple(sorted(((network.src, segment.sport), (network.dst, segment.dport))))
+        if ends not in numbers:
+            numbers[ends] = len(numbers)
+            pair = (f"{network.src}:{segment.sport}", f"{network.dst}:{segment.dport}")
+            if pair in wanted:
+                chosen.append(numbers[ends])
+    return chosen
+
+
+def check_tshark(bench, conversations):
+    """tshark's follow-TCP, which reassembles the fragments itself, against the scanner."""
+    if shutil.which("tshark") is None:
+        bench.error("tshark is not installed, the follow-TCP check cannot run")
+        return
+    folder = cro_sim.BUILD / "sim" / "top_pcap"
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"{bench.name}_{bench.seed}.pcap"
+    wrpcap(str(path), [Ether(data) for data in bench.pcap])
+    wanted = {bench.endpoint_pair(conversation): conversation for conversation in conversations}
+    streams = B.parse_follow(B.run_tshark(path, stream_numbers(bench.pcap, wanted)))
+    found = 0
+    for pair, both in streams.items():
+        conversation = wanted.get(pair)
+        if conversation is None:
+            continue
+        found += 1
+        for index, data in enumerate(both):
+            delivered = bench.delivered_bytes(conversation, index)
+            if delivered is not None and delivered != data:
+                bench.error(f"{conversation.name} dir {index}: scanner stream of "
+                            f"{len(delivered)} bytes differs from tshark's {len(data)}")
+    if found < len(wanted):
+        bench.error(f"tshark followed {found} of {len(wanted)} conversations")
+
+
 async def check_fragment_counters(bench):
     for name, index in FRAG_COUNTERS.items():
         low = await bench.read(B.STATS + 8 * index)
@@ -243,7 +291,7 @@ async def finish(bench, datagrams=(), conversations=()):
     await check_counters(bench)
     await bench.check_events()
     if conversations:
-        bench.check_tshark(conversations)
+        check_tshark(bench, conversations)
     if bench.errors:
         raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
 
@@ -317,8 +365,7 @@ async def frag_orders(dut):
         datagrams.append(datagram)
 
     await phases(bench, opening, first, spread, last, closed(conversations))
-    # tshark follows the IPv4 conversations, the bench cannot number IPv6 fragments' streams
-    await finish(bench, datagrams, [item for item in conversations if not item.ipv6])
+    await finish(bench, datagrams, conversations)
 
 
 # drops with their events, counters and returned blocks
