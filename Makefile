@@ -55,6 +55,7 @@ measure:
 	@mkdir -p $(BUILD)
 	@CRO_BUILD=$(CURDIR)/$(BUILD) CRO_MEASURE=1 $(PYTHON) -m pytest -n $(JOBS) -q --runxfail \
 		$(addprefix dv/tests/top/test_top.py::,$(MEASURED)) \
+		dv/tests/top/test_top_age.py::test_age_probe_race \
 		dv/tests/unit/lookup/test_lookup.py::test_table_fill
 
 mutants:
