@@ -47,3 +47,8 @@ def test_frag_open_4096():
 @known(UNCONNECTED)
 def test_frag_full_pool():
     run_checked("frag_full_pool", module=MODULE)
+
+
+@known(UNCONNECTED)
+def test_frag_reset_in_traffic():
+    run_checked("frag_reset_in_traffic", module=MODULE)

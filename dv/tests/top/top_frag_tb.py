@@ -652,3 +652,50 @@ async def frag_full_pool(dut):
     send_datagram(owner, 0, whole)
     await phases(bench, [whole.pieces(8 * 100)], closed(conversations))
     await finish(bench, [whole])
+
+
+# reset under fragment traffic
+
+@cocotb.test()
+async def frag_reset_in_traffic(dut):
+    bench = await setup(dut, SEED + 47, "frag_reset", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    before = [conversation_at(rng, f"cut{index}", index) for index in range(8)]
+    opening = opened(rng, before)
+    await phases(bench, opening)
+    scripts = []
+    for index, conversation in enumerate(before):
+        datagram = Datagram(conversation, index % 2, conversation.offset(index % 2),
+                            conversation.payload(rng.randint(1000, 4000)), rng.getrandbits(16))
+        scripts.append(datagram.pieces(8 * rng.randint(20, 60), "shuffled", rng))
+    task = cocotb.start_soon(bench.run(scripts))
+    await ClockCycles(dut.clk, rng.randint(800, 2000))
+    task.cancel()
+    for source in bench.sources:
+        source.clear()
+    bench.dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 5)
+    await bench.reset(cycles=1)
+
+    # a whole datagram from the first cycle after reset finds no flow once the block is up
+    early = conversation_at(rng, "early", 0)
+    early.next = [early.isn[0] + 1, early.isn[1] + 1]
+    stray = Datagram(early, 0, 0, early.payload(600), 0x1234)
+    for item in stray.pieces(8 * 30):
+        bench.send(item)
+    await bench.bring_up()
+
+    after = [conversation_at(rng, f"after{index}", index) for index in range(6)]
+    opening = opened(rng, after)
+    datagrams = []
+    scripts = []
+    for index, conversation in enumerate(after):
+        datagram = Datagram(conversation, 0, conversation.offset(0),
+                            conversation.payload(rng.randint(500, 3000)), rng.getrandbits(16))
+        scripts.append(datagram.pieces(8 * rng.randint(20, 60), "shuffled", rng))
+        send_datagram(conversation, 0, datagram)
+        datagrams.append(datagram)
+    await phases(bench, opening, scripts, closed(after))
+    bench.check_archive()
+    await finish(bench, datagrams)
