@@ -112,6 +112,9 @@ class Reassembly:
             self.count("datagrams")
             outcome.desc = result.desc
             self.model._lookup(result, port, now, outcome, datagram=True)
+            # a datagram is stored whatever port completed it
+            if outcome.reason == L.REASON_OTHER_LANE:
+                outcome.reason = L.REASON_NONE
         self.completed.append((key, outcome))
         self.model.counters[f"reason{outcome.reason}"] += 1
 
