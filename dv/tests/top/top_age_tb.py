@@ -73,7 +73,10 @@ class AgingBench(Bench):
         per_bucket = max(self.sweep_interval, 16)
         return (1 << self.table_log2) * per_bucket
 
-    async def quiesce(self, quiet=400, limit=200000):
+    async def run(self, scripts, depth=4, limit=100000):
+        await super().run(scripts, depth=depth, limit=limit)
+
+    async def quiesce(self, quiet=400, limit=50000):
         """Waits for quiet ports and DRAM, not counting the sweep's flow-table reads."""
         start = self.cycle
         last_activity = self.cycle
