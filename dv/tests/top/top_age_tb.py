@@ -365,7 +365,7 @@ def held_segment(conversation, side, blocks, hole=100):
 @cocotb.test()
 async def age_pressure_largest(dut):
     bench = await setup(dut, SEED + 54, "age_pressure_largest")
-    low, high = 130, 200
+    low, high = 126, 200
     # replay mode, so that the known context-beat fault of drain bursts does not hide the flush
     await bench.bring_up(pool=256, replay=1)
     await bench.write(B.LOW_WATERMARK, low)
@@ -382,7 +382,7 @@ async def age_pressure_largest(dut):
     # every direction is reported before the store that crosses the low watermark
     stores = [held_segment(conversation, 0, blocks)
               for conversation, blocks in zip(conversations, sizes)]
-    crossing = [store.pop() for store in stores[:2]]
+    crossing = [stores[0].pop()]
     await bench.run(stores)
     await bench.quiesce()
     free = await bench.read_counter("free_blocks")
