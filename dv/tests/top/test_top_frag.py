@@ -1,11 +1,8 @@
-import os
-
 import pytest
 
 from test_top import run_checked
 
 MODULE = "top_frag_tb"
-MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 UNCONNECTED = "cro_frag is built but not connected at the top level, so fragments only pass through"
 
 

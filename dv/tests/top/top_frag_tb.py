@@ -5,7 +5,6 @@ import shutil
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, segment_blocks
 from cro_model.top_model import Features
 
@@ -23,7 +22,6 @@ from scapy.packet import Raw  # noqa: E402
 from scapy.utils import wrpcap  # noqa: E402
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
-MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 FRAGMENTS = Features(out_of_order_buffer=True, fragment_reassembly=True)
 FRAG_TIMEOUT = 0x0210
 
@@ -631,7 +629,7 @@ async def frag_full_pool(dut):
     conversations = [conversation_at(rng, f"pool{index}", index) for index in range(2)]
     await phases(bench, opened(rng, conversations))
 
-    # eight datagrams of 9,216 bytes without their first fragment hold 31 blocks each
+    # datagrams of 9,216 bytes without their first fragment, 31 blocks each, run the pool out
     owner = conversations[0]
     grams = [Datagram(owner, 0, owner.offset(0), owner.payload(9196), 0x100 + index)
              for index in range(10)]
