@@ -38,8 +38,20 @@ def pressure_flush(model, flow, index):
     model._drain(flow, index)
 
 
-def check_choice(model, chosen, high_watermark):
-    """Whether the flushed directions are the largest ones, and enough of them.
+def blocks_needed(model, high_watermark):
+    """Directions to flush, largest first, before the free blocks rise above the high mark."""
+    free = model.cfg["pool_blocks"] - model.held_blocks()
+    needed = 0
+    for blocks, _, _ in largest_first(model):
+        if free > high_watermark:
+            break
+        free += blocks
+        needed += 1
+    return needed
+
+
+def check_choice(model, chosen, needed):
+    """Whether the flushed directions are the largest ones, and at least needed of them.
 
     chosen lists (flow, dir) in the order the events reported them. Returns a list of errors.
     """
@@ -47,23 +59,15 @@ def check_choice(model, chosen, high_watermark):
     order = largest_first(model)
     sizes = {(flow.number, index): blocks for blocks, flow, index in order}
     ranked = [blocks for blocks, _, _ in order]
-    free = model.cfg["pool_blocks"] - model.held_blocks()
     for position, (flow, index) in enumerate(chosen):
         blocks = sizes.get((flow.number, index))
         if blocks is None:
             errors.append(f"{flow} dir {index} flushed without buffered blocks")
             continue
-        if blocks < ranked[position]:
+        if position < len(ranked) and blocks < ranked[position]:
             errors.append(f"{flow} dir {index} with {blocks} blocks flushed as choice "
                           f"{position + 1}, while {ranked[position]} blocks were held by a "
                           f"larger direction")
-    needed = 0
-    for blocks in ranked:
-        if free > high_watermark:
-            break
-        free += blocks
-        needed += 1
     if len(chosen) < needed:
-        errors.append(f"{len(chosen)} directions flushed, {needed} needed to rise above "
-                      f"HIGH_WATERMARK ({high_watermark})")
+        errors.append(f"{len(chosen)} directions flushed, at least {needed} needed")
     return errors

@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from cro_model import layout as L
-from cro_model.aging import check_choice, largest_first, pressure_flush
+from cro_model.aging import blocks_needed, check_choice, largest_first, pressure_flush
 from cro_model.invariants import ACCEPTED_REASONS, check_delivery, observed_runs
 from cro_model.top_model import Features
 
@@ -362,6 +362,45 @@ def held_segment(conversation, side, blocks, hole=100):
             for start in range(hole, len(body), 1024)][:(blocks + 3) // 4]
 
 
+async def learn_flushes(bench, needed):
+    """Reads the flush events, holds the choice against the largest-first rule and applies it
+    to the model."""
+    candidates = [(flow, index) for _, flow, index in largest_first(bench.model)]
+    events = await bench.pop_events()
+    chosen = []
+    for event in events:
+        if event[0] != L.EVENT_PRESSURE_FLUSH:
+            continue
+        for flow, index in candidates:
+            if bench.binding.get(flow.number) == event[1] and index == event[2]:
+                chosen.append((flow, index))
+    for text in check_choice(bench.model, chosen, needed):
+        bench.error(text)
+    for flow, index in chosen:
+        pressure_flush(bench.model, flow, index)
+    compare_events(bench, events)
+    bench.model.events = []
+    interrupts = await bench.read(B.INT_STATUS)
+    if not interrupts & INT_PRESSURE:
+        bench.error("INT_STATUS.PRESSURE not set")
+    flushes = await bench.counter(STAT_PRESSURE_FLUSHES)
+    if flushes < len(chosen):
+        bench.error(f"STAT_PRESSURE_FLUSHES {flushes}, {len(chosen)} flush events")
+    return chosen
+
+
+async def fill_and_close(bench, conversations):
+    await bench.run([[conversation.at(0, 0, conversation.body[0][:100], "hole")]
+                     for conversation in conversations])
+    await bench.quiesce()
+    for conversation in conversations:
+        conversation.sent[0] = bytearray(conversation.body[0])
+        conversation.next[0] = (conversation.isn[0] + 1 + len(conversation.body[0])) & MASK32
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    await bench.finish()
+
+
 @cocotb.test()
 async def age_pressure_largest(dut):
     bench = await setup(dut, SEED + 54, "age_pressure_largest")
@@ -388,44 +427,39 @@ async def age_pressure_largest(dut):
     free = await bench.read_counter("free_blocks")
     if free < low:
         bench.error(f"free blocks {free} below LOW_WATERMARK before the crossing store")
-    await bench.run([[item] for item in crossing])
+    await bench.run([crossing])
     await bench.quiesce()
-    candidates = [(flow, index) for _, flow, index in largest_first(bench.model)]
-
-    # learn the choice from the events, then hold it against the largest-first rule
-    events = await bench.pop_events()
-    chosen = []
-    for event in events:
-        if event[0] != L.EVENT_PRESSURE_FLUSH:
-            continue
-        for flow, index in candidates:
-            if bench.binding.get(flow.number) == event[1] and index == event[2]:
-                chosen.append((flow, index))
-    for text in check_choice(bench.model, chosen, high):
-        bench.error(text)
+    chosen = await learn_flushes(bench, blocks_needed(bench.model, high))
     if not chosen:
         bench.error("no EVENT_PRESSURE_FLUSH after free blocks fell below LOW_WATERMARK")
-    for flow, index in chosen:
-        pressure_flush(bench.model, flow, index)
-    compare_events(bench, events)
-    bench.model.events = []
-    interrupts = await bench.read(B.INT_STATUS)
-    if not interrupts & INT_PRESSURE:
-        bench.error("INT_STATUS.PRESSURE not set")
-    flushes = await bench.counter(STAT_PRESSURE_FLUSHES)
-    if flushes < len(chosen):
-        bench.error(f"STAT_PRESSURE_FLUSHES {flushes}, {len(chosen)} flush events")
+    await fill_and_close(bench, conversations)
 
-    # the holes are filled and every stream closes
-    await bench.run([[conversation.at(0, 0, conversation.body[0][:100], "hole")]
-                     for conversation in conversations])
+
+@cocotb.test()
+async def age_pressure_arrays(dut):
+    """The last free segment array taken starts a flush, with blocks plentiful."""
+    bench = await setup(dut, SEED + 57, "age_pressure_arrays")
+    # 16 arrays: low mark 1 and high mark 2
+    await bench.bring_up(seg_log2=4, replay=1)
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"arr{index}", index) for index in range(16)]
+    await bench.run([conversation.handshake() for conversation in conversations])
     await bench.quiesce()
     for conversation in conversations:
-        conversation.sent[0] = bytearray(conversation.body[0])
-        conversation.next[0] = (conversation.isn[0] + 1 + len(conversation.body[0])) & MASK32
-    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
-                     for conversation in conversations])
-    await bench.finish()
+        conversation.body = [b"", b""]
+
+    # largest first, so that the store taking the last array is the smallest direction's
+    stores = [held_segment(conversation, 0, 4 * (16 - index))
+              for index, conversation in enumerate(conversations)]
+    crossing = stores.pop()
+    await bench.run(stores)
+    await bench.quiesce()
+    await bench.run([crossing])
+    await bench.quiesce()
+    chosen = await learn_flushes(bench, 3)
+    if not chosen:
+        bench.error("no EVENT_PRESSURE_FLUSH after the last segment array was taken")
+    await fill_and_close(bench, conversations)
 
 
 # pool exhaustion while an eviction races the flow's own in-order packet
