@@ -367,10 +367,16 @@ async def learn_flushes(bench, needed):
     to the model."""
     candidates = [(flow, index) for _, flow, index in largest_first(bench.model)]
     events = await bench.pop_events()
+    flushes = [event for event in events if event[0] == L.EVENT_PRESSURE_FLUSH]
+    requests = await bench.counter(STAT_PRESSURE_FLUSHES)
+    if len(flushes) > requests:
+        bench.error(f"{len(flushes)} EVENT_PRESSURE_FLUSH for {requests} flush requests "
+                    f"(STAT_PRESSURE_FLUSHES)")
+    cocotb.log.info(f"pressure flush events in order: {[event[1:] for event in flushes]}")
+
+    # an event repeated exactly is one choice, the repeat is reported by the event compare
     chosen = []
-    for event in events:
-        if event[0] != L.EVENT_PRESSURE_FLUSH:
-            continue
+    for event in dict.fromkeys(flushes):
         for flow, index in candidates:
             if bench.binding.get(flow.number) == event[1] and index == event[2]:
                 chosen.append((flow, index))
@@ -383,10 +389,18 @@ async def learn_flushes(bench, needed):
     interrupts = await bench.read(B.INT_STATUS)
     if not interrupts & INT_PRESSURE:
         bench.error("INT_STATUS.PRESSURE not set")
-    flushes = await bench.counter(STAT_PRESSURE_FLUSHES)
-    if flushes < len(chosen):
-        bench.error(f"STAT_PRESSURE_FLUSHES {flushes}, {len(chosen)} flush events")
+    if requests < len(chosen):
+        bench.error(f"STAT_PRESSURE_FLUSHES {requests}, {len(chosen)} directions flushed")
     return chosen
+
+
+async def no_pressure_yet(bench, what):
+    interrupts = await bench.read(B.INT_STATUS)
+    if interrupts & INT_PRESSURE:
+        free = [await bench.read_counter(name)
+                for name in ("free_blocks", "free_nodes", "free_seg_arrays")]
+        bench.error(f"INT_STATUS.PRESSURE set before {what}, free blocks, nodes and arrays "
+                    f"{free}")
 
 
 async def fill_and_close(bench, conversations):
@@ -427,6 +441,7 @@ async def age_pressure_largest(dut):
     free = await bench.read_counter("free_blocks")
     if free < low:
         bench.error(f"free blocks {free} below LOW_WATERMARK before the crossing store")
+    await no_pressure_yet(bench, "the crossing store")
     await bench.run([crossing])
     await bench.quiesce()
     chosen = await learn_flushes(bench, blocks_needed(bench.model, high))
@@ -454,6 +469,7 @@ async def age_pressure_arrays(dut):
     crossing = stores.pop()
     await bench.run(stores)
     await bench.quiesce()
+    await no_pressure_yet(bench, "the last array was taken")
     await bench.run([crossing])
     await bench.quiesce()
     chosen = await learn_flushes(bench, 3)
