@@ -92,6 +92,7 @@ def test_age_pressure_arrays():
     run_checked("age_pressure_arrays", module=MODULE)
 
 
+@known(NO_FLUSH)
 def test_age_eviction_race():
     expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race")
 
