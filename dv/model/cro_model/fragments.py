@@ -275,3 +275,44 @@ def frag_rows(digest_key, key):
     from .toeplitz import toeplitz
     value = toeplitz(digest_key, 384, frag_key_word(key), 289, 64)
     return ((value >> 48) * 5) >> 9, (((value >> 32) & 0xFFFF) * 5) >> 9, value & 0xFFFFFF
+
+
+def row_sharing_keys(digest_key, source, destination, count):
+    """IPv4 datagram keys (source, identification) that share both tag rows.
+
+    The hash is linear, so keys differing by a vector of the kernel of its bits 63:32 over the
+    identification and the low 32 source address bits share both rows."""
+    import ipaddress
+    from .toeplitz import toeplitz
+    base = int(ipaddress.ip_address(source))
+
+    def image(bit):
+        word = 1 << bit if bit < 16 else 1 << (160 + bit - 16)
+        return toeplitz(digest_key, 384, word, 289, 64) >> 32
+
+    # gaussian elimination, the dependent combinations form the kernel
+    pivots = {}
+    kernel = []
+    for bit in range(48):
+        value, combination = image(bit), 1 << bit
+        for pivot, (pivot_value, pivot_combination) in pivots.items():
+            if value >> pivot & 1:
+                value ^= pivot_value
+                combination ^= pivot_combination
+        if value:
+            pivot = value.bit_length() - 1
+            for other, (other_value, other_combination) in list(pivots.items()):
+                if other_value >> pivot & 1:
+                    pivots[other] = (other_value ^ value, other_combination ^ combination)
+            pivots[pivot] = (value, combination)
+        else:
+            kernel.append(combination)
+    keys = []
+    for index in range(1, count + 1):
+        combination = 0
+        for position, vector in enumerate(kernel):
+            if index >> position & 1:
+                combination ^= vector
+        keys.append((str(ipaddress.ip_address(base ^ (combination >> 16))),
+                     0x4000 ^ (combination & 0xFFFF)))
+    return keys

@@ -1,8 +1,11 @@
+import os
+
 import pytest
 
 from test_top import run_checked
 
 MODULE = "top_frag_tb"
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 UNCONNECTED = "cro_frag is built but not connected at the top level, so fragments only pass through"
 
 
@@ -36,6 +39,14 @@ def test_frag_placement():
     run_checked("frag_placement", module=MODULE)
 
 
+@known(UNCONNECTED)
+def test_frag_table_full():
+    run_checked("frag_table_full", module=MODULE)
+
+
+# about 160,000 cycles, so make measure runs it and test_frag_table_full covers the refusal in CI
+@pytest.mark.skipif(not MEASURE, reason="4,096 open datagrams run under make measure "
+                                        "(CRO_MEASURE=1)")
 @known(UNCONNECTED)
 def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)

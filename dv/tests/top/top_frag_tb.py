@@ -5,7 +5,7 @@ import shutil
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from cro_model.fragments import FRAG_COUNTERS, segment_blocks
+from cro_model.fragments import FRAG_COUNTERS, Reassembly, row_sharing_keys, segment_blocks
 from cro_model.top_model import Features
 
 import cro_sim
@@ -614,6 +614,33 @@ async def frag_open_4096(dut):
     send_datagram(owner, 0, late)
     await phases(bench, [rest], [late.pieces(64)], closed(conversations))
     await finish(bench, [chosen, late])
+
+
+@cocotb.test()
+async def frag_table_full(dut):
+    """Datagrams that share both tag rows fill the eight ways and the stash, then are refused."""
+    bench = await setup(dut, SEED + 48, "frag_table_full")
+    await bench.bring_up()
+    rng = bench.rng
+    engine = bench.model.datagrams.setdefault("engine", Reassembly(bench.model))
+    destination = "10.77.0.9"
+    keys = row_sharing_keys(bench.model.cfg["digest_key"], "10.66.0.0", destination, 26)
+    grams = []
+    for index, (source, ident) in enumerate(keys):
+        stranger = Conversation(rng, f"rows{index}", client=(source, 40000 + index),
+                                server=(destination, 80), wscale=(7, 7))
+        stranger.next = [stranger.isn[0] + 1, stranger.isn[1] + 1]
+        grams.append(Datagram(stranger, 0, 0, stranger.payload(300), ident, port=0))
+
+    # one port, so that the last two to arrive are the ones refused
+    engine.table.capacity = 24
+    halves = [gram.pieces(160) for gram in grams]
+    await phases(bench, [[half[0] for half in halves]])
+    engine.table.capacity = 4096
+
+    # the 24 held complete and find no flow, and give their blocks back
+    await phases(bench, [[half[1] for half in halves[:24]]])
+    await finish(bench)
 
 
 @cocotb.test()
