@@ -641,11 +641,11 @@ async def age_eviction_race_abort(dut):
 @cocotb.test()
 async def age_abort_beats(dut):
     bench = await setup(dut, SEED + 56, "age_abort_beats", known=("rst_abort", "expiry_abort"))
-    timeout = 20
-    await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": timeout})
+    timeout = 150
+    await bench.bring_up(tick_cycles=64, handles=64, timeouts={"idle_timeout": timeout})
     rng = bench.rng
     reset = [conversation_at(rng, f"rst{index}", index) for index in range(4)]
-    idle = [conversation_at(rng, f"stale{index}", index) for index in range(4)]
+    idle = [conversation_at(rng, f"stale{index}", index) for index in range(24)]
     scripts = [talk(rng, conversation) + [conversation.rst(index & 1)]
                for index, conversation in enumerate(reset)]
     scripts += [talk(rng, conversation) for conversation in idle]
@@ -655,6 +655,11 @@ async def age_abort_beats(dut):
 
     # the next packet of an expired flow deletes it, and then finds nothing
     await bench.run(unknown_after(idle))
+    await bench.quiesce()
+
+    # 4 reset flows keep their handles, so 40 new flows fit only with the 24 handles back
+    new = [conversation_at(rng, f"after{index}", index) for index in range(40)]
+    await bench.run([talk(rng, conversation) for conversation in new])
     await bench.finish()
 
 
