@@ -619,13 +619,15 @@ async def age_eviction_race(dut):
         bench.error(f"{created} flows created, {deleted} deleted, {len(conversations)} sent")
     await check_pool_whole(bench, "after every flow was swept")
     refused = sum(1 for _, reason, _, _, _ in bench.seen_pt if reason == L.REASON_NO_BUFFER)
-    flushes = await bench.counter(STAT_PRESSURE_FLUSHES)
+    requests = await bench.counter(STAT_PRESSURE_FLUSHES)
+    flushes = sum(1 for event in await bench.pop_events() if event[0] == L.EVENT_PRESSURE_FLUSH)
     holes = Counter(reason for item, reason, _, _, _ in bench.seen_pt
                     if bench.spans.get(id(item), (None,))[0] == 0 and item.note == "race")
-    cocotb.log.info(f"stores refused for want of buffer: {refused}, pressure flushes: "
-                    f"{flushes}, reasons of the in-order packets: {dict(holes)}")
+    cocotb.log.info(f"stores refused for want of buffer: {refused}, pressure flush requests "
+                    f"{requests} and events {flushes}, reasons of the in-order packets: "
+                    f"{dict(holes)}")
     if not flushes:
-        bench.error("no pressure flush happened, so no eviction raced an in-order packet")
+        bench.error("no EVENT_PRESSURE_FLUSH, so no eviction raced an in-order packet")
     B.KNOWN.update(bench.known)
     if bench.errors:
         raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
