@@ -118,6 +118,9 @@ def run_checked(case, module="top_tb"):
     AssertionError. Anything else (a model that does not cover the stimulus, a testbench
     error, a crash without results) raises RuntimeError, so a strict xfail does not hide it."""
     results = cro_sim.BUILD / "sim" / f"top_{case}" / "results.xml"
+    # results of an earlier run must not stand in for a build that failed
+    if results.exists():
+        results.unlink()
     # a design assertion stops the simulator with an exit code, and its results file tells why
     try:
         results = simulate(case, [case], module=module)
