@@ -66,6 +66,10 @@ class Reassembly:
         before = self.table.open.get(key)
         had = set(FragmentTable.blocks(before)) if before is not None else set()
         verdict, entry = self.table.check(key, offset_units, more, payload, data_offset)
+        if verdict == OVERSIZE:
+            # the open datagram is discarded with its blocks
+            self.table.open.pop(key, None)
+            self.idents.pop(key, None)
         if verdict == ACCEPTED:
             start = offset_units * UNIT
             wanted = set(range(start // 256, (start + len(payload) - 1) // 256 + 1))
