@@ -75,7 +75,7 @@ def build():
     return runner, build_dir
 
 
-def simulate(case, testcases, seed=None, extra_env=None):
+def simulate(case, testcases, seed=None, extra_env=None, module="top_tb"):
     runner, build_dir = build()
     if seed is None:
         seed = int(os.environ.get("CRO_SEED", "12345"))
@@ -88,7 +88,7 @@ def simulate(case, testcases, seed=None, extra_env=None):
     # a failing case ends the run with SystemExit, and its results file tells why
     try:
         runner.test(
-            test_module="top_tb",
+            test_module=module,
             hdl_toplevel="cro_tre",
             build_dir=build_dir,
             test_dir=test_dir,
@@ -108,16 +108,19 @@ def run_case(case, seed=None, extra_env=None):
     cro_sim.check_results(simulate(case, [case], seed, extra_env))
 
 
-def run_checked(case):
+def run_checked(case, module="top_tb"):
     """Runs a case and tells a failed check from a case that could not check.
 
     A failed check, or an assertion of the design stopping the simulation, raises
     AssertionError. Anything else (a model that does not cover the stimulus, a testbench
     error, a crash without results) raises RuntimeError, so a strict xfail does not hide it."""
     results = cro_sim.BUILD / "sim" / f"top_{case}" / "results.xml"
+    # results of an earlier run must not stand in for a build that failed
+    if results.exists():
+        results.unlink()
     # a design assertion stops the simulator with an exit code, and its results file tells why
     try:
-        results = simulate(case, [case])
+        results = simulate(case, [case], module=module)
     except RuntimeError as failure:
         if not results.exists():
             raise RuntimeError(f"cocotb test {case} left no results: {failure}") from failure
