@@ -37,7 +37,8 @@ UNIT_INSTANCES = \
 	cro_age_sweep$$cro_tre.u_sweep \
 	cro_age_track$$cro_tre.u_track \
 	cro_seg$$cro_tre.u_seg \
-	cro_buf$$cro_tre.u_buf
+	cro_buf$$cro_tre.u_buf \
+	cro_frag$$cro_tre.u_frag
 export SYNTH_HIERARCHICAL = 1
 ifneq ($(strip $(CRO_BLACKBOX)),)
 export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl

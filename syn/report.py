@@ -22,6 +22,7 @@ UNITS = [
     ("track", "cro_age_track$cro_tre.u_track"),
     ("seg", "cro_seg$cro_tre.u_seg"),
     ("buf", "cro_buf$cro_tre.u_buf"),
+    ("frag", "cro_frag$cro_tre.u_frag"),
 ]
 TOP = "cro_tre"
 MACRO = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")

@@ -24,6 +24,7 @@ set units {
   track u_track/
   seg u_seg/
   buf u_buf/
+  frag u_frag/
 }
 
 proc unit_of {name} {
