@@ -441,7 +441,10 @@ module cro_tcpst (
     if (cut) begin
       s4_next.action        = ACTION_CUT;
       s4_next.end_of_stream = desc.flags.fin;
-    end else if ((data_class && !quiet_fin) || s3.pkt_class == CLASS_FUTURE) begin
+    end else if (((data_class && !quiet_fin) || s3.pkt_class == CLASS_FUTURE) &&
+                 !(datagram && s3.delete_flow && (old_segments || old_open))) begin
+      // a datagram that deletes the old flow is not stored, since its one operation is the
+      // deletion, and dispatch returns its chain
       s4_next.action = ACTION_STORE;
       s4_next.seg_op = datagram ? SEG_DATAGRAM : SEG_DATA;
     end

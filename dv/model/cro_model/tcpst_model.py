@@ -394,10 +394,13 @@ def packet_request(tcpst_in, cfg):
         d["lane"] = port
         d["lane_valid"] = 1
 
-    # payload action; a direction without a lane that reaches its fin has no burst to end
+    # payload action; a direction without a lane that reaches its fin has no burst to end, and
+    # a reassembled datagram is never cut through because its payload is already in the pool
+    datagram = tcpst_in["req"]["source"] == L.SOURCE_FRAG
+    store_op = L.SEG_DATAGRAM if datagram else L.SEG_DATA
     if pkt_class in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD):
-        if d["seg_valid"] or (d["lane_valid"] and port != d["lane"]):
-            expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
+        if d["seg_valid"] or (d["lane_valid"] and (port != d["lane"] or datagram)):
+            expected.set(action=L.ACTION_STORE, seg_op=store_op)
         else:
             d["next_seq"] = (d["next_seq"] + kept + fin) & MASK32
             if fin:
@@ -405,9 +408,14 @@ def packet_request(tcpst_in, cfg):
             if d["lane_valid"]:
                 expected.set(action=L.ACTION_CUT, end_of_stream=fin)
     elif pkt_class == L.CLASS_FUTURE:
-        expected.set(action=L.ACTION_STORE, seg_op=L.SEG_DATA)
+        expected.set(action=L.ACTION_STORE, seg_op=store_op)
         if fin:
             d["fin_seen"] = 1
+
+    # a datagram that deletes the old flow is not stored, the deletion takes its operation
+    if datagram and expected.out["action"] == L.ACTION_STORE and expected.out.get(
+            "delete_flow") and (has_segments(original) or has_open(original)):
+        expected.set(action=L.ACTION_NONE, seg_op=L.SEG_DELETE)
 
     # last seen
     if pkt_class not in (L.CLASS_OUTSIDE, L.CLASS_DROPPED, L.CLASS_OLD):

@@ -12,8 +12,6 @@ HERE = Path(__file__).resolve().parent
 FILELIST = "rtl/cro_tre.f"
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
 NEEDS = {
-    "out_of_order_buffer": "out-of-order delivery at the top level still fails its checks "
-                           "(open cro_seg and cro_emit findings)",
     "fragment_reassembly": "cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is "
                            "never delivered",
 }
@@ -339,7 +337,6 @@ def test_line_rate_out_of_order(percent):
     run_checked(f"line_rate_ooo{percent}")
 
 
-@missing("out_of_order_buffer")
 def test_block_fill():
     run_checked("block_fill")
 

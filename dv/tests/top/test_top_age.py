@@ -1,23 +1,13 @@
 import fcntl
 
-import pytest
-
 import cro_sim
-from test_top import SESSION, run_checked, simulate, verdicts
+from test_top import SESSION, known, run_checked, simulate, verdicts
 
 MODULE = "top_age_tb"
-NO_ABORT = ("a deleted flow's open streams do not end with an abort beat when nothing of the "
-            "direction is buffered")
-STALE_COPY = ("the sweep judges a flow by its DRAM copy, which stays as created while the record "
-              "is cached, so a flow whose own timeout is shorter than the half-open one is never "
-              "probed")
-NO_FLUSH = ("a pressure flush enters the lookup by flow key, which cro_age does not have, so "
-            "it finds no record")
-
-
-def known(reason):
-    # only a failed check is the expected failure, a build or testbench error is not
-    return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
+DOUBLE_FLUSH = ("every EVENT_PRESSURE_FLUSH is raised twice, and the first flush can pick a "
+                "direction smaller than the largest tracked one")
+HANDLE_WAIT = ("pass-through stops once 24 flows with open streams are deleted on access and new "
+               "flows need their handles")
 
 
 def run_pair(case, check):
@@ -54,12 +44,10 @@ def expect(case, check, name):
     raise RuntimeError(f"cocotb test {name} could not check: {kind}: {message}")
 
 
-@known(STALE_COPY)
 def test_age_sweep_idle():
     expect("age_sweep_idle", "age_sweep_idle_abort", "age_sweep_idle")
 
 
-@known(NO_ABORT)
 def test_age_sweep_idle_abort():
     expect("age_sweep_idle", "age_sweep_idle_abort", "age_sweep_idle_abort")
 
@@ -68,7 +56,6 @@ def test_age_syn_flood():
     run_checked("age_syn_flood", module=MODULE)
 
 
-@known(STALE_COPY)
 def test_age_close_timeout():
     run_checked("age_close_timeout", module=MODULE)
 
@@ -77,35 +64,33 @@ def test_age_probe_race():
     expect("age_probe_race", "age_probe_race_abort", "age_probe_race")
 
 
-@known(NO_ABORT)
 def test_age_probe_race_abort():
     expect("age_probe_race", "age_probe_race_abort", "age_probe_race_abort")
 
 
-@known(NO_FLUSH)
+@known(DOUBLE_FLUSH)
 def test_age_pressure_largest():
     run_checked("age_pressure_largest", module=MODULE)
 
 
-@known(NO_FLUSH)
+@known(DOUBLE_FLUSH)
 def test_age_pressure_arrays():
     run_checked("age_pressure_arrays", module=MODULE)
 
 
-@known(NO_FLUSH)
 def test_age_eviction_race():
     expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race")
 
 
-@known(NO_ABORT)
 def test_age_eviction_race_abort():
     expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race_abort")
 
 
+@known(HANDLE_WAIT)
 def test_age_abort_beats():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats")
 
 
-@known(NO_ABORT)
+@known(HANDLE_WAIT)
 def test_age_abort_beats_abort():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats_abort")

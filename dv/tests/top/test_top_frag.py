@@ -2,44 +2,39 @@ import os
 
 import pytest
 
-from test_top import run_checked
+from test_top import known, run_checked
 
 MODULE = "top_frag_tb"
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
-UNCONNECTED = "cro_frag is built but not connected at the top level, so fragments only pass through"
+NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
+                 "delivered")
 
 
-def known(reason):
-    # only a failed check is the expected failure, a build or testbench error is not
-    return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
-
-
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_orders():
     run_checked("frag_orders", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_drops():
     run_checked("frag_drops", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_size_limit():
     run_checked("frag_size_limit", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_timeout():
     run_checked("frag_timeout", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_placement():
     run_checked("frag_placement", module=MODULE)
 
 
-@known(UNCONNECTED)
 def test_frag_table_full():
     run_checked("frag_table_full", module=MODULE)
 
@@ -47,16 +42,16 @@ def test_frag_table_full():
 # about 160,000 cycles, so make measure runs it and test_frag_table_full covers the refusal in CI
 @pytest.mark.skipif(not MEASURE, reason="4,096 open datagrams run under make measure "
                                         "(CRO_MEASURE=1)")
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_full_pool():
     run_checked("frag_full_pool", module=MODULE)
 
 
-@known(UNCONNECTED)
+@known(NOT_DELIVERED)
 def test_frag_reset_in_traffic():
     run_checked("frag_reset_in_traffic", module=MODULE)
