@@ -279,7 +279,8 @@ Findings
      - Wrong delivery
      - Take the flushed segments out of the quota count at the flush, and store the packet that
        caused it against the new in-order point.
-     - not yet fixed: listed in the README known issues
+     - test: ``top/test_top.py::test_quota_and_pool``; only segments after the in-order point
+       count against the quota, and a packet at or before the in-order point is not held to it
    * - R30
      - Every merge and prepend adds a leaf to a segment's root, so the root fills after 31 merges
        or prepends, far below 961 blocks. A lost packet followed by swapped pairs then flushes the
