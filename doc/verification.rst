@@ -219,8 +219,9 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
 The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
 store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected
 values from a small model of the buffering rules in the test. The overlap policies and the
-store engine's compares are not covered there. cro_frag is not yet connected at the top level, so its only simulation is ``tb_cro_frag`` (see
-:doc:`frag`).
+store engine's compares are not covered there. cro_frag is simulated alone in ``tb_cro_frag`` (see
+:doc:`frag`) and at the top level by ``dv/tests/top/test_top_frag.py``, both with scapy's
+``defragment`` as the independent check.
 
 Top-level testbench
 -------------------
@@ -694,9 +695,9 @@ fail the run. At most two rows may carry a waiver, and both are in use:
      - ``cro_csr_regs.sv``
      - Inverted constant in a ``default`` arm that the access-type decode cannot reach
 
-Both waivers rest on a written argument. No equivalence proof with eqy or mcy has been run, so any
-further survivor must be killed by a new test. The table holds rows for cro_parse, cro_tcpst and
-cro_csr so far, against the 30 that the release needs across the units.
+Both waivers rest on a written argument, and m004 has also been proved equivalent with eqy
+(``make mutants-prove ID=m004``). Any further survivor must be killed by a new test or proved. The
+table holds rows for every unit.
 
 CI targets
 ----------
@@ -758,14 +759,15 @@ The following parts of the verification flow do not exist yet:
 * Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
   cover points below are planned unless marked as measured.
 * Formal proofs of cro_seg. The segment-array invariants are to be proved with four segments
-  and 8-bit sequence numbers once cro_seg is built. Block ownership in cro_buf is bounded, not
+  and 8-bit sequence numbers. That configuration elaborates (``make elab``), but no proof is
+  written. Block ownership in cro_buf is bounded, not
   proved by induction (see `Formal proofs`_).
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
-* Synthesis and layout. There is no configuration in ``syn/``, so ``make synth`` and
-  ``make pnr`` fail and the SRAM target has no figure.
-* Fragment reassembly is checked against scapy's ``defragment`` in the unit bench only, because
-  cro_frag is not connected at the top level. The tshark follow-TCP check is in place.
+* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), but only
+  cro_parse and cro_buf have been synthesized and timed on this release.
+* Delivery of reassembled datagrams. cro_seg does not handle ``SEG_DATAGRAM`` yet, so the
+  top-level fragment tests that check delivered bytes are expected failures.
 
 Test plan
 ---------
