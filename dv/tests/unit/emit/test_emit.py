@@ -20,3 +20,9 @@ def test_model_slots():
 
 def test_emit():
     cro_sim.run("emit", "tb_cro_emit", SOURCES, "emit_tb", module_dir=HERE)
+
+
+# the mode cases alone, a short run that a fault seen by every case fails quickly
+def test_emit_modes():
+    cro_sim.run("emit_modes", "tb_cro_emit", SOURCES, "emit_tb", module_dir=HERE,
+                testcase=["context_mode", "replay_mode", "mode_change"])
