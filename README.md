@@ -184,3 +184,4 @@ their stimulus in the unit and top-level tests named.
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
+| `.ci/run` took 1,221 s (about 20 minutes) on 8 cores, above the ten-minute aim (`make test` about 11 minutes, `make mutants` about 8) | the top-level cases, the fragment and aging benches, the out-of-order unit benches and the mutants dominate |
