@@ -325,6 +325,7 @@ module cro_tcpst (
     dir_state_t   recv;
     logic         old_segments;
     logic         old_open;
+    logic         old_delete;
     logic         data_class;
     logic         cut;
     logic         quiet_fin;
@@ -338,6 +339,7 @@ module cro_tcpst (
     s4_next.seg_dir0      = seg_dir(fields.dir0);
     s4_next.seg_dir1      = seg_dir(fields.dir1);
     old_open              = s4_next.seg_dir0.open || s4_next.seg_dir1.open;
+    old_delete            = s3.delete_flow && (old_segments || old_open);
 
     s4_next.req           = s3.req;
     s4_next.old_record    = s3.record;
@@ -442,7 +444,7 @@ module cro_tcpst (
       s4_next.action        = ACTION_CUT;
       s4_next.end_of_stream = desc.flags.fin;
     end else if (((data_class && !quiet_fin) || s3.pkt_class == CLASS_FUTURE) &&
-                 !(datagram && s3.delete_flow && (old_segments || old_open))) begin
+                 !(datagram && old_delete)) begin
       // a datagram that deletes the old flow is not stored, since its one operation is the
       // deletion, and dispatch returns its chain
       s4_next.action = ACTION_STORE;
@@ -466,7 +468,7 @@ module cro_tcpst (
 
     // segment store operations
     if (s3.packet) begin
-      if (s3.delete_flow && (old_segments || old_open)) begin
+      if (old_delete) begin
         s4_next.seg_op = SEG_DELETE;
       end else if (s3.rst_valid && (send.seg_valid || recv.seg_valid || (old_open && !s3.fresh)))
       begin
@@ -476,7 +478,7 @@ module cro_tcpst (
       if (s3.req.source == SOURCE_DRAIN) begin
         s4_next.seg_op = SEG_DRAIN_END;
       end else if (s3.req.source == SOURCE_AGE_PROBE) begin
-        s4_next.seg_op = s3.delete_flow && (old_segments || old_open) ? SEG_DELETE : SEG_NONE;
+        s4_next.seg_op = old_delete ? SEG_DELETE : SEG_NONE;
       end else if (s3.found) begin
         s4_next.seg_op = SEG_FLUSH;
       end
