@@ -76,30 +76,12 @@ class AgingBench(Bench):
     async def run(self, scripts, depth=4, limit=100000):
         await super().run(scripts, depth=depth, limit=limit)
 
+    def dram_activity(self):
+        # the sweep's flow-table reads do not count, so the sweep may run while the bench waits
+        return (self.activity.other_reads, self.activity.writes)
+
     async def quiesce(self, quiet=400, limit=50000):
-        """Waits for quiet ports and DRAM, not counting the sweep's flow-table reads."""
-        start = self.cycle
-        last_activity = self.cycle
-        seen = None
-        while True:
-            await RisingEdge(self.dut.clk)
-            activity = (self.pt_frames, sum(lane.beats for lane in self.lanes),
-                        sum(lane.returns for lane in self.lanes), self.activity.other_reads,
-                        self.activity.writes)
-            if activity != seen:
-                seen = activity
-                last_activity = self.cycle
-            busy = (self.pending_pt() or any(source.queue_occupancy_frames or source.active
-                                             for source in self.sources)
-                    or not all(lane.idle() for lane in self.lanes))
-            if not busy and self.cycle - last_activity >= quiet:
-                return True
-            if self.cycle - start > limit:
-                self.error(f"no quiescence after {limit} cycles: {self.pending_pt()} frames "
-                           f"owed on pass-through, lanes idle "
-                           f"{[lane.idle() for lane in self.lanes]}")
-                self.report_pending()
-                return False
+        return await super().quiesce(quiet, limit)
 
     async def counter(self, index):
         low = await self.read(B.STATS + 8 * index)

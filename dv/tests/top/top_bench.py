@@ -569,6 +569,9 @@ class Bench:
     def pending_pt(self):
         return sum(len(queue) for port in (0, 1) for queue in self.expected_pt[port].values())
 
+    def dram_activity(self):
+        return sum(dram.ar_count + dram.aw_count for dram in self.drams)
+
     async def quiesce(self, quiet=400, limit=200000):
         start = self.cycle
         last_activity = self.cycle
@@ -576,8 +579,7 @@ class Bench:
         while True:
             await RisingEdge(self.dut.clk)
             activity = (self.pt_frames, sum(lane.beats for lane in self.lanes),
-                        sum(lane.returns for lane in self.lanes),
-                        sum(dram.ar_count + dram.aw_count for dram in self.drams))
+                        sum(lane.returns for lane in self.lanes), self.dram_activity())
             if activity != seen:
                 seen = activity
                 last_activity = self.cycle
@@ -742,6 +744,11 @@ class Bench:
         return (high << 32) | low
 
     async def check_counters(self):
+        await self.check_counter_values()
+        if self.features.out_of_order_buffer:
+            await self.check_gauges()
+
+    async def check_counter_values(self):
         expected = self.model.expected_counters()
         for name, value in expected.items():
             seen = await self.read_counter(name)
@@ -756,8 +763,6 @@ class Bench:
             seen = await self.read_counter(name)
             if seen:
                 self.error(f"counter {name}: {seen}")
-        if self.features.out_of_order_buffer:
-            await self.check_gauges()
 
     async def check_gauges(self):
         for name, value in self.model.expected_gauges().items():

@@ -286,28 +286,12 @@ async def finish(bench, datagrams=(), conversations=()):
     check_reference(bench, datagrams)
     await check_pool(bench)
     await check_fragment_counters(bench)
-    await check_counters(bench)
+    await bench.check_counter_values()
     await bench.check_events()
     if conversations:
         check_tshark(bench, conversations)
     if bench.errors:
         raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
-
-
-async def check_counters(bench):
-    for name, value in bench.model.expected_counters().items():
-        seen = await bench.read_counter(name)
-        if seen != value:
-            bench.error(f"counter {name}: expected {value}, seen {seen}")
-    hits = await bench.read_counter("fcache_hits")
-    misses = await bench.read_counter("fcache_misses")
-    if hits + misses != bench.model.lookups:
-        bench.error(f"record cache hits {hits} + misses {misses} != {bench.model.lookups} "
-                    f"lookups")
-    for name in ("axi_errors0", "axi_errors1", "event_overflows"):
-        seen = await bench.read_counter(name)
-        if seen:
-            bench.error(f"counter {name}: {seen}")
 
 
 def opened(rng, conversations, side=0, length=100):
