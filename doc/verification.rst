@@ -717,7 +717,8 @@ and then calls ``make ci``.
      - For each build in ``rtl/builds.txt``, ``verilator --lint-only -Wall`` with
        ``dv/lint/waivers.vlt`` and ``slang -Weverything -Werror``. Each Verilator waiver carries
        its reason in the waiver file. slang waives only unused definitions and unused package
-       items, because a build reads whole file lists.
+       items, because a build reads whole file lists. Every row of ``dv/mutants/mutants.tsv``
+       must still find its original text at its line (``run.py --check``).
      - yes
    * - test
      - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test

@@ -39,14 +39,24 @@ def copy_tree(destination):
     shutil.copytree(REPO, destination, ignore=ignore, symlinks=True)
 
 
-def apply(row, tree):
+def locate(row, tree):
     path = tree / row["file"]
     if not path.is_file():
         return "file gone"
-    lines = path.read_text().splitlines(keepends=True)
+    lines = path.read_text().splitlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "line gone"
+    return None
+
+
+def apply(row, tree):
+    problem = locate(row, tree)
+    if problem:
+        return problem
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -105,9 +115,16 @@ def main():
     parser.add_argument("--timeout", type=float, default=600, help="seconds per mutant")
     parser.add_argument("--only", nargs="*", help="run these ids whatever their ci column says")
     parser.add_argument("--output", type=Path, default=Path(os.environ.get("CRO_BUILD", REPO / "build")) / "mutants")
+    parser.add_argument("--check", action="store_true", help="only check that every row still finds its line")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
+    if args.check:
+        stale = [f"{row['id']} {row['file']}:{row['line']}" for row in rows if locate(row, REPO)]
+        for entry in stale:
+            print(f"mutants: {entry} no longer holds its original text")
+        print(f"mutants: {len(rows) - len(stale)} of {len(rows)} rows find their line")
+        sys.exit(1 if stale else 0)
     # rows proved equivalent by eqy (make mutants-prove) are not waivers
     waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(PROVED)]
     if args.only:

@@ -61,4 +61,12 @@ while read -r top rest; do
   report slang "$name" "$status" "$log"
 done <<<"$builds"
 
+# a mutant row whose line moved would only fail at the end of make mutants
+if python3 dv/mutants/run.py --check; then
+  printf 'lint  %-10s %-20s ok\n' "mutants" "mutants.tsv"
+else
+  printf 'lint  %-10s %-20s FAIL\n' "mutants" "mutants.tsv"
+  failed=1
+fi
+
 exit "$failed"

@@ -56,7 +56,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang with all warnings on every build of `rtl/builds.txt` |
+| `make lint` | Verilator `-Wall` and slang with all warnings on every build of `rtl/builds.txt`, and every mutant row still finding its line |
 | `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on) |
 | `make elab` | Yosys reads each build, and the proof configurations of `rtl/proof_builds.txt`, and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
