@@ -839,7 +839,9 @@ Flow key and hashes
 
 Both directions of a connection map to one flow key, ``flow_key_t`` (161 bits). The endpoint with
 the lower (address, port) pair, compared as unsigned numbers with the address first, is endpoint
-a. If both endpoints are equal, the source is endpoint a.
+a. If both endpoints are equal, the source is endpoint a. An IPv6 packet whose routing header has
+segments left and a known final destination (check 10 of the parser) takes that final destination
+as its destination address, in the key and in the overlap-policy lookup alike.
 
 =======  =========  ======================================================================
 Bits     Field      Value

@@ -184,8 +184,9 @@ destination. Otherwise it takes the final destination, which is read from the he
      - Unknown. The frame gets ``REASON_SEGMENTS_LEFT`` unless an earlier check decided it.
 
 The address position is computed during the walk in 8-byte units, and the extract stage reads
-the address out of the header window with its own shifter beside the TCP header shifter. The
-flow key and the policy lookup keep the fixed header's destination address.
+the address out of the header window with its own shifter beside the TCP header shifter. A known
+final destination also replaces the fixed header's destination in the flow key and the policy
+lookup, because the replies of the connection carry it as their source.
 
 TCP options
 ~~~~~~~~~~~

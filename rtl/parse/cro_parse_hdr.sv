@@ -248,7 +248,7 @@ module cro_parse_hdr
   assign frag_pos = w2_info.l3_start + IPV6_HDR_BYTES[POS_W-1:0] + {1'b0, walk.frag_unit, 3'b000};
   assign frag_unit = 64'(HDR_W'(x_buf) >> {frag_pos, 3'b000});
 
-  // routing header address that replaces the destination in the pseudo-header
+  // routing header address that replaces the destination in the pseudo-header, key and policy
   assign route_pos = w2_info.l3_start + IPV6_HDR_BYTES[POS_W-1:0] + {1'b0, walk.route_addr_unit, 3'b000};
   assign route_bytes = 128'(HDR_W'(x_buf) >> {route_pos, 3'b000});
   assign use_route_dst = is_v6 && walk.route_pending && walk.route_final;
@@ -352,6 +352,11 @@ module cro_parse_hdr
     out_is_ipv6  <= is_v6;
     out_src_addr <= w2_info.src;
     out_dst_addr <= w2_info.dst;
+    if (use_route_dst) begin
+      for (int i = 0; i < 16; i++) begin
+        out_dst_addr[8*(15-i)+:8] <= route_bytes[8*i+:8];
+      end
+    end
   end
 
   // stage valids

@@ -278,6 +278,12 @@ def _parse(frame, cfg, port):
     if protocol != 6:
         raise Reject(L.REASON_NON_TCP)
 
+    # a known final destination of a routing header stands for the destination in the key
+    # and the policy lookup, so the replies from that address find the same flow
+    if is_ipv6 and routing is not None and routing[0] and routing[1] is not None:
+        destination = routing[1]
+        routing = None
+
     desc["policy"] = policy_lookup(cfg, is_ipv6, destination)
 
     # fragments go to cro_frag and pass through

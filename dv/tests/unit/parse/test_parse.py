@@ -1,3 +1,4 @@
+import ipaddress
 import sys
 from pathlib import Path
 
@@ -104,6 +105,22 @@ def test_model_spec_cases():
     for label, expected in source.ROUTING_OUTCOMES.items():
         assert reason(label) == expected, label
     assert len(source.ROUTING_OUTCOMES) == len(source.routing_frames())
+
+    # a known final destination keys the flow and picks the policy
+    from cro_model.parse_model import policy_lookup
+    fixed = int(ipaddress.ip_address(source.IPV6_HOSTS[1]))
+    finals = {"routing type 0 segments left 1": source.ROUTE_ADDRESSES[1],
+              "segment routing segments left 1, entry 0 sum": source.ROUTE_ADDRESSES[0]}
+    for label, address in finals.items():
+        final = int(ipaddress.ip_address(address))
+        assert policy_lookup(cfg, 1, final) != policy_lookup(cfg, 1, fixed)
+        reply = parse_frame(source.frame(ipv6=True, src=address, dst=source.IPV6_HOSTS[0],
+                                         sport=80, dport=1234), 0, cfg)
+        forward = outcomes[label]
+        assert forward.reason == L.REASON_NONE, label
+        assert forward.desc["key"] == reply.desc["key"], label
+        assert forward.desc["dir"] != reply.desc["dir"], label
+        assert forward.desc["policy"] == policy_lookup(cfg, 1, final), label
     for label in outcomes:
         if label.startswith("ipv6 hop-by-hop"):
             assert reason(label) == L.REASON_UNSUPPORTED, label

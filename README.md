@@ -33,7 +33,7 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 
 | Feature | State |
 |---|---|
-| Ingress parsing: Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with hop-by-hop, routing (final destination of type 0 and segment routing headers in the pseudo-header), destination-options and fragment headers, TCP options, IPv4 and TCP checksums, IPv6 address digest, overlap-policy lookup (cro_parse) | built, unit and top-level tests |
+| Ingress parsing: Ethernet with up to two VLAN tags, IPv4 with options, IPv6 with hop-by-hop, routing (final destination of type 0 and segment routing headers in the pseudo-header, flow key and policy lookup), destination-options and fragment headers, TCP options, IPv4 and TCP checksums, IPv6 address digest, overlap-policy lookup (cro_parse) | built, unit and top-level tests |
 | Packet ring, slot table, verdict-order read-out and pass-through with flow ID and reason code | built, unit and top-level tests |
 | Bypass of non-TCP, MAC-error, bad-checksum, malformed, unsupported, routed-with-segments-left and oversize frames | built, unit and top-level tests |
 | Flow table: keyed Toeplitz hashes, 4-way cuckoo buckets in DRAM, 64-entry stash, bucket claims, displacement chains of up to eight victims with a rehome on every move, clear sweep, flow IDs with generations (cro_flow) | built, unit and top-level tests |
@@ -170,7 +170,6 @@ their stimulus in the unit and top-level tests named.
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | No top-level test exhausts index nodes or segment arrays with pressure flushes running (R28 is checked in `unit/buf`), and in `test_age_eviction_race` every in-order packet won its race, so the losing order is not exercised | not yet written |
-| A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | Only cro_parse and cro_buf have been synthesized and timed on this release (both meet 2,604 ps before placement); cro_fcache, cro_flow, cro_tcpst, cro_emit, cro_seg, cro_frag, cro_mem, cro_csr and cro_age have not | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, and a run with cro_seg ran out of memory at 8.6 GB; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_emit's lane FIFOs, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
