@@ -1,6 +1,7 @@
 module cro_axi_flat
   import cro_pkg::*;
 (
+    input  logic                                   ports_on,
            cro_axi_if.subordinate                  axi,
     output logic                  [  MEM_ID_W-1:0] awid,
     output logic                  [MEM_ADDR_W-1:0] awaddr,
@@ -39,19 +40,19 @@ module cro_axi_flat
   assign awlen       = axi.awlen;
   assign awsize      = axi.awsize;
   assign awburst     = axi.awburst;
-  assign awvalid     = axi.awvalid;
-  assign axi.awready = awready;
+  assign awvalid     = axi.awvalid && ports_on;
+  assign axi.awready = awready && ports_on;
   assign wdata       = axi.wdata;
   assign wstrb       = axi.wstrb;
   assign wlast       = axi.wlast;
-  assign wvalid      = axi.wvalid;
-  assign axi.wready  = wready;
+  assign wvalid      = axi.wvalid && ports_on;
+  assign axi.wready  = wready && ports_on;
 
   // write response
   assign axi.bid     = bid;
   assign axi.bresp   = bresp;
-  assign axi.bvalid  = bvalid;
-  assign bready      = axi.bready;
+  assign axi.bvalid  = bvalid && ports_on;
+  assign bready      = axi.bready && ports_on;
 
   // read address and data
   assign arid        = axi.arid;
@@ -59,13 +60,13 @@ module cro_axi_flat
   assign arlen       = axi.arlen;
   assign arsize      = axi.arsize;
   assign arburst     = axi.arburst;
-  assign arvalid     = axi.arvalid;
-  assign axi.arready = arready;
+  assign arvalid     = axi.arvalid && ports_on;
+  assign axi.arready = arready && ports_on;
   assign axi.rid     = rid;
   assign axi.rdata   = rdata;
   assign axi.rresp   = rresp;
   assign axi.rlast   = rlast;
-  assign axi.rvalid  = rvalid;
-  assign rready      = axi.rready;
+  assign axi.rvalid  = rvalid && ports_on;
+  assign rready      = axi.rready && ports_on;
 
 endmodule

@@ -170,6 +170,11 @@ module cro_tre
       .rst_n   (rst_sync_n)
   );
 
+  // handshakes at the ports are gated with the reset input itself, so they fall in the cycle
+  // rst_n falls and not one cycle later with the synchronous resets of the units
+  logic ports_on;
+  assign ports_on = rst_n && rst_sync_n;
+
   // interfaces
   cro_cfg_if cfg_bus ();
   cro_cfg_if port_cfg_bus ();
@@ -226,120 +231,122 @@ module cro_tre
   assign rx[0].tkeep = s0_rx_tkeep;
   assign rx[0].tlast = s0_rx_tlast;
   assign rx[0].tuser = s0_rx_tuser;
-  assign rx[0].tvalid = s0_rx_tvalid;
-  assign s0_rx_tready = rx[0].tready;
+  assign rx[0].tvalid = s0_rx_tvalid && ports_on;
+  assign s0_rx_tready = rx[0].tready && ports_on;
   assign rx[1].tdata = s1_rx_tdata;
   assign rx[1].tkeep = s1_rx_tkeep;
   assign rx[1].tlast = s1_rx_tlast;
   assign rx[1].tuser = s1_rx_tuser;
-  assign rx[1].tvalid = s1_rx_tvalid;
-  assign s1_rx_tready = rx[1].tready;
+  assign rx[1].tvalid = s1_rx_tvalid && ports_on;
+  assign s1_rx_tready = rx[1].tready && ports_on;
 
   assign m0_pt_tdata = pt[0].tdata;
   assign m0_pt_tkeep = pt[0].tkeep;
   assign m0_pt_tlast = pt[0].tlast;
   assign m0_pt_tuser = pt[0].tuser;
-  assign m0_pt_tvalid = pt[0].tvalid;
-  assign pt[0].tready = m0_pt_tready;
+  assign m0_pt_tvalid = pt[0].tvalid && ports_on;
+  assign pt[0].tready = m0_pt_tready && ports_on;
   assign m1_pt_tdata = pt[1].tdata;
   assign m1_pt_tkeep = pt[1].tkeep;
   assign m1_pt_tlast = pt[1].tlast;
   assign m1_pt_tuser = pt[1].tuser;
-  assign m1_pt_tvalid = pt[1].tvalid;
-  assign pt[1].tready = m1_pt_tready;
+  assign m1_pt_tvalid = pt[1].tvalid && ports_on;
+  assign pt[1].tready = m1_pt_tready && ports_on;
 
   // scanner lanes and context returns
   assign m0_scan_tdata = scan[0].tdata;
   assign m0_scan_tkeep = scan[0].tkeep;
   assign m0_scan_tlast = scan[0].tlast;
   assign m0_scan_tuser = scan[0].tuser;
-  assign m0_scan_tvalid = scan[0].tvalid;
-  assign scan[0].tready = m0_scan_tready;
+  assign m0_scan_tvalid = scan[0].tvalid && ports_on;
+  assign scan[0].tready = m0_scan_tready && ports_on;
   assign m1_scan_tdata = scan[1].tdata;
   assign m1_scan_tkeep = scan[1].tkeep;
   assign m1_scan_tlast = scan[1].tlast;
   assign m1_scan_tuser = scan[1].tuser;
-  assign m1_scan_tvalid = scan[1].tvalid;
-  assign scan[1].tready = m1_scan_tready;
+  assign m1_scan_tvalid = scan[1].tvalid && ports_on;
+  assign scan[1].tready = m1_scan_tready && ports_on;
 
   assign ctx[0].tdata = s0_ctx_tdata;
   assign ctx[0].tkeep = s0_ctx_tkeep;
   assign ctx[0].tlast = s0_ctx_tlast;
   assign ctx[0].tuser = s0_ctx_tuser;
-  assign ctx[0].tvalid = s0_ctx_tvalid;
-  assign s0_ctx_tready = ctx[0].tready;
+  assign ctx[0].tvalid = s0_ctx_tvalid && ports_on;
+  assign s0_ctx_tready = ctx[0].tready && ports_on;
   assign ctx[1].tdata = s1_ctx_tdata;
   assign ctx[1].tkeep = s1_ctx_tkeep;
   assign ctx[1].tlast = s1_ctx_tlast;
   assign ctx[1].tuser = s1_ctx_tuser;
-  assign ctx[1].tvalid = s1_ctx_tvalid;
-  assign s1_ctx_tready = ctx[1].tready;
+  assign ctx[1].tvalid = s1_ctx_tvalid && ports_on;
+  assign s1_ctx_tready = ctx[1].tready && ports_on;
 
   // dram ports
   cro_axi_flat u_axi0 (
-      .axi    (axi[0]),
-      .awid   (m0_axi_awid),
-      .awaddr (m0_axi_awaddr),
-      .awlen  (m0_axi_awlen),
-      .awsize (m0_axi_awsize),
-      .awburst(m0_axi_awburst),
-      .awvalid(m0_axi_awvalid),
-      .awready(m0_axi_awready),
-      .wdata  (m0_axi_wdata),
-      .wstrb  (m0_axi_wstrb),
-      .wlast  (m0_axi_wlast),
-      .wvalid (m0_axi_wvalid),
-      .wready (m0_axi_wready),
-      .bid    (m0_axi_bid),
-      .bresp  (m0_axi_bresp),
-      .bvalid (m0_axi_bvalid),
-      .bready (m0_axi_bready),
-      .arid   (m0_axi_arid),
-      .araddr (m0_axi_araddr),
-      .arlen  (m0_axi_arlen),
-      .arsize (m0_axi_arsize),
-      .arburst(m0_axi_arburst),
-      .arvalid(m0_axi_arvalid),
-      .arready(m0_axi_arready),
-      .rid    (m0_axi_rid),
-      .rdata  (m0_axi_rdata),
-      .rresp  (m0_axi_rresp),
-      .rlast  (m0_axi_rlast),
-      .rvalid (m0_axi_rvalid),
-      .rready (m0_axi_rready)
+      .ports_on(ports_on),
+      .axi     (axi[0]),
+      .awid    (m0_axi_awid),
+      .awaddr  (m0_axi_awaddr),
+      .awlen   (m0_axi_awlen),
+      .awsize  (m0_axi_awsize),
+      .awburst (m0_axi_awburst),
+      .awvalid (m0_axi_awvalid),
+      .awready (m0_axi_awready),
+      .wdata   (m0_axi_wdata),
+      .wstrb   (m0_axi_wstrb),
+      .wlast   (m0_axi_wlast),
+      .wvalid  (m0_axi_wvalid),
+      .wready  (m0_axi_wready),
+      .bid     (m0_axi_bid),
+      .bresp   (m0_axi_bresp),
+      .bvalid  (m0_axi_bvalid),
+      .bready  (m0_axi_bready),
+      .arid    (m0_axi_arid),
+      .araddr  (m0_axi_araddr),
+      .arlen   (m0_axi_arlen),
+      .arsize  (m0_axi_arsize),
+      .arburst (m0_axi_arburst),
+      .arvalid (m0_axi_arvalid),
+      .arready (m0_axi_arready),
+      .rid     (m0_axi_rid),
+      .rdata   (m0_axi_rdata),
+      .rresp   (m0_axi_rresp),
+      .rlast   (m0_axi_rlast),
+      .rvalid  (m0_axi_rvalid),
+      .rready  (m0_axi_rready)
   );
 
   cro_axi_flat u_axi1 (
-      .axi    (axi[1]),
-      .awid   (m1_axi_awid),
-      .awaddr (m1_axi_awaddr),
-      .awlen  (m1_axi_awlen),
-      .awsize (m1_axi_awsize),
-      .awburst(m1_axi_awburst),
-      .awvalid(m1_axi_awvalid),
-      .awready(m1_axi_awready),
-      .wdata  (m1_axi_wdata),
-      .wstrb  (m1_axi_wstrb),
-      .wlast  (m1_axi_wlast),
-      .wvalid (m1_axi_wvalid),
-      .wready (m1_axi_wready),
-      .bid    (m1_axi_bid),
-      .bresp  (m1_axi_bresp),
-      .bvalid (m1_axi_bvalid),
-      .bready (m1_axi_bready),
-      .arid   (m1_axi_arid),
-      .araddr (m1_axi_araddr),
-      .arlen  (m1_axi_arlen),
-      .arsize (m1_axi_arsize),
-      .arburst(m1_axi_arburst),
-      .arvalid(m1_axi_arvalid),
-      .arready(m1_axi_arready),
-      .rid    (m1_axi_rid),
-      .rdata  (m1_axi_rdata),
-      .rresp  (m1_axi_rresp),
-      .rlast  (m1_axi_rlast),
-      .rvalid (m1_axi_rvalid),
-      .rready (m1_axi_rready)
+      .ports_on(ports_on),
+      .axi     (axi[1]),
+      .awid    (m1_axi_awid),
+      .awaddr  (m1_axi_awaddr),
+      .awlen   (m1_axi_awlen),
+      .awsize  (m1_axi_awsize),
+      .awburst (m1_axi_awburst),
+      .awvalid (m1_axi_awvalid),
+      .awready (m1_axi_awready),
+      .wdata   (m1_axi_wdata),
+      .wstrb   (m1_axi_wstrb),
+      .wlast   (m1_axi_wlast),
+      .wvalid  (m1_axi_wvalid),
+      .wready  (m1_axi_wready),
+      .bid     (m1_axi_bid),
+      .bresp   (m1_axi_bresp),
+      .bvalid  (m1_axi_bvalid),
+      .bready  (m1_axi_bready),
+      .arid    (m1_axi_arid),
+      .araddr  (m1_axi_araddr),
+      .arlen   (m1_axi_arlen),
+      .arsize  (m1_axi_arsize),
+      .arburst (m1_axi_arburst),
+      .arvalid (m1_axi_arvalid),
+      .arready (m1_axi_arready),
+      .rid     (m1_axi_rid),
+      .rdata   (m1_axi_rdata),
+      .rresp   (m1_axi_rresp),
+      .rlast   (m1_axi_rlast),
+      .rvalid  (m1_axi_rvalid),
+      .rready  (m1_axi_rready)
   );
 
   // ports
@@ -542,6 +549,28 @@ module cro_tre
   );
 
   // registers
+  logic csr_awvalid;
+  logic csr_awready;
+  logic csr_wvalid;
+  logic csr_wready;
+  logic csr_bvalid;
+  logic csr_bready;
+  logic csr_arvalid;
+  logic csr_arready;
+  logic csr_rvalid;
+  logic csr_rready;
+
+  assign csr_awvalid   = s_csr_awvalid && ports_on;
+  assign s_csr_awready = csr_awready && ports_on;
+  assign csr_wvalid    = s_csr_wvalid && ports_on;
+  assign s_csr_wready  = csr_wready && ports_on;
+  assign s_csr_bvalid  = csr_bvalid && ports_on;
+  assign csr_bready    = s_csr_bready && ports_on;
+  assign csr_arvalid   = s_csr_arvalid && ports_on;
+  assign s_csr_arready = csr_arready && ports_on;
+  assign s_csr_rvalid  = csr_rvalid && ports_on;
+  assign csr_rready    = s_csr_rready && ports_on;
+
   cro_csr #(
       .EVENT_SOURCES(EVENT_SOURCE_COUNT)
   ) u_csr (
@@ -549,23 +578,23 @@ module cro_tre
       .rst_n        (rst_sync_n),
       .s_csr_awaddr (s_csr_awaddr),
       .s_csr_awprot (s_csr_awprot),
-      .s_csr_awvalid(s_csr_awvalid),
-      .s_csr_awready(s_csr_awready),
+      .s_csr_awvalid(csr_awvalid),
+      .s_csr_awready(csr_awready),
       .s_csr_wdata  (s_csr_wdata),
       .s_csr_wstrb  (s_csr_wstrb),
-      .s_csr_wvalid (s_csr_wvalid),
-      .s_csr_wready (s_csr_wready),
+      .s_csr_wvalid (csr_wvalid),
+      .s_csr_wready (csr_wready),
       .s_csr_bresp  (s_csr_bresp),
-      .s_csr_bvalid (s_csr_bvalid),
-      .s_csr_bready (s_csr_bready),
+      .s_csr_bvalid (csr_bvalid),
+      .s_csr_bready (csr_bready),
       .s_csr_araddr (s_csr_araddr),
       .s_csr_arprot (s_csr_arprot),
-      .s_csr_arvalid(s_csr_arvalid),
-      .s_csr_arready(s_csr_arready),
+      .s_csr_arvalid(csr_arvalid),
+      .s_csr_arready(csr_arready),
       .s_csr_rdata  (s_csr_rdata),
       .s_csr_rresp  (s_csr_rresp),
-      .s_csr_rvalid (s_csr_rvalid),
-      .s_csr_rready (s_csr_rready),
+      .s_csr_rvalid (csr_rvalid),
+      .s_csr_rready (csr_rready),
       .irq          (irq),
       .cfg          (cfg_bus),
       .events       (event_bus),
