@@ -19,6 +19,8 @@ class Side:
         self.array = SegmentArray()
         self.fin_offset = None
         self.drains = 0
+        # the in-order point passed bytes that no array keeps the gap of
+        self.gap_owed = False
 
     def segments(self):
         return [[segment.start, segment.end, segment.data] for segment in self.array.segments]

@@ -89,6 +89,8 @@ class Stream:
         self.gaps = []
         self.closed = None
         self.context = None
+        self.context_start = None
+        self.last_mode = None
         self.owed = False
         self.bursts = 0
 
@@ -134,6 +136,8 @@ class ScannerLane:
         self.bursts = []
         self.on_burst = None
         self.on_data = None
+        # cycles at which SCAN.MODE changed, given by the testbench
+        self.mode_flips = None
         self.beats = 0
         self.data_beats = 0
         self.data_bytes = 0
@@ -258,6 +262,10 @@ class ScannerLane:
                     self.error(f"flow {key[0]:#x}: context beat tkeep {beat.keep:#x}")
                 if user["fresh"] and beat.data:
                     self.error(f"flow {key[0]:#x}: fresh context beat with nonzero data")
+                if user["fresh"] and stream.last_mode == "context" and \
+                        not self._mode_changed(stream.context_start):
+                    self.error(f"flow {key[0]:#x} dir {key[1]}: fresh context beat, the context "
+                               f"returned after its previous burst was owed")
                 if not user["fresh"] and beat.data != stream.context:
                     self.error(f"flow {key[0]:#x} dir {key[1]}: context beat differs from the "
                                f"context returned after its previous burst")
@@ -281,13 +289,20 @@ class ScannerLane:
                                                "dir": burst.dir})
                 self.pending.append((due, burst.context, user_word, stream))
                 stream.context = burst.context
+                stream.context_start = burst.start
                 stream.owed = True
+            stream.last_mode = burst.mode
             if self.max_burst_bytes is not None:
                 size = sum(keep_bytes(data.keep)[0] for data in burst.beats)
                 if size > self.max_burst_bytes:
                     self.error(f"flow {key[0]:#x}: burst of {size} data bytes")
             if self.on_burst:
                 self.on_burst(burst)
+
+    def _mode_changed(self, since):
+        # a burst that starts within 64 cycles of the write may still have the old mode
+        flips = self.mode_flips() if self.mode_flips else []
+        return any(when >= since - 64 for when in flips)
 
     def _check_replay(self, key, stream, beat):
         count, contiguous = keep_bytes(beat.keep)

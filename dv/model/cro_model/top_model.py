@@ -5,7 +5,7 @@ from . import layout as L
 from . import tcpst_model
 from .flows import MASK32, Flow, NotModelled, end_streams, flush_side, fresh_fields
 from .parse_model import parse_frame
-from .segments import FILL, NARROW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
+from .segments import FILL, NARROW, NEW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
 from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE, L.REASON_SEGMENTS_LEFT}
@@ -112,8 +112,12 @@ class TopModel:
         self.lookups = 0
         self.datagrams = {}
         self.numbers = 0
-        self.empty_raised = {"blocks": False, "arrays": False}
+        self.empty_raised = {"blocks": False, "arrays": False, "nodes": False}
         self.segment_cases = Counter()
+        # segments made by one packet and never changed, whose index nodes are known exactly
+        self.pristine = {}
+        # a store that races a flush freeing its resource: "grant" or "refuse" as observed
+        self.decision = None
 
     def configure(self, **changes):
         unknown = set(changes) - set(self.cfg)
@@ -271,6 +275,10 @@ class TopModel:
     def _cut(self, flow, d, out, kept, datagram):
         stream = flow.stream(d, out["lane"])
         if kept:
+            # a cut-through gap is one the record owed, and its length is not kept
+            if out["offset"] > stream.delivered_end:
+                self.counters[f"gap_bytes{stream.lane}"] += 1
+            flow.sides[d].gap_owed = False
             stream.deliver(out["offset"], kept)
             self.counters[f"delivered_bytes{stream.lane}"] += len(kept)
             if not datagram:
@@ -299,6 +307,11 @@ class TopModel:
         point = flow.offset_of(d, direction["next_seq"])
         if in_order:
             self._store_in_order(flow, d, start, kept, desc, outcome)
+            if outcome.reason == L.REASON_NO_BUFFER:
+                if desc["flags"]["fin"] and side.fin_offset is None:
+                    side.fin_offset = (start + len(kept)) & MASK32
+                self._drain(flow, d)
+                return
         elif kept:
             if not self._store_future(flow, d, start, kept, desc, outcome):
                 return
@@ -324,7 +337,11 @@ class TopModel:
         other_port = desc["port"] != flow.direction(d)["lane"]
         if other_port or side.drains:
             free = self.cfg["pool_blocks"] - self.held_blocks()
-            if free < -(-len(kept) // 256) + 1:
+            refuse = self.decision == "refuse" or (free <= 0 and self.decision is None)
+            if refuse and free < -(-len(kept) // 256) + 1:
+                self._refuse_in_order(flow, d, end, desc, outcome)
+                return
+            if free < -(-len(kept) // 256) + 1 and self.decision != "grant":
                 raise NotModelled("an in-order store with the pool nearly empty")
             if self.empty_raised["blocks"]:
                 self.empty_raised["blocks"] = False if other_port and len(kept) > 256 else None
@@ -340,6 +357,18 @@ class TopModel:
         array.apply(plan)
         self.segment_cases[FILL] += 1
         side.drains += 1
+
+    def _refuse_in_order(self, flow, d, end, desc, outcome):
+        """In-order bytes that find the pool empty are skipped, and the next delivered byte
+        carries a gap marker. Without an array the record owes it, and counts one byte."""
+        side = flow.sides[d]
+        outcome.reason = L.REASON_NO_BUFFER
+        self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
+        if not side.array:
+            side.gap_owed = True
+        self._advance(flow, d, end)
+        if side.array.segments and side.array.segments[0].start <= end:
+            side.drains += 1
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""
@@ -390,24 +419,41 @@ class TopModel:
         for case in plan.cases:
             self.segment_cases[case] += 1
         array.apply(plan)
+        if NEW in plan.cases and len(plan.merged.blocks) <= 31:
+            self.pristine[id(plan.merged)] = plan.merged
         direction["seg_valid"] = 1
         return True
 
     def _reserve(self, flow, d, plan, desc, outcome):
         array = flow.sides[d].array
         free = self.cfg["pool_blocks"] - self.held_blocks()
+        new_segment = NEW in plan.cases
+        leaves = -(-plan.new_blocks // 31)
+        low, high = self.node_range()
+        short = []
         if plan.new_blocks > free:
-            outcome.reason = L.REASON_NO_BUFFER
-            self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
-            return False
+            short.append("blocks")
         if not array and self.held_arrays() >= self.cfg["seg_arrays"]:
+            short.append("arrays")
+        if low + (1 + leaves if new_segment else 0) > self.cfg["node_count"]:
+            short.append("nodes")
+        # the leaf packing is free, so a node pool near empty is predicted only as observed
+        exact = new_segment and plan.new_blocks <= 31
+        maybe = high + (1 + leaves if exact else 2 + leaves) > self.cfg["node_count"]
+        maybe = maybe and not short
+
+        # a flush that freed the resource in time lets a store through that the model refuses
+        if (short and self.decision != "grant") or (maybe and self.decision == "refuse"):
+            resource = short[0] if short else "nodes"
             outcome.reason = L.REASON_NO_BUFFER
-            self._run_out(outcome, flow, d, "arrays", L.EVENT_SEG_ARRAYS_EMPTY, desc["seq"],
-                          packet_detail(desc))
+            if resource == "arrays":
+                self._run_out(outcome, flow, d, "arrays", L.EVENT_SEG_ARRAYS_EMPTY,
+                              desc["seq"], packet_detail(desc))
+            else:
+                self._run_out(outcome, flow, d, resource, L.EVENT_POOL_EMPTY, desc["seq"],
+                              int(resource == "nodes"))
             return False
-        # the leaf packing is free, so only a node pool far from empty is predicted
-        nodes = self.node_bound() + 2 + -(-plan.new_blocks // 31)
-        if nodes > self.cfg["node_count"]:
+        if maybe and self.decision is None:
             raise NotModelled("index nodes may run out, their packing is free")
 
         # a granted reservation that takes a resource re-arms its event
@@ -415,6 +461,10 @@ class TopModel:
             self.empty_raised["blocks"] = False
         if not array:
             self.empty_raised["arrays"] = False
+        if new_segment:
+            self.empty_raised["nodes"] = False
+        elif leaves and self.empty_raised["nodes"]:
+            self.empty_raised["nodes"] = None
         return True
 
     def _run_out(self, outcome, flow, d, resource, kind, seq, detail):
@@ -434,10 +484,16 @@ class TopModel:
 
     def _deliver(self, flow, d, offset, data):
         stream = flow.stream(d)
+        side = flow.sides[d]
         before = (stream.delivered_bytes, stream.gap_bytes)
         stream.deliver(offset, bytes(data))
+        gap = stream.gap_bytes - before[1]
+        if gap and side.gap_owed:
+            gap = 1
+        if data:
+            side.gap_owed = False
         self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-        self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+        self.counters[f"gap_bytes{stream.lane}"] += gap
 
     def _advance(self, flow, d, end):
         direction = flow.direction(d)
@@ -473,6 +529,24 @@ class TopModel:
 
     def held_arrays(self):
         return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)
+
+    def node_range(self):
+        """Fewest and most index nodes the held segments can take. A root and one leaf per 31
+        blocks at least, and exactly that for a segment one packet made."""
+        low = high = 0
+        held = {}
+        for flow in self.flows.values():
+            for side in flow.sides:
+                for segment in side.array.segments:
+                    exact = 1 + -(-len(segment.blocks) // 31)
+                    low += exact
+                    if self.pristine.get(id(segment)) is segment:
+                        held[id(segment)] = segment
+                        high += exact
+                    else:
+                        high += 2 + 2 * (-(-len(segment.blocks) // 31))
+        self.pristine = held
+        return low, high
 
     def node_bound(self):
         # a root and one leaf per 31 blocks, plus a leaf left part-full by each prepend

@@ -348,10 +348,61 @@ def test_quota_flush_reaches_held_fin():
 
 
 def test_other_port_store_refused_unpredicted():
-    model, talk, flow = opened(22, pool_blocks=2, dir_quota_blocks=961)
+    model, talk, flow = opened(22, pool_blocks=3, dir_quota_blocks=961)
     feed(model, [talk.data(0, 100), at(talk, 2000, bytes(500))])
     with pytest.raises(NotModelled):
         feed(model, [talk.data(0, 100, port=1)])
+
+
+def test_other_port_store_refused_on_empty_pool():
+    model, talk, flow = opened(23, pool_blocks=2, dir_quota_blocks=961)
+    feed(model, [talk.data(0, 100), at(talk, 2000, bytes(500))])
+    refused = feed(model, [at(talk, 100, b"r" * 300, port=1)])[0]
+    assert refused.reason == L.REASON_NO_BUFFER
+    assert [event.kind for event in model.events] == [L.EVENT_POOL_EMPTY]
+    assert flow.offset_of(0, flow.direction(0)["next_seq"]) == 400
+
+    # the next byte delivered carries the gap, and the array keeps its length
+    feed(model, [at(talk, 400, b"n" * 1600)])
+    runs = flow.sides[0].stream.runs
+    assert [(run.offset, run.gap) for run in runs] == [(0, False), (400, True)]
+    assert runs[-1].end == 2500 and model.counters["gap_bytes0"] == 300
+
+
+def test_refused_without_array_owes_one_gap_byte():
+    model, talk, flow = opened(24, pool_blocks=2, dir_quota_blocks=961)
+    other = Conversation(random.Random(25), "o", client_port=0, server_port=0)
+    feed(model, other.handshake())
+    feed(model, [at(other, 1000, bytes(512))])
+    feed(model, [talk.data(0, 100)])
+    refused = feed(model, [at(talk, 100, bytes(200), port=1)])[0]
+    assert refused.reason == L.REASON_NO_BUFFER and flow.sides[0].gap_owed
+    cut = feed(model, [at(talk, 300, b"c" * 50)])[0]
+    assert cut.reason == L.REASON_NONE and not flow.sides[0].gap_owed
+    assert [(run.offset, run.gap) for run in flow.sides[0].stream.runs] == [(0, False),
+                                                                           (300, True)]
+    assert model.counters["gap_bytes0"] == 1
+
+
+def test_forced_decisions_of_a_racing_store():
+    model, talk, flow = opened(26, pool_blocks=2, dir_quota_blocks=961)
+    feed(model, [talk.data(0, 100), at(talk, 2000, bytes(500))])
+    model.decision = "grant"
+    granted = feed(model, [at(talk, 100, bytes(300), port=1)])[0]
+    assert granted.reason == L.REASON_OTHER_LANE
+
+    # with nodes near their end only an observed outcome is modelled
+    model, talk, flow = opened(27, node_count=5, dir_quota_blocks=961)
+    feed(model, [at(talk, 1000 * index, bytes(100)) for index in (1, 2)])
+    assert model.node_range() == (4, 4)
+    refused = feed(model, [at(talk, 3000, bytes(100))])[0]
+    assert refused.reason == L.REASON_NO_BUFFER
+    assert model.events[-1].kind == L.EVENT_POOL_EMPTY and model.events[-1].detail == 1
+    with pytest.raises(NotModelled):
+        feed(model, [at(talk, 1100, bytes(100))])
+    model.decision = "grant"
+    assert feed(model, [at(talk, 1100, bytes(100))])[0].reason == L.REASON_NONE
+    assert model.node_range() == (4, 6)
 
 
 def test_pending_bytes_must_be_buffered():

@@ -151,6 +151,7 @@ class Bench:
         for lane in self.lanes:
             lane.on_data = self._on_data
             lane.on_burst = self._on_burst
+            lane.mode_flips = self._mode_flips
         self.sources = [AxiStreamSource(AxiStreamBus.from_prefix(dut, f"s{port}_rx"), dut.clk,
                                          dut.rst_n, reset_active_level=False) for port in (0, 1)]
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr"), dut.clk, dut.rst_n,
