@@ -1119,7 +1119,10 @@ new in-order point. While ``STATUS.PRESSURE`` is set (free pool blocks, index no
 arrays below their low mark, see `Timeouts, limits and scheduling`_), directions holding buffered
 data are flushed in the same way (``EVENT_PRESSURE_FLUSH``), largest first as far as the block
 tracks them, until each count that fell has risen above its high mark. Which directions are chosen
-is free.
+is free. A flush chosen for a flow that has since been deleted changes nothing, also when a newer
+flow holds its key, so the newer flow is flushed only when it is chosen itself. A flush and a
+packet of the same direction are processed in a free order, and the packet is then classed
+against the in-order point that the first of them left.
 
 A store that cannot obtain every block, index node or segment array it needs stores none of the
 packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave their hole, which a

@@ -10,7 +10,7 @@ HANDLE_WAIT = ("pass-through stops once 24 flows with open streams are deleted o
                "flows need their handles")
 
 
-def run_pair(case, check):
+def run_pair(case, check, module=MODULE):
     """Runs a case and its known-issue check in one simulation, once per pytest session."""
     test_dir = cro_sim.BUILD / "sim" / f"top_{case}"
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -23,8 +23,9 @@ def run_pair(case, check):
                 stamp.unlink()
             if results.exists():
                 results.unlink()
+            checks = [check] if isinstance(check, str) else list(check)
             try:
-                results = simulate(case, [case, check], module=MODULE)
+                results = simulate(case, [case] + checks, module=module)
             except RuntimeError:
                 # a design assertion ends the run, and the results file tells why
                 pass
@@ -32,8 +33,8 @@ def run_pair(case, check):
         return verdicts(results) if results.exists() else {}
 
 
-def expect(case, check, name):
-    found = run_pair(case, check)
+def expect(case, check, name, module=MODULE):
+    found = run_pair(case, check, module)
     if name not in found:
         raise RuntimeError(f"cocotb test {name} did not run")
     if found[name] is None:

@@ -1,0 +1,100 @@
+from test_top import known
+from test_top_age import DOUBLE_FLUSH, expect
+
+MODULE = "top_pool_tb"
+RACE_LEAK = ("a pressure flush that reaches the lookup a few cycles ahead of the direction's own "
+             "in-order packet leaves the second segment's blocks, its array and its index nodes "
+             "held, so pressure never falls")
+STALE_KEY = ("a pressure flush of a tracker entry whose flow was deleted and whose key now "
+             "belongs to a newer flow flushes the newer flow, because cro_tcpst does not compare "
+             "the flow ID of a flush with the record's")
+CUT_GAP = "cut-through beats that carry a gap add nothing to STAT_GAP_BYTES"
+REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
+                "direction's first burst reads a context slot that was never written")
+NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
+                 "delivered, nor is the payload behind it")
+RESET_GATE = ("m<n>_axi_awvalid, wvalid and bready and m<n>_pt_tvalid are still high in the "
+              "cycle rst_n falls")
+STALE_READ = ("index-node lines written before a reset are read after it before being written "
+              "again")
+RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
+
+
+@known(RACE_LEAK)
+def test_pool_race():
+    expect("pool_race", "pool_race_flush", "pool_race", MODULE)
+
+
+@known(DOUBLE_FLUSH)
+def test_pool_race_flush():
+    expect("pool_race", "pool_race_flush", "pool_race_flush", MODULE)
+
+
+def test_pool_arrays():
+    expect("pool_arrays", "pool_arrays_flush", "pool_arrays", MODULE)
+
+
+@known(DOUBLE_FLUSH)
+def test_pool_arrays_flush():
+    expect("pool_arrays", "pool_arrays_flush", "pool_arrays_flush", MODULE)
+
+
+def test_pool_nodes():
+    expect("pool_nodes", "pool_nodes_flush", "pool_nodes", MODULE)
+
+
+@known(DOUBLE_FLUSH)
+def test_pool_nodes_flush():
+    expect("pool_nodes", "pool_nodes_flush", "pool_nodes_flush", MODULE)
+
+
+@known(STALE_KEY)
+def test_pool_stale_key():
+    expect("pool_stale_key", "pool_stale_key_abort", "pool_stale_key", MODULE)
+
+
+@known(DOUBLE_FLUSH)
+def test_pool_stale_key_abort():
+    expect("pool_stale_key", "pool_stale_key_abort", "pool_stale_key_abort", MODULE)
+
+
+@known(CUT_GAP)
+def test_pool_context_refused():
+    expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused",
+           MODULE)
+
+
+@known(REFUSED_FLAG)
+def test_pool_context_refused_fresh():
+    expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused_fresh",
+           MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_pool_context_datagram():
+    expect("pool_context_datagram", "pool_context_datagram_fresh", "pool_context_datagram",
+           MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_pool_context_datagram_fresh():
+    expect("pool_context_datagram", "pool_context_datagram_fresh",
+           "pool_context_datagram_fresh", MODULE)
+
+
+def test_pool_reset():
+    expect("pool_reset", RESET_CHECKS, "pool_reset", MODULE)
+
+
+def test_pool_reset_abort():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_abort", MODULE)
+
+
+@known(RESET_GATE)
+def test_pool_reset_gate():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_gate", MODULE)
+
+
+@known(STALE_READ)
+def test_pool_reset_stale():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_stale", MODULE)
