@@ -1127,7 +1127,9 @@ against the in-order point that the first of them left.
 A store that cannot obtain every block, index node or segment array it needs stores none of the
 packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave their hole, which a
 later flush marks as a gap. In-order bytes lost this way are skipped, so the in-order point moves
-past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY`` and
+past them and the next delivered byte carries a gap marker. When skipped bytes reach the first
+segment, that segment becomes deliverable as if they had been stored, so the in-order point moves
+to its end. ``EVENT_POOL_EMPTY`` and
 ``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
 store. The pool, the index nodes and the segment arrays count separately, and a resource runs out
 again only after a store has obtained some of it since its last event.

@@ -340,7 +340,6 @@ async def race_trial(bench, trial, delay, other_port, orders):
     # the in-order point before the flush tells the order, and so does the packet's reason
     events = await bench.pop_events()
     seen = entry["seen"]
-    flow = crossing.outcome.flow
     flush_first = seen is not None and seen["reason"] == L.REASON_OLD_DATA
     if flush_first:
         bench.choose(events)
@@ -354,15 +353,12 @@ async def race_trial(bench, trial, delay, other_port, orders):
     orders[order] += 1
     cocotb.log.info(f"trial {trial}: packet {sent - accepted} cycles after the last store on "
                     f"port {port}, {timing}, {order}")
-    isn = flow.direction(0)["isn"]
 
     def tolerate(got, want):
-        # the tracked count lies between the count after the packet and the whole pool, and
-        # a skipped hole may leave the head segment for the flush
-        if got[:3] != want[:3] or want[0] != L.EVENT_PRESSURE_FLUSH:
+        # the tracked count lies between the count after the packet and the whole pool
+        if got[:4] != want[:4] or want[0] != L.EVENT_PRESSURE_FLUSH:
             return False
-        skipped = refused and got[3] == (isn + 1 + HOLE) & 0xFFFFFFFF
-        return (got[3] == want[3] or skipped) and want[4] <= got[4] <= pool
+        return want[4] <= got[4] <= pool
 
     bench.compare_events(events, tolerate)
     if not any(event[0] == L.EVENT_PRESSURE_FLUSH for event in events):
