@@ -56,6 +56,7 @@ measure:
 	@CRO_BUILD=$(CURDIR)/$(BUILD) CRO_MEASURE=1 $(PYTHON) -m pytest -n $(JOBS) -q --runxfail \
 		$(addprefix dv/tests/top/test_top.py::,$(MEASURED)) \
 		dv/tests/top/test_top_age.py::test_age_probe_race \
+		dv/tests/top/test_top_pool.py::test_pool_race \
 		dv/tests/top/test_top_frag.py::test_frag_open_4096 \
 		dv/tests/unit/lookup/test_lookup.py::test_table_fill
 

@@ -269,7 +269,9 @@ frame to ``TopModel`` as it is sent.
        50 to 400 cycles started with a chance of 1 in 1,500 per cycle. It checks the scanner rules of
        :doc:`interface` beat by beat and returns a context a set number of cycles after each
        context-mode burst. The returned context is a hash of the previous context and the bytes
-       delivered, so a lost, stale or reordered context is detected.
+       delivered, so a lost, stale or reordered context is detected. A context beat marked fresh
+       is an error when the direction's previous burst was a context burst and ``SCAN.MODE`` has
+       not changed since 64 cycles before that burst.
    * - CSR master
      - A cocotbext-axi ``AxiLiteMaster`` on ``s_csr``. ``Bench.bring_up()`` follows the bring-up
        sequence of the specification: sizes, region bases and keys, then ``CTRL.ENABLE``, then
@@ -331,6 +333,63 @@ while a build error or an unexpected pass fails the suite. The mark is removed w
 lands. The tests of the out-of-order path also count a design assertion that stops the
 simulation as a failed check, and fail when the model does not cover their stimulus
 (``NotModelled``) or the testbench itself breaks.
+
+Pool, flush and reset tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/top/test_top_pool.py`` runs the cases of ``top_pool_tb.py`` on a bench derived from
+the aging bench, with the scanner and the DRAM ready 85% of cycles. Where the outcome of a frame
+depends on a race with a pressure flush, the frame is sent without a prediction. Once its
+pass-through frame shows the outcome, the model takes it in the order the block chose: a store
+refused for a resource that a flush had not yet freed, or granted because one had, and a flush
+before or after the direction's own packet. Every other frame is predicted as it is sent, and
+every test ends with ``Bench.finish()``. The flushes are learned from the events and applied to
+the model once per direction. A repeated flush event of a direction and a choice against the
+largest-first rule are collected in their own known-issue category, so each case is a pair of
+pytest tests: the case and the check of those categories.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and checks
+   * - ``pool_race``
+     - POOL_BLOCKS 256, LOW_WATERMARK 1. In each trial one direction takes the whole pool in
+       two segments behind a hole, and the packet that fills the hole follows the last store
+       by 0 to 120 cycles, on the lane's port (cut through) or the other one (refused for want
+       of a block). Pressure is unmasked to ``irq``. The flush event's in-order point and the
+       packet's reason tell the order. The case fails when either order never happened, and it
+       stops at the first trial that leaves the pool short. Under ``CRO_MEASURE=1`` it runs 64
+       trials with the packet 0 to 62 cycles after the last store.
+   * - ``pool_arrays``
+     - SEG_ARRAYS 4 (16 arrays). The 16th array taken raises pressure, and six more directions
+       store right behind it. Fails unless at least one store was refused for want of an
+       array. Every ``EVENT_SEG_ARRAYS_EMPTY`` must name a refused store.
+   * - ``pool_nodes``
+     - NODE_COUNT 64. Thirty one-block segments hold 60 nodes, the 31st segment raises
+       pressure, and four more directions store behind it. The model counts two nodes for a
+       segment made by one packet of at most 31 blocks and otherwise predicts only the outcome
+       the block chose. Fails unless a store was refused for want of a node.
+   * - ``pool_stale_key``
+     - A flow holding 80 blocks expires, and with the scanner held its key is taken by a new
+       flow holding 4 blocks. Three larger directions then raise pressure. No flush event may
+       name the new flow with a count it never reported.
+   * - ``pool_context_refused``
+     - Context mode. A direction's first payload is refused out of order, its in-order store on
+       the other port is refused as well, and later payload is cut through. The first burst of
+       the direction must start with a fresh context beat.
+   * - ``pool_context_datagram``
+     - Context mode. A direction's first payload is a reassembled datagram, followed by two
+       packets. Its first burst must start with a fresh context beat.
+   * - ``pool_reset``
+     - Resets of 3 cycles during the clear sweep, 1 cycle while pressure flushes drain and 8
+       cycles while the sweep deletes flows. In each cycle of reset and the two after it every
+       ready and valid output of ``cro_tre`` must be low, and an ID read presented from the
+       first cycle after reset must be accepted two cycles after ``rst_n`` is first sampled
+       high. After each reset no DRAM line written before it may be read before it is written
+       again. Streams cut by a reset must match the model as far as they got, counting bytes
+       the model still held as possibly flushed.
 
 Assertions
 ----------
@@ -946,7 +1005,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_age: pressure flush of the largest flows as gap-marked streams
      - test: ``unit/age/test_age.py::test_age`` (tracker_choice, tracker_random);
        ``top/test_top.py::test_pressure_flush`` (expected to fail until the flush is wired in
-       and cro_seg exists)
+       and cro_seg exists); ``top/test_top_pool.py`` (``test_pool_race``,
+       ``test_pool_arrays``, ``test_pool_nodes``, ``test_pool_stale_key``)
    * - F36
      - cro_csr: AXI4-Lite registers, access types, locking and range checks
      - test: ``unit/csr/test_csr.py::test_csr`` (reset_values_and_access_types,
@@ -1012,8 +1072,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        then a reconnect on the same 5-tuple)
    * - C5
      - Pool exhaustion while an eviction races the flow's own in-order packet
-     - planned: a small pool nearly full, a pressure flush of a direction started while its next
-       in-order packet arrives, stream and free counts checked
+     - test: ``top/test_top_pool.py::test_pool_race`` (both orders, the packet cut through or
+       refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
+       nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
+       ``::test_pool_arrays``
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
@@ -1140,14 +1202,18 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - X1
      - Block reset in mid-traffic
      - test: ``top/test_top.py::test_reset_in_traffic`` (frames and AXI transactions cut off,
-       earlier streams checked as far as they got)
+       earlier streams checked as far as they got); ``top/test_top_pool.py::test_pool_reset``
+       (one-cycle reset while pressure flushes drain, eight-cycle reset while the sweep deletes
+       flows, no stale DRAM read afterwards)
    * - X2
      - A register access and a frame in the first cycle after the block reset
-     - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``
+     - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``;
+       ``top/test_top_pool.py::test_pool_reset`` (the cycle of acceptance checked)
    * - X3
      - No port accepts a transfer while in reset
      - test: the ``*_in_reset`` and ``*_reset`` properties of the checkers in the unit
-       simulations. planned: a checker on the ports of ``cro_tre``
+       simulations; ``top/test_top_pool.py::test_pool_reset_gate`` (every ready and valid output
+       of ``cro_tre``, cycle by cycle, in reset and the two cycles after)
    * - X4
      - Reset of each unit alone in mid-traffic, and a transfer in the first cycle after it
      - test: ``unit/common/test_common.py`` (fifo, skid and free-stack reset_mid_traffic,
@@ -1162,8 +1228,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        cro_frag
    * - X5
      - Reset during the clear sweep and during a drain
-     - test: ``unit/emit/test_emit.py::test_emit`` (drain_reset). planned: top-level reset while
-       ``STATUS.CLEARING`` is set and while drains are running
+     - test: ``unit/emit/test_emit.py::test_emit`` (drain_reset);
+       ``top/test_top_pool.py::test_pool_reset`` (during the clear sweep and while flush
+       drains run)
 
 The specification defines one clock domain and one reset, so "each reset" of the requirements is
 the block reset at the top level and the reset of each unit in its unit test.

@@ -146,22 +146,22 @@ their stimulus in the unit and top-level tests named.
 
 | Issue | Reason |
 |---|---|
-| Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
+| Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`; `test_top_pool.py::test_pool_context_datagram`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
 | A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | its one segment operation is the deletion; the chain is returned and its bytes are skipped |
 | Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
-| Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`) | not analysed |
-| A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow | cro_tcpst does not compare the flow ID of a flush with the record's |
+| Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`; `test_top_pool.py::test_pool_race_flush`, `::test_pool_arrays_flush`, `::test_pool_nodes_flush`, `::test_pool_stale_key_abort`) | not analysed |
+| A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow (`test_top_pool.py::test_pool_stale_key`) | cro_tcpst does not compare the flow ID of a flush with the record's |
 | The random unit bench of cro_seg fails in `serial_seed_13` (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`; the random seeds pass) | after the deletions at the end of the run, stream ends on both lanes are never finished and their handles stay held; not analysed |
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
-| Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
+| Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` (`test_top_pool.py::test_pool_context_refused`) | the payload metadata has no gap length |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
 | On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
-| The top-level scanner model does not flag a context beat marked fresh where a context was owed, and the record's saved-context flag is wrong for an in-order store that is then refused on a direction that never had a burst, and for a datagram that was never delivered | found in review, no test covers them |
+| An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`); the same rule for a reassembled datagram that is never delivered cannot be seen while datagrams are not delivered (`::test_pool_context_datagram_fresh`) | the flag is set at the store's verdict and kept when the store is refused |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
@@ -169,7 +169,9 @@ their stimulus in the unit and top-level tests named.
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
-| No top-level test exhausts index nodes or segment arrays with pressure flushes running (R28 is checked in `unit/buf`), and in `test_age_eviction_race` every in-order packet won its race, so the losing order is not exercised | not yet written |
+| A pressure flush that reaches the lookup a few cycles ahead of the direction's own in-order packet delivers only the first of the direction's two segments; the second segment's blocks, array and index nodes stay held and pressure never falls (`test_top_pool.py::test_pool_race`) | not analysed; the flush gets a repeated event at the in-order point past the lost segment |
+| Some ready and valid outputs (`m<n>_axi_awvalid`, `wvalid`, `bready`, `m<n>_pt_tvalid`) are still high in the cycle `rst_n` falls (`test_top_pool.py::test_pool_reset_gate`) | they are not gated with `rst_n` directly; they are low from the next cycle |
+| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | a node is read whole where only some of its lines were written; the delivered data is right |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
