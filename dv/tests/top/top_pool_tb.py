@@ -190,6 +190,8 @@ class PoolBench(AgingBench):
         if refused:
             names = {(self.binding.get(outcome.flow.number, -1), outcome.dir,
                       outcome.desc["seq"]) for outcome in refused}
+            if not any(event[0] in EMPTY_EVENTS for event in seen):
+                self.error(f"{len(refused)} stores refused and no run-out event raised")
             for counter in (seen, expected):
                 for event in [event for event in counter if event[0] in EMPTY_EVENTS]:
                     if counter is seen and (event[1], event[2], event[3]) not in names:
