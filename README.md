@@ -170,8 +170,8 @@ their stimulus in the unit and top-level tests named.
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | A pressure flush that reaches the lookup a few cycles ahead of the direction's own in-order packet delivers only the first of the direction's two segments; the second segment's blocks, array and index nodes stay held and pressure never falls (`test_top_pool.py::test_pool_race`) | not analysed; the flush gets a repeated event at the in-order point past the lost segment |
-| Some ready and valid outputs (`m<n>_axi_awvalid`, `wvalid`, `bready`, `m<n>_pt_tvalid`) are still high in the cycle `rst_n` falls (`test_top_pool.py::test_pool_reset_gate`) | they are not gated with `rst_n` directly; they are low from the next cycle |
-| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | a node is read whole where only some of its lines were written; the delivered data is right |
+| Some ready and valid outputs (`m<n>_axi_awvalid`, `wvalid`, `bready`, `m<n>_pt_tvalid`) are still high in the cycle `rst_n` falls (`test_top_pool.py::test_pool_reset_gate`) | not analysed; they are low from the next cycle on |
+| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | not analysed; the delivered data is right, so the stale words look unused |
 | A TCP packet whose routing header has segments left is keyed and matched against the policy table with the fixed header's destination, so its flow differs from the one the replies of the final destination create | only the pseudo-header takes the final destination |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
