@@ -167,10 +167,10 @@ module cro_seg_store_chk
   a_write_while_running :
   assert property (@(posedge clk) disable iff (!rst_n) x_issue |-> running || x_earlier);
 
-  // block returns belong to reads in flight
+  // block returns belong to reads in flight, chain reads of a datagram aside
   a_return_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid && rd_rsp_tag != TAG_NODE |-> rd_rsp_tag < MEM_TAG_W'(STORE_READS)
+      rd_rsp_valid && rd_rsp_tag != TAG_NODE && rd_rsp_tag != TAG_GRAM |-> rd_rsp_tag < MEM_TAG_W'(STORE_READS)
       && reading_busy[rd_rsp_tag[STORE_READ_W-1:0]]);
 
   // the write queue never overflows and counts never drop below zero

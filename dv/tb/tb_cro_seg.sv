@@ -61,6 +61,9 @@ module tb_cro_seg
     input plan_t issued_plan,
     output logic [PLANS-1:0] plan_issued,
     output plan_seq_t plan_oldest,
+    // datagram plans, taken at once because the bench has no store engine
+    output logic gram_valid,
+    output gram_job_t gram_job,
     // dram clients: segment arrays, block stack, array and node stacks
     output logic [2:0] rd_req_valid,
     input logic [2:0] rd_req_ready,
@@ -153,7 +156,10 @@ module tb_cro_seg
       .issued_ready   (issued_ready),
       .issued_plan    (issued_plan),
       .plan_issued    (plan_issued),
-      .plan_oldest    (plan_oldest)
+      .plan_oldest    (plan_oldest),
+      .gram_valid     (gram_valid),
+      .gram_ready     (1'b1),
+      .gram_job       (gram_job)
   );
 
   cro_buf u_buf (

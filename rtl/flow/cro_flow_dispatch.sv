@@ -277,7 +277,7 @@ module cro_flow_dispatch
   always_comb begin
     action = cur.out.action;
     reason = cur.out.reason;
-    if (cur_has_res && cur.out.seg_op == SEG_DATA) begin
+    if (cur_has_res && cur.out.seg_op inside {SEG_DATA, SEG_DATAGRAM}) begin
       action = cur_res.action;
       if (reason == REASON_NONE) begin
         reason = cur_res.reason;
@@ -297,7 +297,7 @@ module cro_flow_dispatch
       cut_gap  = gap_owed;
       gap_owed = 1'b0;
     end
-    if (cur_has_res && cur.out.seg_op == SEG_DATA) begin
+    if (cur_has_res && cur.out.seg_op inside {SEG_DATA, SEG_DATAGRAM}) begin
       cut_gap  = cur_res.action == ACTION_CUT && cur_res.gap && cur.out.length != '0;
       gap_owed = cur_res.action != ACTION_CUT && !cur_res.seg_valid && cur_res.gap;
     end
@@ -419,7 +419,7 @@ module cro_flow_dispatch
                          head.out.record.fields.dir0.ctx_replay) == replay_mode);
     seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
     seg_op.detail         = head.out.req.ctl.detail;
-    seg_op.gap            = head.out.seg_op == SEG_DATA &&
+    seg_op.gap            = head.out.seg_op inside {SEG_DATA, SEG_DATAGRAM} &&
         owes_gap(seg_op.seg_valid, seg_op.seg_ptr[0]);
     if (whole_flow) begin
       seg_op.lane           = sender.lane;

@@ -40,6 +40,16 @@ module cro_seg
   plan_seq_t              plan_oldest;
 
   cro_event_if control_event ();
+  cro_free_if control_free ();
+
+  // datagram plans and the chains they free
+  logic       gram_valid;
+  logic       gram_ready;
+  gram_job_t  gram_job;
+  logic       chain_free_valid;
+  logic       chain_free_ready;
+  free_kind_e chain_free_kind;
+  block_ptr_t chain_free_ptr;
 
   logic   store_event_valid;
   logic   store_event_ready;
@@ -55,7 +65,7 @@ module cro_seg
       .base_seg_array (cfg.base_seg_array),
       .seg            (seg),
       .pool           (pool),
-      .free           (free),
+      .free           (control_free),
       .drain          (drain),
       .track          (track),
       .array_rd       (array_rd),
@@ -71,7 +81,10 @@ module cro_seg
       .issued_ready   (issued_ready),
       .issued_plan    (issued_plan),
       .plan_issued    (plan_issued),
-      .plan_oldest    (plan_oldest)
+      .plan_oldest    (plan_oldest),
+      .gram_valid     (gram_valid),
+      .gram_ready     (gram_ready),
+      .gram_job       (gram_job)
   );
 
   cro_seg_store u_store (
@@ -80,6 +93,13 @@ module cro_seg
       .base_block_pool(cfg.base_block_pool),
       .base_link_table(cfg.base_link_table),
       .store          (store),
+      .gram_valid     (gram_valid),
+      .gram_ready     (gram_ready),
+      .gram_job       (gram_job),
+      .free_valid     (chain_free_valid),
+      .free_ready     (chain_free_ready),
+      .free_kind      (chain_free_kind),
+      .free_ptr       (chain_free_ptr),
       .plan_read_valid(plan_read_valid),
       .plan_read_plan (plan_read_plan),
       .plan_read_head (plan_read_head),
@@ -97,6 +117,13 @@ module cro_seg
       .store_rd       (store_rd),
       .store_wr       (store_wr)
   );
+
+  // roots and arrays of the control half first, chain frees in the cycles it leaves
+  assign free.valid          = control_free.valid || chain_free_valid;
+  assign free.kind           = control_free.valid ? control_free.kind : chain_free_kind;
+  assign free.ptr            = control_free.valid ? control_free.ptr : chain_free_ptr;
+  assign control_free.ready  = free.ready;
+  assign chain_free_ready    = free.ready && !control_free.valid;
 
   // the control half has no ready, so its events go first and the store engine waits
   assign store_event_ready     = !control_event.valid;

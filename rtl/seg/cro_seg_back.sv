@@ -767,6 +767,10 @@ module cro_seg_back
     head.items       = g_items;
     head.after_valid = g.header.last_plan_valid;
     head.after       = g.header.last_plan;
+    head.datagram     = g.op.op == SEG_DATAGRAM;
+    head.port         = g.op.port;
+    head.chain        = chain_leaf(g.op.detail);
+    head.chain_blocks = chain_blocks(g.op.detail);
   end
 
   assign commit_valid = g_state == G_COMMIT;

@@ -30,7 +30,11 @@ module cro_seg_ctrl
     output logic                     issued_ready,
     input  plan_t                    issued_plan,
     output logic       [PLANS-1:0]   plan_issued,
-    output plan_seq_t                plan_oldest
+    output plan_seq_t                plan_oldest,
+    // datagram plans for the store engine
+    output logic                     gram_valid,
+    input  logic                     gram_ready,
+    output gram_job_t                gram_job
 );
 
   // array pipe
@@ -141,6 +145,25 @@ module cro_seg_ctrl
   logic                     free_room;
 
   assign room = ready_room && miss_room && free_room;
+
+  // Datagram plans have no ready toward the plan ring, so a datagram is admitted only while the
+  // queue has room for every datagram in flight.
+  logic                    res_datagram;
+  logic                    gram_room;
+  logic [GRAM_COUNT_W-1:0] gram_open;
+  logic [GRAM_COUNT_W-1:0] gram_queued;
+
+  assign gram_room = {1'b0, gram_open} + {1'b0, gram_queued} < (GRAM_COUNT_W + 1)'(unsigned'(GRAM_JOBS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gram_open <= '0;
+    end else begin
+      gram_open <= gram_open + GRAM_COUNT_W'(seg.op_valid && seg.op_ready &&
+                                             seg.op.op == SEG_DATAGRAM)
+          - GRAM_COUNT_W'(seg.res_valid && res_datagram);
+    end
+  end
   assign push_room = ready_room && free_room && miss_room;
 
   cro_seg_front #(
@@ -178,6 +201,7 @@ module cro_seg_ctrl
       .op_ready            (seg.op_ready),
       .room                (room),
       .back_room           (back_room),
+      .gram_room           (gram_room),
       .push_room           (push_room),
       .park_room           (miss_room),
       .dying_room          (dying_room),
@@ -197,6 +221,7 @@ module cro_seg_ctrl
       .build               (build),
       .res_valid           (seg.res_valid),
       .res                 (seg.res),
+      .res_datagram        (res_datagram),
       .push_valid          (push_valid),
       .push_lane           (push_lane),
       .push_array          (push_array),
@@ -373,7 +398,11 @@ module cro_seg_ctrl
       .issued_ready     (issued_ready),
       .issued_plan      (issued_plan),
       .plan_issued      (plan_issued),
-      .plan_oldest      (plan_oldest)
+      .plan_oldest      (plan_oldest),
+      .gram_valid       (gram_valid),
+      .gram_ready       (gram_ready),
+      .gram_job         (gram_job),
+      .gram_count       (gram_queued)
   );
 
   // ready lists and the lanes' drain ports

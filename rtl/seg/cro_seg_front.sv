@@ -38,6 +38,7 @@ module cro_seg_front
     output logic                       op_ready,
     input  logic                       room,
     input  logic                       back_room,
+    input  logic                       gram_room,
     input  logic                       push_room,
     input  logic                       park_room,
     input  logic                       dying_room,
@@ -60,6 +61,7 @@ module cro_seg_front
     // results and side effects
     output logic                       res_valid,
     output seg_res_t                   res,
+    output logic                       res_datagram,
     output logic                       push_valid,
     output logic                       push_lane,
     output seg_ptr_t                   push_array,
@@ -238,7 +240,8 @@ module cro_seg_front
     end else if (pop_valid && park_room) begin
       pick      = pop_req;
       pop_ready = take;
-    end else if (op_valid && room && again_free && (back_room || op.op != SEG_DATA) &&
+    end else if (op_valid && room && again_free && (back_room || !stores_payload(op.op)) &&
+                 (gram_room || op.op != SEG_DATAGRAM) &&
                  (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE})) &&
                  (parked_room || op.op != SEG_DELETE)) begin
       pick     = op_req;
@@ -371,7 +374,7 @@ module cro_seg_front
   assign on_line = s2_req.kind == REQ_FILL || (s2_req.kind == REQ_COMMIT && commit.new_array) ||
       needs_line(s2_req, commit);
   assign s2_fresh = (s2_req.kind == REQ_COMMIT && commit.new_array) ||
-      !needs_line(s2_req, commit) || (stale && s2_req.op.op == SEG_DATA);
+      !needs_line(s2_req, commit) || (stale && stores_payload(s2_req.op.op));
   assign s2_fresh_op = s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
 
   always_comb begin
@@ -406,7 +409,9 @@ module cro_seg_front
 
   assign pkt_stop = s2_req.op.seq + seq_t'(s2_req.op.length);
   assign in_order = s2_req.op.seq == image.header.next_seq;
-  assign cut = in_order && image.header.drain == DRAIN_NONE && !image.header.flushing &&
+  // a datagram's payload is already in the pool, so it is never cut through
+  assign cut = s2_req.op.op == SEG_DATA && in_order && image.header.drain == DRAIN_NONE &&
+      !image.header.flushing &&
       s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
       !decision.overlap_valid[0] && s2_req.op.length != '0;
 
@@ -567,7 +572,8 @@ module cro_seg_front
             end
             answer_res.action = ACTION_STORE;
             answer_res.plan   = commit.plan;
-            if (commit.op.seq == head.next_seq && commit.op.port != commit.op.lane) begin
+            if (commit.op.op == SEG_DATA && commit.op.seq == head.next_seq &&
+                commit.op.port != commit.op.lane) begin
               answer_res.reason = REASON_OTHER_LANE;
             end
           end
@@ -648,12 +654,14 @@ module cro_seg_front
 
       REQ_OP: begin
         answer = 1'b1;
-        bounce = (!stale && image.header.building && s2_req.op.op != SEG_DATA) || delete_wait;
+        bounce = (!stale && image.header.building && !stores_payload(s2_req.op.op)) ||
+            delete_wait;
         case (bounce ? SEG_NONE : s2_req.op.op)
-          SEG_DATA: begin
+          SEG_DATA, SEG_DATAGRAM: begin
             // without a store engine nothing is stored, as before cro_seg existed
             if (!STORES) begin
-              answer_res.reason = in_order && s2_req.op.port != s2_req.op.lane ?
+              answer_res.reason = s2_req.op.op == SEG_DATA && in_order &&
+                  s2_req.op.port != s2_req.op.lane ?
                   REASON_OTHER_LANE : REASON_NO_BUFFER;
             end else if ((!s2_req.op.seg_valid || stale) && s2_req.op.length == '0 &&
                          s2_req.op.seq == s2_req.op.next_seq) begin
@@ -771,7 +779,7 @@ module cro_seg_front
             settle_allow_free = !stale;
           end
 
-          SEG_NONE, SEG_DATAGRAM: begin
+          SEG_NONE: begin
             if (bounce) begin
               answer      = 1'b0;
               again_valid = 1'b1;
@@ -1056,14 +1064,15 @@ module cro_seg_front
 
   // results carry the direction's new state when the record names this array
   always_ff @(posedge clk) begin
-    s3_line <= s2_line;
-    res     <= answer_res;
+    s3_line      <= s2_line;
+    res          <= answer_res;
+    res_datagram <= (s2_req.kind == REQ_COMMIT ? commit.op.op : s2_req.op.op) == SEG_DATAGRAM;
     if (s2_req.kind == REQ_COMMIT || (s2_req.kind == REQ_OP && s2_req.op.seg_valid &&
                                       s2_req.op.seg_ptr == s2_req.array && !s2_req.peer &&
                                       !leafless_end)) begin
       res.seg_ptr   <= s2_req.array;
       res.seg_valid <= !settle_free && !stale;
-      res.next_seq  <= (stale && s2_req.op.op != SEG_DATA) ? s2_req.op.next_seq :
+      res.next_seq  <= (stale && !stores_payload(s2_req.op.op)) ? s2_req.op.next_seq :
           settled_header.next_seq;
       res.fin_reached <= !stale && settled_header.fin_valid &&
           !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));

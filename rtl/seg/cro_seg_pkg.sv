@@ -84,8 +84,37 @@ package cro_seg_pkg;
 
   localparam int PLAN_ITEM_W = $bits(plan_item_t);
 
-  // one packet's store
+  // blocks of a reassembled datagram's chain, 1 to 36
+  localparam int CHAIN_BLOCKS_W = 6;
+
+  // seg_op_t.detail of a datagram, laid out as cro_frag's request detail
   typedef struct packed {
+    logic [31-CHAIN_BLOCKS_W-NODE_PTR_W-1:0] spare;
+    logic [CHAIN_BLOCKS_W-1:0]               blocks;
+    logic                                    chain_valid;
+    node_ptr_t                               leaf;
+  } chain_detail_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic node_ptr_t chain_leaf(logic [31:0] detail);
+    chain_detail_t chain;
+    chain = chain_detail_t'(detail);
+    return chain.leaf;
+  endfunction
+
+  function automatic logic [CHAIN_BLOCKS_W-1:0] chain_blocks(logic [31:0] detail);
+    chain_detail_t chain;
+    chain = chain_detail_t'(detail);
+    return chain.blocks;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one packet's store; a datagram's plan also names the chain its bytes are read from
+  typedef struct packed {
+    logic                      datagram;
+    logic                      port;
+    node_ptr_t                 chain;
+    logic [CHAIN_BLOCKS_W-1:0] chain_blocks;
     flow_id_t                flow_id;
     logic                    dir;
     seg_ptr_t                array;
@@ -100,6 +129,26 @@ package cro_seg_pkg;
   } plan_head_t;
 
   localparam int PLAN_HEAD_W = $bits(plan_head_t);
+
+  // a datagram plan handed to the store engine of its port, which reads the chain
+  typedef struct packed {
+    plan_t                     plan;
+    logic                      port;
+    node_ptr_t                 chain;
+    logic [CHAIN_BLOCKS_W-1:0] chain_blocks;
+    frame_len_t                length;
+    logic                      after_valid;
+    plan_seq_t                 after;
+  } gram_job_t;
+
+  // datagram plans waiting for a store engine, and datagram operations between admission and answer
+  localparam int GRAM_JOBS = 8;
+  localparam int GRAM_COUNT_W = $clog2(GRAM_JOBS + 1);
+
+  // operations that store payload
+  function automatic logic stores_payload(seg_op_e op);
+    return op == SEG_DATA || op == SEG_DATAGRAM;
+  endfunction
 
   // the after plan is done once it left the ring or was reported issued
   function automatic logic plan_done(plan_seq_t after, plan_seq_t oldest,

@@ -48,7 +48,12 @@ module cro_seg_plan
     output logic                    issued_ready,
     input  plan_t                   issued_plan,
     output logic       [PLANS-1:0]  plan_issued,
-    output plan_seq_t               plan_oldest
+    output plan_seq_t               plan_oldest,
+    // datagram plans, whose bytes the store engine reads from their chains
+    output logic                    gram_valid,
+    input  logic                    gram_ready,
+    output gram_job_t               gram_job,
+    output logic [GRAM_COUNT_W-1:0] gram_count
 );
 
   localparam int REPORT_DEPTH = 16;
@@ -234,5 +239,40 @@ module cro_seg_plan
   );
 
   assign free_valid = root_valid && plan_done(root_plan, plan_oldest, plan_issued);
+
+  // datagram plans, in creation order
+  gram_job_t gram_in;
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      gram_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  always_comb begin
+    gram_in              = '0;
+    gram_in.plan         = head_plan;
+    gram_in.port         = head.port;
+    gram_in.chain        = head.chain;
+    gram_in.chain_blocks = head.chain_blocks;
+    gram_in.length       = head.length;
+    gram_in.after_valid  = head.after_valid;
+    gram_in.after        = head.after;
+  end
+
+  // admission keeps the queue from overflowing
+  cro_fifo #(
+      .WIDTH($bits(gram_job_t)),
+      .DEPTH(GRAM_JOBS)
+  ) u_grams (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_valid && head.datagram),
+      .in_ready (gram_in_ready),
+      .in_data  (gram_in),
+      .out_valid(gram_valid),
+      .out_ready(gram_ready),
+      .out_data (gram_job),
+      .count    (gram_count)
+  );
 
 endmodule

@@ -7,6 +7,14 @@ module cro_seg_store
     input  mem_addr_t                       base_block_pool,
     input  mem_addr_t                       base_link_table,
            cro_pay_if.sink                  store          [PORTS],
+    // datagram plans, each read from its chain by the engine of its port
+    input  logic                            gram_valid,
+    output logic                            gram_ready,
+    input  gram_job_t                       gram_job,
+    output logic                            free_valid,
+    input  logic                            free_ready,
+    output free_kind_e                      free_kind,
+    output block_ptr_t                      free_ptr,
     // plan table
     output logic                            plan_read_valid,
     output plan_t                           plan_read_plan,
@@ -41,14 +49,31 @@ module cro_seg_store
   logic        [PORTS-1:0] port_event_valid;
   logic        [PORTS-1:0] port_event_ready;
   event_t      [PORTS-1:0] port_event_data;
+  logic        [PORTS-1:0] port_gram_valid;
+  logic        [PORTS-1:0] port_gram_ready;
+  logic        [PORTS-1:0] port_free_valid;
+  logic        [PORTS-1:0] port_free_ready;
+  free_kind_e  [PORTS-1:0] port_free_kind;
+  block_ptr_t  [PORTS-1:0] port_free_ptr;
+
+  assign gram_ready = port_gram_ready[gram_job.port];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assign port_gram_valid[p] = gram_valid && gram_job.port == 1'(unsigned'(p));
+
     cro_seg_store_port u_port (
         .clk            (clk),
         .rst_n          (rst_n),
         .base_block_pool(base_block_pool),
         .base_link_table(base_link_table),
         .store          (store[p]),
+        .gram_valid     (port_gram_valid[p]),
+        .gram_ready     (port_gram_ready[p]),
+        .gram_job       (gram_job),
+        .free_valid     (port_free_valid[p]),
+        .free_ready     (port_free_ready[p]),
+        .free_kind      (port_free_kind[p]),
+        .free_ptr       (port_free_ptr[p]),
         .head_valid     (head_valid[p]),
         .head_ready     (head_ready[p]),
         .head_plan      (head_plan[p]),
@@ -79,6 +104,7 @@ module cro_seg_store
   logic [PORTS-1:0] item_turn;
   logic [PORTS-1:0] issued_turn;
   logic [PORTS-1:0] event_turn;
+  logic [PORTS-1:0] free_turn;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -88,11 +114,13 @@ module cro_seg_store
       item_turn   <= '0;
       issued_turn <= '0;
       event_turn  <= '0;
+      free_turn   <= '0;
     end else begin
       if (|head_valid) head_turn <= head_ready;
       if (|item_valid) item_turn <= item_ready;
       if (issued_valid && issued_ready) issued_turn <= port_issued_ready;
       if (event_valid && event_ready) event_turn <= port_event_ready;
+      if (free_valid && free_ready) free_turn <= port_free_ready;
     end
   end
 
@@ -133,5 +161,13 @@ module cro_seg_store
   assign event_valid       = |port_event_valid;
   assign event_data        = event_pick[1] ? port_event_data[1] : port_event_data[0];
   assign port_event_ready  = event_pick & {PORTS{event_ready}};
+
+  logic [PORTS-1:0] free_pick;
+
+  assign free_pick         = pick(port_free_valid, free_turn[0]);
+  assign free_valid        = |port_free_valid;
+  assign free_kind         = free_pick[1] ? port_free_kind[1] : port_free_kind[0];
+  assign free_ptr          = free_pick[1] ? port_free_ptr[1] : port_free_ptr[0];
+  assign port_free_ready   = free_pick & {PORTS{free_ready}};
 
 endmodule

@@ -8,6 +8,16 @@ module cro_seg_store_buffer
     input  logic           clk,
     input  logic           rst_n,
            cro_pay_if.sink store,
+    // a datagram read from its chain, written while the store stream is held between packets
+    input  logic           gram_hold,
+    output logic           gram_granted,
+    output logic [BUFFER_PTR_W:0] gram_space,
+    input  logic           gram_write,
+    input  data_t          gram_data,
+    input  logic           gram_push,
+    output logic           gram_push_ready,
+    input  plan_t          gram_plan,
+    input  packet_beats_t  gram_beats,
     // whole packets, in arrival order
     output logic           packet_valid,
     input  logic           packet_ready,
@@ -38,10 +48,20 @@ module cro_seg_store_buffer
   logic                                  push;
   logic          [$clog2(PACKETS+1)-1:0] fifo_count;
 
+  logic  write;
+  data_t write_data;
+
   // a beat is taken only with room for it and for its packet's descriptor
-  assign store.ready = rst_n && fifo_ready && (used < (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)));
+  assign store.ready = rst_n && fifo_ready && (used < (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)))
+      && !gram_granted;
   assign accept = store.valid && store.ready;
-  assign push = accept && store.last;
+  assign push = (accept && store.last) || gram_push;
+
+  assign gram_granted    = gram_hold && !in_packet;
+  assign gram_space      = (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)) - used;
+  assign gram_push_ready = fifo_ready;
+  assign write           = accept || gram_write;
+  assign write_data      = gram_write ? gram_data : store.data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -51,8 +71,10 @@ module cro_seg_store_buffer
       base      <= '0;
       beats     <= '0;
     end else begin
-      if (accept) begin
+      if (write) begin
         write_ptr <= write_ptr + 1'b1;
+      end
+      if (accept) begin
         in_packet <= !store.last;
         if (!in_packet) begin
           base  <= write_ptr[BUFFER_PTR_W-1:0];
@@ -61,7 +83,7 @@ module cro_seg_store_buffer
           beats <= beats + 1'b1;
         end
       end
-      used <= used + (BUFFER_PTR_W + 1)'(accept)
+      used <= used + (BUFFER_PTR_W + 1)'(write)
           - (release_valid ? (BUFFER_PTR_W + 1)'(release_beats) : '0);
     end
   end
@@ -74,7 +96,9 @@ module cro_seg_store_buffer
       .rst_n(rst_n),
       .in_valid(push),
       .in_ready(fifo_ready),
-      .in_data({
+      .in_data(gram_push ? {
+        gram_plan, write_ptr[BUFFER_PTR_W-1:0] - buffer_ptr_t'(gram_beats), gram_beats
+      } : {
         store.meta.plan,
         in_packet ? base : write_ptr[BUFFER_PTR_W-1:0],
         in_packet ? beats + 1'b1 : packet_beats_t'(1)
@@ -103,9 +127,9 @@ module cro_seg_store_buffer
       .DEPTH(BANK_DEPTH)
   ) u_even (
       .clk  (clk),
-      .we   (accept && !write_ptr[0]),
+      .we   (write && !write_ptr[0]),
       .waddr(BANK_W'(write_ptr[BUFFER_PTR_W-1:1])),
-      .wdata(store.data),
+      .wdata(write_data),
       .re   (read_valid),
       .raddr(even_addr),
       .rdata(even_data)
@@ -116,9 +140,9 @@ module cro_seg_store_buffer
       .DEPTH(BANK_DEPTH)
   ) u_odd (
       .clk  (clk),
-      .we   (accept && write_ptr[0]),
+      .we   (write && write_ptr[0]),
       .waddr(BANK_W'(write_ptr[BUFFER_PTR_W-1:1])),
-      .wdata(store.data),
+      .wdata(write_data),
       .re   (read_valid),
       .raddr(odd_addr),
       .rdata(odd_data)

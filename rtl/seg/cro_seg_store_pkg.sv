@@ -23,8 +23,10 @@ package cro_seg_store_pkg;
 
   typedef logic [STORE_SLOT_W-1:0] store_slot_t;
 
-  // read tags: node reads of the walk and copies, or a block read context
+  // read tags: node reads of the walk and copies, chain reads of a datagram, or a block read
+  // context
   localparam logic [MEM_TAG_W-1:0] TAG_NODE = 8'h80;
+  localparam logic [MEM_TAG_W-1:0] TAG_GRAM = 8'h40;
 
   localparam int NODE_BITS = NODE_WORDS * NODE_WORD_W;
 

@@ -8,6 +8,14 @@ module cro_seg_store_port
     input  mem_addr_t                       base_block_pool,
     input  mem_addr_t                       base_link_table,
            cro_pay_if.sink                  store,
+    // datagram plans of this port, and the chain blocks and leaves they free
+    input  logic                            gram_valid,
+    output logic                            gram_ready,
+    input  gram_job_t                       gram_job,
+    output logic                            free_valid,
+    input  logic                            free_ready,
+    output free_kind_e                      free_kind,
+    output block_ptr_t                      free_ptr,
     // plan table, shared with the other port
     output logic                            head_valid,
     input  logic                            head_ready,
@@ -76,10 +84,40 @@ module cro_seg_store_port
   src_addr_t     read_addr;
   data_t         read_data;
 
+  // datagram loader
+  logic                  gram_hold;
+  logic                  gram_granted;
+  logic [BUFFER_PTR_W:0] gram_space;
+  logic                  gram_write;
+  data_t                 gram_data;
+  logic                  gram_push;
+  logic                  gram_push_ready;
+  plan_t                 gram_plan;
+  packet_beats_t         gram_beats;
+  logic                  gram_read_valid;
+  logic                  gram_read_ready;
+  mem_addr_t             gram_read_addr;
+  mem_beats_t            gram_read_beats;
+
+  // the store engine's own reads
+  logic                  walk_read_valid;
+  mem_addr_t             walk_read_addr;
+  mem_beats_t            walk_read_beats;
+  mem_tag_t              walk_read_tag;
+
   cro_seg_store_buffer u_buffer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .store        (store),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .store          (store),
+      .gram_hold      (gram_hold),
+      .gram_granted   (gram_granted),
+      .gram_space     (gram_space),
+      .gram_write     (gram_write),
+      .gram_data      (gram_data),
+      .gram_push      (gram_push),
+      .gram_push_ready(gram_push_ready),
+      .gram_plan      (gram_plan),
+      .gram_beats     (gram_beats),
       .packet_valid (packet_valid),
       .packet_ready (packet_ready),
       .packet_plan  (packet_plan),
@@ -401,28 +439,28 @@ module cro_seg_store_port
 
   // one node read or block read at a time
   always_comb begin
-    rd.req_valid = 1'b0;
-    rd.req_addr  = '0;
-    rd.req_beats = mem_beats_t'(BLOCK_BEATS - 1);
-    rd.req_tag   = TAG_NODE;
+    walk_read_valid = 1'b0;
+    walk_read_addr  = '0;
+    walk_read_beats = mem_beats_t'(BLOCK_BEATS - 1);
+    walk_read_tag   = TAG_NODE;
     case (e_state)
       E_COPY_READ: begin
-        rd.req_valid = copy_ok;
-        rd.req_addr  = node_addr(base_link_table, copy_body.from, 2'd0);
+        walk_read_valid = copy_ok;
+        walk_read_addr  = node_addr(base_link_table, copy_body.from, 2'd0);
       end
       E_ROOT_READ: begin
-        rd.req_valid = 1'b1;
-        rd.req_addr  = node_addr(base_link_table, overlap_body.root, 2'd0);
+        walk_read_valid = 1'b1;
+        walk_read_addr  = node_addr(base_link_table, overlap_body.root, 2'd0);
       end
       E_LEAF_READ: begin
-        rd.req_valid = 1'b1;
-        rd.req_addr  = node_addr(base_link_table, root_pick.leaf, 2'd0);
+        walk_read_valid = 1'b1;
+        walk_read_addr  = node_addr(base_link_table, root_pick.leaf, 2'd0);
       end
       E_BLOCKS: begin
-        rd.req_valid = walk_mask != '0 && read_ok;
-        rd.req_addr  = block_addr(base_block_pool, entry.block, block_beat0);
-        rd.req_beats = mem_beats_t'(block_beat1 - block_beat0);
-        rd.req_tag   = MEM_TAG_W'(reading_next);
+        walk_read_valid = walk_mask != '0 && read_ok;
+        walk_read_addr  = block_addr(base_block_pool, entry.block, block_beat0);
+        walk_read_beats = mem_beats_t'(block_beat1 - block_beat0);
+        walk_read_tag   = MEM_TAG_W'(reading_next);
       end
       E_IDLE, E_WRITE, E_ENTRY, E_WORD, E_COPY_WAIT, E_COPY_WRITE, E_ROOT_WAIT, E_ROOT_SCAN,
       E_ROOT_GROUP, E_ROOT_FIND, E_LEAF_WAIT, E_LEAF_FIND: begin
@@ -431,6 +469,45 @@ module cro_seg_store_port
       end
     endcase
   end
+
+  // the walk reads first, a datagram's chain reads take the cycles it leaves
+  assign rd.req_valid      = walk_read_valid || gram_read_valid;
+  assign rd.req_addr       = walk_read_valid ? walk_read_addr : gram_read_addr;
+  assign rd.req_beats      = walk_read_valid ? walk_read_beats : gram_read_beats;
+  assign rd.req_tag        = walk_read_valid ? walk_read_tag : TAG_GRAM;
+  assign gram_read_ready   = rd.req_ready && !walk_read_valid;
+
+  cro_seg_store_gram u_gram (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .base_block_pool(base_block_pool),
+      .base_link_table(base_link_table),
+      .job_valid      (gram_valid),
+      .job_ready      (gram_ready),
+      .job            (gram_job),
+      .plan_issued    (plan_issued),
+      .plan_oldest    (plan_oldest),
+      .hold           (gram_hold),
+      .granted        (gram_granted),
+      .space          (gram_space),
+      .write_valid    (gram_write),
+      .write_data     (gram_data),
+      .push_valid     (gram_push),
+      .push_ready     (gram_push_ready),
+      .push_plan      (gram_plan),
+      .push_beats     (gram_beats),
+      .read_valid     (gram_read_valid),
+      .read_ready     (gram_read_ready),
+      .read_addr      (gram_read_addr),
+      .read_beats     (gram_read_beats),
+      .rsp_valid      (rd.rsp_valid && rd.rsp_tag == TAG_GRAM),
+      .rsp_data       (rd.rsp_data),
+      .rsp_last       (rd.rsp_last),
+      .free_valid     (free_valid),
+      .free_ready     (free_ready),
+      .free_kind      (free_kind),
+      .free_ptr       (free_ptr)
+  );
 
   // a pending node beat goes out under the plan that wrote it
   store_slot_t x_slot;
@@ -782,7 +859,7 @@ module cro_seg_store_port
       .issue_beat     (block_beat0),
       .free           (reading_free),
       .tag            (reading_next),
-      .rsp_valid      (rd.rsp_valid),
+      .rsp_valid      (rd.rsp_valid && rd.rsp_tag != TAG_GRAM),
       .rsp_tag        (rd.rsp_tag),
       .rsp_data       (rd.rsp_data),
       .rsp_last       (rd.rsp_last),

@@ -4,6 +4,7 @@ rtl/seg/cro_seg_store_buffer.sv
 rtl/seg/cro_seg_store_root.sv
 rtl/seg/cro_seg_store_return.sv
 rtl/seg/cro_seg_store_slots.sv
+rtl/seg/cro_seg_store_gram.sv
 rtl/seg/cro_seg_store_port.sv
 rtl/seg/cro_seg_store.sv
 rtl/seg/cro_seg.sv
