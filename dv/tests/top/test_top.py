@@ -11,18 +11,8 @@ import cro_sim
 HERE = Path(__file__).resolve().parent
 FILELIST = "rtl/cro_tre.f"
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
-NEEDS = {
-    "fragment_reassembly": "cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is "
-                           "never delivered",
-}
-
-
-def missing(feature):
-    # only a failed check counts as the expected failure, a build that breaks does not
-    return pytest.mark.xfail(reason=NEEDS[feature], strict=True, raises=AssertionError)
-
-
 def known(reason):
+    # only a failed check counts as the expected failure, a build that breaks does not
     return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
 
 
@@ -267,7 +257,6 @@ def test_free_gauges():
     run_case("free_gauges")
 
 
-@missing("fragment_reassembly")
 def test_fragment_delivery():
     run_case("fragment_delivery")
 

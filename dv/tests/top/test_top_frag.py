@@ -10,27 +10,22 @@ NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagra
                  "delivered")
 
 
-@known(NOT_DELIVERED)
 def test_frag_orders():
     run_checked("frag_orders", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_drops():
     run_checked("frag_drops", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_size_limit():
     run_checked("frag_size_limit", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_timeout():
     run_checked("frag_timeout", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_placement():
     run_checked("frag_placement", module=MODULE)
 
@@ -47,11 +42,9 @@ def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_full_pool():
     run_checked("frag_full_pool", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_reset_in_traffic():
     run_checked("frag_reset_in_traffic", module=MODULE)
