@@ -171,23 +171,26 @@ class DirectionModel:
             self.ended = True
 
     # operations
-    def data(self, offset, payload, fin, port, policy, free_blocks=None, free_arrays=None):
-        """Alternatives for one SEG_DATA, each as (outcome, model after it)."""
+    def data(self, offset, payload, fin, port, policy, free_blocks=None, free_arrays=None,
+             datagram=False):
+        """Alternatives for one SEG_DATA, or for a SEG_DATAGRAM with datagram set, each as
+        (outcome, model after it). A datagram is never cut through and, stored whatever port it
+        completed on, never takes REASON_OTHER_LANE."""
         outcomes = []
-        for variant in self._variants(offset, payload, fin, port):
+        for variant in self._variants(offset, payload, fin, port, datagram):
             model = self.copy()
-            outcome = model._data(offset, payload, fin, port, policy, variant)
+            outcome = model._data(offset, payload, fin, port, policy, variant, datagram)
             if outcome is not None:
                 outcome.label = variant
                 outcomes.append((outcome, model))
         return outcomes
 
-    def _variants(self, offset, payload, fin, port):
+    def _variants(self, offset, payload, fin, port, datagram=False):
         variants = ["stored"]
         end = offset + len(payload)
         head = self.segments.segments[0] if self.segments else None
         in_order = offset == self.point
-        if in_order and port == self.lane and not self.drains:
+        if in_order and port == self.lane and not self.drains and not datagram:
             if head is None or end < head.start:
                 return ["cut"] if self.committed == self.point else ["cut", "stored", "refused"]
             if end == head.start:
@@ -196,7 +199,7 @@ class DirectionModel:
             raise NotModelled("in-order packet on its lane overlapping the first segment")
         return variants + ["refused"]
 
-    def _data(self, offset, payload, fin, port, policy, variant):
+    def _data(self, offset, payload, fin, port, policy, variant, datagram=False):
         outcome = Outcome(variant)
         end = offset + len(payload)
         start_point = self.point
@@ -285,7 +288,7 @@ class DirectionModel:
 
         # stored
         outcome.action = L.ACTION_STORE
-        if in_order and port != self.lane:
+        if in_order and port != self.lane and not datagram:
             outcome.reason = L.REASON_OTHER_LANE
         self.array = True
         if plan.differ:

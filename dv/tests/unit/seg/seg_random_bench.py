@@ -12,7 +12,7 @@ from seg_random_dram import ClientsDram
 from seg_random_slots import Lane
 from seg_random_store import StoreEngine
 from seg_random_types import (ARRAY_ENTRIES, FREE_ARRAY, FREE_BLOCK, FREE_NODE, LANES, MASK32,
-                              decode_array, drain_t, seg_op_t, seg_res_t)
+                              decode_array, drain_t, gram_job_t, seg_op_t, seg_res_t)
 
 BLOCK_STACK_BASE = 0x0100000
 NODE_STACK_BASE = 0x0200000
@@ -169,6 +169,7 @@ class SegRandomBench:
         self.first_op = None
         self.released = None
         self.first_cycle_ops = 0
+        self.datagrams = 0
         self.reset_state()
 
     # state that a reset clears
@@ -186,6 +187,8 @@ class SegRandomBench:
         self.array_owner = {}
         self.handle_waits = {}
         self.events = []
+        self.gram_expected = []
+        self.gram_seen = []
         self.expected_events = []
         self.grants = []
         self.frees = []
@@ -326,7 +329,7 @@ class SegRandomBench:
                   length=fields.get("length", 0), fin=fields.get("fin", 0),
                   policy=fields.get("policy", 0), cut_count=self.notices[direction.lane],
                   detail=fields.get("detail", 0), ctx_valid=1,
-                  gap=int(kind == L.SEG_DATA and direction.gap_owed))
+                  gap=int(kind in (L.SEG_DATA, L.SEG_DATAGRAM) and direction.gap_owed))
         peer = fields.get("peer")
         if peer is not None:
             op.update(peer_seg_ptr=peer.seg_ptr, peer_seg_valid=peer.seg_valid)
@@ -352,8 +355,8 @@ class SegRandomBench:
             kind, direction, fields = picked
             if direction.deleted and kind not in (L.SEG_DRAIN_END, L.SEG_DELETE):
                 continue
-            if kind == L.SEG_DATA:
-                fields = self.prepare_data(direction, fields)
+            if kind in (L.SEG_DATA, L.SEG_DATAGRAM):
+                fields = self.prepare_data(direction, fields, datagram=kind == L.SEG_DATAGRAM)
                 if fields is None:
                     continue
             tag = self.free_tags.popleft()
@@ -367,7 +370,7 @@ class SegRandomBench:
         if self.holding is not None:
             self.dut.op.value = seg_op_t.pack(self.holding[0])
 
-    def prepare_data(self, direction, fields):
+    def prepare_data(self, direction, fields, datagram=False):
         """Builds a packet against the direction's state now, and the model's answers to it."""
         built = fields["build"](direction)
         if built is None:
@@ -380,7 +383,7 @@ class SegRandomBench:
         self.stats["data"] += 1
         self.stats["bytes"] += length
         if (not direction.seg_valid and offset == model.point and port == direction.lane
-                and not model.holds()):
+                and not model.holds() and not datagram):
             # dispatch cuts a direction without segments through on its own
             outcome, after = model.data(offset, payload, fin, port, policy)[0]
             # dispatch puts the record's owed gap on its cut-through and clears it
@@ -397,10 +400,16 @@ class SegRandomBench:
             self.labels["dispatch_cut"] = self.labels.get("dispatch_cut", 0) + 1
             self.cut_through(direction, outcome, False, None)
             return None
-        candidates = model.data(offset, payload, fin, port, policy)
-        return {"offset": offset, "payload": payload, "seq": direction.seq(offset),
-                "length": length, "fin": fin, "port": port, "policy": policy,
-                "candidates": candidates}
+        candidates = model.data(offset, payload, fin, port, policy, datagram=datagram)
+        prepared = {"offset": offset, "payload": payload, "seq": direction.seq(offset),
+                    "length": length, "fin": fin, "port": port, "policy": policy,
+                    "candidates": candidates}
+        if datagram:
+            # a chain of one block per started 256 bytes, its first leaf numbered by the count
+            self.datagrams += 1
+            blocks = min(36, -(-length // 256))
+            prepared["detail"] = (self.datagrams & 0xFFFFF) | 1 << 21 | blocks << 22
+        return prepared
 
     def drive(self):
         dut = self.dut
@@ -465,6 +474,8 @@ class SegRandomBench:
                          if int(dut.seg_event_valid.value) else None)
         seen["buf_event"] = (L.event_t.unpack(int(dut.buf_event_data.value))
                              if int(dut.buf_event_valid.value) else None)
+        seen["gram"] = (gram_job_t.unpack(int(dut.gram_job.value))
+                        if int(dut.gram_valid.value) else None)
         seen["store"] = self.store.sample()
         seen["seg_free"] = self.peek_seg_free()
         return seen
@@ -517,6 +528,8 @@ class SegRandomBench:
             self.events.append(("buf", self.cycle, seen["buf_event"]))
         if seen["seg_free"] is not None:
             self.seg_freed(*seen["seg_free"])
+        if seen["gram"] is not None:
+            self.gram_seen.append(seen["gram"])
         self.store.apply(seen["store"])
         for lane in self.lanes:
             lane.step()
@@ -544,7 +557,8 @@ class SegRandomBench:
         direction.busy = False
         if fields.get("peer") is not None:
             fields["peer"].busy = False
-        handler = {L.SEG_DATA: self.data_result, L.SEG_DRAIN_END: self.drain_end_result,
+        handler = {L.SEG_DATA: self.data_result, L.SEG_DATAGRAM: self.data_result,
+                   L.SEG_DRAIN_END: self.drain_end_result,
                    L.SEG_FLUSH: self.flush_result, L.SEG_DELETE: self.delete_result}[kind]
         handler(op, res, direction, fields, accepted)
         for side in (direction, fields.get("peer")):
@@ -571,6 +585,7 @@ class SegRandomBench:
         return True
 
     def data_result(self, op, res, direction, fields, accepted):
+        kind = op["op"]
         offset = fields["offset"]
         payload = fields["payload"]
         where = (f"cycle {self.cycle}: {direction.key} data {offset}+{len(payload)}"
@@ -639,6 +654,9 @@ class SegRandomBench:
             differ = [event for event in outcome.events if event[0] == L.EVENT_RETRANS_DIFFER]
             self.store.expect(res["plan"], direction, op, payload, fields["offset"],
                               outcome, differ)
+            if kind == L.SEG_DATAGRAM:
+                self.gram_expected.append((res["plan"], op["detail"], op["length"],
+                                           op["port"]))
         self.mark_pushes(direction)
 
     def in_flight_for(self, direction):
@@ -887,9 +905,19 @@ class SegRandomBench:
         if self.handle_waits:
             self.fail(f"{where}: handles never returned: {sorted(self.handle_waits)}")
         self.dram_errors()
+        self.check_datagrams()
         self.check_events()
         self.check_buf_events()
         self.check_refusals()
+
+    def check_datagrams(self):
+        """Every stored datagram hands the store engine one plan naming its chain and length."""
+        seen = sorted((job["plan"], job["chain"] | 1 << 21 | job["chain_blocks"] << 22,
+                       job["length"], job["port"]) for job in self.gram_seen)
+        expected = sorted(self.gram_expected)
+        if seen != expected:
+            self.fail(f"datagram plans {seen[:6]}, expected {expected[:6]}")
+        self.stats["datagram_plans"] = len(seen)
 
     def dram_errors(self):
         for error in self.dram.errors[:10]:

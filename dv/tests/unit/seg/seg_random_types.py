@@ -102,6 +102,16 @@ plan_head_t = L.Struct("plan_head_t", [
     ("after", PLAN_SEQ_W),
 ])
 
+gram_job_t = L.Struct("gram_job_t", [
+    ("plan", PLAN_W),
+    ("port", 1),
+    ("chain", NODE_PTR_W),
+    ("chain_blocks", 6),
+    ("length", L.FRAME_LEN_W),
+    ("after_valid", 1),
+    ("after", PLAN_SEQ_W),
+])
+
 leaf_header_t = L.Struct("leaf_header_t", [
     ("spare", 64 - NODE_PTR_W - ENTRY_W - 1),
     ("next_valid", 1),

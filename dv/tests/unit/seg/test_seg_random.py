@@ -24,6 +24,13 @@ def test_seg_random():
                 module_dir=HERE)
 
 
+def test_seg_datagram():
+    """SEG_DATAGRAM in order, out of order, into a hole, around differing buffered bytes under
+    both policies, as a ninth hole and past the quota."""
+    cro_sim.run("seg_datagram", "tb_cro_seg", SOURCES, "seg_datagram_tb", parameters=PARAMETERS,
+                module_dir=HERE)
+
+
 def payload(offset, length, version=0):
     return bytes((offset + index) * 7 + version & 0xFF for index in range(length))
 
@@ -54,6 +61,8 @@ def test_model_fill_cases():
     # narrow, then a fill that makes the head deliverable
     outcome, model, labels = store(model, 0, 400)
     assert labels == ["cut"] and outcome.next_offset == 400
+    datagram = model.data(400, payload(400, 10), 0, 0, 0, datagram=True)
+    assert [outcome.label for outcome, _ in datagram] == ["stored", "refused"]
     outcome, model, labels = store(model, 400, 500)
     assert labels == ["cut_fill"] and outcome.count_needed and outcome.next_offset == 1550
     assert [(drain.start, drain.stop, drain.gap) for drain in model.drains] == [(900, 1550, 0)]
