@@ -6,6 +6,7 @@ module cro_seg_store_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          store_ready,
+    input logic                          gram_granted,
     input logic                          head_valid,
     input logic                          head_ready,
     input plan_t                         head_plan,
@@ -62,6 +63,8 @@ module cro_seg_store_chk
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !store_ready);
+  a_held_for_datagram :
+  assert property (@(posedge clk) disable iff (!rst_n) gram_granted |-> !store_ready);
 
   // a reset leaves no plan, count or flag in any slot
   logic slots_clear;
@@ -198,6 +201,7 @@ bind cro_seg_store_port cro_seg_store_chk u_cro_seg_store_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .store_ready   (store.ready),
+    .gram_granted  (gram_granted),
     .head_valid    (head_valid),
     .head_ready    (head_ready),
     .head_plan     (head_plan),

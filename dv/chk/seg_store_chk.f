@@ -1,1 +1,2 @@
 dv/chk/cro_seg_store_chk.sv
+dv/chk/cro_seg_store_gram_chk.sv
