@@ -3,29 +3,29 @@ module cro_seg_store_gram_chk
   import cro_seg_pkg::*;
   import cro_seg_store_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input logic                  hold,
-    input logic                  granted,
-    input logic                  idle,
-    input logic                  after_wait,
-    input logic                  write_valid,
-    input logic                  push_valid,
-    input logic                  push_ready,
-    input plan_t                 push_plan,
-    input packet_beats_t         push_beats,
-    input packet_beats_t         out_beats,
-    input packet_beats_t         written,
-    input logic                  read_valid,
-    input logic                  read_ready,
-    input mem_addr_t             read_addr,
-    input mem_beats_t            read_beats,
-    input logic                  free_valid,
-    input logic                  free_ready,
-    input free_kind_e            free_kind,
-    input block_ptr_t            free_ptr
+    input logic          clk,
+    input logic          rst_n,
+    input logic          job_valid,
+    input logic          job_ready,
+    input logic          hold,
+    input logic          granted,
+    input logic          idle,
+    input logic          after_wait,
+    input logic          write_valid,
+    input logic          push_valid,
+    input logic          push_ready,
+    input plan_t         push_plan,
+    input packet_beats_t push_beats,
+    input packet_beats_t out_beats,
+    input packet_beats_t written,
+    input logic          read_valid,
+    input logic          read_ready,
+    input mem_addr_t     read_addr,
+    input mem_beats_t    read_beats,
+    input logic          free_valid,
+    input logic          free_ready,
+    input free_kind_e    free_kind,
+    input block_ptr_t    free_ptr
 );
 
   // $past has no history until two edges have been simulated
@@ -39,13 +39,25 @@ module cro_seg_store_gram_chk
   // requests hold until taken
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && !read_ready |=> read_valid && $stable(read_addr) && $stable(read_beats));
+      read_valid && !read_ready |=> read_valid && $stable(
+      read_addr
+  ) && $stable(
+      read_beats
+  ));
   a_free_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid && !free_ready |=> free_valid && $stable(free_kind) && $stable(free_ptr));
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_kind
+  ) && $stable(
+      free_ptr
+  ));
   a_push_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && !push_ready |=> push_valid && $stable(push_plan) && $stable(push_beats));
+      push_valid && !push_ready |=> push_valid && $stable(
+      push_plan
+  ) && $stable(
+      push_beats
+  ));
 
   // A job is taken only while idle and waits for its after plan before any read. The store
   // stream is never held during that wait, because the after plan may still be on it.
@@ -74,27 +86,27 @@ module cro_seg_store_gram_chk
 endmodule
 
 bind cro_seg_store_gram cro_seg_store_gram_chk u_cro_seg_store_gram_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .job_valid     (job_valid),
-    .job_ready     (job_ready),
-    .hold          (hold),
-    .granted       (granted),
-    .idle          (state == G_IDLE),
-    .after_wait    (state == G_AFTER),
-    .write_valid   (write_valid),
-    .push_valid    (push_valid),
-    .push_ready    (push_ready),
-    .push_plan     (push_plan),
-    .push_beats    (push_beats),
-    .out_beats     (out_beats),
-    .written       (written),
-    .read_valid    (read_valid),
-    .read_ready    (read_ready),
-    .read_addr     (read_addr),
-    .read_beats    (read_beats),
-    .free_valid    (free_valid),
-    .free_ready    (free_ready),
-    .free_kind     (free_kind),
-    .free_ptr      (free_ptr)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (job_valid),
+    .job_ready  (job_ready),
+    .hold       (hold),
+    .granted    (granted),
+    .idle       (state == G_IDLE),
+    .after_wait (state == G_AFTER),
+    .write_valid(write_valid),
+    .push_valid (push_valid),
+    .push_ready (push_ready),
+    .push_plan  (push_plan),
+    .push_beats (push_beats),
+    .out_beats  (out_beats),
+    .written    (written),
+    .read_valid (read_valid),
+    .read_ready (read_ready),
+    .read_addr  (read_addr),
+    .read_beats (read_beats),
+    .free_valid (free_valid),
+    .free_ready (free_ready),
+    .free_kind  (free_kind),
+    .free_ptr   (free_ptr)
 );

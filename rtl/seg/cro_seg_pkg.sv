@@ -237,6 +237,13 @@ package cro_seg_pkg;
     seg_header_t                      header;
   } seg_array_t;
 
+  // serial order of two sequence numbers
+  function automatic logic seq_lt(seq_t a, seq_t b);
+    seq_t difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic seq_t seg_stop(seg_entry_t entry);
     return entry.start + seq_t'(entry.length);

@@ -164,10 +164,10 @@ module cro_seg_store
 
   logic [PORTS-1:0] free_pick;
 
-  assign free_pick         = pick(port_free_valid, free_turn[0]);
-  assign free_valid        = |port_free_valid;
-  assign free_kind         = free_pick[1] ? port_free_kind[1] : port_free_kind[0];
-  assign free_ptr          = free_pick[1] ? port_free_ptr[1] : port_free_ptr[0];
-  assign port_free_ready   = free_pick & {PORTS{free_ready}};
+  assign free_pick       = pick(port_free_valid, free_turn[0]);
+  assign free_valid      = |port_free_valid;
+  assign free_kind       = free_pick[1] ? port_free_kind[1] : port_free_kind[0];
+  assign free_ptr        = free_pick[1] ? port_free_ptr[1] : port_free_ptr[0];
+  assign port_free_ready = free_pick & {PORTS{free_ready}};
 
 endmodule

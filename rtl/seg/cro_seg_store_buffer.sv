@@ -5,33 +5,33 @@ module cro_seg_store_buffer
     parameter int BUFFER_BEATS = STORE_BUFFER_BEATS,
     parameter int PACKETS      = 16
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-           cro_pay_if.sink store,
+    input  logic                            clk,
+    input  logic                            rst_n,
+           cro_pay_if.sink                  store,
     // a datagram read from its chain, written while the store stream is held between packets
-    input  logic           gram_hold,
-    output logic           gram_granted,
-    output logic [BUFFER_PTR_W:0] gram_space,
-    input  logic           gram_write,
-    input  data_t          gram_data,
-    input  logic           gram_push,
-    output logic           gram_push_ready,
-    input  plan_t          gram_plan,
-    input  packet_beats_t  gram_beats,
+    input  logic                            gram_hold,
+    output logic                            gram_granted,
+    output logic           [BUFFER_PTR_W:0] gram_space,
+    input  logic                            gram_write,
+    input  data_t                           gram_data,
+    input  logic                            gram_push,
+    output logic                            gram_push_ready,
+    input  plan_t                           gram_plan,
+    input  packet_beats_t                   gram_beats,
     // whole packets, in arrival order
-    output logic           packet_valid,
-    input  logic           packet_ready,
-    output plan_t          packet_plan,
-    output buffer_ptr_t    packet_base,
-    output packet_beats_t  packet_beats,
+    output logic                            packet_valid,
+    input  logic                            packet_ready,
+    output plan_t                           packet_plan,
+    output buffer_ptr_t                     packet_base,
+    output packet_beats_t                   packet_beats,
     // space of the oldest packet returned
-    input  logic           release_valid,
-    input  packet_beats_t  release_beats,
+    input  logic                            release_valid,
+    input  packet_beats_t                   release_beats,
     // 64 payload bytes from a byte address of a packet, one cycle later
-    input  logic           read_valid,
-    input  buffer_ptr_t    read_base,
-    input  src_addr_t      read_addr,
-    output data_t          read_data
+    input  logic                            read_valid,
+    input  buffer_ptr_t                     read_base,
+    input  src_addr_t                       read_addr,
+    output data_t                           read_data
 );
 
   localparam int BANK_DEPTH = BUFFER_BEATS / 2;
@@ -48,8 +48,8 @@ module cro_seg_store_buffer
   logic                                  push;
   logic          [$clog2(PACKETS+1)-1:0] fifo_count;
 
-  logic  write;
-  data_t write_data;
+  logic                                  write;
+  data_t                                 write_data;
 
   // a beat is taken only with room for it and for its packet's descriptor
   assign store.ready = rst_n && fifo_ready && (used < (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)))
@@ -57,11 +57,11 @@ module cro_seg_store_buffer
   assign accept = store.valid && store.ready;
   assign push = (accept && store.last) || gram_push;
 
-  assign gram_granted    = gram_hold && !in_packet;
-  assign gram_space      = (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)) - used;
+  assign gram_granted = gram_hold && !in_packet;
+  assign gram_space = (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)) - used;
   assign gram_push_ready = fifo_ready;
-  assign write           = accept || gram_write;
-  assign write_data      = gram_write ? gram_data : store.data;
+  assign write = accept || gram_write;
+  assign write_data = gram_write ? gram_data : store.data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

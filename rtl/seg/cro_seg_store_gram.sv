@@ -3,39 +3,39 @@ module cro_seg_store_gram
   import cro_seg_pkg::*;
   import cro_seg_store_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  mem_addr_t                    base_block_pool,
-    input  mem_addr_t                    base_link_table,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  mem_addr_t                      base_block_pool,
+    input  mem_addr_t                      base_link_table,
     // datagram plans of this port
-    input  logic                         job_valid,
-    output logic                         job_ready,
-    input  gram_job_t                    job,
-    input  logic           [PLANS-1:0]   plan_issued,
-    input  plan_seq_t                    plan_oldest,
+    input  logic                           job_valid,
+    output logic                           job_ready,
+    input  gram_job_t                      job,
+    input  logic          [     PLANS-1:0] plan_issued,
+    input  plan_seq_t                      plan_oldest,
     // payload buffer, held from the store stream between its packets
-    output logic                         hold,
-    input  logic                         granted,
-    input  logic           [BUFFER_PTR_W:0] space,
-    output logic                         write_valid,
-    output data_t                        write_data,
-    output logic                         push_valid,
-    input  logic                         push_ready,
-    output plan_t                        push_plan,
-    output packet_beats_t                push_beats,
+    output logic                           hold,
+    input  logic                           granted,
+    input  logic          [BUFFER_PTR_W:0] space,
+    output logic                           write_valid,
+    output data_t                          write_data,
+    output logic                           push_valid,
+    input  logic                           push_ready,
+    output plan_t                          push_plan,
+    output packet_beats_t                  push_beats,
     // chain reads, issued when the walk of the store engine leaves the read port free
-    output logic                         read_valid,
-    input  logic                         read_ready,
-    output mem_addr_t                    read_addr,
-    output mem_beats_t                   read_beats,
-    input  logic                         rsp_valid,
-    input  data_t                        rsp_data,
-    input  logic                         rsp_last,
+    output logic                           read_valid,
+    input  logic                           read_ready,
+    output mem_addr_t                      read_addr,
+    output mem_beats_t                     read_beats,
+    input  logic                           rsp_valid,
+    input  data_t                          rsp_data,
+    input  logic                           rsp_last,
     // blocks and leaves of the chain, freed once read
-    output logic                         free_valid,
-    input  logic                         free_ready,
-    output free_kind_e                   free_kind,
-    output block_ptr_t                   free_ptr
+    output logic                           free_valid,
+    input  logic                           free_ready,
+    output free_kind_e                     free_kind,
+    output block_ptr_t                     free_ptr
 );
 
   typedef enum logic [3:0] {
@@ -60,35 +60,35 @@ module cro_seg_store_gram
   typedef leaf_entry_t [WORDS_PER_BEAT-1:0] beat_entries_t;
   typedef logic [$clog2(LEAF_ENTRIES)-1:0] leaf_slot_t;
 
-  gram_state_e                            state;
-  plan_t                                  plan;
-  logic [BLOCK_INDEX_W-1:0]               count;
-  frame_len_t                             length;
-  logic                                   after_valid;
-  plan_seq_t                              after;
-  node_ptr_t                              leaf;
-  node_ptr_t                              leaf_next;
-  block_ptr_t           [LEAF_ENTRIES-1:0] blocks;
-  logic [1:0]                             node_beat;
-  logic [BLOCK_INDEX_W-1:0]               block;
-  leaf_slot_t                             slot;
-  frame_len_t                             ip_end;
-  frame_len_t                             skip;
-  packet_beats_t                          out_beats;
-  packet_beats_t                          written;
-  data_t                                  previous;
-  logic                                   have_previous;
-  logic                                   chain_done;
+  gram_state_e                       state;
+  plan_t                             plan;
+  logic          [BLOCK_INDEX_W-1:0] count;
+  frame_len_t                        length;
+  logic                              after_valid;
+  plan_seq_t                         after;
+  node_ptr_t                         leaf;
+  node_ptr_t                         leaf_next;
+  block_ptr_t    [ LEAF_ENTRIES-1:0] blocks;
+  logic          [              1:0] node_beat;
+  logic          [BLOCK_INDEX_W-1:0] block;
+  leaf_slot_t                        slot;
+  frame_len_t                        ip_end;
+  frame_len_t                        skip;
+  packet_beats_t                     out_beats;
+  packet_beats_t                     written;
+  data_t                             previous;
+  logic                              have_previous;
+  logic                              chain_done;
 
-  beat_entries_t                          rsp_entries;
+  beat_entries_t                     rsp_entries;
   /* verilator lint_off UNUSEDSIGNAL */
-  leaf_header_t                           rsp_header;
+  leaf_header_t                      rsp_header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BLOCK_INDEX_W-1:0]               last_word;
-  logic [BLOCK_INDEX_W-1:0]               start_block;
-  logic [1:0]                             start_beat;
-  logic [BEAT_BYTES_W-1:0]                shift;
-  logic                                   leaf_end;
+  logic          [BLOCK_INDEX_W-1:0] last_word;
+  logic          [BLOCK_INDEX_W-1:0] start_block;
+  logic          [              1:0] start_beat;
+  logic          [ BEAT_BYTES_W-1:0] shift;
+  logic                              leaf_end;
 
   // end of the ip payload, from the entry of the chain's last block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,7 +99,7 @@ module cro_seg_store_gram
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_entries = beat_entries_t'(rsp_data);
-  assign rsp_header  = leaf_header_t'(rsp_data[NODE_WORD_W-1:0]);
+  assign rsp_header = leaf_header_t'(rsp_data[NODE_WORD_W-1:0]);
 
   // word of the last block's entry, in the first leaf or in the second
   assign last_word = count > BLOCK_INDEX_W'(unsigned'(LEAF_ENTRIES)) ?
@@ -107,10 +107,10 @@ module cro_seg_store_gram
 
   // the kept bytes are the last length bytes of the ip payload
   assign start_block = BLOCK_INDEX_W'(skip >> $clog2(BLOCK_BYTES));
-  assign start_beat  = skip[$clog2(BLOCK_BYTES)-1:BEAT_BYTES_W];
-  assign shift       = skip[BEAT_BYTES_W-1:0];
-  assign leaf_end    = slot == leaf_slot_t'(unsigned'(LEAF_ENTRIES - 1));
-  assign chain_done  = block == count;
+  assign start_beat = skip[$clog2(BLOCK_BYTES)-1:BEAT_BYTES_W];
+  assign shift = skip[BEAT_BYTES_W-1:0];
+  assign leaf_end = slot == leaf_slot_t'(unsigned'(LEAF_ENTRIES - 1));
+  assign chain_done = block == count;
 
   assign job_ready = state == G_IDLE;
 
@@ -130,8 +130,8 @@ module cro_seg_store_gram
       end
       G_BLOCK: begin
         read_valid = !chain_done && block >= start_block;
-        read_addr  = block_addr(base_block_pool, blocks[slot],
-                                block == start_block ? start_beat : 2'd0);
+        read_addr =
+            block_addr(base_block_pool, blocks[slot], block == start_block ? start_beat : 2'd0);
         read_beats = mem_beats_t'(block == start_block ? 2'd3 - start_beat : 2'd3);
       end
       G_IDLE, G_AFTER, G_LEAF_WAIT, G_LAST_WAIT, G_CLAIM, G_BLOCK_WAIT, G_BLOCK_FREE, G_LEAF_FREE,
@@ -278,15 +278,15 @@ module cro_seg_store_gram
   always_ff @(posedge clk) begin
     case (state)
       G_IDLE: begin
-        plan         <= job.plan;
-        count <= job.chain_blocks;
-        length       <= job.length;
-        after_valid  <= job.after_valid;
-        after        <= job.after;
-        leaf         <= job.chain;
-        block     <= '0;
-        slot      <= '0;
-        node_beat <= '0;
+        plan        <= job.plan;
+        count       <= job.chain_blocks;
+        length      <= job.length;
+        after_valid <= job.after_valid;
+        after       <= job.after;
+        leaf        <= job.chain;
+        block       <= '0;
+        slot        <= '0;
+        node_beat   <= '0;
       end
       G_LEAF_WAIT: begin
         if (rsp_valid) begin
@@ -334,8 +334,7 @@ module cro_seg_store_gram
 
   always_ff @(posedge clk) begin
     if (state == G_LAST_WAIT || state == G_LEAF_WAIT) begin
-      out_beats <= packet_beats_t'((length + frame_len_t'(BEAT_BYTES - 1)) >>
-                                   BEAT_BYTES_W);
+      out_beats <= packet_beats_t'((length + frame_len_t'(BEAT_BYTES - 1)) >> BEAT_BYTES_W);
     end
   end
 

@@ -72,38 +72,38 @@ module cro_seg_store_port
   } exec_state_e;
 
   // payload buffer
-  logic          packet_valid;
-  logic          packet_ready;
-  plan_t         packet_plan;
-  buffer_ptr_t   packet_base;
-  packet_beats_t packet_beats;
-  logic          release_valid;
-  packet_beats_t release_beats;
-  logic          read_valid;
-  buffer_ptr_t   read_base;
-  src_addr_t     read_addr;
-  data_t         read_data;
+  logic                           packet_valid;
+  logic                           packet_ready;
+  plan_t                          packet_plan;
+  buffer_ptr_t                    packet_base;
+  packet_beats_t                  packet_beats;
+  logic                           release_valid;
+  packet_beats_t                  release_beats;
+  logic                           read_valid;
+  buffer_ptr_t                    read_base;
+  src_addr_t                      read_addr;
+  data_t                          read_data;
 
   // datagram loader
-  logic                  gram_hold;
-  logic                  gram_granted;
-  logic [BUFFER_PTR_W:0] gram_space;
-  logic                  gram_write;
-  data_t                 gram_data;
-  logic                  gram_push;
-  logic                  gram_push_ready;
-  plan_t                 gram_plan;
-  packet_beats_t         gram_beats;
-  logic                  gram_read_valid;
-  logic                  gram_read_ready;
-  mem_addr_t             gram_read_addr;
-  mem_beats_t            gram_read_beats;
+  logic                           gram_hold;
+  logic                           gram_granted;
+  logic          [BUFFER_PTR_W:0] gram_space;
+  logic                           gram_write;
+  data_t                          gram_data;
+  logic                           gram_push;
+  logic                           gram_push_ready;
+  plan_t                          gram_plan;
+  packet_beats_t                  gram_beats;
+  logic                           gram_read_valid;
+  logic                           gram_read_ready;
+  mem_addr_t                      gram_read_addr;
+  mem_beats_t                     gram_read_beats;
 
   // the store engine's own reads
-  logic                  walk_read_valid;
-  mem_addr_t             walk_read_addr;
-  mem_beats_t            walk_read_beats;
-  mem_tag_t              walk_read_tag;
+  logic                           walk_read_valid;
+  mem_addr_t                      walk_read_addr;
+  mem_beats_t                     walk_read_beats;
+  mem_tag_t                       walk_read_tag;
 
   cro_seg_store_buffer u_buffer (
       .clk            (clk),
@@ -118,17 +118,17 @@ module cro_seg_store_port
       .gram_push_ready(gram_push_ready),
       .gram_plan      (gram_plan),
       .gram_beats     (gram_beats),
-      .packet_valid (packet_valid),
-      .packet_ready (packet_ready),
-      .packet_plan  (packet_plan),
-      .packet_base  (packet_base),
-      .packet_beats (packet_beats),
-      .release_valid(release_valid),
-      .release_beats(release_beats),
-      .read_valid   (read_valid),
-      .read_base    (read_base),
-      .read_addr    (read_addr),
-      .read_data    (read_data)
+      .packet_valid   (packet_valid),
+      .packet_ready   (packet_ready),
+      .packet_plan    (packet_plan),
+      .packet_base    (packet_base),
+      .packet_beats   (packet_beats),
+      .release_valid  (release_valid),
+      .release_beats  (release_beats),
+      .read_valid     (read_valid),
+      .read_base      (read_base),
+      .read_addr      (read_addr),
+      .read_data      (read_data)
   );
 
   // plans between head read and report, oldest first
@@ -471,11 +471,11 @@ module cro_seg_store_port
   end
 
   // the walk reads first, a datagram's chain reads take the cycles it leaves
-  assign rd.req_valid      = walk_read_valid || gram_read_valid;
-  assign rd.req_addr       = walk_read_valid ? walk_read_addr : gram_read_addr;
-  assign rd.req_beats      = walk_read_valid ? walk_read_beats : gram_read_beats;
-  assign rd.req_tag        = walk_read_valid ? walk_read_tag : TAG_GRAM;
-  assign gram_read_ready   = rd.req_ready && !walk_read_valid;
+  assign rd.req_valid    = walk_read_valid || gram_read_valid;
+  assign rd.req_addr     = walk_read_valid ? walk_read_addr : gram_read_addr;
+  assign rd.req_beats    = walk_read_valid ? walk_read_beats : gram_read_beats;
+  assign rd.req_tag      = walk_read_valid ? walk_read_tag : TAG_GRAM;
+  assign gram_read_ready = rd.req_ready && !walk_read_valid;
 
   cro_seg_store_gram u_gram (
       .clk            (clk),

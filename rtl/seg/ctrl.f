@@ -1,6 +1,7 @@
 rtl/seg/cro_seg_pkg.sv
 rtl/seg/cro_seg_decide.sv
 rtl/seg/cro_seg_settle.sv
+rtl/seg/cro_seg_apply.sv
 rtl/seg/cro_seg_front.sv
 rtl/seg/cro_seg_miss.sv
 rtl/seg/cro_seg_back.sv

@@ -1,0 +1,385 @@
+module cro_seg_apply
+  import cro_pkg::*;
+  import cro_seg_pkg::*;
+#(
+    parameter bit STORES = 1'b1
+) (
+    // the request in stage 2 and the line it reads
+    input  seg_req_t                        request,
+    input  seg_header_t                     line_header,
+    input  seg_entry_t  [ARRAY_ENTRIES-1:0] line_entries,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seg_commit_t                     commit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            ninth,
+    input  logic                            too_long,
+    input  publish_t                        publish_read,
+    input  seg_req_t                        rerun_req,
+    input  seq_t                            pkt_stop,
+    input  logic                            in_order,
+    input  logic                            cut,
+    input  logic                            stale,
+    input  logic                            on_line,
+    input  logic                            delete_wait,
+    input  logic                            second_pending,
+    input  logic                            pass_open,
+    input  logic                            done_end_of_stream,
+    input  logic                            done_abort,
+    input  logic                            leafless_end,
+    // the line before the drain rules, and what else the request does
+    output seg_header_t                     head,
+    output seg_entry_t  [ARRAY_ENTRIES-1:0] ent,
+    output logic                            write_line,
+    output logic                            hand_over,
+    output logic                            finish,
+    output logic                            answer,
+    output logic                            pop_out,
+    output logic                            raise,
+    output event_t                          raise_event,
+    output seg_res_t                        answer_res,
+    output logic                            array_gone,
+    output seg_req_t                        again,
+    output logic                            again_valid,
+    output logic                            bounce,
+    output logic                            stream_end,
+    output logic                            leafless_finish,
+    output logic                            fin_only,
+    output logic                            settle_counted,
+    output logic        [             31:0] settle_cut_count,
+    output logic                            settle_allow_free
+);
+
+  logic matched;
+  logic old_after_flush;
+
+  function automatic seg_entry_t [ARRAY_ENTRIES-1:0] drop_head(
+      seg_entry_t [ARRAY_ENTRIES-1:0] entries);
+    seg_entry_t [ARRAY_ENTRIES-1:0] shifted;
+    for (int k = 0; k < ARRAY_ENTRIES - 1; k++) begin
+      shifted[k] = entries[k+1];
+    end
+    shifted[ARRAY_ENTRIES-1] = '0;
+    return shifted;
+  endfunction
+
+  // flush: every segment is delivered, the in-order point moves past the last one
+  function automatic seg_header_t flushed(seg_header_t header,
+                                          seg_entry_t [ARRAY_ENTRIES-1:0] entries);
+    seg_header_t result;
+    seq_t last_stop;
+    result    = header;
+    last_stop = header.next_seq;
+    for (int k = 0; k < ARRAY_ENTRIES; k++) begin
+      if (SEG_COUNT_W'(unsigned'(k)) < header.count) begin
+        last_stop = seg_stop(entries[k]);
+      end
+    end
+    if (header.count != '0) begin
+      result.flushing = 1'b1;
+      if (!seq_lt(last_stop, header.next_seq)) begin
+        result.next_seq = last_stop;
+      end
+    end
+    return result;
+  endfunction
+
+  // refused bytes: in-order ones are skipped, out-of-order ones leave their hole
+  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop);
+    seg_header_t result;
+    result = header;
+    if (!seq_lt(header.next_seq, start) && seq_lt(header.next_seq, stop)) begin
+      result.next_seq = stop;
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    head                 = line_header;
+    ent                  = line_entries;
+    write_line           = 1'b0;
+    hand_over            = 1'b0;
+    finish               = 1'b0;
+    answer               = 1'b0;
+    pop_out              = 1'b0;
+    raise                = 1'b0;
+    raise_event          = '0;
+    settle_counted       = 1'b1;
+    settle_cut_count     = request.peer ? request.op.peer_cut_count : request.op.cut_count;
+    settle_allow_free    = 1'b0;
+    array_gone           = 1'b0;
+    matched              = 1'b0;
+    again                = request;
+    again_valid          = 1'b0;
+    old_after_flush      = 1'b0;
+    bounce               = 1'b0;
+    fin_only             = 1'b0;
+    stream_end           = 1'b0;
+    leafless_finish      = 1'b0;
+
+    answer_res           = '0;
+    answer_res.tag       = request.op.tag;
+    answer_res.seg_ptr   = request.op.seg_ptr;
+    answer_res.seg_valid = request.op.seg_valid;
+    answer_res.next_seq  = request.op.next_seq;
+    answer_res.action    = ACTION_NONE;
+    answer_res.reason    = REASON_NONE;
+
+    raise_event.flow_id  = head.flow_id;
+    raise_event.dir      = head.dir;
+    raise_event.seq      = head.next_seq;
+
+    case (request.kind)
+      REQ_FILL: begin
+        write_line = 1'b1;
+      end
+
+      REQ_EVICT: begin
+        array_gone = 1'b1;
+      end
+
+      REQ_COMMIT: begin
+        write_line    = !commit.new_array || commit.outcome == STORE_DONE;
+        answer        = 1'b1;
+        head.lane     = commit.op.lane;
+        head.live     = 1'b1;
+        head.building = 1'b0;
+        case (commit.outcome)
+          STORE_DONE: begin
+            ent         = commit.entries;
+            head.count  = commit.count;
+            head.blocks = head.blocks + (BLOCK_PTR_W + 1)'(commit.blocks);
+            if (commit.plan_valid) begin
+              head.last_plan_valid = 1'b1;
+              head.last_plan       = commit.plan_seq;
+            end
+            if (commit.op.fin) begin
+              head.fin_valid = 1'b1;
+              head.fin_seq   = commit.op.seq + seq_t'(commit.op.length);
+            end
+            answer_res.action = ACTION_STORE;
+            answer_res.plan   = commit.plan;
+            if (commit.op.op == SEG_DATA && commit.op.seq == head.next_seq &&
+                commit.op.port != commit.op.lane) begin
+              answer_res.reason = REASON_OTHER_LANE;
+            end
+          end
+          STORE_FLUSHED: begin
+            head = flushed(head, ent);
+            old_after_flush = !seq_lt(head.next_seq, commit.op.seq + seq_t'(commit.op.length));
+            if (head.next_seq != line_header.next_seq) begin
+              raise              = 1'b1;
+              raise_event.kind   = EVENT_QUOTA_FLUSH;
+              raise_event.detail = {1'b0, commit.root_full, head.blocks};
+            end
+
+            // The flushed segments no longer count against the quota, so a packet that starts at
+            // or after the new in-order point is decided again from the start.
+            if (head.next_seq != line_header.next_seq && !seq_lt(
+                    commit.op.seq, head.next_seq
+                )) begin
+              answer      = 1'b0;
+              again_valid = 1'b1;
+              again       = rerun_req;
+            end else begin
+              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+              answer_res.reason = old_after_flush ? REASON_OLD_DATA : REASON_NO_BUFFER;
+            end
+          end
+          STORE_REFUSED: begin
+            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+            answer_res.reason = REASON_NO_BUFFER;
+          end
+          default: begin
+          end
+        endcase
+        settle_allow_free = write_line;
+      end
+
+      REQ_REPORT: begin
+        write_line = 1'b1;
+        if (head.last_plan_valid && head.last_plan == request.plan) begin
+          head.last_plan_valid = 1'b0;
+        end
+        if (publish_read.valid && head.drain != DRAIN_NONE && !seq_lt(
+                publish_read.stop, head.drain_published
+            )) begin
+          head.drain_published         = publish_read.stop;
+          head.published_end_of_stream = publish_read.end_of_stream;
+          head.published_abort         = publish_read.abort_stream;
+        end
+        if (head.drain == DRAIN_WAIT && head.drain_plan_valid && head.drain_plan == request.plan)
+        begin
+          head.drain_plan_valid = 1'b0;
+        end
+        settle_allow_free = 1'b1;
+      end
+
+      REQ_COUNT: begin
+        write_line = 1'b1;
+        if (head.drain == DRAIN_WAIT && !head.drain_counted) begin
+          head.drain_counted   = 1'b1;
+          head.drain_cut_count = request.cut_count;
+        end
+      end
+
+      REQ_LINK: begin
+        write_line      = 1'b1;
+        head.ready_next = request.carry_seg_ptr;
+      end
+
+      REQ_UNLINK: begin
+      end
+
+      REQ_POP: begin
+        write_line = 1'b1;
+        if (head.drain == DRAIN_QUEUED) begin
+          head.drain     = DRAIN_RUNNING;
+          head.ctx_valid = 1'b1;
+          head.delivered = seg_stop(ent[0]);
+          pop_out        = 1'b1;
+        end
+      end
+
+      REQ_OP: begin
+        answer = 1'b1;
+        bounce = (!stale && line_header.building && !stores_payload(request.op.op)) || delete_wait;
+        case (bounce ? SEG_NONE : request.op.op)
+          SEG_DATA, SEG_DATAGRAM: begin
+            // without a store engine nothing is stored, as before cro_seg existed
+            if (!STORES) begin
+              answer_res.reason = request.op.op == SEG_DATA && in_order &&
+                  request.op.port != request.op.lane ?
+                  REASON_OTHER_LANE : REASON_NO_BUFFER;
+            end else if ((!request.op.seg_valid || stale) && request.op.length == '0 &&
+                         request.op.seq == request.op.next_seq) begin
+              // a fin without payload at the record's in-order point needs no array
+              fin_only                 = 1'b1;
+              answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
+              answer_res.end_of_stream = request.op.fin;
+            end else if (!request.op.seg_valid || (stale && !cut)) begin
+              hand_over = 1'b1;
+              answer    = 1'b0;
+            end else if (!stale && request.op.length != '0 && !seq_lt(
+                    line_header.next_seq, pkt_stop
+                )) begin
+              // cro_tcpst trims old bytes, so only a record behind the array gets here
+              answer_res.reason = REASON_OLD_DATA;
+            end else if (request.op.length == '0) begin
+              // a fin without payload is held at its position
+              write_line = 1'b1;
+              if (request.op.fin) begin
+                head.fin_valid = 1'b1;
+                head.fin_seq   = request.op.seq;
+                if (in_order && head.drain == DRAIN_NONE && head.count == '0) begin
+                  head.ended               = 1'b1;
+                  answer_res.end_of_stream = 1'b1;
+                  answer_res.action        = ACTION_CUT;
+                end
+              end
+              settle_allow_free = 1'b1;
+            end else if (cut) begin
+              write_line     = 1'b1;
+              head.next_seq  = pkt_stop;
+              head.delivered = pkt_stop;
+              if (request.op.fin) begin
+                head.fin_valid           = 1'b1;
+                head.fin_seq             = pkt_stop;
+                head.ended               = 1'b1;
+                answer_res.end_of_stream = 1'b1;
+              end
+              answer_res.action = ACTION_CUT;
+              head.ctx_valid    = 1'b1;
+              settle_counted    = 1'b0;
+              settle_allow_free = 1'b1;
+            end else if (ninth || too_long) begin
+              write_line         = 1'b1;
+              head               = refused(head, request.op.seq, pkt_stop);
+              answer_res.reason  = REASON_NO_BUFFER;
+              raise              = ninth;
+              raise_event.kind   = EVENT_NINTH_HOLE;
+              raise_event.seq    = request.op.seq;
+              raise_event.detail = 26'(request.op.length);
+              settle_allow_free  = 1'b1;
+            end else begin
+              hand_over     = 1'b1;
+              answer        = 1'b0;
+              write_line    = 1'b1;
+              head.building = 1'b1;
+            end
+          end
+
+          SEG_FLUSH, SEG_FLUSH_ALL, SEG_DELETE: begin
+            write_line = !stale;
+            head = stale ? line_header : flushed(head, ent);
+            if (request.op.op != SEG_FLUSH) begin
+              head.aborting = 1'b1;
+            end
+            if (request.op.op == SEG_DELETE) begin
+              head.dying = 1'b1;
+            end
+            if (request.op.op != SEG_FLUSH) begin
+              if (on_line && !stale) begin
+                if (head.count == '0 && head.drain == DRAIN_NONE && !head.ended) begin
+                  stream_end = 1'b1;
+                  head.ended = 1'b1;
+                end
+              end else begin
+                stream_end = pass_open;
+              end
+            end
+            // only bytes still waiting behind a hole make a pressure flush
+            if (request.op.op == SEG_FLUSH && head.next_seq != line_header.next_seq && !stale) begin
+              raise              = 1'b1;
+              raise_event.kind   = EVENT_PRESSURE_FLUSH;
+              raise_event.detail = 26'(head.blocks);
+            end
+            settle_allow_free = !stale;
+
+            // the peer direction is handled on a second pass
+            if (second_pending) begin
+              again_valid = 1'b1;
+              answer      = 1'b0;
+              again.peer  = 1'b1;
+              again.array = request.op.peer_seg_ptr;
+            end
+          end
+
+          SEG_DRAIN_END: begin
+            write_line = !stale;
+            // a report from before an extension that only changed the flags is not the end
+            matched = !stale && !leafless_end && head.drain == DRAIN_RUNNING &&
+                request.op.seq == seg_stop(ent[0]) && head.drain_published == seg_stop(ent[0]) &&
+                done_end_of_stream == head.published_end_of_stream &&
+                done_abort == head.published_abort;
+            leafless_finish = leafless_end;
+            if (matched) begin
+              finish      = 1'b1;
+              head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
+              head.ended  = head.ended || head.published_end_of_stream || head.published_abort;
+              head.drain  = DRAIN_NONE;
+              head.count  = head.count - 1'b1;
+              ent         = drop_head(ent);
+              if (head.count == '0) begin
+                head.flushing = 1'b0;
+              end
+            end
+            settle_allow_free = !stale;
+          end
+
+          SEG_NONE: begin
+            if (bounce) begin
+              answer      = 1'b0;
+              again_valid = 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+endmodule
