@@ -400,9 +400,9 @@ Limits
   fragment waits until cro_frag takes its payload.
 * At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
   the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
-* cro_seg does not handle ``SEG_DATAGRAM`` yet and answers it with the record unchanged and
-  ``ACTION_NONE``. A reassembled datagram is therefore not delivered and the in-order point of its
-  direction does not move past it. Its chain is returned and freed.
+* cro_seg stores a datagram by reading its chain into the store engine and writing the bytes to
+  blocks of its own plan, then frees the chain (:doc:`seg`, Reassembled datagrams). The chain is
+  not linked into the segment array as described above.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
   16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
@@ -489,5 +489,6 @@ enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027
 m034``). m033 survived until full_pool checked the fields of the pool's event.
 
 At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
-``test_fragment_delivery`` fails as an expected failure because ``SEG_DATAGRAM`` is not handled.
+``test_fragment_delivery`` and the tests of ``test_top_frag.py`` pass with the delivered bytes
+checked against scapy's ``defragment`` and tshark.
 No formal proof, coverage run or synthesis of cro_frag has been made.

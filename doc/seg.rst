@@ -43,7 +43,8 @@ Ports
      - Reservations and pointer pops
    * - ``free``
      - ``cro_free_if.source``
-     - Root nodes and segment arrays returned to ``cro_buf``
+     - Root nodes and segment arrays returned to ``cro_buf``, and the blocks and leaves of the
+       chains of stored datagrams
    * - ``drain[2]``
      - ``cro_drain_if.seg``
      - Ready-list pops, extensions and finishes of each lane's drain slots
@@ -58,7 +59,7 @@ Ports
    * - ``store_rd[2]``, ``store_wr[2]``
      - ``cro_mem_*_if.client``
      - ``CLIENT_STORE0`` and ``CLIENT_STORE1``: payload, node words and overlap look-ups of the
-       store engine, one pair per port
+       store engine, and the chain reads of stored datagrams, one pair per port
    * - ``event_out``
      - ``cro_event_if.source``
      - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH``, ``EVENT_PRESSURE_FLUSH`` and the store
@@ -103,13 +104,16 @@ return in any order. Apart from drain-done reports, one flow never has two opera
    * - ``SEG_DELETE``
      - Deletion: both directions are flushed with abort and their arrays die
    * - ``SEG_DATAGRAM``
-     - Not handled (no fragment reassembly). Answered with the record's fields unchanged.
+     - A reassembled datagram. ``seq`` and ``length`` are its kept bytes, ``port`` the port of its
+       completing fragment and ``detail`` cro_frag's request detail (``chain_detail_t``: first
+       leaf, chain valid, blocks). Decided as ``SEG_DATA`` but never cut through, see
+       `Reassembled datagrams`_.
 
 Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``, ``isn``,
 ``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
-``SEG_DATA`` carries ``gap`` when the record owes a gap marker for the direction (see
+``SEG_DATA`` and ``SEG_DATAGRAM`` carry ``gap`` when the record owes a gap marker for the direction (see
 :doc:`interface`, "Buffering and overlaps"). A new array then starts with ``delivered`` one byte
 before n, so its first drain starts with the marker and the array is not returned before.
 ``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
@@ -121,7 +125,7 @@ action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, 
 and ``fin_reached``. A ``SEG_DATA`` result that gets no array (``seg_valid`` 0, not cut) sets
 ``gap`` when the direction owes a marker afterwards: the operation brought one, or its refusal
 skipped in-order bytes. Dispatch keeps that marker in the record. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
-reason of a ``SEG_DATA`` packet with the result's. ``fin_reached`` is set when the in-order point
+reason of a ``SEG_DATA`` packet or a ``SEG_DATAGRAM`` with the result's. ``fin_reached`` is set when the in-order point
 has passed a held FIN, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
 for a FIN that is cut through. An offered operation keeps its tag and ``cut_count`` until
 cro_seg takes it. A ``SEG_DRAIN_END`` for an array that the record no
@@ -230,6 +234,45 @@ after at most one flush. The other refusals
 (``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
 refusals against the current one.
 
+Reassembled datagrams
+---------------------
+
+A ``SEG_DATAGRAM`` goes through the array pipe, the case decision, the reservation and the plan
+builder exactly as a ``SEG_DATA`` packet of the same bytes, with two differences. It is never cut
+through, because its payload is already in the pool and no frame carries it, so an in-order
+datagram is stored and drained like an in-order packet on the other port. Its result never carries
+``REASON_OTHER_LANE``. Narrow, fill and the other cases, the ninth hole, the quota flush, old data
+and the overlap items under either policy are those of ``SEG_DATA``. A refused datagram leaves its
+chain to dispatch, which returns it to cro_frag.
+
+The plan head of a datagram names its port and its chain (``datagram``, ``port``, ``chain``,
+``chain_blocks``), and the plan table hands each such head, with ``length`` and ``after``, to the
+store engine of that port through a queue of 8 (``gram_job_t``). The queue has no ready toward the
+plan builder, so a ``SEG_DATAGRAM`` is admitted only while the datagram operations between
+admission and answer and the queued heads together number fewer than 8.
+
+The store engine turns the chain into the plan's store payload, which then runs as that of a
+packet:
+
+1. It waits until the plan named by ``after`` is done, so that the stream of its own port, which
+   may still hold that plan, is never held by a datagram that waits for it.
+2. It reads the first leaf and, for a chain of more than 31 blocks, the word of the second leaf
+   that lists the last block. The kept bytes are the last ``length`` bytes of the IP payload, so
+   they start ``skip`` bytes into the chain, the IP payload end less ``length``.
+3. It holds the port's store stream at the next packet boundary, once the payload buffer has room
+   for the datagram's ``length`` bytes.
+4. It reads the blocks in order, one 4-beat read at a time (tag ``0x40``), starting at the beat
+   that holds byte ``skip``, realigns every beat by ``skip`` mod 64 with the beat before it and
+   writes the beats into the payload buffer. Blocks wholly before ``skip`` are freed without a
+   read, every other block once its last beat has returned, and each leaf once its blocks are
+   done.
+5. It hands the packet to the head stage with the plan's index and releases the stream.
+
+Every block and leaf of a stored datagram's chain is therefore freed by the store engine, and
+the datagram's bytes are written to the blocks its plan reserved. A plan of a datagram differs
+from a packet's only in where its payload comes from, so ``after`` ordering, internal rule 4 and
+the compare of overlapped bytes (``EVENT_RETRANS_DIFFER``) hold unchanged.
+
 Drains
 ------
 
@@ -320,7 +363,8 @@ them changes the segments that the commit is about to write.
 Array pipe
 ----------
 
-Every request that reads or writes a segment array goes through one pipe of three stages. Stage 0
+Every request that reads or writes a segment array goes through one pipe of three stages
+(``cro_seg_front``, with the application of each request in ``cro_seg_apply``). Stage 0
 picks one request a cycle in the priority order fill, eviction, commit, second pass, retry,
 cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line and stalls
 while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line, decides
@@ -503,8 +547,10 @@ Each engine has three parts:
   order, because every item addresses the payload by its own ``src``.
 
 The payload buffer is ``cro_seg_store_buffer``, the slots and reports are kept by
-``cro_seg_store_slots``, the root search of an overlap walk is ``cro_seg_store_root`` and the
-returns of its block reads are handled by ``cro_seg_store_return``. The sources are listed in
+``cro_seg_store_slots``, the root search of an overlap walk is ``cro_seg_store_root``, the
+returns of its block reads are handled by ``cro_seg_store_return`` and the chain reads of
+datagrams by ``cro_seg_store_gram``. The walk has the read port first, and chain reads take the
+cycles it leaves. The sources are listed in
 ``rtl/seg/store.f``.
 
 Items
@@ -630,6 +676,9 @@ Ports
    * - Root and leaf of a walk or copy
      - 2 nodes
      - 2 x 2,048 flip-flops
+   * - Block list and previous beat of a datagram's chain
+     - 31 blocks, 1 beat
+     - 31 x 23 + 512 flip-flops
 
 Throughput
 ~~~~~~~~~~
@@ -864,6 +913,13 @@ Checkers
    * - ``cro_seg_plan_chk``
      - A report names an allocated plan not yet reported; the ring holds at most 256 plans;
        handshakes hold.
+   * - ``cro_seg_store_gram_chk``
+     - A reset leaves the chain reader idle; reads, frees and the packet hand-off hold until
+       taken; a job is taken only while idle; no read and no hold of the store stream while the
+       reader waits for ``after``; the payload buffer is written only while the stream is held
+       between packets and never past the packet's beats; the packet is handed on whole; only
+       blocks and leaves are freed. ``cro_seg_store_chk`` also asserts that the stream is not
+       ready while the chain reader holds it.
 
 Testbench
 ---------
@@ -928,6 +984,19 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``murphi_dying_room`` (``test_seg_spill``)
      - ``seg_dying_room``: 18 flows deleted while their drains wait in the ready list, more than
        the dying table holds, and every handle returned once the slots take the drains
+   * - ``datagram_cases`` (``test_seg_datagram``)
+     - ``SEG_DATAGRAM`` in order on the lane's port and on the other one, out of order before the
+       bytes ahead of it, into the hole between the in-order point and a segment, and around a
+       segment whose bytes differ under first-wins and under last-wins
+   * - ``datagram_limits`` (``test_seg_datagram``)
+     - A datagram as a ninth hole, refused with its event, and a datagram past ``DIR_QUOTA``,
+       stored behind the in-order point of the flush it causes
+
+``test_seg_datagram`` runs on the bench of ``test_seg_random``, whose expected results come from
+``DirectionModel`` (``dv/model/cro_model/seg_unit_model.py``, a datagram being never cut through),
+whose store stand-in applies every plan to the DRAM image and whose slots check the delivered
+bytes. It also checks that every stored datagram hands exactly one head, with its chain and
+length, to the store engine. The chain reads themselves are run only at the top level.
 
 ``make model`` checks the admission of requests into the array pipe on its own in
 ``seg_msg_admit`` (``ADMIT`` set, ``DATA`` clear, one entry each in the dying table, the spill
@@ -948,7 +1017,19 @@ Limitations
 * A parked request whose line is being fetched holds back the parked requests behind it.
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
-* ``SEG_DATAGRAM`` is not handled.
+* A stored datagram's bytes are copied from its chain into blocks that its plan reserves, and the
+  chain is then freed. Internal rule 6 of :doc:`interface` and :doc:`frag` ask for the chain to be
+  linked into the segment array without a copy, with buffered bytes copied into the datagram's
+  blocks under first-wins. Until then a datagram needs its blocks twice while it is stored, and
+  the reservation can be refused where a link would need none.
+* The chain is read one block at a time, so a datagram costs about one DRAM round trip per
+  block, and the port's store stream is held from the first block read until the last beat is in
+  the payload buffer. The time has not been measured.
+* A datagram whose lookup deletes the old flow (expiry with a recreate) is not stored. cro_tcpst
+  gives it the deletion as its one segment operation, so its chain is returned and its bytes are
+  skipped.
+* A FIN carried by a reassembled datagram is not passed to ``cro_seg`` (dispatch sets
+  ``seg_op_t.fin`` for port sources only), so it is not held and the direction does not end at it.
 * A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
   dispatch completes nothing until a handle comes back, and the drain-done reports that would
   return the held one still need free wait slots to reach cro_seg, so the pipeline can stop once

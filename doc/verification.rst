@@ -766,8 +766,9 @@ The following parts of the verification flow do not exist yet:
   control output is known after reset from an all-X start has not been written.
 * Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), but only
   cro_parse and cro_buf have been synthesized and timed on this release.
-* Delivery of reassembled datagrams. cro_seg does not handle ``SEG_DATAGRAM`` yet, so the
-  top-level fragment tests that check delivered bytes are expected failures.
+* Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
+  linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in
+  a segment. The chain reads of the store engine are run only at the top level.
 
 Test plan
 ---------
@@ -925,8 +926,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        datagram_9216_in_8_byte_fragments, timeout, full_pool, reset_mid_traffic),
        ``::test_frag_open_4096``, reassembled bytes read back through the leaf chain and compared
        with scapy's ``defragment``; ``top/test_top_model.py::test_fragments_in_full_design``
-       (model only), ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag
-       is connected)
+       (model only), ``top/test_top.py::test_fragment_delivery``,
+       ``top/test_top_frag.py``
    * - F32
      - cro_frag: overlapping and tiny first fragments dropped with an event
      - test: ``unit/frag/test_frag.py::test_frag`` (drops_and_events: exact duplicate,
@@ -1048,8 +1049,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        of 20 and 100 cycles, side_queue, open_burst_continuation)
    * - R4
      - A reassembled datagram's drain overtaken by later cut-through data
-     - test: ``top/test_top.py::test_fragment_delivery`` (IPv4 and IPv6, expected to fail until
-       cro_frag exists)
+     - test: ``top/test_top.py::test_fragment_delivery`` (IPv4 and IPv6),
+       ``unit/seg/test_seg_random.py::test_seg_datagram`` (an in-order datagram stored and
+       drained, never cut through)
    * - R5
      - A cached-flow packet waits behind another flow's miss
      - test: ``unit/lookup/test_lookup.py::test_lookup`` (hit_passes_miss);

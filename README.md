@@ -43,7 +43,7 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 | Scanner lanes: cut-through delivery, context mode with open-burst continuation, replay mode, context slots behind a 256-entry cache with a prefetch for every notice, sixteen drain slots per lane with quantum rotation (cro_emit) | built, unit and top-level tests |
 | Out-of-order buffering: segment arrays of eight segments behind a 32-line cache, the five fill cases, two-level segment index, store plans and store engine with overlap compare, first-wins and last-wins, ready lists with DRAM spill, drains with extend and finish, flushes, dying arrays (cro_seg) | built and connected, unit and top-level tests; see known issues for the open cases |
 | Block pool: 256-byte blocks, index nodes and segment arrays behind DRAM free stacks, 512-pointer block cache with spill and refill hysteresis, all-or-nothing reservations, per-direction quota, gauges and pressure (cro_buf) | built and connected, unit tests, bounded proofs |
-| IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built and connected, unit and top-level tests; reassembled datagrams are not yet delivered (see known issues) |
+| IP fragment reassembly: 4,096 datagrams behind two-choice tags and a stash, 512-byte DRAM descriptors, payload placed by offset in pool blocks, leaf chains for the lookup (cro_frag) | built and connected, unit and top-level tests; reassembled datagrams are delivered through cro_seg, which copies their chains rather than linking them (see known issues) |
 | Aging: time base, background sweep with probes, largest-flow tracker with pressure flush (cro_age) | built and connected, unit and top-level tests |
 | Registers, 64-bit counters, event queue and interrupt (cro_csr) | built, unit and top-level tests |
 
@@ -146,8 +146,10 @@ their stimulus in the unit and top-level tests named.
 
 | Issue | Reason |
 |---|---|
-| Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
-| A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | its one segment operation is the deletion; the chain is returned and its bytes are skipped |
+| A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built; until then a stored datagram needs its blocks twice and can be refused where a link would need none |
+| The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
+| A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
+| A FIN carried by a reassembled datagram is not held and does not end its direction | dispatch passes `seg_op_t.fin` for port sources only; no test sends such a FIN |
 | Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
 | Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`) | not analysed |
 | A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow | cro_tcpst does not compare the flow ID of a flush with the record's |
