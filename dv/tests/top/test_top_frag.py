@@ -2,12 +2,10 @@ import os
 
 import pytest
 
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_frag_tb"
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
-NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
-                 "delivered")
 
 
 def test_frag_orders():
@@ -37,7 +35,6 @@ def test_frag_table_full():
 # about 160,000 cycles, so make measure runs it and test_frag_table_full covers the refusal in CI
 @pytest.mark.skipif(not MEASURE, reason="4,096 open datagrams run under make measure "
                                         "(CRO_MEASURE=1)")
-@known(NOT_DELIVERED)
 def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)
 
