@@ -1028,8 +1028,9 @@ Limitations
 * A datagram whose lookup deletes the old flow (expiry with a recreate) is not stored. cro_tcpst
   gives it the deletion as its one segment operation, so its chain is returned and its bytes are
   skipped.
-* A FIN carried by a reassembled datagram is not passed to ``cro_seg`` (dispatch sets
-  ``seg_op_t.fin`` for port sources only), so it is not held and the direction does not end at it.
+* A FIN carried by a reassembled datagram without TCP payload is not passed to ``cro_seg``,
+  because dispatch could only cut it through and no frame carries it. The direction does not end
+  at it. A datagram with payload carries its FIN as a packet does.
 * A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
   dispatch completes nothing until a handle comes back, and the drain-done reports that would
   return the held one still need free wait slots to reach cro_seg, so the pipeline can stop once

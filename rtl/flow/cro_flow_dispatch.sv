@@ -411,7 +411,10 @@ module cro_flow_dispatch
                                            head.out.record.fields.dir1.seg_valid;
     seg_op.seq            = head.out.seq;
     seg_op.length         = head.out.length;
-    seg_op.fin            = head.out.req.desc.flags.fin && is_port(head.out.req.source);
+    // A datagram's fin goes with its payload only, because an empty datagram has no frame that
+    // could carry a cut fin.
+    seg_op.fin            = head.out.req.desc.flags.fin && (is_port(head.out.req.source) ||
+        (head.out.req.source == SOURCE_FRAG && head.out.length != '0));
     seg_op.policy         = head.out.req.desc.policy;
     seg_op.ctx_valid      = (head.out.dir ? head.out.record.fields.dir1.ctx_valid :
                                             head.out.record.fields.dir0.ctx_valid) &&

@@ -7,9 +7,9 @@ from seg_random_bench import SegRandomBench
 SEED = 21
 
 
-def packet(offset, length, port=None, version=0, policy=0):
+def packet(offset, length, port=None, version=0, policy=0, fin=0):
     def build(direction):
-        return offset, length, 0, direction.lane if port is None else port, version, policy
+        return offset, length, fin, direction.lane if port is None else port, version, policy
     return build
 
 
@@ -53,10 +53,14 @@ DATA, DATAGRAM = L.SEG_DATA, L.SEG_DATAGRAM
 async def datagram_cases(dut):
     bench = await start(dut)
 
-    # in order on the lane's port and on the other one: stored and drained, never cut
+    # in order on the lane's port and on the other one, the last with a fin: stored and
+    # drained, never cut
     direction = flow(bench)
     await steps(bench, direction, (DATAGRAM, packet(0, 600)), (DATA, packet(600, 200)),
-                (DATAGRAM, packet(800, 300, port=1)))
+                (DATAGRAM, packet(800, 300, port=1, fin=1)))
+    if direction.stream.ended != "end_of_stream":
+        bench.fail(f"{direction.key}: stream ended with {direction.stream.ended} after the "
+                   f"datagram's fin")
 
     # out of order, then the bytes before it
     direction = flow(bench)
