@@ -274,7 +274,27 @@ module cro_seg_store_gram
     end
   end
 
-  // chain position and the block list of the current leaf
+  // chain position
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == G_IDLE) begin
+      block     <= '0;
+      slot      <= '0;
+      node_beat <= '0;
+    end else begin
+      if (block_freed) begin
+        block <= block + 1'b1;
+        slot  <= leaf_end ? '0 : slot + 1'b1;
+      end
+      if (state == G_LEAF_WAIT && rsp_valid) begin
+        node_beat <= node_beat + 1'b1;
+      end
+      if (state == G_LEAF_FREE && free_ready) begin
+        node_beat <= '0;
+      end
+    end
+  end
+
+  // the job and the block list of the current leaf
   always_ff @(posedge clk) begin
     case (state)
       G_IDLE: begin
@@ -284,13 +304,9 @@ module cro_seg_store_gram
         after_valid <= job.after_valid;
         after       <= job.after;
         leaf        <= job.chain;
-        block       <= '0;
-        slot        <= '0;
-        node_beat   <= '0;
       end
       G_LEAF_WAIT: begin
         if (rsp_valid) begin
-          node_beat <= node_beat + 1'b1;
           for (int w = 0; w < WORDS_PER_BEAT; w++) begin
             if ({node_beat, 3'(w)} != '0) begin
               blocks[{node_beat, 3'(w)}-1'b1] <= rsp_entries[w].block;
@@ -317,8 +333,7 @@ module cro_seg_store_gram
       end
       G_LEAF_FREE: begin
         if (free_ready) begin
-          leaf      <= leaf_next;
-          node_beat <= '0;
+          leaf <= leaf_next;
         end
       end
       G_AFTER, G_LEAF_READ, G_LAST_READ, G_CLAIM, G_BLOCK, G_BLOCK_FREE, G_TAIL, G_PUSH: begin
@@ -326,10 +341,6 @@ module cro_seg_store_gram
       default: begin
       end
     endcase
-    if (block_freed) begin
-      block <= block + 1'b1;
-      slot  <= leaf_end ? '0 : slot + 1'b1;
-    end
   end
 
   always_ff @(posedge clk) begin
