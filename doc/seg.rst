@@ -259,8 +259,8 @@ packet:
 2. It reads the first leaf and, for a chain of more than 31 blocks, the word of the second leaf
    that lists the last block. The kept bytes are the last ``length`` bytes of the IP payload, so
    they start ``skip`` bytes into the chain, the IP payload end less ``length``.
-3. It holds the port's store stream at the next packet boundary, once the payload buffer has room
-   for the datagram's ``length`` bytes.
+3. It holds the port's store stream at the next packet boundary and waits until the payload
+   buffer has room for the datagram's ``length`` bytes.
 4. It reads the blocks in order, one 4-beat read at a time (tag ``0x40``), starting at the beat
    that holds byte ``skip``, realigns every beat by ``skip`` mod 64 with the beat before it and
    writes the beats into the payload buffer. Blocks wholly before ``skip`` are freed without a
