@@ -708,10 +708,14 @@ mostly stalled), ``compare_and_overwrite`` (equal and differing compares and ove
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
 ``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
-``stream_rate`` and ``overlap_after_new_segment``. The last stores new segments as the plan
+``stream_rate``, ``overlap_after_new_segment`` and ``datagram_chains``. The last stores new segments as the plan
 builder writes them, each behind a long store and followed by a store of another direction on the
 same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
-node word of a plan in the DRAM image when the plan is reported.
+node word of a plan in the DRAM image when the plan is reported. ``datagram_chains`` hands 36
+datagram plans to both engines, each with a chain of one or two leaves built as cro_frag builds
+it (TCP headers of 20 to 60 bytes, 1 to 9,156 bytes of payload, trims inside and past the first
+blocks), 40% of them behind the previous plan, between stream packets of both ports, and checks
+the DRAM image and that every block and leaf of every chain is freed exactly once.
 
 Segment array
 -------------
@@ -996,7 +1000,8 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
 ``DirectionModel`` (``dv/model/cro_model/seg_unit_model.py``, a datagram being never cut through),
 whose store stand-in applies every plan to the DRAM image and whose slots check the delivered
 bytes. It also checks that every stored datagram hands exactly one head, with its chain and
-length, to the store engine. The chain reads themselves are run only at the top level.
+length, to the store engine. The chain reads are checked by ``datagram_chains`` of the store
+engine's bench.
 
 ``make model`` checks the admission of requests into the array pipe on its own in
 ``seg_msg_admit`` (``ADMIT`` set, ``DATA`` clear, one entry each in the dying table, the spill

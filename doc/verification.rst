@@ -768,7 +768,7 @@ The following parts of the verification flow do not exist yet:
   cro_parse and cro_buf have been synthesized and timed on this release.
 * Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
   linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in
-  a segment. The chain reads of the store engine are run only at the top level.
+  a segment.
 
 Test plan
 ---------

@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from store_ref import (BLOCK, EVENT_RETRANS_DIFFER, KIND_COMPARE, KIND_COPY, KIND_OVERWRITE,
                        KIND_WORD, KIND_WRITE, LINE, Image, Item, Plan, Reference, leaf_entry,
-                       leaf_header, root_entry)
+                       leaf_header, pack, root_entry)
 
 CLOCK_PS = 2604
 PORTS = 2
@@ -59,6 +59,8 @@ class Bench:
         self.queues = [deque() for _ in range(PORTS)]
         self.beat = [None] * PORTS
         self.accepted_beats = [0] * PORTS
+        self.grams = deque()
+        self.frees = []
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -66,7 +68,16 @@ class Bench:
 
     # plan table
 
-    def add_plan(self, port, payload, items, start=0, **kwargs):
+    def add_datagram(self, port, chain, payload, items, start=0, **kwargs):
+        """A datagram's plan: its kept bytes come from the chain in DRAM, not from the stream."""
+        plan = self.add_plan(port, payload, items, start=start, stream=False, **kwargs)
+        after_valid = plan.after is not None
+        job = pack([(plan.index, 8), (port, 1), (chain.leaves[0], 21), (len(chain.blocks), 6),
+                    (len(payload), 14), (int(after_valid), 1), ((plan.after or 0) & 0x1FF, 9)])
+        self.grams.append((job, self.cycle + start))
+        return plan
+
+    def add_plan(self, port, payload, items, start=0, stream=True, **kwargs):
         seq = self.next_seq
         self.next_seq = (self.next_seq + 1) % PLAN_RING
         plan = Plan(seq, port, payload, items, **kwargs)
@@ -82,7 +93,9 @@ class Bench:
         for offset in range(0, len(payload), LINE):
             chunk = payload[offset:offset + LINE]
             beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1))
-        self.queues[port].append([plan, beats, self.cycle + start])
+        plan.stream = stream
+        if stream:
+            self.queues[port].append([plan, beats, self.cycle + start])
         return plan
 
     def plan_done(self, seq):
@@ -109,6 +122,9 @@ class Bench:
             dut.item_read_data.value = rng.getrandbits(127)
         dut.plan_issued.value = self.issued
         dut.plan_oldest.value = self.oldest
+        dut.gram_valid.value = int(bool(self.grams) and self.grams[0][1] <= self.cycle)
+        dut.gram_job.value = self.grams[0][0] if self.grams else 0
+        dut.free_ready.value = int(rng.random() < self.rates["issued"])
         dut.issued_ready.value = int(rng.random() < self.rates["issued"])
         dut.event_ready.value = int(rng.random() < self.rates["event"])
 
@@ -200,6 +216,11 @@ class Bench:
                 del self.plans[done.index]
                 self.oldest = (done.seq + 1) % PLAN_RING
 
+        if int(dut.gram_valid.value) and int(dut.gram_ready.value):
+            self.grams.popleft()
+        if int(dut.free_valid.value) and int(dut.free_ready.value):
+            self.frees.append((int(dut.free_kind.value), int(dut.free_ptr.value)))
+
         if int(dut.event_valid.value) and int(dut.event_ready.value):
             value = int(dut.event_data.value)
             self.events.append((value >> 91, field(value >> 59, 0, 32), (value >> 58) & 1,
@@ -264,7 +285,7 @@ class Bench:
 
     async def settle(self, limit=200000):
         start = self.cycle
-        while self.order or any(self.queues):
+        while self.order or any(self.queues) or self.grams:
             if self.cycle - start > limit:
                 self.error(f"watchdog: {len(self.order)} plans not reported")
                 return
@@ -293,8 +314,9 @@ def check_result(bench, plans, preload, expect_events=None):
     reported = [p.seq for p in bench.reports]
     if sorted(reported) != sorted(p.seq for p in plans):
         bench.error(f"reported {len(reported)} plans of {len(plans)}")
+    # a datagram joins its port's order when its chain has been read
     for port in range(PORTS):
-        mine = [p.seq for p in bench.reports if p.port == port]
+        mine = [p.seq for p in bench.reports if p.port == port and p.stream]
         if mine != sorted(mine, key=lambda s: [p.order for p in plans if p.seq == s][0]):
             bench.error(f"port {port} reported out of stream order")
 
@@ -705,3 +727,79 @@ async def overlap_after_new_segment(dut):
     await bench.settle()
     check_result(bench, plans, preload, expect_events=differing)
     finish(bench, "overlap_after_new_segment")
+
+
+class Chain:
+    """A reassembled datagram as cro_frag leaves it: IP payload by offset in blocks, listed in
+    one leaf per 31 blocks, the first entry starting after the TCP header."""
+
+    def __init__(self, image, alloc, header, body):
+        data = bytes(header) + bytes(body)
+        self.blocks = [alloc.new_block() for _ in range(-(-len(data) // BLOCK))]
+        self.leaves = [alloc.new_node() for _ in range(-(-len(self.blocks) // 31))]
+        for index, block in enumerate(self.blocks):
+            piece = data[index * BLOCK:(index + 1) * BLOCK]
+            image.write(POOL_BASE + block * BLOCK, piece)
+        for number, leaf in enumerate(self.leaves):
+            mine = self.blocks[31 * number:31 * (number + 1)]
+            more = number + 1 < len(self.leaves)
+            words = [leaf_header(len(mine), self.leaves[number + 1] if more else 0, int(more))]
+            span = 0
+            for slot, block in enumerate(mine):
+                index = 31 * number + slot
+                first = len(header) if index == 0 else 0
+                size = min(BLOCK, len(data) - index * BLOCK) - first
+                words.append(leaf_entry(block, first, size, span))
+                span += size
+            node = b"".join(word.to_bytes(8, "little") for word in words)
+            image.write(LINK_BASE + leaf * BLOCK, node)
+
+    def freed(self):
+        return sorted([(0, block) for block in self.blocks] + [(1, leaf) for leaf in self.leaves])
+
+
+@cocotb.test()
+async def datagram_chains(dut):
+    """Datagrams read from their chains: trims inside and past the first blocks, one and two
+    leaves, every realignment, between stream packets of both ports, with backpressure."""
+    bench = Bench(dut, "datagram_chains", rd_ready=0.6, wr_ready=0.5, latency=(8, 120))
+    await bench.start()
+    rng = bench.rng
+    alloc = Allocator(rng, first_block=50000, first_node=50000)
+    chains = []
+    grams = []
+    for n in range(36):
+        port = rng.randint(0, 1)
+        header = bytes(rng.getrandbits(8) for _ in range(rng.choice([20, 32, 40, 60])))
+        size = rng.choice([rng.randint(1, 300), rng.randint(300, 2000), rng.randint(7000, 9156)])
+        body = bytes(rng.getrandbits(8) for _ in range(size))
+        chain = Chain(bench.image, alloc, header, body)
+        trim = rng.choice([0, 0, rng.randint(0, size - 1), min(size - 1, rng.randint(200, 600))])
+        grams.append((port, chain, body[trim:]))
+        chains.append(chain)
+    preload = bench.image.copy()
+    plans = []
+    for port, chain, kept in grams:
+        items = write_plan_items(rng, alloc, kept)
+        while len(items) > 63:
+            items = write_plan_items(rng, alloc, kept, [(0, 256)] * 40)
+        after = plans[-1].seq if plans and rng.random() < 0.4 else None
+        plan = bench.add_datagram(port, chain, kept, items, flow_id=len(plans), after=after)
+        plan.order = len(plans)
+        plans.append(plan)
+        if rng.random() < 0.5:
+            payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 700)))
+            stream = bench.add_plan(rng.randint(0, 1), payload,
+                                    write_plan_items(rng, alloc, payload), flow_id=len(plans))
+            stream.order = len(plans)
+            plans.append(stream)
+        while len(bench.order) > 10:
+            await RisingEdge(dut.clk)
+    await bench.settle()
+    check_result(bench, plans, preload)
+    freed = sorted(bench.frees)
+    expected = sorted(sum((chain.freed() for chain in chains), []))
+    if freed != expected:
+        bench.error(f"{len(freed)} chain frees, expected {len(expected)}; first differences "
+                    f"{sorted(set(freed) ^ set(expected))[:6]}")
+    finish(bench, "datagram_chains")
