@@ -708,7 +708,8 @@ mostly stalled), ``compare_and_overwrite`` (equal and differing compares and ove
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
 ``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
-``stream_rate``, ``overlap_after_new_segment`` and ``datagram_chains``. The last stores new segments as the plan
+``stream_rate``, ``overlap_after_new_segment`` and ``datagram_chains``.
+``overlap_after_new_segment`` stores new segments as the plan
 builder writes them, each behind a long store and followed by a store of another direction on the
 same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
 node word of a plan in the DRAM image when the plan is reported. ``datagram_chains`` hands 36
