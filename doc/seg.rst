@@ -113,8 +113,8 @@ Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``,
 ``lane``) and those of the peer direction (``peer_seg_ptr``, ``peer_seg_valid``), an operation
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
-``SEG_DATA`` and ``SEG_DATAGRAM`` carry ``gap`` when the record owes a gap marker for the direction (see
-:doc:`interface`, "Buffering and overlaps"). A new array then starts with ``delivered`` one byte
+``SEG_DATA`` and ``SEG_DATAGRAM`` carry ``gap`` when the record owes a gap marker for the
+direction (see :doc:`interface`, "Buffering and overlaps"). A new array then starts with ``delivered`` one byte
 before n, so its first drain starts with the marker and the array is not returned before.
 ``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
 ``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
