@@ -2,35 +2,28 @@ import os
 
 import pytest
 
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_frag_tb"
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
-NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
-                 "delivered")
 
 
-@known(NOT_DELIVERED)
 def test_frag_orders():
     run_checked("frag_orders", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_drops():
     run_checked("frag_drops", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_size_limit():
     run_checked("frag_size_limit", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_timeout():
     run_checked("frag_timeout", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_placement():
     run_checked("frag_placement", module=MODULE)
 
@@ -42,16 +35,13 @@ def test_frag_table_full():
 # about 160,000 cycles, so make measure runs it and test_frag_table_full covers the refusal in CI
 @pytest.mark.skipif(not MEASURE, reason="4,096 open datagrams run under make measure "
                                         "(CRO_MEASURE=1)")
-@known(NOT_DELIVERED)
 def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_full_pool():
     run_checked("frag_full_pool", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_reset_in_traffic():
     run_checked("frag_reset_in_traffic", module=MODULE)
