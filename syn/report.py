@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import re
 import sys
 from collections import Counter
@@ -26,6 +27,7 @@ UNITS = [
 ]
 TOP = "cro_tre"
 MACRO = re.compile(r"^fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")
+RAM_WRAPPERS = ("cro_ram_1rw", "cro_ram_1r1w")
 
 
 def fail(message):
@@ -119,7 +121,100 @@ def read_timing(path):
     return units, paths
 
 
-def sram_report(elaborated):
+def read_rams(dump):
+    """Path, wrapper, depth and width of every RAM wrapper in a slang AST dump."""
+    try:
+        design = json.load(open(dump))["design"]
+    except (OSError, ValueError, KeyError) as error:
+        fail(f"cannot read the RAM wrappers from {dump}: {error}")
+    rams = []
+
+    def parameters(members):
+        return {member["name"]: member.get("value") for member in members
+                if isinstance(member, dict) and member.get("kind") == "Parameter"}
+
+    def walk(node, path):
+        if isinstance(node, list):
+            for item in node:
+                walk(item, path)
+            return
+        if not isinstance(node, dict):
+            return
+        kind = node.get("kind")
+        if kind == "Instance":
+            body = node["body"]
+            if not isinstance(body, dict):
+                fail(f"{path}.{node['name']} shares its body; dump the AST without instance caching")
+            here = f"{path}.{node['name']}" if path else node["name"]
+            definition = str(body.get("definition", "")).split()[-1]
+            if definition in RAM_WRAPPERS:
+                values = parameters(body.get("members", []))
+                try:
+                    depth = int(values["DEPTH"])
+                    width = int(values["WIDTH"])
+                    macro = values["MACRO"] == "1'b1"
+                except (KeyError, TypeError, ValueError):
+                    fail(f"{here} has no readable DEPTH, WIDTH and MACRO in {dump}")
+                rams.append((here, definition, depth, width, macro))
+                return
+            walk(body.get("members", []), here)
+        elif kind == "GenerateBlockArray":
+            for block in node.get("members", []):
+                if isinstance(block, dict) and block.get("kind") == "GenerateBlock":
+                    index = parameters(block.get("members", [])[:1])
+                    if len(index) != 1:
+                        fail(f"{path}.{node['name']} has an element without its loop index")
+                    walk(block, f"{path}.{node['name']}[{next(iter(index.values()))}]")
+        elif kind == "GenerateBlock":
+            if node.get("isUninstantiated"):
+                return
+            walk(node.get("members", []), f"{path}.{node['name']}" if node.get("name") else path)
+        elif kind == "InstanceArray":
+            bounds = re.match(r"^\[(\d+):(\d+)\]$", str(node.get("range")))
+            elements = node.get("members", [])
+            if not bounds:
+                fail(f"instance array {path}.{node['name']} has no readable range")
+            first, last = int(bounds.group(1)), int(bounds.group(2))
+            step = 1 if last >= first else -1
+            indices = range(first, last + step, step)
+            if len(indices) != len(elements):
+                fail(f"instance array {path}.{node['name']} has {len(elements)} elements")
+            for index, element in zip(indices, elements):
+                walk(dict(element, name=f"{node['name']}[{index}]"), path)
+        elif "members" in node:
+            walk(node["members"], path)
+
+    walk(design.get("members", []), "")
+    if not rams:
+        fail(f"{dump} holds no RAM wrapper")
+    return rams
+
+
+def ram_lines(unit_path, rams, elaborated, memo):
+    """One line for every RAM wrapper below an instance, and its macro bits."""
+    lines = []
+    macro_bits = 0
+    for path, wrapper, depth, width, macro in rams:
+        if not path.startswith(unit_path + "."):
+            continue
+        name = path[len(unit_path) + 1:]
+        if not macro:
+            lines.append(f"  {name:58} {depth:6,} {width:5,} {depth * width:9,} {'flops':>13} {0:10,}")
+            continue
+        module = f"{wrapper}_macro${path}.g_macro.u_macro"
+        cells = {cell: count for cell, count in expand(elaborated, module, memo).items()
+                 if MACRO.match(cell)}
+        if len(cells) != 1:
+            fail(f"{module} holds {len(cells)} macro shapes, one expected")
+        (cell, count), = cells.items()
+        bits, _ = sram_bits(cells)
+        macro_bits += bits
+        shape = f"{count} x {cell.split('_', 1)[1]}"
+        lines.append(f"  {name:58} {depth:6,} {width:5,} {depth * width:9,} {shape:>13} {bits:10,}")
+    return lines, macro_bits
+
+
+def sram_report(elaborated, rams=None):
     """Macros and SRAM bits of every unit, from the elaborated design alone."""
     memo = {}
     left = Counter(expand(elaborated, TOP, memo))
@@ -129,6 +224,8 @@ def sram_report(elaborated):
         left.subtract(macros)
         rows.append((unit, macros))
     rows.append(("top", +left))
+    if rams is not None:
+        print_rams(elaborated, rams, rows, memo)
     print("cro_tre on-chip SRAM from the elaborated design")
     print()
     print(f"{'unit':8} {'macros':>7} {'SRAM bits':>10}")
@@ -145,15 +242,41 @@ def sram_report(elaborated):
     print(f"on-chip SRAM {total_bits:,} bits in macros, {verdict} the {SRAM_TARGET:,}-bit target")
 
 
+def print_rams(elaborated, rams, rows, memo):
+    print("RAM wrappers of every unit (array bits are depth times width, macro bits count the")
+    print("whole macros; a wrapper of at most 4,096 bits stays in flops)")
+    print()
+    print(f"  {'instance':58} {'depth':>6} {'width':>5} {'array bits':>9} {'macros':>13} "
+          f"{'macro bits':>10}")
+    paths = dict(UNITS)
+    listed = set()
+    for unit, macros in rows:
+        unit_path = TOP if unit == "top" else paths[unit].split("$", 1)[1]
+        if unit == "top":
+            below = [ram for ram in rams if ram[0] not in listed]
+        else:
+            below = [ram for ram in rams if ram[0].startswith(unit_path + ".")]
+        listed.update(ram[0] for ram in below)
+        lines, bits = ram_lines(unit_path, below, elaborated, memo)
+        expected, _ = sram_bits(macros)
+        if bits != expected:
+            fail(f"the RAM wrappers of {unit} hold {bits:,} macro bits, the unit {expected:,}")
+        if lines:
+            print(f"{unit}")
+            print("\n".join(lines))
+    print()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--macros", required=True, help="yosys stat of the elaborated design")
     parser.add_argument("--blackbox", default="", help="units left out of synthesis")
     parser.add_argument("--stat", help="yosys stat of the synthesized netlist")
     parser.add_argument("--timing")
+    parser.add_argument("--rams", help="slang AST dump of the elaborated design")
     args = parser.parse_args()
     if args.stat is None and args.timing is None:
-        sram_report(read_stat(args.macros))
+        sram_report(read_stat(args.macros), None if args.rams is None else read_rams(args.rams))
         return
     if args.stat is None or args.timing is None:
         fail("--stat and --timing go together")

@@ -10,6 +10,7 @@ export TMPDIR=/tmp
 
 [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
 command -v sta >/dev/null || { echo "synth: sta (OpenSTA) is not on PATH"; exit 1; }
+command -v slang >/dev/null || { echo "synth: slang is not on PATH"; exit 1; }
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$PWD/syn/config.mk" WORK_HOME="$out")
 results=$("${flow[@]}" --no-print-directory print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")
@@ -29,9 +30,15 @@ if ! yosys -q -l "$out/macros.log" -p "$script" >/dev/null 2>&1; then
   exit 1
 fi
 
-# make sram stops here with the macro count alone
+# make sram stops here with the macro count and the depth and width of every
+# RAM wrapper, which slang dumps with its parameters
 if [[ ${1:-} == sram ]]; then
-  python3 syn/report.py --macros "$out/macros.txt" | tee "$out/sram.txt"
+  if ! slang -q -D CRO_RAM_MACROS --disable-instance-caching --ignore-unknown-modules --top cro_tre \
+    -I rtl/pkg $sources --ast-json "$out/rams.json" >"$out/rams.log" 2>&1; then
+    echo "synth: slang could not dump the RAM wrappers, log in $out/rams.log"
+    exit 1
+  fi
+  python3 syn/report.py --macros "$out/macros.txt" --rams "$out/rams.json" | tee "$out/sram.txt"
   exit "${PIPESTATUS[0]}"
 fi
 
