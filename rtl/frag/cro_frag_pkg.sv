@@ -7,7 +7,7 @@ package cro_frag_pkg;
   localparam int TAG_ROWS = 640;
   localparam int TAG_ROW_W = $clog2(TAG_ROWS);
   localparam int TAG_WAYS = 4;
-  localparam int TAG_SIG_W = 24;
+  localparam int TAG_SIG_W = 15;
   localparam int FRAG_STASH = 16;
   localparam int FRAG_STASH_W = $clog2(FRAG_STASH);
   localparam int VICTIMS = 2 * TAG_WAYS;
@@ -16,7 +16,8 @@ package cro_frag_pkg;
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
   typedef logic [TAG_SIG_W-1:0] tag_sig_t;
 
-  // one way of a tag row, alt being the row the entry would take in the other table
+  // one way of a tag row, alt being the row the entry would take in the other table.
+  // a lookup matches alt as well as sig, so alt adds about 9.3 bits to the signature
   typedef struct packed {
     logic        valid;
     tag_sig_t    sig;

@@ -96,15 +96,17 @@ module cro_frag_tags
   desc_index_t stack_wdata;
   desc_index_t stack_rdata;
 
-  cro_ram_1rw #(
+  // two ports so that the narrow entries fold four to a register-file row
+  cro_ram_1r1w #(
       .WIDTH(DESC_INDEX_W),
       .DEPTH(DESCRIPTORS)
   ) u_free_list (
       .clk  (clk),
-      .req  (stack_req),
-      .we   (stack_we),
-      .addr (stack_addr),
+      .we   (stack_req && stack_we),
+      .waddr(stack_addr),
       .wdata(stack_wdata),
+      .re   (stack_req && !stack_we),
+      .raddr(stack_addr),
       .rdata(stack_rdata)
   );
 
@@ -175,7 +177,8 @@ module cro_frag_tags
       end
     end
     for (int w = TAG_WAYS - 1; w >= 0; w--) begin
-      if (ram_b_rdata[w].valid && ram_b_rdata[w].sig == hash.sig) begin
+      if (ram_b_rdata[w].valid && ram_b_rdata[w].sig == hash.sig
+          && ram_b_rdata[w].alt == hash.row_a) begin
         found = 1'b1;
         found_loc = '0;
         found_loc.table_b = 1'b1;
@@ -185,7 +188,8 @@ module cro_frag_tags
       end
     end
     for (int w = TAG_WAYS - 1; w >= 0; w--) begin
-      if (ram_a_rdata[w].valid && ram_a_rdata[w].sig == hash.sig) begin
+      if (ram_a_rdata[w].valid && ram_a_rdata[w].sig == hash.sig
+          && ram_a_rdata[w].alt == hash.row_b) begin
         found = 1'b1;
         found_loc = '0;
         found_loc.row = hash.row_a;

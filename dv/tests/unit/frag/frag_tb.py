@@ -420,6 +420,9 @@ async def stash_and_full_rows(dut):
     rows = {frag_rows(bench.cfg["digest_key"], (0, source, V4[3], ident))[:2]
             for source, ident in keys}
     assert len(rows) == 1, "the keys do not share their rows"
+    signatures = {frag_rows(bench.cfg["digest_key"], (0, source, V4[3], ident))[2]
+                  for source, ident in keys}
+    assert len(signatures) == len(keys), "two keys share their signature as well as their rows"
 
     # eight ways and sixteen stash entries hold 24 of them, and the last two are refused
     bench.table.capacity = 24
