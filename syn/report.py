@@ -144,7 +144,8 @@ def read_rams(dump):
         if kind == "Instance":
             body = node["body"]
             if not isinstance(body, dict):
-                fail(f"{path}.{node['name']} shares its body; dump the AST without instance caching")
+                fail(f"{path}.{node['name']} shares its body, so the dump needs "
+                     "--disable-instance-caching")
             here = f"{path}.{node['name']}" if path else node["name"]
             definition = str(body.get("definition", "")).split()[-1]
             if definition in RAM_WRAPPERS:
@@ -199,7 +200,8 @@ def ram_lines(unit_path, rams, elaborated, memo):
             continue
         name = path[len(unit_path) + 1:]
         if not macro:
-            lines.append(f"  {name:58} {depth:6,} {width:5,} {depth * width:9,} {'flops':>13} {0:10,}")
+            lines.append(f"  {name:58} {depth:6,} {width:5,} {depth * width:9,} {'flops':>13} "
+                         f"{0:10,}")
             continue
         module = f"{wrapper}_macro${path}.g_macro.u_macro"
         cells = {cell: count for cell, count in expand(elaborated, module, memo).items()

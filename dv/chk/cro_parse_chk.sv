@@ -2,55 +2,55 @@ module cro_parse_chk
   import cro_pkg::*;
   import cro_parse_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  rx_valid,
-    input logic                  rx_ready,
-    input data_t                 rx_data,
-    input keep_t                 rx_keep,
-    input logic                  rx_last,
-    input logic                  pt_valid,
-    input logic                  pt_ready,
-    input data_t                 pt_data,
-    input keep_t                 pt_keep,
-    input logic                  pt_last,
-    input pt_user_t              pt_user,
-    input logic                  desc_valid,
-    input logic                  desc_ready,
-    input desc_t                 desc_data,
-    input logic                  reread_valid,
-    input logic                  reread_ready,
-    input slot_t                 reread_slot,
-    input logic                  reread_rsp_valid,
-    input logic                  frag_valid,
-    input logic                  frag_ready,
-    input desc_t                 frag_data,
-    input logic                  frag_reread_ready,
-    input logic                  verdict_valid,
-    input logic                  verdict_ready,
-    input verdict_t              verdict,
-    input logic                  cut_valid,
-    input logic                  cut_ready,
-    input data_t                 cut_data,
-    input keep_t                 cut_keep,
-    input logic                  cut_last,
-    input pay_meta_t             cut_meta,
-    input logic                  store_valid,
-    input logic                  store_ready,
-    input data_t                 store_data,
-    input keep_t                 store_keep,
-    input logic                  store_last,
-    input pay_meta_t             store_meta,
-    input logic                  event_valid,
-    input logic       [SLOT_W:0] slot_head,
-    input logic       [SLOT_W:0] slot_tail,
-    input logic                  reserve_valid,
-    input slot_t                 reserve_slot,
-    input logic                  commit_valid,
-    input slot_kind_e            commit_kind,
-    input slot_t                 commit_slot,
-    input logic                  done_valid,
-    input slot_t                 done_slot
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       rx_valid,
+    input logic                       rx_ready,
+    input data_t                      rx_data,
+    input keep_t                      rx_keep,
+    input logic                       rx_last,
+    input logic                       pt_valid,
+    input logic                       pt_ready,
+    input data_t                      pt_data,
+    input keep_t                      pt_keep,
+    input logic                       pt_last,
+    input pt_user_t                   pt_user,
+    input logic                       desc_valid,
+    input logic                       desc_ready,
+    input desc_t                      desc_data,
+    input logic                       reread_valid,
+    input logic                       reread_ready,
+    input slot_t                      reread_slot,
+    input logic                       reread_rsp_valid,
+    input logic                       frag_valid,
+    input logic                       frag_ready,
+    input desc_t                      frag_data,
+    input logic                       frag_reread_ready,
+    input logic                       verdict_valid,
+    input logic                       verdict_ready,
+    input verdict_t                   verdict,
+    input logic                       cut_valid,
+    input logic                       cut_ready,
+    input data_t                      cut_data,
+    input keep_t                      cut_keep,
+    input logic                       cut_last,
+    input pay_meta_t                  cut_meta,
+    input logic                       store_valid,
+    input logic                       store_ready,
+    input data_t                      store_data,
+    input keep_t                      store_keep,
+    input logic                       store_last,
+    input pay_meta_t                  store_meta,
+    input logic                       event_valid,
+    input logic       [PORT_SLOT_W:0] slot_head,
+    input logic       [PORT_SLOT_W:0] slot_tail,
+    input logic                       reserve_valid,
+    input port_slot_t                 reserve_slot,
+    input logic                       commit_valid,
+    input slot_kind_e                 commit_kind,
+    input slot_t                      commit_slot,
+    input logic                       done_valid,
+    input port_slot_t                 done_slot
 );
 
   // nothing accepted in reset, and nothing offered once a reset edge has passed
@@ -113,19 +113,30 @@ module cro_parse_chk
   assert property (@(posedge clk) !frag_reread_ready);
 
   // slot table occupancy
-  logic [SLOT_W:0] slots_used;
+  logic [PORT_SLOT_W:0] slots_used;
 
   assign slots_used = slot_tail - slot_head;
 
   a_slots_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= SLOTS[SLOT_W:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) slots_used <= PORT_SLOTS[PORT_SLOT_W:0]);
+
+  // slot numbers on the ports stay within the port's table
+  a_commit_slot_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> commit_slot < PORT_SLOTS[PORT_SLOT_W:0]);
+  a_verdict_slot_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid |-> verdict.slot < PORT_SLOTS[PORT_SLOT_W:0]);
+  a_reread_slot_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reread_valid |-> reread_slot < PORT_SLOTS[PORT_SLOT_W:0]);
 
   // slot life: descriptor, verdict, read-out
-  logic [SLOTS-1:0] is_pipe;
-  logic [SLOTS-1:0] is_bypass;
-  logic [SLOTS-1:0] desc_sent;
-  logic [SLOTS-1:0] verdict_seen;
-  logic [SLOTS-1:0] read_out;
+  logic [PORT_SLOTS-1:0] is_pipe;
+  logic [PORT_SLOTS-1:0] is_bypass;
+  logic [PORT_SLOTS-1:0] desc_sent;
+  logic [PORT_SLOTS-1:0] verdict_seen;
+  logic [PORT_SLOTS-1:0] read_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,14 +154,15 @@ module cro_parse_chk
         read_out[reserve_slot] <= 1'b0;
       end
       if (commit_valid) begin
-        is_pipe[commit_slot]   <= commit_kind == SLOT_PIPE;
-        is_bypass[commit_slot] <= commit_kind == SLOT_BYPASS || commit_kind == SLOT_FRAG;
+        is_pipe[port_slot_t'(commit_slot)] <= commit_kind == SLOT_PIPE;
+        is_bypass[port_slot_t'(commit_slot)] <= commit_kind == SLOT_BYPASS
+            || commit_kind == SLOT_FRAG;
       end
       if (desc_valid && desc_ready) begin
-        desc_sent[desc_data.slot] <= 1'b1;
+        desc_sent[port_slot_t'(desc_data.slot)] <= 1'b1;
       end
       if (verdict_valid && verdict_ready) begin
-        verdict_seen[verdict.slot] <= 1'b1;
+        verdict_seen[port_slot_t'(verdict.slot)] <= 1'b1;
       end
       if (done_valid) begin
         read_out[done_slot] <= 1'b1;
@@ -160,8 +172,8 @@ module cro_parse_chk
 
   a_verdict_for_sent_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid && verdict_ready |-> is_pipe[verdict.slot] && desc_sent[verdict.slot]
-      && !verdict_seen[verdict.slot]);
+      verdict_valid && verdict_ready |-> is_pipe[port_slot_t'(verdict.slot)]
+      && desc_sent[port_slot_t'(verdict.slot)] && !verdict_seen[port_slot_t'(verdict.slot)]);
   a_no_readout_before_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> (is_pipe[done_slot] && verdict_seen[done_slot]) || is_bypass[done_slot]);
@@ -169,10 +181,10 @@ module cro_parse_chk
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !read_out[done_slot]);
   a_reread_sent_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reread_valid |-> is_pipe[reread_slot] && desc_sent[reread_slot]);
+      reread_valid |-> is_pipe[port_slot_t'(reread_slot)] && desc_sent[port_slot_t'(reread_slot)]);
   a_desc_is_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> is_pipe[desc_data.slot] && desc_data.frag.is_fragment == 1'b0);
+      desc_valid |-> is_pipe[port_slot_t'(desc_data.slot)] && desc_data.frag.is_fragment == 1'b0);
   a_frag_is_fragment :
   assert property (@(posedge clk) disable iff (!rst_n) frag_valid |-> frag_data.frag.is_fragment);
 

@@ -28,15 +28,15 @@ module cro_parse
 
   // ingress
   logic [RING_PTR_W:0] ring_free_ptr;
-  logic [SLOT_W:0] slot_head;
-  logic [SLOT_W:0] slot_tail;
+  logic [PORT_SLOT_W:0] slot_head;
+  logic [PORT_SLOT_W:0] slot_tail;
   logic ring_we;
   ring_ptr_t ring_waddr;
   data_t ring_wdata;
   logic reserve_valid;
-  slot_t reserve_slot;
+  port_slot_t reserve_slot;
   logic end_valid;
-  slot_t end_slot;
+  port_slot_t end_slot;
   logic [RING_PTR_W:0] end_ring;
   logic hdr_in_valid;
   hdr_buf_t hdr_in_buf;
@@ -238,8 +238,8 @@ module cro_parse
   );
 
   // slot table
-  logic  done_valid;
-  slot_t done_slot;
+  logic done_valid;
+  port_slot_t done_slot;
 
   cro_parse_slots u_slots (
       .clk             (clk),
@@ -259,7 +259,7 @@ module cro_parse
       .done_slot       (done_slot),
       .reread_valid    (desc.reread_valid),
       .reread_ready    (desc.reread_ready),
-      .reread_slot     (desc.reread_slot),
+      .reread_slot     (port_slot_t'(desc.reread_slot)),
       .reread_rsp_valid(desc.reread_rsp_valid),
       .reread_rsp_desc (desc.reread_rsp_desc),
       .desc_valid      (desc.valid),

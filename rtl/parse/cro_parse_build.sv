@@ -59,7 +59,7 @@ module cro_parse_build
   flow_key_t c1_key;
   logic c1_dir;
   policy_e c1_policy;
-  slot_t c1_slot;
+  port_slot_t c1_slot;
   ring_ptr_t c1_ring_start;
   frame_len_t c1_frame_len;
   logic c1_mac_error;
@@ -146,7 +146,7 @@ module cro_parse_build
     end
 
     commit.desc.port <= 1'(PORT);
-    commit.desc.slot <= c1_slot;
+    commit.desc.slot <= slot_t'(c1_slot);
     commit.desc.key <= c1_key;
     commit.desc.dir <= c1_dir;
     commit.desc.seq <= c1_fields ? c1_ctx.seq : '0;

@@ -1,6 +1,12 @@
 package cro_parse_pkg;
   import cro_pkg::*;
 
+  // slots of one port, numbered within the wider slot_t of the descriptors
+  localparam int PORT_SLOTS = 128;
+  localparam int PORT_SLOT_W = $clog2(PORT_SLOTS);
+
+  typedef logic [PORT_SLOT_W-1:0] port_slot_t;
+
   // header window
   localparam int HDR_BYTES = 256;
   localparam int HDR_BEATS = HDR_BYTES / BEAT_BYTES;
@@ -116,7 +122,7 @@ package cro_parse_pkg;
 
   // frame end record from ingress
   typedef struct packed {
-    slot_t       slot;
+    port_slot_t  slot;
     ring_ptr_t   ring_start;
     frame_len_t  frame_len;
     logic        mac_error;
@@ -204,7 +210,7 @@ package cro_parse_pkg;
 
   // one packet queued for read-out
   typedef struct packed {
-    slot_t      slot;
+    port_slot_t slot;
     ring_ptr_t  ring_start;
     logic [7:0] beats;
     logic [5:0] last_bytes;

@@ -4,42 +4,42 @@ module cro_parse_readout
 #(
     parameter bit FRAG_PAYLOAD = 1'b0
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      commit_valid,
-    input  commit_t   commit,
-    input  logic      verdict_valid,
-    output logic      verdict_ready,
-    input  verdict_t  verdict,
-    output logic      ring_re,
-    output ring_ptr_t ring_raddr,
-    input  data_t     ring_rdata,
-    output logic      done_valid,
-    output slot_t     done_slot,
-    output logic      pt_valid,
-    input  logic      pt_ready,
-    output data_t     pt_data,
-    output keep_t     pt_keep,
-    output logic      pt_last,
-    output pt_user_t  pt_user,
-    output logic      cut_valid,
-    input  logic      cut_ready,
-    output data_t     cut_data,
-    output keep_t     cut_keep,
-    output logic      cut_last,
-    output pay_meta_t cut_meta,
-    output logic      store_valid,
-    input  logic      store_ready,
-    output data_t     store_data,
-    output keep_t     store_keep,
-    output logic      store_last,
-    output pay_meta_t store_meta,
-    output logic      frag_valid,
-    input  logic      frag_ready,
-    output data_t     frag_data,
-    output keep_t     frag_keep,
-    output logic      frag_last,
-    output pay_meta_t frag_meta
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       commit_valid,
+    input  commit_t    commit,
+    input  logic       verdict_valid,
+    output logic       verdict_ready,
+    input  verdict_t   verdict,
+    output logic       ring_re,
+    output ring_ptr_t  ring_raddr,
+    input  data_t      ring_rdata,
+    output logic       done_valid,
+    output port_slot_t done_slot,
+    output logic       pt_valid,
+    input  logic       pt_ready,
+    output data_t      pt_data,
+    output keep_t      pt_keep,
+    output logic       pt_last,
+    output pt_user_t   pt_user,
+    output logic       cut_valid,
+    input  logic       cut_ready,
+    output data_t      cut_data,
+    output keep_t      cut_keep,
+    output logic       cut_last,
+    output pay_meta_t  cut_meta,
+    output logic       store_valid,
+    input  logic       store_ready,
+    output data_t      store_data,
+    output keep_t      store_keep,
+    output logic       store_last,
+    output pay_meta_t  store_meta,
+    output logic       frag_valid,
+    input  logic       frag_ready,
+    output data_t      frag_data,
+    output keep_t      frag_keep,
+    output logic       frag_last,
+    output pay_meta_t  frag_meta
 );
 
   localparam int CTX_DEPTH = 4;
@@ -52,17 +52,17 @@ module cro_parse_readout
   localparam logic [14:0] BEAT_MASK = 15'(BEAT_BYTES - 1);
 
   // per-slot facts written when the frame is parsed
-  logic  info_read;
-  slot_t info_raddr;
+  logic info_read;
+  port_slot_t info_raddr;
   info_t info_rdata;
 
   cro_ram_1r1w #(
       .WIDTH(INFO_W),
-      .DEPTH(SLOTS)
+      .DEPTH(PORT_SLOTS)
   ) u_info_ram (
       .clk  (clk),
       .we   (commit_valid && commit.kind != SLOT_DROP),
-      .waddr(commit.desc.slot),
+      .waddr(port_slot_t'(commit.desc.slot)),
       .wdata(commit.info),
       .re   (info_read),
       .raddr(info_raddr),
@@ -72,27 +72,27 @@ module cro_parse_readout
   // bypass packets in arrival order
   logic bypass_valid;
   logic bypass_pop;
-  slot_t bypass_slot;
+  port_slot_t bypass_slot;
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   // queues and buffers below are sized or gated so they never refuse, the checker asserts it
   logic bypass_in_ready;
-  logic [SLOT_W:0] bypass_count;
-  logic [SLOT_W:0] verdict_count;
+  logic [PORT_SLOT_W:0] bypass_count;
+  logic [PORT_SLOT_W:0] verdict_count;
   logic ctx_in_ready;
   logic beat_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
   cro_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
+      .WIDTH(PORT_SLOT_W),
+      .DEPTH(PORT_SLOTS)
   ) u_bypass_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (commit_valid && (commit.kind == SLOT_BYPASS || commit.kind == SLOT_FRAG)),
       .in_ready (bypass_in_ready),
-      .in_data  (commit.desc.slot),
+      .in_data  (port_slot_t'(commit.desc.slot)),
       .out_valid(bypass_valid),
       .out_ready(bypass_pop),
       .out_data (bypass_slot),
@@ -106,7 +106,7 @@ module cro_parse_readout
 
   cro_fifo #(
       .WIDTH(VERDICT_W),
-      .DEPTH(SLOTS)
+      .DEPTH(PORT_SLOTS)
   ) u_verdict_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -129,7 +129,7 @@ module cro_parse_readout
   verdict_t r1_verdict;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
-  slot_t r1_slot;
+  port_slot_t r1_slot;
   logic prefer_bypass;
   logic ctx_room;
 
@@ -148,7 +148,7 @@ module cro_parse_readout
   end
 
   assign info_read  = bypass_pop || head_pop;
-  assign info_raddr = bypass_pop ? bypass_slot : head_verdict.slot;
+  assign info_raddr = bypass_pop ? bypass_slot : port_slot_t'(head_verdict.slot);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,35 +2,35 @@ module cro_parse_rx
   import cro_pkg::*;
   import cro_parse_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      enable,
-    input  logic                      rx_valid,
-    output logic                      rx_ready,
-    input  data_t                     rx_data,
-    input  keep_t                     rx_keep,
-    input  logic                      rx_last,
-    input  logic                      rx_error,
-    input  logic       [RING_PTR_W:0] ring_free_ptr,
-    input  logic       [    SLOT_W:0] slot_head,
-    output logic       [    SLOT_W:0] slot_tail,
-    output logic                      ring_we,
-    output ring_ptr_t                 ring_waddr,
-    output data_t                     ring_wdata,
-    output logic                      reserve_valid,
-    output slot_t                     reserve_slot,
-    output logic                      end_valid,
-    output slot_t                     end_slot,
-    output logic       [RING_PTR_W:0] end_ring,
-    output logic                      hdr_valid,
-    output hdr_buf_t                  hdr_buf,
-    output logic                      fe_valid,
-    input  logic                      fe_ready,
-    output frame_end_t                fe_data,
-    output logic                      stat_packet,
-    output logic                      stat_bytes_valid,
-    output logic       [        15:0] stat_bytes,
-    output logic                      stat_backpressure
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       enable,
+    input  logic                       rx_valid,
+    output logic                       rx_ready,
+    input  data_t                      rx_data,
+    input  keep_t                      rx_keep,
+    input  logic                       rx_last,
+    input  logic                       rx_error,
+    input  logic       [ RING_PTR_W:0] ring_free_ptr,
+    input  logic       [PORT_SLOT_W:0] slot_head,
+    output logic       [PORT_SLOT_W:0] slot_tail,
+    output logic                       ring_we,
+    output ring_ptr_t                  ring_waddr,
+    output data_t                      ring_wdata,
+    output logic                       reserve_valid,
+    output port_slot_t                 reserve_slot,
+    output logic                       end_valid,
+    output port_slot_t                 end_slot,
+    output logic       [ RING_PTR_W:0] end_ring,
+    output logic                       hdr_valid,
+    output hdr_buf_t                   hdr_buf,
+    output logic                       fe_valid,
+    input  logic                       fe_ready,
+    output frame_end_t                 fe_data,
+    output logic                       stat_packet,
+    output logic                       stat_bytes_valid,
+    output logic       [         15:0] stat_bytes,
+    output logic                       stat_backpressure
 );
 
   localparam int FE_DEPTH = 32;
@@ -47,7 +47,7 @@ module cro_parse_rx
   logic [BEAT_IDX_W-1:0] beat_idx;
   logic [LEN_W-1:0] frame_len;
   logic frame_over;
-  slot_t frame_slot;
+  port_slot_t frame_slot;
   ip_end_t frame_ip_end;
   logic [HDR_BEATS-2:0][DATA_W-1:0] hdr_beats;
   logic [FE_COUNT_W-1:0] fe_count;
@@ -73,9 +73,9 @@ module cro_parse_rx
   logic over_next;
   logic write_beat;
   logic [RING_PTR_W:0] start_now;
-  slot_t slot_now;
+  port_slot_t slot_now;
   logic [RING_PTR_W:0] ring_used;
-  logic [SLOT_W:0] slots_used;
+  logic [PORT_SLOT_W:0] slots_used;
   data_t data_masked;
 
   // room checks
@@ -88,7 +88,8 @@ module cro_parse_rx
   // a frame already started ignores enable, so a pause never cuts a frame in two
   assign rx_ready = rst_n && (enable || port_in_frame)
       && (ring_used + (RING_PTR_W + 1)'(beat_valid) < RING_BEATS[RING_PTR_W:0])
-      && (port_in_frame || slots_used + (SLOT_W + 1)'(beat_valid && first) < SLOTS[SLOT_W:0])
+      && (port_in_frame
+          || slots_used + (PORT_SLOT_W + 1)'(beat_valid && first) < PORT_SLOTS[PORT_SLOT_W:0])
       && (fe_count < FE_LIMIT[FE_COUNT_W-1:0]);
 
   // ingress register
@@ -128,7 +129,7 @@ module cro_parse_rx
   assign over_next = (!first && frame_over) || (len_next > MAX_FRAME_BYTES[LEN_W-1:0]);
   assign write_beat = accept && !over_next;
   assign start_now = first ? ring_wr : frame_start;
-  assign slot_now = first ? slot_tail[SLOT_W-1:0] : frame_slot;
+  assign slot_now = first ? slot_tail[PORT_SLOT_W-1:0] : frame_slot;
 
   // ring write
   assign ring_we = write_beat;
@@ -164,13 +165,13 @@ module cro_parse_rx
   always_ff @(posedge clk) begin
     if (accept && first) begin
       frame_start <= ring_wr;
-      frame_slot  <= slot_tail[SLOT_W-1:0];
+      frame_slot  <= slot_tail[PORT_SLOT_W-1:0];
     end
   end
 
   // slot reservation and frame end
   assign reserve_valid = accept && first;
-  assign reserve_slot = slot_tail[SLOT_W-1:0];
+  assign reserve_slot = slot_tail[PORT_SLOT_W-1:0];
   assign end_valid = accept && beat_last;
   assign end_slot = slot_now;
   assign end_ring = over_next ? start_now : ring_wr + (RING_PTR_W + 1)'(write_beat);

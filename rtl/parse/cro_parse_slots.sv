@@ -2,32 +2,32 @@ module cro_parse_slots
   import cro_pkg::*;
   import cro_parse_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      reserve_valid,
-    input  slot_t                     reserve_slot,
-    input  logic                      end_valid,
-    input  slot_t                     end_slot,
-    input  logic       [RING_PTR_W:0] end_ring,
-    input  logic       [    SLOT_W:0] slot_tail,
-    output logic       [    SLOT_W:0] slot_head,
-    output logic       [RING_PTR_W:0] ring_free_ptr,
-    input  logic                      commit_valid,
-    input  slot_kind_e                commit_kind,
-    input  desc_t                     commit_desc,
-    input  logic                      done_valid,
-    input  slot_t                     done_slot,
-    input  logic                      reread_valid,
-    output logic                      reread_ready,
-    input  slot_t                     reread_slot,
-    output logic                      reread_rsp_valid,
-    output desc_t                     reread_rsp_desc,
-    output logic                      desc_valid,
-    input  logic                      desc_ready,
-    output desc_t                     desc_data,
-    output logic                      frag_valid,
-    input  logic                      frag_ready,
-    output desc_t                     frag_data
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       reserve_valid,
+    input  port_slot_t                 reserve_slot,
+    input  logic                       end_valid,
+    input  port_slot_t                 end_slot,
+    input  logic       [ RING_PTR_W:0] end_ring,
+    input  logic       [PORT_SLOT_W:0] slot_tail,
+    output logic       [PORT_SLOT_W:0] slot_head,
+    output logic       [ RING_PTR_W:0] ring_free_ptr,
+    input  logic                       commit_valid,
+    input  slot_kind_e                 commit_kind,
+    input  desc_t                      commit_desc,
+    input  logic                       done_valid,
+    input  port_slot_t                 done_slot,
+    input  logic                       reread_valid,
+    output logic                       reread_ready,
+    input  port_slot_t                 reread_slot,
+    output logic                       reread_rsp_valid,
+    output desc_t                      reread_rsp_desc,
+    output logic                       desc_valid,
+    input  logic                       desc_ready,
+    output desc_t                      desc_data,
+    output logic                       frag_valid,
+    input  logic                       frag_ready,
+    output desc_t                      frag_data
 );
 
   localparam int OUT_DEPTH = 3;
@@ -37,8 +37,8 @@ module cro_parse_slots
   /* verilator lint_off UNUSEDSIGNAL */
   // a queue holds at most every slot, the checker asserts the room
   logic pipe_q_in_ready;
-  logic [SLOT_W:0] pipe_q_count;
-  logic [SLOT_W:0] frag_q_count;
+  logic [PORT_SLOT_W:0] pipe_q_count;
+  logic [PORT_SLOT_W:0] frag_q_count;
   logic frag_q_in_ready;
   logic pipe_out_in_ready;
   logic frag_out_in_ready;
@@ -46,31 +46,31 @@ module cro_parse_slots
   // slang lint_on unused-but-set-variable
 
   // per-slot state
-  logic [SLOTS-1:0] out_done;
-  logic [SLOTS-1:0] desc_pending;
-  logic [SLOTS-1:0][RING_PTR_W:0] ring_end;
+  logic [PORT_SLOTS-1:0] out_done;
+  logic [PORT_SLOTS-1:0] desc_pending;
+  logic [PORT_SLOTS-1:0][RING_PTR_W:0] ring_end;
   logic reclaim;
-  slot_t head_slot;
+  port_slot_t head_slot;
 
-  assign head_slot = slot_head[SLOT_W-1:0];
+  assign head_slot = slot_head[PORT_SLOT_W-1:0];
   assign reclaim   = slot_head != slot_tail && out_done[head_slot] && !desc_pending[head_slot];
 
-  logic  send_fire;
-  slot_t send_slot;
-  logic  pipe_direct;
-  logic  frag_direct;
+  logic send_fire;
+  port_slot_t send_slot;
+  logic pipe_direct;
+  logic frag_direct;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_done <= '0;
       desc_pending <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (reserve_valid && reserve_slot == SLOT_W'(unsigned'(s))) begin
+      for (int s = 0; s < PORT_SLOTS; s++) begin
+        if (reserve_valid && reserve_slot == PORT_SLOT_W'(unsigned'(s))) begin
           out_done[s] <= 1'b0;
           desc_pending[s] <= 1'b0;
         end
-        if (commit_valid && commit_desc.slot == SLOT_W'(unsigned'(s))) begin
+        if (commit_valid && port_slot_t'(commit_desc.slot) == PORT_SLOT_W'(unsigned'(s))) begin
           if (commit_kind == SLOT_DROP) begin
             out_done[s] <= 1'b1;
           end
@@ -79,10 +79,10 @@ module cro_parse_slots
             desc_pending[s] <= 1'b1;
           end
         end
-        if (done_valid && done_slot == SLOT_W'(unsigned'(s))) begin
+        if (done_valid && done_slot == PORT_SLOT_W'(unsigned'(s))) begin
           out_done[s] <= 1'b1;
         end
-        if (send_fire && send_slot == SLOT_W'(unsigned'(s))) begin
+        if (send_fire && send_slot == PORT_SLOT_W'(unsigned'(s))) begin
           desc_pending[s] <= 1'b0;
         end
       end
@@ -109,19 +109,19 @@ module cro_parse_slots
   // descriptor store
   // The read address and enable are registered because they fan out to every macro of the
   // table, so a read lands two cycles after it is chosen.
-  logic  ram_read;
-  slot_t ram_raddr;
-  logic  ram_read_q;
-  slot_t ram_raddr_q;
+  logic ram_read;
+  port_slot_t ram_raddr;
+  logic ram_read_q;
+  port_slot_t ram_raddr_q;
   desc_t ram_rdata;
 
   cro_ram_1r1w #(
       .WIDTH(DESC_W),
-      .DEPTH(SLOTS)
+      .DEPTH(PORT_SLOTS)
   ) u_desc_ram (
       .clk  (clk),
       .we   (commit_valid),
-      .waddr(commit_desc.slot),
+      .waddr(port_slot_t'(commit_desc.slot)),
       .wdata(commit_desc),
       .re   (ram_read_q),
       .raddr(ram_raddr_q),
@@ -129,22 +129,22 @@ module cro_parse_slots
   );
 
   // slots waiting to send a descriptor
-  logic  pipe_q_valid;
-  logic  pipe_q_pop;
-  slot_t pipe_q_slot;
-  logic  frag_q_valid;
-  logic  frag_q_pop;
-  slot_t frag_q_slot;
+  logic pipe_q_valid;
+  logic pipe_q_pop;
+  port_slot_t pipe_q_slot;
+  logic frag_q_valid;
+  logic frag_q_pop;
+  port_slot_t frag_q_slot;
 
   cro_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
+      .WIDTH(PORT_SLOT_W),
+      .DEPTH(PORT_SLOTS)
   ) u_pipe_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (commit_valid && commit_kind == SLOT_PIPE && !pipe_direct),
       .in_ready (pipe_q_in_ready),
-      .in_data  (commit_desc.slot),
+      .in_data  (port_slot_t'(commit_desc.slot)),
       .out_valid(pipe_q_valid),
       .out_ready(pipe_q_pop),
       .out_data (pipe_q_slot),
@@ -152,14 +152,14 @@ module cro_parse_slots
   );
 
   cro_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
+      .WIDTH(PORT_SLOT_W),
+      .DEPTH(PORT_SLOTS)
   ) u_frag_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (commit_valid && commit_kind == SLOT_FRAG && !frag_direct),
       .in_ready (frag_q_in_ready),
-      .in_data  (commit_desc.slot),
+      .in_data  (port_slot_t'(commit_desc.slot)),
       .out_valid(frag_q_valid),
       .out_ready(frag_q_pop),
       .out_data (frag_q_slot),

@@ -214,6 +214,7 @@ async def hit_passes_miss(dut):
     rng = bench.rng
     cached = await establish(bench, [T.random_key(rng) for _ in range(8)], ports=(0, 0))
     latencies = []
+    miss_latencies = []
     overtakes = 0
     for round_index in range(8):
         stranger = T.Connection(T.random_key(rng), rng, ports=(0, 0))
@@ -226,10 +227,12 @@ async def hit_passes_miss(dut):
         miss_outcome = by_slot[syn["slot"]]
         hit_outcome = by_slot[hit["slot"]]
         latencies.append(hit_outcome.verdict_cycle - hit_outcome.cycle)
+        miss_latencies.append(miss_outcome.verdict_cycle - miss_outcome.cycle)
         if hit_outcome.verdict_cycle < miss_outcome.verdict_cycle:
             overtakes += 1
     report("hit_passes_miss", f"hit verdict latency behind a miss {min(latencies)} to "
-           f"{max(latencies)} cycles, {overtakes}/8 verdicts ahead of the miss")
+           f"{max(latencies)} cycles, {overtakes}/8 verdicts ahead of the miss, miss verdict "
+           f"latency {min(miss_latencies)} to {max(miss_latencies)} cycles")
     if overtakes != 8 or max(latencies) > 60:
         bench.failures.add(f"hit held behind a miss: latencies {latencies}, "
                            f"{overtakes}/8 overtakes")
