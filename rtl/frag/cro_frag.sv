@@ -275,69 +275,41 @@ module cro_frag
   assign chain_entry = d_bits[{k, 6'b0}+:NODE_WORD_W];
   assign chain_return.ready = state == S_IDLE && !sweeping;
 
-  // dram requests
-  always_comb begin
-    rd.req_valid = state == S_READ || state == S_CHAIN_READ;
-    rd.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, issued[0], 8'b0};
-    rd.req_beats = 2'd3;
-    rd.req_tag   = mem_tag_t'(issued[0]);
-    if (state == S_CHAIN_READ) begin
-      rd.req_addr = cfg.cfg.base_link_table + {11'b0, chain_leaf, 8'b0};
-      rd.req_tag  = '0;
-    end
-
-    wr.req_ack   = 1'b0;
-    wr.req_tag   = '0;
-    wr.req_valid = 1'b0;
-    wr.req_addr  = write_addr;
-    wr.req_data  = write_data;
-    wr.req_strb  = write_strb;
-    write_ready  = 1'b0;
-    if (state == S_WRITE) begin
-      wr.req_valid = write_valid;
-      write_ready  = wr.req_ready;
-    end else if (state == S_DESC_WRITE) begin
-      wr.req_valid = 1'b1;
-      wr.req_addr  = cfg.cfg.base_frag + {19'b0, dindex, 9'b0} + {31'b0, beat, 6'b0};
-      wr.req_data  = d_bits[{beat, 9'b0}+:DATA_W];
-      wr.req_strb  = '1;
-    end else if (state == S_LEAF_WRITE) begin
-      wr.req_valid = 1'b1;
-      wr.req_addr = cfg.cfg.base_link_table + {11'b0, nodes[beat[2]], 8'b0}
-          + {32'b0, beat[1:0], 6'b0};
-      wr.req_data = leaf_beat;
-      wr.req_strb = '1;
-    end
-  end
-
-  // pool requests
-  always_comb begin
-    frag_buf.reserve_valid = state == S_RESERVE || state == S_NODE_RESERVE;
-    frag_buf.reserve_blocks = state == S_RESERVE ? need_blocks : '0;
-    frag_buf.reserve_nodes = state == S_NODE_RESERVE ? RESERVE_NODES_W'(leaf_count) : '0;
-    frag_buf.reserve_array = 1'b0;
-    frag_buf.reserve_quota = 1'b0;
-    frag_buf.reserve_dir_blocks = '0;
-    frag_buf.reserve_flow_id = '0;
-    frag_buf.reserve_dir = 1'b0;
-    frag_buf.reserve_seq = fd.frag.ident;
-    frag_buf.reserve_length = fd.payload_len;
-    frag_buf.block_pop = state == S_POP && k <= last_block && !d.blocks[k].valid;
-    frag_buf.node_pop = state == S_NODE_POP;
-    frag_buf.array_pop = 1'b0;
-
-    frag_free.valid = state == S_RELEASE && k < BLOCKS_END && d.blocks[k].valid;
-    frag_free.kind = FREE_BLOCK;
-    frag_free.ptr = d.blocks[k].ptr;
-    if (state == S_CHAIN_FREE) begin
-      frag_free.valid = k <= 6'(chain_header.count);
-      frag_free.ptr   = chain_entry.block;
-    end else if (state == S_CHAIN_NODE) begin
-      frag_free.valid = 1'b1;
-      frag_free.kind  = FREE_NODE;
-      frag_free.ptr   = block_ptr_t'(chain_leaf);
-    end
-  end
+  // dram, pool and lookup requests
+  cro_frag_requests u_requests (
+      .state          (state),
+      .base_frag      (cfg.cfg.base_frag),
+      .base_link_table(cfg.cfg.base_link_table),
+      .datagram       (d),
+      .dindex         (dindex),
+      .second_half    (issued[0]),
+      .beat           (beat),
+      .k              (k),
+      .last_block     (last_block),
+      .need_blocks    (need_blocks),
+      .leaf_count     (leaf_count),
+      .block_count    (block_count),
+      .stream_bytes   (stream_bytes),
+      .nodes          (nodes),
+      .leaf_beat      (leaf_beat),
+      .chain_leaf     (chain_leaf),
+      .chain_count    (chain_header.count),
+      .chain_block    (chain_entry.block),
+      .port_sel       (port_sel),
+      .ident          (fd.frag.ident),
+      .payload_len    (fd.payload_len),
+      .write_valid    (write_valid),
+      .write_ready    (write_ready),
+      .write_addr     (write_addr),
+      .write_data     (write_data),
+      .write_strb     (write_strb),
+      .rd             (rd),
+      .wr             (wr),
+      .frag_buf       (frag_buf),
+      .frag_free      (frag_free),
+      .req            (req),
+      .req_desc       (req_desc)
+  );
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -347,41 +319,6 @@ module cro_frag
   // slang lint_on unused-but-set-variable
 
   assign unused_buf = ^{frag_buf.array_ptr, frag_buf.pressure, wr.rsp_valid, wr.rsp_tag};
-
-  // reassembled datagram
-  always_comb begin
-    frag_detail_t detail;
-    detail = '0;
-    detail.blocks = block_count;
-    detail.chain_valid = stream_bytes != '0;
-    detail.leaf = nodes[0];
-
-    req.valid = state == S_OFFER;
-    req.req = '0;
-    req.req.source = SOURCE_FRAG;
-    req.req.key = d.head.flow_key;
-    req.req.dir = d.head.dir;
-    req.req.seq = d.head.seq;
-    req.req.detail = detail;
-
-    req_desc = '0;
-    req_desc.port = port_sel;
-    req_desc.key = d.head.flow_key;
-    req_desc.dir = d.head.dir;
-    req_desc.seq = d.head.seq;
-    req_desc.ack = d.head.ack;
-    req_desc.flags = d.head.flags;
-    req_desc.window = d.head.window;
-    req_desc.wscale_present = d.head.wscale_present;
-    req_desc.wscale = d.head.wscale;
-    req_desc.ts_present = d.head.ts_present;
-    req_desc.ts_value = d.head.ts_value;
-    req_desc.payload_len = stream_bytes;
-    req_desc.policy = d.head.policy;
-    req_desc.frag.is_fragment = 1'b1;
-    req_desc.frag.ident = d.head.key.ident;
-    req_desc.frag.l4_sum = d.head.l4_sum;
-  end
 
   // control
   // the sweep takes one table position after every fragment, so a steady stream of fragments
