@@ -20,7 +20,10 @@ fragment that opens a datagram needs no read.
    * - Module
      - Contents
    * - ``cro_frag``
-     - State machine, the descriptor under work, DRAM and pool requests, the request
+     - State machine and the descriptor under work
+   * - ``cro_frag_requests``
+     - DRAM reads and writes, pool reservations, pops and frees, and the request of a complete
+       datagram, decoded from the state
    * - ``cro_frag_check``
      - Fragment geometry, the checks, completion and the TCP checksum
    * - ``cro_frag_tags``, ``cro_frag_hash``
@@ -159,7 +162,7 @@ addresses (128 bits each, IPv4 zero-extended) and the 32-bit identification. Eve
 reaches cro_frag is TCP, so the protocol needs no field. The key (289 bits, taken from its most
 significant bit) is hashed with ``DIGEST_KEY`` into a 64-bit Toeplitz hash, with the same bit
 rule as the flow key hashes. Bits 63:48 select a row of table A and bits 47:32 a row of table B,
-each scaled to 640 rows (row = h x 640 / 2^16), and bits 23:0 are the tag signature.
+each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signature.
 
 .. list-table::
    :header-rows: 1
@@ -170,14 +173,15 @@ each scaled to 640 rows (row = h x 640 / 2^16), and bits 23:0 are the tag signat
      - Contents
    * - Tables A and B
      - 2 x 640 x 4 ways
-     - Valid, signature, row in the other table, descriptor index and tick of the first
-       fragment (71 bits a way), in two ``cro_ram_1rw``
+     - Valid, signature (15 bits), row in the other table (10 bits), descriptor index (12 bits)
+       and tick of the first fragment (24 bits), 62 bits a way and 248 bits a row, in two
+       ``cro_ram_1rw``
    * - Stash
      - 16 entries
      - Valid, both rows, signature, descriptor index and tick, in flops
    * - Free list
      - 4,096 x 12 bits
-     - Freed descriptor indices, in a ``cro_ram_1rw``, behind a bump pointer that hands out
+     - Freed descriptor indices, in a ``cro_ram_1r1w``, behind a bump pointer that hands out
        0 to 4,095 first
 
 The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
@@ -186,11 +190,13 @@ occupants is tried in turn and the first whose other row has a free way is moved
 its way for the new tag. When all eight fail the tag goes to the stash. A datagram is refused
 (``EVENT_FRAG_TABLE_FULL``) when 4,096 are open or when the stash is full as well.
 
-A lookup reads both rows and compares the signatures of the eight ways and the stash entries. A
-hit is confirmed against the exact key in the descriptor once it has been read. If the key
-differs, the fragment belongs to a datagram whose signature collides with an open one in one of
-its rows, and it is refused as if the table were full. With 24-bit signatures this happens to
-about one new datagram in two million at full occupancy.
+A lookup reads both rows. A way matches when it is valid, its signature equals the key's and
+its row in the other table equals the key's row in that table, and a stash entry matches when
+both rows and the signature are equal. A hit is confirmed against the exact key in the
+descriptor once it has been read. If the key differs, the fragment belongs to a datagram that
+collides with an open one in signature and both rows, and it is refused as if the table were
+full. A way matches a foreign key with a probability of 2^-15 x 1/640, so at full occupancy
+(eight ways read) this happens to about one new datagram in 2.6 million.
 
 The tag rows are cleared in the 640 cycles after reset. Descriptors taken in that time wait.
 
@@ -404,14 +410,13 @@ Limits
   ``ACTION_NONE``. A reassembled datagram is therefore not delivered and the in-order point of its
   direction does not move past it. Its chain is returned and freed.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
-* By bit count the tags, stash and free list hold about 414 kbit (2 x 640 x 4 ways of 71 bits,
-  16 stash entries and 4,096 x 12 bits), above the 200 kbit planned for them. They were not
-  reduced. The signature and the first-fragment tick take 48 of the 71 bits of a way. With 16-bit
-  signatures a new datagram would be refused for a false match about once in 8,000 at full
-  occupancy instead of once in two million, and a coarser tick would let a datagram outlive
-  ``FRAG_TIMEOUT`` by up to one coarse step. The 10-bit row in the other table could be derived
-  from the signature instead (about 51 kbit less), but that changes the row hash that
-  ``frag_rows`` and stash_and_full_rows depend on. Nothing has been synthesized.
+* The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
+  ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
+  planned. They hold 367,744 bits: 2 x 640 x 4 ways of 62 bits, 4,096 x 12 bits and 16 stash
+  entries of 72 bits in flops. The first-fragment tick takes 24 bits of every way, because
+  ``FRAG_TIMEOUT`` spans 23 bits and the timeout must hold to one tick and one sweep pass. A
+  coarser tick would let a datagram outlive the timeout by up to one coarse step, so it was
+  kept. Nothing has been synthesized.
 
 Verification
 ------------
@@ -470,9 +475,9 @@ also bound in the top-level build.
      - Reset under traffic on both ports, then new datagrams from the first cycle
      - pass
    * - stash_and_full_rows
-     - 26 IPv4 datagrams whose keys share both rows (built from the kernel of the hash), 8 in the
-       rows and 16 in the stash, the last two refused with ``EVENT_FRAG_TABLE_FULL``, the 24
-       then completed
+     - 26 IPv4 datagrams whose keys share both rows (built from the kernel of the hash) and
+       differ in signature, 8 in the rows and 16 in the stash, the last two refused with
+       ``EVENT_FRAG_TABLE_FULL``, the 24 then completed
      - pass
    * - open_4096
      - 4,096 datagrams open at once, a 4,097th refused with ``EVENT_FRAG_TABLE_FULL``, then all
@@ -483,10 +488,9 @@ also bound in the top-level build.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 
-The mutants of cro_frag are m027, m028, m029, m033 and m034 in ``dv/mutants/mutants.tsv``,
+The mutants of cro_frag are m027, m028, m029, m037 and m038 in ``dv/mutants/mutants.tsv``,
 drawn with ``make mutants-draw UNIT=frag`` against ``unit/frag/test_frag.py::test_frag`` and
-enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027 m028 m029 m033
-m034``). m033 survived until full_pool checked the fields of the pool's event.
+enabled in CI (``dv/mutants/run.py --only m027 m028 m029 m037 m038``).
 
 At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
 ``test_fragment_delivery`` fails as an expected failure because ``SEG_DATAGRAM`` is not handled.

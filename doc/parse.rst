@@ -301,24 +301,28 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
      - Size
      - Contents
    * - Packet ring
-     - 512 x 512 bits
+     - 256 x 512 bits
      - Every written beat, in a ``cro_ram_1r1w``
    * - Descriptor table
-     - 256 x 385 bits
+     - 128 x 385 bits
      - ``desc_t`` of every slot, written at the end of the parse, in a ``cro_ram_1r1w``
    * - Frame table
-     - 256 x 66 bits
+     - 128 x 65 bits
      - Ring start, frame length, payload start, the parser's reason code and the fragment stream
        length, header length and TCP data offset, in a ``cro_ram_1r1w``
    * - Verdict FIFO
-     - 256 x 121 bits
+     - 128 x 122 bits
      - Verdicts in arrival order, in a ``cro_fifo`` on a RAM
    * - Slot flags
-     - 256 x 12 bits
+     - 128 x 11 bits
      - Read-out done, descriptor pending, ring end pointer, in flops
    * - Send and bypass queues
-     - 3 x 256 x 8 bits
+     - 3 x 128 x 7 bits
      - Slot indices waiting for the ``desc`` port, the ``frag`` port and bypass read-out
+
+A port numbers its slots 0 to 127 (``PORT_SLOTS`` in ``cro_parse_pkg``). Descriptors, verdicts
+and re-reads carry the number in the 8-bit ``slot_t`` of ``cro_pkg`` with the top bit 0, and
+``cro_parse_chk`` asserts that every slot number it is given is below 128.
 
 A descriptor is sent from the table in slot order for its port. When its send queue is empty, a
 descriptor goes straight to the port's three-entry output buffer as the slot is written, without
@@ -329,6 +333,53 @@ whenever ``verdict_ready`` is high, which is always outside reset, because the v
 one entry per slot. Every other frame (``REASON_FRAGMENT`` included) is queued for read-out at
 once with the parser's reason code. A verdict must name a slot whose descriptor was delivered and
 that has no verdict yet.
+
+Sizing
+~~~~~~
+
+The ring and the slot table are freed in arrival order, so a frame whose verdict is late holds
+every later frame's beats and slot until it has been read out. Both are sized to hold the frames
+that arrive at 100 Gb/s during the life of a slot whose lookup misses the record cache. On the
+wire a frame takes 20 bytes more than its length (preamble, start delimiter and gap), and a cycle
+of 2.604 ns carries 32.55 bytes at 100 Gb/s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 48
+
+   * - Figure
+     - Value
+   * - 65-byte frames (two beats each), beats written per cycle
+     - 2 / (85 / 32.55) = 0.766
+   * - 64-byte frames (one beat each), slots taken per cycle
+     - 1 / (84 / 32.55) = 0.388
+   * - Descriptor latency after the last beat, 65-byte frame
+     - 15 cycles (``latency_test``)
+   * - Verdict latency of a hit and of a miss, 120-cycle DRAM
+     - 17 cycles and 176 to 185 cycles (``hit_passes_miss`` of
+       ``dv/tests/unit/lookup/test_lookup.py::test_lookup``)
+   * - First pass-through beat after the verdict
+     - 7 cycles (``latency_test``)
+   * - Life of a 65-byte frame's slot on a miss, first beat to reclaim
+     - about 1 + 15 + 185 + 7 + 2 + 1 = 211 cycles
+   * - Life of a 1,518-byte frame's slot on a miss, counted from its last beat
+     - about 9 + 185 + 7 + 24 + 1 = 226 cycles
+   * - Ring beats needed: a 65-byte frame missing behind 65-byte frames
+     - 0.766 x 211 = 162
+   * - Ring beats needed: a 1,518-byte frame missing, then 65-byte frames
+     - 24 + 0.766 x 226 = 197
+   * - Slots needed, 64-byte frames behind a miss
+     - 0.388 x 211 = 82
+   * - Ring of 256 beats and table of 128 slots
+     - 334 cycles of 65-byte frames and 330 cycles of 64-byte frames
+
+A cached flow's slot lives about 44 cycles past its last beat (``test_latency`` of
+``dv/tests/top/test_top.py`` measures 44 cycles to the first payload byte at the scanner against a
+target of 48), which needs about 36 beats and 18 slots, so the miss sets the size. A verdict
+latency of up to about 300 cycles (334 cycles less the parse and the read-out) is held without
+backpressure, about 120 cycles more than a miss takes at the 120-cycle DRAM model. The ring holds one frame of the 9,600-byte
+limit (150 beats) whole, but a miss on such a frame followed by short frames stalls ingress,
+because line rate is required for frames of 65 to 1,518 bytes only.
 
 Read-out picks the next frame from the oldest bypass frame and the head of the verdict FIFO,
 alternating when both are waiting, so neither kind waits behind the other. Bypass frames leave in

@@ -169,53 +169,101 @@ cro_parse do.
 SRAM
 ----
 
-The table below was read from ``make sram`` on this tree, which counts the macros of the elaborated
-design exactly as ``make synth`` does. Padding is included, so a wrapper that does not fill its
-macros costs the whole macro.
+``make sram`` elaborates ``cro_tre`` with the RAM macros as ``make synth`` does and prints two
+tables. The first lists every RAM wrapper under its unit, with its depth, width, array bits
+(depth times width), the macros it is tiled from and their bits. A wrapper of at most 4,096 bits
+is listed as flops with no macro bits. The second gives the macros and macro bits of each unit,
+the total and whether it is within the 6,000,000-bit target. Depth and width are read from a
+slang dump of the elaborated design (``rams.json``, with ``rams.log`` beside it under
+``$CRO_BUILD/syn``), and the run fails when a wrapper has no readable parameters or when the
+macro bits of a unit's wrappers differ from the unit's count. Padding is counted, so a wrapper
+that does not fill its macros costs the whole macros.
+
+Budget
+~~~~~~
+
+The planned figures are the allocation of the architecture plan, which sums to about 5.8 Mbit.
+The measured figures were read from ``make sram`` on this tree.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 20
+   :widths: 40 30 30
 
    * - Unit
-     - Macros
-     - SRAM bits
-   * - cro_parse, port 0
-     - 124
-     - 424,448
+     - Planned bits
+     - Measured bits (``make sram``)
+   * - cro_parse, port 0 (ring 512 x 512, slot table 256 x about 360)
+     - about 354,000
+     - 212,224
    * - cro_parse, port 1
-     - 124
-     - 424,448
-   * - cro_flow
-     - 78
-     - 156,800
-   * - cro_fcache
-     - 130
-     - 4,540,928
-   * - cro_emit
-     - 328
-     - 697,856
-   * - cro_seg
-     - 216
-     - 667,392
-   * - cro_buf
-     - 12
-     - 17,664
-   * - cro_mem
-     - 26
-     - 38,272
-   * - cro_age_sweep
-     - 6
-     - 8,832
+     - about 354,000
+     - 212,224
+   * - cro_fcache (data 4,194,304, tags 8,192 x 20)
+     - 4,358,144
+     - 4,548,096
+   * - cro_emit (lane FIFOs 2 x 128 x 512, context cache 256 x 512 and tags)
+     - about 262,000 and tags
+     - 625,664
+   * - cro_frag (tags and free list)
+     - about 200,000
+     - 393,216
+   * - cro_flow, cro_seg, cro_buf, cro_mem, cro_age_sweep (stash, segment-array cache, event
+       queue, cro_mem buffers, pointer and handle caches, parking and drain state)
+     - about 250,000 together
+     - 906,624 (162,688, 679,168, 17,664, 38,272 and 8,832)
    * - cro_tcpst, cro_csr, cro_age, cro_age_track, top
      - 0
      - 0
    * - Total
-     - 1,044
-     - 6,976,640
+     - about 5,800,000
+     - 6,898,048
 
-The total is 976,640 bits over the target of 6,000,000 bits. cro_frag is not instantiated in
-``cro_tre`` and is not counted. The largest arrays are the eight data banks of the record cache
-(524,288 bits each), the packet rings of the two parsers (262,144 bits each), the store plan items
-of cro_seg (131,072 bits) and the descriptor tables of the parsers (105,984 bits each).
+The total is 898,048 bits over the target. The parsers are below their plan because their ring
+and slot table are sized from the lookup latency they must cover (:doc:`parse`, Sizing). cro_frag
+takes 393,216 bits of macros for 367,744 bits of tags and free list (:doc:`frag`).
 
+Closing the gap
+~~~~~~~~~~~~~~~
+
+The changes below are proposals for units outside this budget work, with the macro bits that
+``make sram`` gives for them today. None of them has been made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 20 22
+
+   * - Change
+     - Saving
+     - Cost
+   * - cro_seg store engine reads payload from the packet ring and the ring keeps a frame's
+       space until its store plan has issued (R25), so the four store payload buffers
+       (``u_store.g_port[p].u_port.u_buffer.u_even`` and ``u_odd``, 128 x 512 each) go
+     - 262,144
+     - Ring space is held for the plan's issue time. The 256-beat ring holds a verdict latency
+       of about 300 cycles at line rate, about 120 cycles more than a miss needs. A longer hold
+       needs a 512-beat ring again (131,072 bits a port).
+   * - cro_seg build RAM (16 x 2,872 in 63 ``fakeregfile_32x46``, half of every macro empty)
+       held as 32 rows of 1,436 bits, two rows an entry
+     - 45,632
+     - Two cycles a build read or write
+   * - cro_seg parking, report and count FIFOs (16 x 518 each, 12 macros each) held as 32 rows of
+       259 bits
+     - 26,496
+     - Two cycles an entry
+   * - cro_emit slot write queues (``u_slot.g_writes[l]``, 8 x 535, 4,280 bits in 12 macros each)
+       narrowed to 512 bits or seven entries, so each stays in flops
+     - 35,328
+     - 8,192 flop bits
+   * - cro_emit lane FIFOs (128 x 603) and side stores (64 x 604) narrowed to 576 bits, one macro
+       column less each
+     - 24,576
+     - 27 and 28 sideband bits to move elsewhere
+   * - Total of the proposals
+     - 394,176
+     - 6,503,872 bits left
+
+The proposals leave about 504 kbit over the target. The rest of the excess over the plan is in
+the record cache beyond its data (353,792 bits: the 29-bit home of every line, where the plan
+had 20 bits of tag, the set state, the merged requests and the miss fills) and in cro_flow (162,688 bits,
+of which the dispatch queue takes 57,408 in macros for 28,336 bits and the found-record buffer
+17,664 for 4,328 bits).

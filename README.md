@@ -64,7 +64,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
 | `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills), figures in `build/results/` (outside CI) |
-| `make sram` | macros and on-chip SRAM bits per unit from an elaboration of `cro_tre` with the RAM macros (outside CI, a few seconds) |
+| `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
 
 `make coverage` and `make pnr` are not set up yet and fail with a message saying so.
@@ -93,7 +93,7 @@ cro_emit; the rest of `make measure` was not run on this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,744,384 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 6,898,048 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -112,8 +112,9 @@ The cro_parse rows below were read from one run of `make synth BLACKBOX="cro_flo
 cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf"`, which
 synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from the same
 command with `cro_parse` in place of `cro_buf`. Both runs were made before the last merge of this
-release, on a tree without cro_frag and before one line of `cro_parse_readout.sv` (the gap flag of
-the payload metadata) changed; they have not been repeated. Paths from and to the units left out are
+release, on a tree without cro_frag, before one line of `cro_parse_readout.sv` (the gap flag of
+the payload metadata) changed and before the packet ring and slot table of cro_parse were halved;
+they have not been repeated. Paths from and to the units left out are
 not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack
 at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
 SRAM bits come from `make sram` on this tree, which counts the macros of the elaborated design as
@@ -121,21 +122,22 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| cro_parse, port 0 | 329,341 | 124 | 424,448 | 683.6 | 0 of 57,007 |
-| cro_parse, port 1 | 331,673 | 124 | 424,448 | 682.7 | 0 of 57,007 |
+| cro_parse, port 0 | 329,341 | 62 | 212,224 | 683.6 | 0 of 57,007 |
+| cro_parse, port 1 | 331,673 | 62 | 212,224 | 682.7 | 0 of 57,007 |
 | cro_flow | not synthesized | 82 | 162,688 | not timed | |
 | cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
-| cro_frag | not synthesized | 42 | 815,104 | not timed | |
+| cro_frag | not synthesized | 28 | 393,216 | not timed | |
 | cro_mem | not synthesized | 26 | 38,272 | not timed | |
 | cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
 | cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
-| Total | | 936 | 7,744,384 | | |
+| Total | | 798 | 6,898,048 | | |
 
-The total SRAM is 1,744,384 bits over the 6,000,000-bit target. No run of the whole design has
-finished on this release.
+The total SRAM is 898,048 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+budget by unit against the plan and the changes that would close the rest, with their figures. No
+run of the whole design has finished on this release.
 
 ## Known issues
 
@@ -156,7 +158,7 @@ their stimulus in the unit and top-level tests named.
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
-| On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
+| On-chip SRAM is 6,898,048 bits in macros, 898,048 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 504 kbit |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
@@ -165,7 +167,7 @@ their stimulus in the unit and top-level tests named.
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
-| cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned | 24-bit signatures and first-fragment ticks are kept in every tag way; the costs of narrowing them are given in `doc/frag.rst` |
+| cro_frag's tags and free list take 393,216 bits of macros (367,744 bits of array with the stash), against about 200 kbit planned | the 24-bit first-fragment tick is kept in every tag way, because `FRAG_TIMEOUT` spans 23 bits and must hold to one tick and one sweep pass (`doc/frag.rst`, Limits) |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
