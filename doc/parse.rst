@@ -504,5 +504,13 @@ Verification
 Bound checkers (``cro_parse_chk`` and the checkers of the rx, build, slots and read-out modules)
 assert AXI4-Stream stability on every stream, that ingress pauses only between frames, the
 two-cycle re-read latency, ring and slot-table occupancy bounds, that no internal queue
-overflows, that a verdict names a delivered descriptor, and that no frame is read out before its
-verdict or more than once.
+overflows, that a verdict names a delivered descriptor, that every slot number on the ports is
+below 128, and that no frame is read out before its verdict or more than once.
+
+The pause test of ``dv/tests/unit/parse/test_parse_enable.py`` sends frames of up to 9,600 bytes
+at one beat a cycle against random read-out backpressure, so the 256-beat ring fills during it.
+The test keeps its own count of the ring beats and slots held by accepted frames, freed in
+arrival order once a frame has passed through, and accepts ``tready`` low while that count shows
+the ring or the slot table full. Its count runs late by the read-out latency. With seed 12345 this
+covers 637 cycles. ``line_rate_test`` and ``ring_full_test`` of ``test_parse.py`` check the
+ring and slot-table limits themselves.

@@ -33,7 +33,8 @@ are ignored and the clock is ideal.
      - Reads the netlist and the WC libraries, and writes the worst setup slack of every unit and
        the worst path into each of its five worst endpoint groups, with start point and logic depth
    * - ``syn/report.py``
-     - Reads the Yosys cell statistics and the timing output, and prints the report
+     - Reads the Yosys cell statistics and the timing output, and prints the report. For
+       ``make sram`` it also reads the slang dump of the RAM wrappers.
 
 Results are written under ``$CRO_BUILD/syn`` (``build/syn`` by default). The report itself is
 ``report.txt``, the timing output ``timing.txt`` and the flow log ``flow.log``, and the flow keeps
