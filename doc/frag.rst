@@ -490,7 +490,8 @@ reached only by the random keys of open_4096, and no test counts how often it ha
 
 The mutants of cro_frag are m027, m028, m029, m037 and m038 in ``dv/mutants/mutants.tsv``,
 drawn with ``make mutants-draw UNIT=frag`` against ``unit/frag/test_frag.py::test_frag`` and
-enabled in CI (``dv/mutants/run.py --only m027 m028 m029 m037 m038``).
+enabled in CI. All five are killed by that test (``dv/mutants/run.py --only m027 m028 m029 m037
+m038``).
 
 At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
 ``test_fragment_delivery`` fails as an expected failure because ``SEG_DATAGRAM`` is not handled.

@@ -267,7 +267,7 @@ module cro_parse_readout
   assign beat_last = beat_idx + 8'd1 >= ctx.beats;
   assign ctx_pop = issue && beat_last;
   assign ring_re = issue;
-  assign ring_raddr = ctx.ring_start + beat_idx;
+  assign ring_raddr = ctx.ring_start + RING_PTR_W'(beat_idx);
 
   always_comb begin
     logic in_range;

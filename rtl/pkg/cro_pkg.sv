@@ -14,7 +14,7 @@ package cro_pkg;
   // frame and ring limits
   localparam int MAX_FRAME_BYTES = 9600;
   localparam int FRAME_LEN_W = 14;
-  localparam int RING_BEATS = 256;
+  localparam int RING_BEATS = 512;
   localparam int RING_PTR_W = $clog2(RING_BEATS);
   localparam int SLOTS = 256;
   localparam int SLOT_W = $clog2(SLOTS);

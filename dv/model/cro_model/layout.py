@@ -119,7 +119,7 @@ PLAN_W = 8
 MEM_ADDR_W = 40
 BLOCK_PTR_W = 23
 MAX_FRAME_BYTES = 9600
-RING_BEATS = 256
+RING_BEATS = 512
 SLOTS = 128  # of one port, numbered in SLOT_W bits
 
 # reason codes
