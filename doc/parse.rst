@@ -301,20 +301,20 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
      - Size
      - Contents
    * - Packet ring
-     - 256 x 512 bits
+     - 512 x 512 bits
      - Every written beat, in a ``cro_ram_1r1w``
    * - Descriptor table
      - 128 x 385 bits
      - ``desc_t`` of every slot, written at the end of the parse, in a ``cro_ram_1r1w``
    * - Frame table
-     - 128 x 65 bits
+     - 128 x 66 bits
      - Ring start, frame length, payload start, the parser's reason code and the fragment stream
        length, header length and TCP data offset, in a ``cro_ram_1r1w``
    * - Verdict FIFO
      - 128 x 122 bits
      - Verdicts in arrival order, in a ``cro_fifo`` on a RAM
    * - Slot flags
-     - 128 x 11 bits
+     - 128 x 12 bits
      - Read-out done, descriptor pending, ring end pointer, in flops
    * - Send and bypass queues
      - 3 x 128 x 7 bits
@@ -337,11 +337,12 @@ that has no verdict yet.
 Sizing
 ~~~~~~
 
-The ring and the slot table are freed in arrival order, so a frame whose verdict is late holds
-every later frame's beats and slot until it has been read out. Both are sized to hold the frames
-that arrive at 100 Gb/s during the life of a slot whose lookup misses the record cache. On the
-wire a frame takes 20 bytes more than its length (preamble, start delimiter and gap), and a cycle
-of 2.604 ns carries 32.55 bytes at 100 Gb/s.
+The ring and the slot table are freed in arrival order, so a frame whose verdict is late, or
+whose read-out waits for its destination, holds every later frame's beats and slot until it has
+been read out. The slot table is sized to hold the frames that arrive at 100 Gb/s during the life
+of a slot whose lookup misses the record cache. On the wire a frame takes 20 bytes more than its
+length (preamble, start delimiter and gap), and a cycle of 2.604 ns carries 32.55 bytes at
+100 Gb/s.
 
 .. list-table::
    :header-rows: 1
@@ -362,24 +363,27 @@ of 2.604 ns carries 32.55 bytes at 100 Gb/s.
      - 7 cycles (``latency_test``)
    * - Life of a 65-byte frame's slot on a miss, first beat to reclaim
      - about 1 + 15 + 185 + 7 + 2 + 1 = 211 cycles
-   * - Life of a 1,518-byte frame's slot on a miss, counted from its last beat
-     - about 9 + 185 + 7 + 24 + 1 = 226 cycles
-   * - Ring beats needed: a 65-byte frame missing behind 65-byte frames
-     - 0.766 x 211 = 162
-   * - Ring beats needed: a 1,518-byte frame missing, then 65-byte frames
-     - 24 + 0.766 x 226 = 197
    * - Slots needed, 64-byte frames behind a miss
      - 0.388 x 211 = 82
-   * - Ring of 256 beats and table of 128 slots
-     - 334 cycles of 65-byte frames and 330 cycles of 64-byte frames
+   * - Ring beats needed, 65-byte frames behind a miss
+     - 0.766 x 211 = 162
+   * - Table of 128 slots
+     - 330 cycles of 64-byte frames and 334 cycles of 65-byte frames
+   * - Ring of 512 beats
+     - 668 cycles of 65-byte frames
 
 A cached flow's slot lives about 44 cycles past its last beat (``test_latency`` of
 ``dv/tests/top/test_top.py`` measures 44 cycles to the first payload byte at the scanner against a
-target of 48), which needs about 36 beats and 18 slots, so the miss sets the size. A verdict
-latency of up to about 300 cycles (334 cycles less the parse and the read-out) is held without
-backpressure, about 120 cycles more than a miss takes at the 120-cycle DRAM model. The ring holds one frame of the 9,600-byte
-limit (150 beats) whole, but a miss on such a frame followed by short frames stalls ingress,
-because line rate is required for frames of 65 to 1,518 bytes only.
+target of 48), which needs about 18 slots and 36 beats, so the miss sets the size of the slot
+table. A verdict latency of up to about 300 cycles (330 cycles less the parse and the read-out)
+is held without backpressure, about 120 cycles more than a miss takes at the 120-cycle DRAM
+model.
+
+The ring also absorbs the read-out stalls of the store path, which the lookup latency does not
+show. With a 256-beat ring, ``test_line_rate_out_of_order[5]`` of ``dv/tests/top/test_top.py``
+under ``make measure`` (seed 12345) saw 502 and 41 backpressure cycles on ports 0 and 1, and
+none with 512 beats and 128 slots, so the ring keeps 512 beats. It holds one frame of the
+9,600-byte limit (150 beats) whole.
 
 Read-out picks the next frame from the oldest bypass frame and the head of the verdict FIFO,
 alternating when both are waiting, so neither kind waits behind the other. Bypass frames leave in
@@ -507,10 +511,3 @@ two-cycle re-read latency, ring and slot-table occupancy bounds, that no interna
 overflows, that a verdict names a delivered descriptor, that every slot number on the ports is
 below 128, and that no frame is read out before its verdict or more than once.
 
-The pause test of ``dv/tests/unit/parse/test_parse_enable.py`` sends frames of up to 9,600 bytes
-at one beat a cycle against random read-out backpressure, so the 256-beat ring fills during it.
-The test keeps its own count of the ring beats and slots held by accepted frames, freed in
-arrival order once a frame has passed through, and accepts ``tready`` low while that count shows
-the ring or the slot table full. Its count runs late by the read-out latency. With seed 12345 this
-covers 637 cycles. ``line_rate_test`` and ``ring_full_test`` of ``test_parse.py`` check the
-ring and slot-table limits themselves.

@@ -195,10 +195,10 @@ The measured figures were read from ``make sram`` on this tree.
      - Measured bits (``make sram``)
    * - cro_parse, port 0 (ring 512 x 512, slot table 256 x about 360)
      - about 354,000
-     - 212,224
+     - 343,296
    * - cro_parse, port 1
      - about 354,000
-     - 212,224
+     - 343,296
    * - cro_fcache (data 4,194,304, tags 8,192 x 20)
      - 4,358,144
      - 4,548,096
@@ -217,10 +217,12 @@ The measured figures were read from ``make sram`` on this tree.
      - 0
    * - Total
      - about 5,800,000
-     - 6,898,048
+     - 7,160,192
 
-The total is 898,048 bits over the target. The parsers are below their plan because their ring
-and slot table are sized from the lookup latency they must cover (:doc:`parse`, Sizing). cro_frag
+The total is 1,160,192 bits over the target. The parsers are below their plan because their slot
+table is sized from the lookup latency it must cover, 128 slots a port (:doc:`parse`, Sizing).
+Packet rings of 256 beats would save 262,144 bits more, but they fill behind the store path at 5%
+out of order, so the rings keep 512 beats. cro_frag
 takes 393,216 bits of macros for 367,744 bits of tags and free list (:doc:`frag`).
 
 Closing the gap
@@ -240,9 +242,9 @@ The changes below are proposals for units outside this budget work, with the mac
        space until its store plan has issued (R25), so the four store payload buffers
        (``u_store.g_port[p].u_port.u_buffer.u_even`` and ``u_odd``, 128 x 512 each) go
      - 262,144
-     - Ring space is held for the plan's issue time. The 256-beat ring holds a verdict latency
-       of about 300 cycles at line rate, about 120 cycles more than a miss needs. A longer hold
-       needs a 512-beat ring again (131,072 bits a port).
+     - Ring space is held until the plan has issued. The 512-beat ring is already needed at 5%
+       out of order, so whether it holds the longer stay must be measured with
+       ``test_line_rate_out_of_order`` under ``make measure``.
    * - cro_seg build RAM (16 x 2,872 in 63 ``fakeregfile_32x46``, half of every macro empty)
        held as 32 rows of 1,436 bits, two rows an entry
      - 45,632
@@ -261,9 +263,9 @@ The changes below are proposals for units outside this budget work, with the mac
      - 27 and 28 sideband bits to move elsewhere
    * - Total of the proposals
      - 394,176
-     - 6,503,872 bits left
+     - 6,766,016 bits left
 
-The proposals leave about 504 kbit over the target. The rest of the excess over the plan is in
+The proposals leave about 766 kbit over the target. The rest of the excess over the plan is in
 the record cache beyond its data (353,792 bits: the 29-bit home of every line, where the plan
 had 20 bits of tag, the set state, the merged requests and the miss fills) and in cro_flow (162,688 bits,
 of which the dispatch queue takes 57,408 in macros for 28,336 bits and the found-record buffer

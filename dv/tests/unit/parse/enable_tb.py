@@ -4,7 +4,6 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import parse_frames as F
-from cro_model import layout as L
 from parse_tb import BEAT_BYTES, ParseBench, random_frame
 
 HEADER_BYTES = 54
@@ -13,7 +12,6 @@ ON_CYCLES = (1, 2, 4, 9, 20, 60)
 TRIGGERS = ("now", "first beat", "long frame", "last beat")
 SITUATIONS = ("idle", "first beat", "inside a frame", "last beat")
 LONG_FRAME_BEATS = 20
-WRITTEN_BEATS = L.MAX_FRAME_BYTES // BEAT_BYTES
 
 
 def beats_of(data):
@@ -35,9 +33,6 @@ class EnableWatch:
         self.cut_short = 0
         self.paused_cycles = 0
         self.resumes = 0
-        self.pressure_cycles = 0
-        self.passed = set()
-        self.pt_seen = 0
 
     def restart(self):
         self.in_frame = False
@@ -48,7 +43,6 @@ class EnableWatch:
         self.first_accept = None
         self.release_at = None
         self.drop_pending = False
-        self.held = []
 
     def set_enable(self, value):
         self.enable = value
@@ -90,18 +84,15 @@ class EnableWatch:
             self.drop_pending = False
             self.classify_drop(tvalid, tlast)
 
-        # pause rules, where a full ring or slot table may hold tready low as well
-        pressure = self.pressure()
-        if not tready and pressure:
-            self.pressure_cycles += 1
+        # pause rules
         if not self.enable and not self.in_frame:
             self.paused_cycles += 1
             if tready:
                 bench.fail("s_rx_tready high between frames with cfg.enable low")
-        if self.in_frame and tvalid and not tready and not pressure:
+        if self.in_frame and tvalid and not tready:
             bench.fail(f"s_rx_tready low at beat {self.beat_index} of a frame already started "
                        f"(cfg.enable {self.enable})")
-        if self.enable and not tready and not pressure:
+        if self.enable and not tready:
             bench.fail("s_rx_tready low with cfg.enable high and no ring or slot pressure")
 
         # frames rebuilt from the accepted beats
@@ -113,7 +104,6 @@ class EnableWatch:
                            f"cfg.enable held low until cycle {self.release_at}")
             data = int(dut.s_rx_tdata.value).to_bytes(BEAT_BYTES, "little")
             count = bin(int(dut.s_rx_tkeep.value)).count("1")
-            self.hold_beat(tlast, count)
             self.current.append(data[:count])
             self.beat_index += 1
             if tlast:
@@ -126,26 +116,6 @@ class EnableWatch:
 
         if self.toggling:
             self.schedule(tvalid, tready, tlast)
-
-    # Ring beats and slots held by accepted frames, freed in arrival order once a frame has
-    # passed through. The count runs late by the read-out latency, so it errs towards pressure.
-    def hold_beat(self, last, count):
-        if not self.in_frame:
-            self.held.append([self.first_base + len(self.frames), 0, False])
-        frame = self.held[-1]
-        frame[1] = min(frame[1] + 1, WRITTEN_BEATS)
-        if last and sum(len(part) for part in self.current) + count > L.MAX_FRAME_BYTES:
-            frame[1] = 0
-            frame[2] = True
-
-    def pressure(self):
-        log = self.bench.pt_log
-        self.passed.update(index for _, index in log[self.pt_seen:])
-        self.pt_seen = len(log)
-        while self.held and (self.held[0][2] or self.held[0][0] in self.passed):
-            self.held.pop(0)
-        beats = sum(frame[1] for frame in self.held)
-        return beats >= L.RING_BEATS or len(self.held) >= L.SLOTS
 
     def classify_drop(self, tvalid, tlast):
         if not self.in_frame:
@@ -262,9 +232,8 @@ async def pause_test(dut):
     await bench.wait_idle()
 
     dut._log.info("enable drops by situation %s, %d cut into long frames, %d paused cycles, "
-                  "%d resumes, %d cycles of tready low with the ring or slot table full",
-                  watch.drops, watch.cut_short, watch.paused_cycles, watch.resumes,
-                  watch.pressure_cycles)
+                  "%d resumes", watch.drops, watch.cut_short, watch.paused_cycles,
+                  watch.resumes)
     for situation, count in watch.drops.items():
         if count == 0:
             bench.fail(f"no enable drop landed on {situation}")

@@ -93,7 +93,7 @@ cro_emit; the rest of `make measure` was not run on this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 6,898,048 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,160,192 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -113,8 +113,8 @@ cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg c
 synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from the same
 command with `cro_parse` in place of `cro_buf`. Both runs were made before the last merge of this
 release, on a tree without cro_frag, before one line of `cro_parse_readout.sv` (the gap flag of
-the payload metadata) changed and before the packet ring and slot table of cro_parse were halved;
-they have not been repeated. Paths from and to the units left out are
+the payload metadata) changed and before the slot table of cro_parse was halved; they have not
+been repeated. Paths from and to the units left out are
 not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack
 at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
 SRAM bits come from `make sram` on this tree, which counts the macros of the elaborated design as
@@ -122,8 +122,8 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| cro_parse, port 0 | 329,341 | 62 | 212,224 | 683.6 | 0 of 57,007 |
-| cro_parse, port 1 | 331,673 | 62 | 212,224 | 682.7 | 0 of 57,007 |
+| cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
+| cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
 | cro_flow | not synthesized | 82 | 162,688 | not timed | |
 | cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
@@ -133,9 +133,9 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 | cro_mem | not synthesized | 26 | 38,272 | not timed | |
 | cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
 | cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
-| Total | | 798 | 6,898,048 | | |
+| Total | | 830 | 7,160,192 | | |
 
-The total SRAM is 898,048 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+The total SRAM is 1,160,192 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
 budget by unit against the plan and the changes that would close the rest, with their figures. No
 run of the whole design has finished on this release.
 
@@ -158,7 +158,7 @@ their stimulus in the unit and top-level tests named.
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
-| On-chip SRAM is 6,898,048 bits in macros, 898,048 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 504 kbit |
+| On-chip SRAM is 7,160,192 bits in macros, 1,160,192 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
