@@ -72,19 +72,22 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 ## Measured results
 
 The top-level and unit figures below were read from the logs and from `build/results/` of runs of
-`python -m pytest dv/tests` on this tree with seed 12345, the top-level tests being run again after
-the last change, except where the test column names another command. The two `make measure` rows
-of the out-of-order line rate and the 256-flow block fill were read from full-length runs of those
-two tests with seed 12345 on an earlier merge of this release with the same cro_seg, cro_buf and
-cro_emit; the rest of `make measure` was not run on this release.
+`python -m pytest dv/tests` on this tree with seed 12345, except where the test column names another
+command. After the slot table of cro_parse was halved and the cro_frag tags were narrowed, only the
+parse, frag and lookup unit tests, `test_top.py` (`test_latency`, `test_latency_during_drains`,
+`test_line_rate`, `test_fragment_delivery`, `test_line_rate_out_of_order`) and `test_top_frag.py`
+were run again. The two `make measure` rows of the out-of-order line rate were read from
+full-length runs of those tests with seed 12345 on this tree (`CRO_MEASURE=1`), and the 256-flow
+block fill from a full-length run on an earlier merge of this release with the same cro_seg,
+cro_buf and cro_emit; the rest of `make measure` was not run on this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 44 cycles | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing | reported only | 161 cycles | `dv/tests/top/test_top.py::test_latency` |
-| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.516 and 0.511 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| The same with 5% of the data frames sent late (120 of 2,400, 171 classed out of order) | none | none (0.507 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 305 classed out of order) | none | not met: 1,440 and 1,723 backpressure cycles in 30,734 (0.498 and 0.493 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.498 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
+| The same with 5% of the data frames sent late (120 of 2,400, 164 classed out of order) | none | none (0.516 and 0.501 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 325 classed out of order) | none | not met: 1,454 and 250 backpressure cycles in 30,281 (0.498 and 0.497 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
 | One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.742 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 96 cycles (median 52 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
@@ -157,7 +160,7 @@ their stimulus in the unit and top-level tests named.
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
-| Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
+| Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
 | On-chip SRAM is 7,160,192 bits in macros, 1,160,192 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
