@@ -64,7 +64,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
 | `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills), figures in `build/results/` (outside CI) |
-| `make sram` | macros and on-chip SRAM bits per unit from an elaboration of `cro_tre` with the RAM macros (outside CI, a few seconds) |
+| `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
 
 `make coverage` and `make pnr` are not set up yet and fail with a message saying so.
@@ -72,19 +72,22 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 ## Measured results
 
 The top-level and unit figures below were read from the logs and from `build/results/` of runs of
-`python -m pytest dv/tests` on this tree with seed 12345, the top-level tests being run again after
-the last change, except where the test column names another command. The two `make measure` rows
-of the out-of-order line rate and the 256-flow block fill were read from full-length runs of those
-two tests with seed 12345 on an earlier merge of this release with the same cro_seg, cro_buf and
-cro_emit; the rest of `make measure` was not run on this release.
+`python -m pytest dv/tests` on this tree with seed 12345, except where the test column names another
+command. After the slot table of cro_parse was halved and the cro_frag tags were narrowed, only the
+parse, frag and lookup unit tests, `test_top.py` (`test_latency`, `test_latency_during_drains`,
+`test_line_rate`, `test_fragment_delivery`, `test_line_rate_out_of_order`) and `test_top_frag.py`
+were run again. The two `make measure` rows of the out-of-order line rate were read from
+full-length runs of those tests with seed 12345 on this tree (`CRO_MEASURE=1`), and the 256-flow
+block fill from a full-length run on an earlier merge of this release with the same cro_seg,
+cro_buf and cro_emit; the rest of `make measure` was not run on this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 44 cycles | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing | reported only | 161 cycles | `dv/tests/top/test_top.py::test_latency` |
-| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.516 and 0.511 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| The same with 5% of the data frames sent late (120 of 2,400, 171 classed out of order) | none | none (0.507 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 305 classed out of order) | none | not met: 1,440 and 1,723 backpressure cycles in 30,734 (0.498 and 0.493 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.498 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
+| The same with 5% of the data frames sent late (120 of 2,400, 164 classed out of order) | none | none (0.516 and 0.501 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 325 classed out of order) | none | not met: 1,454 and 250 backpressure cycles in 30,281 (0.498 and 0.497 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
 | One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.742 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 96 cycles (median 52 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
@@ -93,7 +96,7 @@ cro_emit; the rest of `make measure` was not run on this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,744,384 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,160,192 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -112,8 +115,9 @@ The cro_parse rows below were read from one run of `make synth BLACKBOX="cro_flo
 cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf"`, which
 synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from the same
 command with `cro_parse` in place of `cro_buf`. Both runs were made before the last merge of this
-release, on a tree without cro_frag and before one line of `cro_parse_readout.sv` (the gap flag of
-the payload metadata) changed; they have not been repeated. Paths from and to the units left out are
+release, on a tree without cro_frag, before one line of `cro_parse_readout.sv` (the gap flag of
+the payload metadata) changed and before the slot table of cro_parse was halved; they have not
+been repeated. Paths from and to the units left out are
 not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack
 at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
 SRAM bits come from `make sram` on this tree, which counts the macros of the elaborated design as
@@ -121,21 +125,22 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| cro_parse, port 0 | 329,341 | 124 | 424,448 | 683.6 | 0 of 57,007 |
-| cro_parse, port 1 | 331,673 | 124 | 424,448 | 682.7 | 0 of 57,007 |
+| cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
+| cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
 | cro_flow | not synthesized | 82 | 162,688 | not timed | |
 | cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
-| cro_frag | not synthesized | 42 | 815,104 | not timed | |
+| cro_frag | not synthesized | 28 | 393,216 | not timed | |
 | cro_mem | not synthesized | 26 | 38,272 | not timed | |
 | cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
 | cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
-| Total | | 936 | 7,744,384 | | |
+| Total | | 830 | 7,160,192 | | |
 
-The total SRAM is 1,744,384 bits over the 6,000,000-bit target. No run of the whole design has
-finished on this release.
+The total SRAM is 1,160,192 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+budget by unit against the plan and the changes that would close the rest, with their figures. No
+run of the whole design has finished on this release.
 
 ## Known issues
 
@@ -157,8 +162,8 @@ their stimulus in the unit and top-level tests named.
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` (`test_top_pool.py::test_pool_context_refused`) | the payload metadata has no gap length |
-| Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
-| On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
+| Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
+| On-chip SRAM is 7,160,192 bits in macros, 1,160,192 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
@@ -167,7 +172,7 @@ their stimulus in the unit and top-level tests named.
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
-| cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned | 24-bit signatures and first-fragment ticks are kept in every tag way; the costs of narrowing them are given in `doc/frag.rst` |
+| cro_frag's tags and free list take 393,216 bits of macros (367,744 bits of array with the stash), against about 200 kbit planned | the 24-bit first-fragment tick is kept in every tag way, because `FRAG_TIMEOUT` spans 23 bits and must hold to one tick and one sweep pass (`doc/frag.rst`, Limits) |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
