@@ -176,8 +176,8 @@ class Lane:
         slot.stop = extend["stop"]
         slot.end_of_stream = extend["end_of_stream"]
         slot.abort = extend["abort"]
-        if slot.position != slot.stop:
-            slot.reported = None
+        # a slot reports again after every extension, also one that changes only the flags
+        slot.reported = None
 
     def check_extend(self, extend):
         slot = self.find(extend["flow"], extend["dir"])

@@ -1,7 +1,5 @@
 from pathlib import Path
 
-import pytest
-
 import cro_sim
 from cro_model import layout as L
 from cro_model.seg_unit_model import DirectionModel
@@ -15,8 +13,6 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "rtl/seg/seg
 PARAMETERS = {"LINES": 4}
 
 
-@pytest.mark.xfail(strict=True, reason="serial_seed_13: after the deletions at the end, stream "
-                   "ends on both lanes are never finished and their handles stay held")
 def test_seg_random():
     """Seeds 11 and 12 with 16 operations in flight and seed 13 with one. SEG_RANDOM_SEEDS,
     SEG_RANDOM_SERIAL_SEEDS and SEG_RANDOM_OPS select a longer sweep."""
