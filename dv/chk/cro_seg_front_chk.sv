@@ -73,11 +73,11 @@ module cro_seg_front_chk
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(res_valid && build_valid));
 
-  // a stream end reads nothing and ends its stream with abort
+  // a stream end reads nothing and ends its stream with abort, or at a fin skipped with its bytes
   a_stream_end_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid |-> end_drain.entry == '0 && end_drain.start == end_drain.stop &&
-      end_drain.abort && !end_drain.end_of_stream);
+      end_drain.abort != end_drain.end_of_stream);
 
   // every stream end is counted at admission, and only deletions wait for the dying table
   a_ends_counted :

@@ -300,6 +300,10 @@ module cro_flow_dispatch
     if (cur_has_res && cur.out.seg_op == SEG_DATA) begin
       cut_gap  = cur_res.action == ACTION_CUT && cur_res.gap && cur.out.length != '0;
       gap_owed = cur_res.action != ACTION_CUT && !cur_res.seg_valid && cur_res.gap;
+    end else if (cur_has_res && cur.out.seg_op != SEG_DELETE && !cur_res.seg_valid &&
+                 cur_res.gap) begin
+      // an array returned with only a gap marker owed hands the marker to the record
+      gap_owed = 1'b1;
     end
     if (cur_has_res && cur.out.seg_op != SEG_DELETE) begin
       dir_state.seg_ptr   = cur_res.seg_ptr;

@@ -187,8 +187,8 @@ module cro_seg_front
     if (!rst_n) begin
       ends_owed <= '0;
     end else begin
-      ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) -
-          6'(ends_done);
+      ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) +
+          6'(op_ready && op.op == SEG_DATA && op.fin) - 6'(ends_done);
     end
   end
 
@@ -239,7 +239,8 @@ module cro_seg_front
       pick      = pop_req;
       pop_ready = take;
     end else if (op_valid && room && again_free && (back_room || op.op != SEG_DATA) &&
-                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE})) &&
+                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ||
+                                (op.op == SEG_DATA && op.fin))) &&
                  (parked_room || op.op != SEG_DELETE)) begin
       pick     = op_req;
       op_ready = take;
@@ -349,6 +350,10 @@ module cro_seg_front
   plan_seq_t                    settle_publish_plan;
   publish_t                     settle_publish_data;
   logic                         settle_free;
+  logic                         settle_gap;
+  logic                         settle_fin_end;
+  logic                         hand_gap;
+  logic                         data_answer;
   decide_t                      decision;
   seq_t                         pkt_stop;
   logic                         in_order;
@@ -385,9 +390,9 @@ module cro_seg_front
       image.header.lane      = s2_fresh_op.lane;
       image.header.isn       = s2_fresh_op.isn;
       image.header.next_seq  = s2_fresh_op.next_seq;
-      // A gap owed by the record is kept as a delivered point one byte short, so the next drain
-      // starts with the marker and the array is kept until then.
-      image.header.delivered = s2_fresh_op.next_seq - seq_t'(s2_fresh_op.gap);
+      // a gap owed by the record goes to the first drain, which counts no bytes for it
+      image.header.delivered = s2_fresh_op.next_seq;
+      image.header.drain_gap = s2_fresh_op.gap;
       image.header.ctx_valid = s2_fresh_op.ctx_valid;
     end
   end
@@ -408,6 +413,7 @@ module cro_seg_front
   assign in_order = s2_req.op.seq == image.header.next_seq;
   assign cut = in_order && image.header.drain == DRAIN_NONE && !image.header.flushing &&
       s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
+      !image.header.drain_gap &&
       !decision.overlap_valid[0] && s2_req.op.length != '0;
 
   // deletions
@@ -492,12 +498,17 @@ module cro_seg_front
     return difference[SEQ_W-1];
   endfunction
 
-  // refused bytes: in-order ones are skipped, out-of-order ones leave their hole
-  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop);
+  // refused bytes: in-order ones are skipped with their fin, out-of-order ones leave their hole
+  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop,
+                                          logic fin);
     seg_header_t result;
     result = header;
     if (!seq_lt(header.next_seq, start) && seq_lt(header.next_seq, stop)) begin
       result.next_seq = stop;
+      if (fin) begin
+        result.fin_valid = 1'b1;
+        result.fin_seq   = stop;
+      end
     end
     return result;
   endfunction
@@ -588,12 +599,14 @@ module cro_seg_front
               again_valid = 1'b1;
               again       = rerun_req;
             end else begin
-              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length),
+                             commit.op.fin);
               answer_res.reason = old_after_flush ? REASON_OLD_DATA : REASON_NO_BUFFER;
             end
           end
           STORE_REFUSED: begin
-            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length),
+                           commit.op.fin);
             answer_res.reason = REASON_NO_BUFFER;
           end
           default: begin
@@ -697,7 +710,7 @@ module cro_seg_front
               settle_allow_free = 1'b1;
             end else if (decision.ninth || decision.too_long) begin
               write_line        = 1'b1;
-              head              = refused(head, s2_req.op.seq, pkt_stop);
+              head              = refused(head, s2_req.op.seq, pkt_stop, s2_req.op.fin);
               answer_res.reason = REASON_NO_BUFFER;
               raise             = decision.ninth;
               raise_event.kind  = EVENT_NINTH_HOLE;
@@ -758,8 +771,9 @@ module cro_seg_front
                 done_report.abort == head.published_abort;
             leafless_finish = leafless_end;
             if (matched) begin
-              finish      = 1'b1;
-              head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
+              finish         = 1'b1;
+              head.drain_gap = 1'b0;
+              head.blocks    = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
               head.ended  = head.ended || head.published_end_of_stream || head.published_abort;
               head.drain  = DRAIN_NONE;
               head.count  = head.count - 1'b1;
@@ -787,6 +801,14 @@ module cro_seg_front
     endcase
   end
 
+  // A result that dispatch writes into the record can take over an owed gap marker. The answer
+  // to a packet with a fin may end its stream, because its stream end was counted at admission.
+  assign hand_gap = answer && !stale && (s2_req.kind == REQ_COMMIT ||
+      (s2_req.kind == REQ_OP && s2_req.op.seg_valid && s2_req.op.seg_ptr == s2_req.array &&
+       !s2_req.peer && !leafless_end && s2_req.op.op != SEG_DELETE));
+  assign data_answer = s2_valid && answer && !bounce && s2_req.op.op == SEG_DATA &&
+      s2_req.op.fin && (s2_req.kind == REQ_OP || s2_req.kind == REQ_COMMIT);
+
   cro_seg_settle u_settle (
       .header_in    (head),
       .entries_in   (ent),
@@ -802,7 +824,11 @@ module cro_seg_front
       .publish_valid(settle_publish),
       .publish_plan (settle_publish_plan),
       .publish      (settle_publish_data),
-      .free_array   (settle_free)
+      .hand_gap     (hand_gap),
+      .end_allowed  (data_answer && !stale),
+      .free_array   (settle_free),
+      .gap_handed   (settle_gap),
+      .fin_end      (settle_fin_end)
   );
 
   // second passes wait here; operations are admitted only while it has room
@@ -906,7 +932,8 @@ module cro_seg_front
     end_next               = '0;
     end_next.flow_id       = s2_req.op.flow_id;
     end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
-    end_next.abort         = 1'b1;
+    end_next.abort         = !settle_fin_end;
+    end_next.end_of_stream = settle_fin_end;
     end_next.dying         = s2_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
       end_lane_next      = head.lane;
@@ -928,7 +955,7 @@ module cro_seg_front
   // a pass that went round again still owes its stream ends
   assign ends_done = (s2_valid && s2_req.kind == REQ_OP &&
                       s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !bounce) ?
-      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : '0;
+      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : {1'b0, data_answer};
 
   // stage 3: line write and side effects, registered
   logic track_change;
@@ -1024,7 +1051,7 @@ module cro_seg_front
       push_valid       <= s2_valid && !stale && (settle_push || report_push ||
           (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
       drain_valid      <= s2_valid && pop_out;
-      end_valid        <= s2_valid && stream_end;
+      end_valid        <= s2_valid && (stream_end || settle_fin_end);
       extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
       finish_valid     <= s2_valid && (finish || leafless_finish);
       publish_valid    <= s2_valid && !stale && settle_publish;
@@ -1073,11 +1100,12 @@ module cro_seg_front
       res.seg_valid <= s2_req.carry_seg_valid;
       res.next_seq  <= s2_req.carry_next_seq;
     end
-    res.gap <= 1'b0;
+    res.gap <= settle_gap;
     if (s2_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
       res.seg_valid   <= 1'b0;
-      res.fin_reached <= 1'b0;
-      res.gap         <= commit.op.gap || settled_header.next_seq != commit.op.next_seq;
+      res.fin_reached <= settle_fin_end;
+      res.gap         <= (commit.op.gap || settled_header.next_seq != commit.op.next_seq) &&
+          !settled_header.ended;
     end
     if (fin_only) begin
       res.seg_ptr     <= s2_req.op.seg_ptr;

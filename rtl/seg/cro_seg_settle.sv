@@ -8,6 +8,8 @@ module cro_seg_settle
     input  logic        [          31:0] cut_count,
     input  logic                         allow_free,
     input  seq_t                         drain_stop,
+    input  logic                         hand_gap,
+    input  logic                         end_allowed,
     output seg_header_t                  header,
     output seg_entry_t  [ARRAY_ENTRIES-1:0] entries,
     output logic                         created,
@@ -16,7 +18,9 @@ module cro_seg_settle
     output logic                         publish_valid,
     output plan_seq_t                    publish_plan,
     output publish_t                     publish,
-    output logic                         free_array
+    output logic                         free_array,
+    output logic                         gap_handed,
+    output logic                         fin_end
 );
 
   logic head_present;
@@ -24,6 +28,8 @@ module cro_seg_settle
   logic head_eos;
   logic head_abort;
   logic grown;
+  logic fin_passed;
+  logic owes_gap;
   seq_t head_stop;
 
   function automatic logic seq_before(seq_t a, seq_t b);
@@ -35,7 +41,11 @@ module cro_seg_settle
   assign head_present = header_in.count != '0;
   assign head_stop = seg_stop(entries_in[0]);
   assign head_reached = head_present && !seq_before(header_in.next_seq, entries_in[0].start);
-  assign head_eos = header_in.fin_valid && head_stop == header_in.fin_seq;
+  // Refused in-order bytes can carry the point past a fin that no segment reaches, and the last
+  // segment then ends the stream.
+  assign fin_passed = header_in.fin_valid && !seq_before(header_in.next_seq, header_in.fin_seq) &&
+      seq_before(head_stop, header_in.fin_seq) && header_in.count == SEG_COUNT_W'(1'b1);
+  assign head_eos = header_in.fin_valid && (head_stop == header_in.fin_seq || fin_passed);
   // a stream that ends at its held fin ends with end_of_stream, not abort
   assign head_abort = header_in.aborting && header_in.count == SEG_COUNT_W'(1'b1) && !head_eos;
   assign grown = head_stop != drain_stop ||
@@ -69,7 +79,9 @@ module cro_seg_settle
     if (header_in.drain == DRAIN_NONE && head_present && head_reached) begin
       created                        = 1'b1;
       entries[0].draining            = 1'b1;
-      header.drain_gap               = entries_in[0].start != header_in.delivered;
+      // with no drain, drain_gap is a marker owed by the record whose length is not known
+      header.drain_gap               = entries_in[0].start != header_in.delivered ||
+          header_in.drain_gap;
       header.drain_end_of_stream     = head_eos;
       header.drain_abort             = head_abort;
       header.drain_counted           = counted;
@@ -116,14 +128,22 @@ module cro_seg_settle
       header.flushing = 1'b0;
     end
 
-    // an empty array with nothing owed is returned; a dying one, or one whose stream ended with
-    // abort, owes no gap marker or fin
+    // a fin reached with nothing left to drain ends the stream on its own
+    fin_end = end_allowed && !head_present && header.drain == DRAIN_NONE && header.fin_valid &&
+        !header.ended && header.next_seq == header.fin_seq + 1'b1;
+    if (fin_end) begin
+      header.ended = 1'b1;
+    end
+
+    // An empty array is returned once nothing is owed. A gap marker alone is handed to the
+    // record by a result that dispatch writes, and a dying or ended stream owes nothing.
+    owes_gap = header.drain_gap || (header.delivered != header.next_seq &&
+        !(header.fin_valid && header.delivered == header.fin_seq &&
+          header.next_seq == header.fin_seq + 1'b1));
     free_array = allow_free && header.live && !head_present && header.drain == DRAIN_NONE &&
-        !header.last_plan_valid && (header.dying || (header.aborting && header.ended) ||
-        ((header.delivered == header.next_seq ||
-          (header.fin_valid && header.delivered == header.fin_seq &&
-           header.next_seq == header.fin_seq + 1'b1)) &&
-         (!header.fin_valid || header.ended)));
+        !header.last_plan_valid && (header.dying || header.ended ||
+        ((!owes_gap || hand_gap) && !header.fin_valid));
+    gap_handed = free_array && owes_gap && !header.dying && !header.ended;
   end
 
 endmodule

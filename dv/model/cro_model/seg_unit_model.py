@@ -9,11 +9,12 @@ class Drain:
     """Bytes of one direction committed to one drain, in stream offsets."""
 
     __slots__ = ("segment", "gap", "end_of_stream", "abort", "dying", "first_stop",
-                 "pushed", "popped")
+                 "pushed", "popped", "leafless")
 
-    def __init__(self, segment, gap):
+    def __init__(self, segment, gap, leafless=False):
         self.segment = segment
         self.gap = gap
+        self.leafless = leafless
         self.end_of_stream = 0
         self.abort = 0
         self.dying = 0
@@ -88,14 +89,16 @@ class DirectionModel:
         return self.segments.blocks + sum(drain.blocks for drain in self.drains)
 
     def holds(self):
-        return bool(self.segments) or bool(self.drains)
+        # a stream end reads no array
+        return bool(self.segments) or any(not drain.leafless for drain in self.drains)
 
     def record_seg_valid(self):
-        """seg_valid after an operation, or None while skipped in-order bytes still owe a gap
-        marker to the next delivered byte (the array may be kept for it)."""
+        """seg_valid after an operation, or None when it depends on whether the direction's
+        last plan has been reported: an array that owes only a gap marker, or whose stream has
+        ended, is returned then."""
         if self.holds():
             return 1
-        if self.committed != self.point and not self.ended:
+        if (self.committed != self.point or self.ended) and self.array:
             return None
         return int(self.array)
 
@@ -232,7 +235,7 @@ class DirectionModel:
             outcome.reason = L.REASON_NO_BUFFER
             outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
             outcome.refusal = "ninth"
-            self._skip(offset, end)
+            self._skip(offset, end, fin)
             outcome.next_offset = self.point
             outcome.seg_valid = self.record_seg_valid()
             return outcome
@@ -243,7 +246,7 @@ class DirectionModel:
         # and the packet is then decided again against the new point if it starts at or after it.
         if offset > self.point and self.segments.blocks + blocks > self.quota:
             if not self.segments:
-                return self._refused(outcome, variant, "quota", offset, end)
+                return self._refused(outcome, variant, "quota", offset, end, fin)
             outcome.events.append((L.EVENT_QUOTA_FLUSH, start_point, self.blocks))
             self.flush()
             if end <= self.point:
@@ -255,7 +258,7 @@ class DirectionModel:
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             if offset < self.point:
-                return self._refused(outcome, variant, "straddle", offset, end)
+                return self._refused(outcome, variant, "straddle", offset, end, fin)
             array = SegmentArray()
             array.segments = list(self.segments.segments)
             plan = array.plan(offset, payload, policy)
@@ -267,13 +270,13 @@ class DirectionModel:
                 outcome.reason = L.REASON_NO_BUFFER
                 outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
                 outcome.refusal = "ninth"
-                self._skip(offset, end)
+                self._skip(offset, end, fin)
                 outcome.next_offset = self.point
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             blocks = self._blocks_needed(offset, payload, plan, joins_drain)
             if self.segments.blocks + blocks > self.quota:
-                return self._refused(outcome, variant, "quota", offset, end)
+                return self._refused(outcome, variant, "quota", offset, end, fin)
         outcome.blocks = blocks
         outcome.needs_array = not self.array
 
@@ -281,7 +284,7 @@ class DirectionModel:
         if variant == "refused":
             if not blocks and not outcome.needs_array:
                 return None
-            return self._refused(outcome, variant, "pool", offset, end)
+            return self._refused(outcome, variant, "pool", offset, end, fin)
 
         # stored
         outcome.action = L.ACTION_STORE
@@ -324,18 +327,30 @@ class DirectionModel:
         holes = entries - int(bool(self.drains))
         return entries > SEGMENT_LIMIT or (not in_order and holes >= SEGMENT_LIMIT)
 
-    def _skip(self, offset, end):
-        # refused in-order bytes are skipped, and the packet's FIN is dropped with them
-        if offset <= self.point < end:
-            self.point = end
-            self._deliverable()
+    def _skip(self, offset, end, fin=0):
+        # Refused in-order bytes are skipped. The packet's fin ends the stream on the drain of
+        # the last segment, or on a stream end when nothing is left to drain.
+        if not offset <= self.point < end:
+            return
+        self.point = end
+        if fin and self.fin is None:
+            self.fin = end
+        while self.segments and self.segments.segments[0].start <= self.point:
+            self._join(self.segments.segments.pop(0))
+            self.point = max(self.point, end)
+        was_ended = self.ended
+        self._settle_fin()
+        if fin and self.ended and not was_ended and not self.drains:
+            stream_end = Drain(Segment(self.committed, b"", []), 0, leafless=True)
+            stream_end.end_of_stream = 1
+            self.drains.append(stream_end)
 
-    def _refused(self, outcome, variant, refusal, offset, end):
+    def _refused(self, outcome, variant, refusal, offset, end, fin=0):
         if variant != "refused":
             return None
         outcome.reason = L.REASON_NO_BUFFER
         outcome.refusal = refusal
-        self._skip(offset, end)
+        self._skip(offset, end, fin)
         outcome.next_offset = self.point
         outcome.seg_valid = self.record_seg_valid()
         return outcome

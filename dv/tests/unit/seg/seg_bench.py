@@ -123,6 +123,7 @@ class Direction:
         self.next_seq = (isn + 1) & 0xFFFFFFFF
         self.seg_ptr = 0
         self.seg_valid = 0
+        self.gap = 0
         self.open = 0
         self.busy = False
         self.queue = deque()
@@ -370,6 +371,8 @@ class SegBench:
                     op["seg_valid"] = direction.seg_valid
                     op["next_seq"] = direction.next_seq
                     op["open"] = direction.open
+                    op["gap"] = int(op["op"] == L.SEG_DATA and not direction.seg_valid and
+                                    direction.gap)
                     op["ctx_valid"] = 1
                     if op["op"] == L.SEG_DRAIN_END and not self.drain_end_record:
                         op["seg_valid"] = 0
@@ -521,6 +524,12 @@ class SegBench:
             direction.busy = False
             record = op["op"] != L.SEG_DRAIN_END or self.drain_end_record
             if op["op"] != L.SEG_DELETE and record:
+                # as dispatch keeps it: a marker owed by a direction without an array
+                owed = not result["seg_valid"] and result["gap"]
+                if op["op"] == L.SEG_DATA:
+                    direction.gap = int(owed and result["action"] != ACTION_CUT)
+                elif owed or result["seg_valid"]:
+                    direction.gap = int(bool(owed))
                 direction.seg_ptr = result["seg_ptr"]
                 direction.seg_valid = result["seg_valid"]
                 direction.next_seq = result["next_seq"]

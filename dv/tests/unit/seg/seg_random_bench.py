@@ -662,7 +662,10 @@ class SegRandomBench:
             direction.gap_owed = int(res["action"] != L.ACTION_CUT and not res["seg_valid"]
                                      and bool(res["gap"]))
         elif direction.seg_valid:
-            direction.gap_owed = 0
+            # an array returned with only a marker owed hands it to the record
+            direction.gap_owed = int(not res["seg_valid"] and bool(res["gap"]))
+        if not res["seg_valid"] and not direction.model.holds():
+            direction.model.array = False
         direction.seg_ptr = res["seg_ptr"] if res["seg_valid"] else direction.gap_owed
         direction.seg_valid = res["seg_valid"]
         direction.next_seq = res["next_seq"]

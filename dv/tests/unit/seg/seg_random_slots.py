@@ -130,6 +130,11 @@ class Lane:
         if head is None:
             direction.fail(f"{where}: {direction.key} drain {start}..{stop}, the model has none")
         else:
+            # a stream end starts where the unit's delivered bytes end, which the model does not
+            # follow across an owed gap marker
+            if head.leafless and drain["entry"] == 0 and head.start <= start <= model.point:
+                head.segment.start = start
+                head.first_stop = start
             if head.popped:
                 direction.fail(f"{where}: {direction.key} head drain {head} popped twice")
             head.popped = True
@@ -215,6 +220,9 @@ class Lane:
         self.slots.remove(slot)
 
     def release_tail(self, slot):
+        # a stream end has no leaf
+        if slot.drain["entry"] == 0:
+            return
         header, entries = self.bench.store.index.leaf(slot.leaf)
         key = slot.direction.key
         if slot.started and 1 <= slot.entry <= len(entries):
@@ -276,8 +284,8 @@ class Lane:
         offset = direction.offset(slot.position)
         skipped = offset - direction.stream.position
         if slot.gap and direction.handed_gap is not None:
-            # the record keeps no gap length, so the array counts from one byte before its point
-            skipped = offset - direction.handed_gap + 1
+            # the record keeps no gap length, so the array counts only from its own first point
+            skipped = offset - direction.handed_gap
             direction.handed_gap = None
         if slot.gap and slot.drain["gap_bytes"] != skipped:
             direction.fail(f"cycle {bench.cycle}: {direction.key} drain gap of "

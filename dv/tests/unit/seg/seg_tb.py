@@ -365,6 +365,81 @@ async def stale_array(dut):
 
 
 @cocotb.test()
+async def owed_gap(dut):
+    # a pool of nine blocks, so that in-order stores are refused once another flow holds seven
+    bench = await setup(dut, pool_blocks=9)
+    skipped = bench.direction(flow=0xA0, dir=0, isn=ISN, lane=0)
+    ending = bench.direction(flow=0xA1, dir=1, isn=ISN, lane=1)
+    filler = bench.direction(flow=0xA2, dir=0, isn=ISN, lane=0)
+    arrayless = bench.direction(flow=0xA3, dir=0, isn=ISN, lane=1)
+    free_arrays = int(dut.free_seg_arrays.value)
+
+    # two in-order stores from the other port, whose drains wait, then the pool fills
+    bench.pops_held = True
+    for direction in (skipped, ending):
+        result = await bench.data(direction, BASE, 100, port=1 - direction.lane)
+        bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                    f"first store of {direction.flow:#x}: {result}")
+    result = await bench.data(filler, BASE + 1000, 6 * 256)
+    bench.check(result["action"] == ACTION_STORE, f"filling store: {result}")
+
+    # refused in-order bytes: the array owes a gap, and a fin ends the stream on the last drain
+    result = await bench.data(skipped, BASE + 100, 500, port=1)
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["seg_valid"] and result["next_seq"] == BASE + 600,
+                f"refused in-order packet: {result}")
+    result = await bench.data(ending, BASE + 100, 520, port=0, fin=1)
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["next_seq"] == BASE + 621 and result["fin_reached"],
+                f"refused in-order packet with a fin: {result}")
+    bench.pops_held = False
+    await bench.quiet(timeout=40000)
+    ends = [(d["start"] - BASE, d["stop"] - BASE, d["end_of_stream"]) for d in bench.drains
+            if d["flow_id"]["handle"] == 0xA1]
+    ends += [(None, e["stop"] - BASE, e["end_of_stream"]) for e in bench.extends
+             if L.flow_id_t.unpack(e["flow"])["handle"] == 0xA1]
+    bench.check(ends and ends[-1][1:] == (100, 1),
+                f"drains and extensions of the fin direction {ends}, expected end_of_stream at 100")
+
+    # the drain-done results hand the marker to the record and return both arrays
+    bench.check(not skipped.seg_valid and skipped.gap, f"record after the last drain of the "
+                f"skipping direction: seg_valid {skipped.seg_valid}, gap {skipped.gap}")
+    bench.check(not ending.seg_valid and not ending.gap, "the ended direction still owes a gap")
+    await bench.cycles(50)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays - 1,
+                "the arrays of the refused directions were not returned")
+
+    # the next store takes the marker into a new array, whose drain counts no bytes for it
+    result = await bench.data(skipped, BASE + 600, 100, port=1)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                f"store after the marker: {result}")
+    await bench.quiet(timeout=40000)
+    drain = [d for d in bench.drains if d["flow_id"]["handle"] == 0xA0][-1]
+    bench.check((drain["start"] - BASE, drain["gap"], drain["gap_bytes"]) == (600, 1, 0),
+                f"drain after the marker {drain}, expected 600 with a gap of no counted bytes")
+    bench.check(not skipped.gap, "the record kept the marker after the store took it")
+
+    # a refused fin of a direction without an array ends its stream on a stream end
+    arrayless.next_seq = BASE + 50
+    result = await bench.data(arrayless, BASE + 50, 300, port=0, fin=1)
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                not result["seg_valid"] and result["fin_reached"] and not result["gap"] and
+                result["next_seq"] == BASE + 351,
+                f"refused fin without an array: {result}")
+    await bench.quiet(timeout=40000)
+    ends = [(d["lane"], d["entry"], d["start"] - BASE, d["stop"] - BASE, d["end_of_stream"],
+             d["abort"]) for d in bench.drains if d["flow_id"]["handle"] == 0xA3]
+    bench.check(ends == [(1, 0, 50, 50, 1, 0)], f"stream end {ends}, expected one at 50 with "
+                "end_of_stream on lane 1")
+    bench.check(len([f for f in bench.finishes if L.flow_id_t.unpack(f["flow"])["handle"] == 0xA3])
+                == 1, "the stream end was not finished")
+    await bench.cycles(50)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays - 1,
+                "arrays held after the stream end")
+    finish(bench)
+
+
+@cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port
     bench = await setup(dut, store_delay=400)
