@@ -51,15 +51,6 @@ module cro_seg_back
     input  logic                              commit_done
 );
 
-  localparam int BUILD_DEPTH = 16;
-
-  typedef enum logic [1:0] {
-    R_IDLE,
-    R_ASK,
-    R_WAIT,
-    R_DONE
-  } r_state_e;
-
   typedef enum logic [4:0] {
     G_IDLE,
     G_ALLOC,
@@ -89,121 +80,37 @@ module cro_seg_back
     G_WAIT
   } g_state_e;
 
-  // operations wait here for their reservation
-  logic                          fifo_valid;
-  logic                          fifo_pop;
-  seg_build_t                    fifo_head;
-  logic [$clog2(BUILD_DEPTH+1)-1:0] fifo_count;
-  // slang lint_off unused-but-set-variable
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          fifo_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // slang lint_on unused-but-set-variable
-
-  cro_fifo #(
-      .WIDTH($bits(seg_build_t)),
-      .DEPTH(BUILD_DEPTH)
-  ) u_builds (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (build_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  (build),
-      .out_valid(fifo_valid),
-      .out_ready(fifo_pop),
-      .out_data (fifo_head),
-      .count    (fifo_count)
-  );
-
-  // An operation can still reach the queue from the three pipe stages, the four second passes
-  // and every parked request, so those are kept free. The queue never refuses an entry.
-  assign room = 7'(fifo_count) + 7'(held) <= 7'(unsigned'(BUILD_DEPTH - 3 - 4));
-
-  // reservation
-  r_state_e       r_state;
+  // operations wait for their reservation, which overlaps the building of the one before
+  logic           r_done;
   store_outcome_e r_outcome;
-  logic           r_needs;
+  seg_build_t     fifo_head;
   logic           g_idle;
 
-  // the quota counts only segments behind a hole, so flushed and queued bytes are left out
-  function automatic logic [BLOCK_PTR_W:0] quota_blocks(seq_t next_seq,
-                                                        logic [SEG_COUNT_W-1:0] count,
-                                                        seg_entry_t [ARRAY_ENTRIES-1:0] entries);
-    logic [BLOCK_PTR_W:0] sum;
-    seq_t                 distance;
-    sum = '0;
-    for (int e = 0; e < ARRAY_ENTRIES; e++) begin
-      distance = next_seq - entries[e].start;
-      if (SEG_COUNT_W'(unsigned'(e)) < count && distance[SEQ_W-1]) begin
-        sum = sum + (BLOCK_PTR_W + 1)'(entries[e].blocks);
-      end
-    end
-    return sum;
-  endfunction
-
-  // A packet at or before the in-order point adds nothing behind a hole, so only one that starts
-  // after it is held to the quota.
-  function automatic logic seq_after(seq_t a, seq_t b);
-    seq_t difference;
-    difference = b - a;
-    return difference[SEQ_W-1];
-  endfunction
-
-  assign r_needs = fifo_head.decision.blocks != '0 || fifo_head.decision.nodes != '0 ||
-      fifo_head.new_array;
-
-  assign reserve_valid      = r_state == R_ASK;
-  assign reserve_blocks     = fifo_head.decision.blocks;
-  assign reserve_nodes      = fifo_head.decision.nodes;
-  assign reserve_array      = fifo_head.new_array;
-  assign reserve_quota      = seq_after(fifo_head.op.seq, fifo_head.header.next_seq);
-  assign reserve_dir_blocks = quota_blocks(fifo_head.header.next_seq, fifo_head.header.count,
-                                           fifo_head.entries);
-  assign reserve_flow_id    = fifo_head.op.flow_id;
-  assign reserve_dir        = fifo_head.op.dir;
-  assign reserve_seq        = fifo_head.op.seq;
-  assign reserve_length     = fifo_head.op.length;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_state <= R_IDLE;
-    end else begin
-      case (r_state)
-        R_IDLE: begin
-          if (fifo_valid) begin
-            r_state <= (fifo_head.decision.root_full || !r_needs) ? R_DONE : R_ASK;
-          end
-        end
-        R_ASK: begin
-          if (reserve_ready) begin
-            r_state <= R_WAIT;
-          end
-        end
-        R_WAIT: begin
-          if (grant_valid) begin
-            r_state <= R_DONE;
-          end
-        end
-        R_DONE: begin
-          if (g_idle) begin
-            r_state <= R_IDLE;
-          end
-        end
-        default: r_state <= R_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_state == R_IDLE) begin
-      r_outcome <= fifo_head.decision.root_full ? STORE_FLUSHED : STORE_DONE;
-    end else if (r_state == R_WAIT && grant_valid) begin
-      r_outcome <= grant == RESERVE_OK ? STORE_DONE :
-          grant == RESERVE_QUOTA ? STORE_FLUSHED : STORE_REFUSED;
-    end
-  end
-
-  assign fifo_pop = r_state == R_DONE && g_idle;
+  cro_seg_reserve u_reserve (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .build_valid       (build_valid),
+      .build             (build),
+      .held              (held),
+      .room              (room),
+      .reserve_valid     (reserve_valid),
+      .reserve_ready     (reserve_ready),
+      .reserve_blocks    (reserve_blocks),
+      .reserve_nodes     (reserve_nodes),
+      .reserve_array     (reserve_array),
+      .reserve_quota     (reserve_quota),
+      .reserve_dir_blocks(reserve_dir_blocks),
+      .reserve_flow_id   (reserve_flow_id),
+      .reserve_dir       (reserve_dir),
+      .reserve_seq       (reserve_seq),
+      .reserve_length    (reserve_length),
+      .grant_valid       (grant_valid),
+      .grant             (grant),
+      .head_valid        (r_done),
+      .head_outcome      (r_outcome),
+      .head              (fifo_head),
+      .take              (g_idle)
+  );
 
   // plan builder
   g_state_e                     g_state;
@@ -319,7 +226,7 @@ module cro_seg_back
     root_free_valid = 1'b0;
     case (g_state)
       G_IDLE: begin
-        array_pop = r_state == R_DONE && r_outcome == STORE_DONE && fifo_head.new_array;
+        array_pop = r_done && r_outcome == STORE_DONE && fifo_head.new_array;
       end
       G_OVERLAP: begin
         if (g.decision.overlap_valid[k[SEG_INDEX_W-1:0]]) begin
@@ -329,7 +236,7 @@ module cro_seg_back
           emit_item.body.overlap.seq   = g.op.seq +
               seq_t'(g.decision.overlap_src[k[SEG_INDEX_W-1:0]]);
           emit_item.body.overlap.bytes = g.decision.overlap_len[k[SEG_INDEX_W-1:0]];
-          emit_item.body.overlap.src   = g.decision.overlap_src[k[SEG_INDEX_W-1:0]];
+          emit_item.body.overlap.src   = g.decision.overlap_src[k[SEG_INDEX_W-1:0]] + g.trim;
         end
       end
       G_NEW_ROOT, G_NEW_LEAF: begin
@@ -487,7 +394,7 @@ module cro_seg_back
     end else begin
       case (g_state)
         G_IDLE: begin
-          if (r_state == R_DONE) begin
+          if (r_done) begin
             if (r_outcome != STORE_DONE || fifo_head.op.length == '0) begin
               g_state <= G_COMMIT;
             end else begin
@@ -617,7 +524,7 @@ module cro_seg_back
         m.tail_leaf <= node_ptr;
         tail_dirty  <= 1'b1;
         run_left    <= g.op.length;
-        src         <= '0;
+        src         <= g.trim;
         g_after     <= G_FINAL_HEADER;
       end
       G_PRE_LEAF: begin
@@ -630,7 +537,7 @@ module cro_seg_back
         pre_head       <= 1'b1;
         pre_head_bytes <= g.decision.pre_len[7:0] == '0 ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
             BLOCK_COUNT_W'(g.decision.pre_len[7:0]);
-        src            <= '0;
+        src            <= g.trim;
       end
       G_PRE_BLOCK: begin
         if (block_pop) begin
@@ -669,11 +576,11 @@ module cro_seg_back
       G_RUN: begin
         if (k[SEG_INDEX_W-1:0] < g.decision.last) begin
           run_left <= g.decision.gap_len[k[SEG_INDEX_W-1:0]];
-          src      <= FRAME_LEN_W'(seg_stop(g.entries[k[SEG_INDEX_W-1:0]]) - g.op.seq);
+          src      <= FRAME_LEN_W'(seg_stop(g.entries[k[SEG_INDEX_W-1:0]]) - g.op.seq) + g.trim;
           g_after  <= G_LINK_HEADER;
         end else begin
           run_left <= g.decision.post_len;
-          src      <= g.op.length - g.decision.post_len;
+          src      <= g.op.length - g.decision.post_len + g.trim;
           g_after  <= G_FINAL_HEADER;
         end
       end
@@ -759,8 +666,9 @@ module cro_seg_back
     head.flow_id     = g.op.flow_id;
     head.dir         = g.op.dir;
     head.array       = g_array;
-    head.seq         = g.op.seq;
-    head.length      = g.op.length;
+    // the store stream still carries the bytes trimmed before the in-order point
+    head.seq         = g.op.seq - seq_t'(g.trim);
+    head.length      = g.op.length + g.trim;
     head.policy      = g.op.policy;
     head.overlap     = g_overlap;
     head.first       = g_first;
@@ -783,6 +691,7 @@ module cro_seg_back
     commit.plan_valid = g_plan_valid;
     commit.plan       = g_plan;
     commit.plan_seq   = g_plan_seq;
+    commit.trim       = g.trim;
     if (g.op.length == '0) begin
       commit.entries = g.entries;
       commit.count   = g.header.count;

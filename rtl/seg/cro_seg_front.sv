@@ -169,6 +169,7 @@ module cro_seg_front
     rerun_req.carry_seg_ptr   = commit.array;
     rerun_req.carry_seg_valid = 1'b1;
     rerun_req.carry_next_seq  = commit.op.next_seq;
+    rerun_req.trim            = commit.trim;
     commit_req       = '0;
     commit_req.kind  = REQ_COMMIT;
     commit_req.op    = commit.op;
@@ -413,7 +414,7 @@ module cro_seg_front
   assign in_order = s2_req.op.seq == image.header.next_seq;
   assign cut = in_order && image.header.drain == DRAIN_NONE && !image.header.flushing &&
       s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
-      !image.header.drain_gap &&
+      !image.header.drain_gap && s2_req.trim == '0 &&
       !decision.overlap_valid[0] && s2_req.op.length != '0;
 
   // deletions
@@ -591,13 +592,18 @@ module cro_seg_front
               raise_event.detail = {1'b0, commit.root_full, head.blocks};
             end
 
-            // The flushed segments no longer count against the quota, so a packet that starts at
-            // or after the new in-order point is decided again from the start.
-            if (head.next_seq != image.header.next_seq && !seq_lt(commit.op.seq, head.next_seq))
-            begin
+            // The flushed segments no longer count against the quota, so a packet that ends after
+            // the new in-order point is decided again from the start, without its bytes before
+            // that point.
+            if (head.next_seq != image.header.next_seq && !old_after_flush) begin
               answer      = 1'b0;
               again_valid = 1'b1;
               again       = rerun_req;
+              if (seq_lt(commit.op.seq, head.next_seq)) begin
+                again.op.seq    = head.next_seq;
+                again.op.length = commit.op.length - frame_len_t'(head.next_seq - commit.op.seq);
+                again.trim      = commit.trim + frame_len_t'(head.next_seq - commit.op.seq);
+              end
             end else begin
               head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length),
                              commit.op.fin);
@@ -1120,6 +1126,7 @@ module cro_seg_front
     build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
     build.array     <= s2_req.array;
     build.new_array <= !s2_req.op.seg_valid || stale;
+    build.trim      <= s2_req.trim;
     build.decision  <= decision;
     build.header    <= image.header;
     build.entries   <= image.entries;

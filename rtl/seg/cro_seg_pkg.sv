@@ -252,6 +252,7 @@ package cro_seg_pkg;
     logic        carry_seg_valid;
     seq_t        carry_next_seq;
     logic        carry_hold;
+    frame_len_t  trim;
   } seg_req_t;
 
   // outcome of a store handed back by the plan builder
@@ -273,6 +274,7 @@ package cro_seg_pkg;
     logic                         plan_valid;
     plan_t                        plan;
     plan_seq_t                    plan_seq;
+    frame_len_t                   trim;
   } seg_commit_t;
 
   // an operation handed from the array pipe to the plan builder
@@ -283,6 +285,8 @@ package cro_seg_pkg;
     decide_t                      decision;
     seg_header_t                  header;
     seg_entry_t [ARRAY_ENTRIES-1:0] entries;
+    // payload bytes in front of op.seq on the store stream
+    frame_len_t                   trim;
   } seg_build_t;
 
 endpackage

@@ -3,6 +3,7 @@ rtl/seg/cro_seg_decide.sv
 rtl/seg/cro_seg_settle.sv
 rtl/seg/cro_seg_front.sv
 rtl/seg/cro_seg_miss.sv
+rtl/seg/cro_seg_reserve.sv
 rtl/seg/cro_seg_back.sv
 rtl/seg/cro_seg_plan.sv
 rtl/seg/cro_seg_spill.sv

@@ -243,7 +243,7 @@ class DirectionModel:
 
         # Only segments after the in-order point count against the quota, so a packet at or
         # before the point is never held to it. A flush that moves the point raises the event,
-        # and the packet is then decided again against the new point if it starts at or after it.
+        # and the packet is then decided again against the new point if it ends after it.
         if offset > self.point and self.segments.blocks + blocks > self.quota:
             if not self.segments:
                 return self._refused(outcome, variant, "quota", offset, end, fin)
@@ -258,7 +258,9 @@ class DirectionModel:
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             if offset < self.point:
-                return self._refused(outcome, variant, "straddle", offset, end, fin)
+                # bytes before the new point are trimmed, the rest are in order
+                payload = payload[self.point - offset:]
+                offset = self.point
             array = SegmentArray()
             array.segments = list(self.segments.segments)
             plan = array.plan(offset, payload, policy)

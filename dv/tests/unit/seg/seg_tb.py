@@ -331,6 +331,40 @@ async def quota_flush(dut):
 
 
 @cocotb.test()
+async def quota_flush_straddle(dut):
+    # a packet across the in-order point that its own quota flush sets is stored without its
+    # bytes before that point, which the plan still counts on the store stream
+    bench = await setup(dut, quota=3)
+    direction = bench.direction(flow=0x52, dir=0, isn=ISN, lane=0)
+    for offset in (1000, 1400):
+        await bench.data(direction, BASE + offset, 200)
+    result = await bench.data(direction, BASE + 1500, 600)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"] and
+                result["next_seq"] == BASE + 2100,
+                f"straddling packet after the quota flush: {result}")
+    await bench.quiet(timeout=40000)
+    kinds = [event["kind"] for event in bench.events]
+    bench.check(kinds == [L.EVENT_QUOTA_FLUSH], f"events {kinds}, expected one quota flush")
+    read = bench.plan_log.get(result["plan"])
+    if read is None:
+        bench.check(False, f"plan {result['plan']} was never read")
+    else:
+        head = read["head"]
+        writes = [item for item in read["items"] if item["kind"] == ITEM_WRITE]
+        bench.check((head["seq"] - BASE, head["length"]) == (1500, 600),
+                    f"plan head {head['seq'] - BASE}+{head['length']}, expected the whole packet")
+        bench.check(sum(item["bytes"] for item in writes) == 500 and
+                    min(item["src"] for item in writes) == 100,
+                    f"plan writes {[(item['src'], item['bytes']) for item in writes]}, expected "
+                    "500 bytes from stream offset 100")
+    seen = [(d["start"] - BASE, d["gap"]) for d in bench.drains]
+    stops = [d["stop"] - BASE for d in bench.drains] + [e["stop"] - BASE for e in bench.extends]
+    bench.check(seen == [(1000, 1), (1400, 1)] and max(stops) == 2100,
+                f"drains {seen}, stops {stops}, expected the last flushed one extended to 2100")
+    finish(bench)
+
+
+@cocotb.test()
 async def stale_array(dut):
     # drain-done reports find no record, so the array is freed behind the record's back
     bench = await setup(dut)

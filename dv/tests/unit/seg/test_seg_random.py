@@ -82,10 +82,18 @@ def test_model_ninth_hole_and_quota():
     assert [(segment.start, segment.end) for segment in model.segments.segments] == \
         [(2000, 2600)]
 
-    # a packet across the new point is refused and its in-order part skipped, one wholly
-    # before it is old, and one that alone exceeds the quota is refused after the flush
-    for offset, length, refusal, point in ((3000, 800, "straddle", 3800), (500, 600, "old", 3100),
-                                           (5000, 1100, "quota", 3100)):
+    # a packet across the new point is stored without its bytes before the point
+    model = DirectionModel(quota=3, lane=0)
+    outcome, model, _ = store(model, 2900, 200)
+    outcome, model, _ = store(model, 2700, 100)
+    outcome, model, labels = store(model, 3000, 800)
+    assert labels == ["stored", "refused"] and outcome.action == L.ACTION_STORE
+    assert outcome.events == [(L.EVENT_QUOTA_FLUSH, 0, 2)] and outcome.next_offset == 3800
+    assert [(drain.start, drain.stop) for drain in model.drains] == [(2700, 2800), (2900, 3800)]
+
+    # one wholly before the new point is old, and one that alone exceeds the quota is refused
+    # after the flush
+    for offset, length, refusal, point in ((500, 600, "old", 3100), (5000, 1100, "quota", 3100)):
         model = DirectionModel(quota=3, lane=0)
         outcome, model, _ = store(model, 2900, 200)
         outcome, model, _ = store(model, 2700, 100)
