@@ -816,7 +816,8 @@ into the shadow register.
      - Free segment arrays
    * - 51, 52
      - STAT_GAP_BYTES0, 1
-     - Bytes skipped by gap markers on lane 0, 1
+     - Bytes skipped by gap markers on lane 0, 1, without the bytes of a marker kept by the
+       flow record (see `Buffering and overlaps`_)
    * - 53, 54
      - STAT_AXI_ERRORS0, 1
      - SLVERR or DECERR responses on AXI port 0, 1
@@ -1115,7 +1116,8 @@ way. Bytes before the in-order point are trimmed without a compare.
 When a store would raise those blocks above ``DIR_QUOTA``, the direction is flushed
 first (``EVENT_QUOTA_FLUSH``). Its segments are delivered in order with a gap marker over each hole,
 its in-order point moves to the end of the last segment, and the packet is then handled against the
-new in-order point. While ``STATUS.PRESSURE`` is set (free pool blocks, index nodes or segment
+new in-order point. Bytes of the packet before that point are trimmed without a compare, and the
+rest is stored. While ``STATUS.PRESSURE`` is set (free pool blocks, index nodes or segment
 arrays below their low mark, see `Timeouts, limits and scheduling`_), directions holding buffered
 data are flushed in the same way (``EVENT_PRESSURE_FLUSH``), largest first as far as the block
 tracks them, until each count that fell has risen above its high mark. Which directions are chosen
@@ -1124,20 +1126,26 @@ is free.
 A store that cannot obtain every block, index node or segment array it needs stores none of the
 packet's payload (``REASON_NO_BUFFER``). Out-of-order bytes lost this way leave their hole, which a
 later flush marks as a gap. In-order bytes lost this way are skipped, so the in-order point moves
-past them and the next delivered byte carries a gap marker. ``EVENT_POOL_EMPTY`` and
-``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out, not for every refused
-store. The pool, the index nodes and the segment arrays count separately, and a resource runs out
-again only after a store has obtained some of it since its last event.
+past them and the next delivered byte carries a gap marker. A FIN on such a packet is kept: the
+in-order point moves past it too, and the stream ends with end_of_stream where its delivered bytes
+end, after the last buffered segment, or at once when nothing is left to deliver.
+``EVENT_POOL_EMPTY`` and ``EVENT_SEG_ARRAYS_EMPTY`` are raised once each time the resource runs out,
+not for every refused store. The pool, the index nodes and the segment arrays count separately, and
+a resource runs out again only after a store has obtained some of it since its last event.
 
 A direction without a segment array has nowhere in cro_seg to keep such a gap, so its flow record
 keeps it. The marker is owed when the in-order point of a direction without an array moves past
-bytes that are neither delivered nor buffered. It is held in bit 0 of the direction's ``seg_ptr``,
-which has no other use while ``seg_valid`` is clear, because the record has a single spare bit and
-two directions. The next in-order payload that dispatch cuts through for the direction carries the
+bytes that are neither delivered nor buffered, and when a direction's array has nothing left to
+deliver but the marker. Such an array is returned, and the marker goes to the record with the
+result that returns it. The marker is held in bit 0 of the direction's ``seg_ptr``, which has no
+other use while ``seg_valid`` is clear, because the record has a single spare bit and two
+directions. The next in-order payload that dispatch cuts through for the direction carries the
 marker on its first data beat, and the same record write clears it. When the next payload is stored
 instead, the marker goes to cro_seg with the store, and the first drain of the new array starts
-with it, as after a gap behind a running drain. The length of such a gap is not kept, and
-``STAT_GAP_BYTES`` counts one byte for it.
+with it, as after a gap behind a running drain. The length of such a gap is not kept, so
+``STAT_GAP_BYTES`` counts none of its bytes, whether the marker is delivered on a cut-through or on
+a drain. A drain that starts with the marker counts only the bytes from the in-order point at which
+its array took the marker to the drain's start.
 
 Fragments
 ~~~~~~~~~

@@ -110,8 +110,9 @@ Besides the fields of the flow record (``seg_ptr``, ``seg_valid``, ``next_seq``,
 carries ``cut_count``, the number of cut-through notices dispatch had issued on the direction's
 lane when it sent the operation, and ``ctx_valid``, whether the direction has a saved context.
 ``SEG_DATA`` carries ``gap`` when the record owes a gap marker for the direction (see
-:doc:`interface`, "Buffering and overlaps"). A new array then starts with ``delivered`` one byte
-before n, so its first drain starts with the marker and the array is not returned before.
+:doc:`interface`, "Buffering and overlaps"). A new array then holds the marker in ``drain_gap``
+while it has no drain, so its first drain starts with it and the array is not returned before.
+``delivered`` starts at n, so the marker adds no bytes to the drain's ``gap_bytes``.
 ``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
 ``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
 notices of the peer's own lane), all taken from the record before the request.
@@ -120,8 +121,10 @@ The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq
 action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
 and ``fin_reached``. A ``SEG_DATA`` result that gets no array (``seg_valid`` 0, not cut) sets
 ``gap`` when the direction owes a marker afterwards: the operation brought one, or its refusal
-skipped in-order bytes. Dispatch keeps that marker in the record. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
-reason of a ``SEG_DATA`` packet with the result's. ``fin_reached`` is set when the in-order point
+skipped in-order bytes. Any other result that returns the array named by the record while a marker
+is owed sets ``gap`` with ``seg_valid`` 0 as well. Dispatch keeps that marker in the record.
+Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the reason of a ``SEG_DATA``
+packet with the result's. ``fin_reached`` is set when the in-order point
 has passed a held FIN, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
 for a FIN that is cut through. An offered operation keeps its tag and ``cut_count`` until
 cro_seg takes it. A ``SEG_DRAIN_END`` for an array that the record no
@@ -138,9 +141,8 @@ longer names returns the record's own fields.
    * - ``REASON_OTHER_LANE``
      - Stored in-order bytes that arrived on the port that is not the direction's lane
    * - ``REASON_NO_BUFFER``
-     - A ninth hole, a refused reservation, a quota flush that left bytes of the packet on both
-       sides of the new in-order point, or a plan longer than 63 items (about 9 KB of new bytes
-       in one packet)
+     - A ninth hole, a refused reservation, or a plan longer than 63 items (about 9 KB of new
+       bytes in one packet)
    * - ``REASON_OLD_DATA``
      - Every byte of the packet lies before the in-order point that its quota flush set
 
@@ -198,9 +200,12 @@ segment that ends exactly at n, which in-order bytes extend.
 
 A packet that touches nothing when the direction already has eight holes (segments other than a
 draining head) is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). In-order bytes lost this
-way are skipped: n moves to e and ``delivered`` stays, so the next delivered byte carries a gap.
-The eight holes and a draining head take at most nine entries. A quota flush can leave further
-flushed segments queued, and a packet that finds all nine entries used is refused in the same way.
+way are skipped: n moves to e and ``delivered`` stays, so the next delivered byte carries a gap. A
+FIN on the packet is held at e, which n has passed. The drain of the last segment then ends the
+stream with end_of_stream, or, with no segment and no drain left, a stream end does (see `Flushes
+and deletion`_). The eight holes and a draining head take at most nine entries. A quota flush can
+leave further flushed segments queued, and a packet that finds all nine entries used is refused in
+the same way.
 
 Overlapped bytes become ``ITEM_COMPARE`` items under first-wins and ``ITEM_OVERWRITE`` items under
 last-wins, one per touched segment, with the segment's root. Bytes before n never reach
@@ -219,16 +224,18 @@ or flushed do not count, because the pool pressure flush bounds them. The counts
 builder pops exactly the reserved pointers. A refusal stores nothing.
 
 ``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves, flushes the direction
-(``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is
-raised only when the flush moved the in-order point. A packet that starts at or after the new
-in-order point then goes through the array pipe again as a new operation and is decided against
-the flushed array, whose quota count is now zero. A packet wholly before the new point is answered
-with ``REASON_OLD_DATA``, and one that straddles it is handled as refused, so its bytes after the
-new point are skipped. A direction without segments after the in-order point is not flushed, and
-the packet is refused. An out-of-order packet that alone exceeds the quota is therefore refused
-after at most one flush. The other refusals
-(``RESERVE_POOL_EMPTY``, ``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as
-refusals against the current one.
+(``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is raised
+only when the flush moved the in-order point. A packet that ends after the new in-order point then
+goes through the array pipe again as a new operation and is decided against the flushed array, whose
+quota count is now zero. A packet that straddles the new point goes round without its bytes before
+the point: its ``seq`` and ``length`` are cut to the kept bytes, and ``trim`` of the request, the
+builder entry and the commit counts the bytes cut. The plan head still names the whole packet as it
+arrives on the store stream, and every item's ``src`` is raised by ``trim``. A straddling packet is
+thereby stored in order, and on the other port with ``REASON_OTHER_LANE``. A packet wholly before
+the new point is answered with ``REASON_OLD_DATA``. A direction without segments after the in-order
+point is not flushed, and the packet is refused. An out-of-order packet that alone exceeds the quota
+is therefore refused after at most one flush. The other refusals (``RESERVE_POOL_EMPTY``,
+``RESERVE_NODES_EMPTY``, ``RESERVE_ARRAYS_EMPTY``) are handled as refusals against the current one.
 
 Drains
 ------
@@ -296,6 +303,12 @@ Their drain-done report has ``leafless`` set and is answered with a finish at on
 array. A deletion or valid RST is admitted only while those queues have room for the two stream
 ends of every deletion or valid RST in flight.
 
+A ``SEG_DATA`` whose refused in-order bytes carry n past its own FIN, while the direction has no
+segment and no drain left, ends the stream in the same way, with end_of_stream in place of abort and
+no deletion bit. The answer to such a packet is the only place where this stream end is made, so
+every ``SEG_DATA`` with ``fin`` set counts one stream end from its admission to its answer, and is
+admitted only while the queues have room for it as well.
+
 The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
 keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
 (16 flows at a time) and returns the handle with its next generation on ``handle_valid`` when the
@@ -303,14 +316,17 @@ last one is freed or finished. The first pass of a deletion counts the peer in a
 second pass adds to that count or withdraws it, without returning the handle when the peer leaves
 nothing dying, so the handle cannot come back between the passes.
 
-An array is returned when it holds no segment, no drain is queued or running, no gap is pending,
-no FIN is held unended and every plan has been reported, by whichever request leaves it so. A
-dying array, or one whose stream has ended with abort, owes no gap and no FIN. The
-record may then still name the array. A freed array keeps its cache line with a cleared header
-(``live`` 0), so an operation whose record names an array that is no longer its own (``live``
-clear, or another flow ID or direction) is handled as for a direction without an array, and its
-result clears ``seg_valid``. A FIN without payload at the record's in-order point is then cut
-through with end_of_stream and takes no new array.
+An array is returned when it holds no segment, no drain is queued or running, no FIN is held unended
+and every plan has been reported, by whichever request leaves it so, as long as no gap marker is
+owed. A dying array, or one whose stream has ended, owes no gap and no FIN. An array that owes only
+a gap marker (``delivered`` short of n, or ``drain_gap`` set with no drain) is returned only by a
+request whose result dispatch writes into the record: a ``SEG_DATA`` commit or answer, or a
+``SEG_DRAIN_END`` or ``SEG_FLUSH`` whose record names the array. The result then has ``seg_valid`` 0
+and ``gap`` set. The record may otherwise still name a returned array. A freed array keeps its cache
+line with a cleared header (``live`` 0), so an operation whose record names an array that is no
+longer its own (``live`` clear, or another flow ID or direction) is handled as for a direction
+without an array, and its result clears ``seg_valid``. A FIN without payload at the record's
+in-order point is then cut through with end_of_stream and takes no new array.
 
 Drain-done reports are not ordered with their flow's packets. While the plan builder holds an
 operation of a direction (``building`` set in the header), a drain-done report, flush or deletion
@@ -322,15 +338,15 @@ Array pipe
 
 Every request that reads or writes a segment array goes through one pipe of three stages. Stage 0
 picks one request a cycle in the priority order fill, eviction, commit, second pass, retry,
-cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line and stalls
-while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line, decides
-the case and applies the request. Stage 3 writes the line and registers the results, pushes,
-extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted
-only while the structures it can fill have room for everything in flight: the ready lists' spill
-queues, the park queue and the free queues for every operation, commit, count and report, the
-plan builder for ``SEG_DATA`` only, and the queues of stream ends for ``SEG_FLUSH_ALL`` and
-``SEG_DELETE`` only. Links and unlinks, which empty the spill queues, and pops wait only for the
-park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
+cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line
+and stalls while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line,
+decides the case and applies the request. Stage 3 writes the line and registers the results, pushes,
+extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted only
+while the structures it can fill have room for everything in flight: the ready lists' spill queues,
+the park queue and the free queues for every operation, commit, count and report, the plan builder
+for ``SEG_DATA`` only, and the queues of stream ends for ``SEG_FLUSH_ALL``, ``SEG_DELETE`` and a
+``SEG_DATA`` with ``fin`` only. Links and unlinks, which empty the spill queues, and pops wait only
+for the park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
 because it may go round again.
 
 The dying table holds 16 flows. A deletion whose first pass finds fewer than two free entries
@@ -356,7 +372,9 @@ Operations that store bytes leave the pipe for the plan builder. It reserves (on
 ``cro_buf`` at a time), then builds the plan one item a cycle, popping each pointer in the cycle
 that uses it, and finally sends a commit back through the pipe with the new segments. The commit
 merges them into the current line, so reports and pops that changed the header in the meantime
-are kept. The reservation of the next operation overlaps the building of the current one.
+are kept. The reservation of the next operation overlaps the building of the current one. The
+queue and the reservation are held in ``cro_seg_reserve`` and the builder in ``cro_seg_back``, which
+instantiates it.
 
 Operations wait for the builder in a queue of 16 entries, which never refuses one. A parked
 operation comes back through a retry of the miss engine, which nothing holds, so an operation is
@@ -731,7 +749,8 @@ The first ``count`` entries are valid, in ascending sequence order. A segment en
        leaves it at the start of its gap until the pop, which moves it to the drain's stop.
    * - 70
      - ``drain_gap``
-     - The drain starts with a gap marker
+     - The drain starts with a gap marker. With no drain, a marker taken over from the record
+       is owed, which the next drain starts with; a finish clears it.
    * - 69
      - ``drain_end_of_stream``
      - The drain ends at the held FIN
@@ -852,11 +871,12 @@ Checkers
    * - Checker
      - Properties
    * - ``cro_seg_front_chk``
-     - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry
-       0 drains and a drain state other than none has it; a pop takes a queued drain; a request
+     - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry 0
+       drains and a drain state other than none has it; a pop takes a queued drain; a request
        answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
-       stop and abort set; every stream end was counted when its operation was admitted; only a
-       deletion waits for the dying table, and its queue never overflows.
+       stop and exactly one of abort and end_of_stream set; every stream end was counted when its
+       operation was admitted; only a deletion waits for the dying table, and its queue never
+       overflows.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
@@ -902,6 +922,15 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``quota_flush``
      - A store over ``DIR_QUOTA``: flush with gaps, then the packet stored behind the new
        in-order point, and a packet continuing the last flushed segment stored in order
+   * - ``quota_flush_straddle``
+     - A store over ``DIR_QUOTA`` that straddles the in-order point set by its flush: its bytes
+       after the point extend the last flushed segment, the plan head names the whole packet and
+       the writes start at stream offset 100
+   * - ``owed_gap``
+     - A pool of nine blocks: refused in-order bytes of a direction with a waiting drain, whose
+       drain-done result returns the array with the marker; a refused FIN that ends the stream on
+       the waiting drain; the marker taken into a new array, whose drain counts no gap bytes; a
+       refused FIN of a direction without an array, ended on a stream end
    * - ``stale_array``
      - Drain-done reports without a record, the emptied array freed, and a packet and then a
        payload-less FIN whose record still names it
@@ -946,8 +975,12 @@ Limitations
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
 * A parked request whose line is being fetched holds back the parked requests behind it.
-* A packet that straddles the in-order point set by its own quota flush is refused rather than
-  trimmed.
+* An array that owes only a gap marker when a plan report or a pop empties it stays until the next
+  result of its direction that dispatch writes, because only such a result can hand the marker
+  to the record.
+* A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
+  drain, ends no stream. The stream end would have to be counted at admission like that of a
+  packet with ``fin``, and the array stays until the deletion.
 * ``SEG_DATAGRAM`` is not handled.
 * A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
   dispatch completes nothing until a handle comes back, and the drain-done reports that would

@@ -19,6 +19,8 @@ class Side:
         self.array = SegmentArray()
         self.fin_offset = None
         self.drains = 0
+        # bytes skipped under a gap marker that the record keeps, which no counter sees
+        self.owed = 0
 
     def segments(self):
         return [[segment.start, segment.end, segment.data] for segment in self.array.segments]

@@ -266,11 +266,21 @@ class TopModel:
         if flush_side(flow, index):
             stream = flow.sides[index].stream
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-            self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+            self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+                flow.sides[index], stream.gap_bytes - before[1])
+
+    @staticmethod
+    def _counted_gap(side, skipped):
+        # the length of a gap marker kept by the record is not known, so none of it is counted
+        if skipped:
+            skipped -= side.owed
+            side.owed = 0
+        return skipped
 
     def _cut(self, flow, d, out, kept, datagram):
         stream = flow.stream(d, out["lane"])
         if kept:
+            flow.sides[d].owed = 0
             stream.deliver(out["offset"], kept)
             self.counters[f"delivered_bytes{stream.lane}"] += len(kept)
             if not datagram:
@@ -298,12 +308,17 @@ class TopModel:
         start = out["offset"]
         point = flow.offset_of(d, direction["next_seq"])
         if in_order:
-            self._store_in_order(flow, d, start, kept, desc, outcome)
+            if not self._store_in_order(flow, d, start, kept, desc, outcome):
+                return
         elif kept:
             if not self._store_future(flow, d, start, kept, desc, outcome):
                 return
             point = flow.offset_of(d, direction["next_seq"])
             if start + len(kept) <= point:
+                # a packet trimmed at the point of its quota flush keeps its fin
+                if (desc["flags"]["fin"] and side.fin_offset is None and
+                        outcome.reason != L.REASON_OLD_DATA):
+                    side.fin_offset = (start + len(kept)) & MASK32
                 self._drain(flow, d)
                 return
         if desc["flags"]["fin"] and side.fin_offset is None:
@@ -316,7 +331,7 @@ class TopModel:
         side = flow.sides[d]
         array = side.array
         if not kept:
-            return
+            return True
         end = start + len(kept)
 
         # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
@@ -324,6 +339,9 @@ class TopModel:
         other_port = desc["port"] != flow.direction(d)["lane"]
         if other_port or side.drains:
             free = self.cfg["pool_blocks"] - self.held_blocks()
+            if free <= 0 and not array and not side.drains:
+                self._refuse_in_order(flow, d, start, end, desc, outcome)
+                return False
             if free < -(-len(kept) // 256) + 1:
                 raise NotModelled("an in-order store with the pool nearly empty")
             if self.empty_raised["blocks"]:
@@ -334,12 +352,32 @@ class TopModel:
                 self.segment_cases[NARROW] += 1
             self._deliver(flow, d, start, kept)
             self._advance(flow, d, end)
-            return
+            return True
         plan = array.plan(start, kept, desc["policy"])
         self._raise_differ(flow, d, plan, desc, outcome)
         array.apply(plan)
         self.segment_cases[FILL] += 1
         side.drains += 1
+        return True
+
+    def _refuse_in_order(self, flow, d, start, end, desc, outcome):
+        """In-order bytes of a direction without an array that the pool refuses are skipped
+        under a gap marker kept by the record, and their fin ends the stream where the delivered
+        bytes end."""
+        side = flow.sides[d]
+        direction = flow.direction(d)
+        outcome.reason = L.REASON_NO_BUFFER
+        self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
+        self._advance(flow, d, end)
+        if desc["flags"]["fin"]:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, d, start)
+            side.owed = 0
+            direction["seg_ptr"] = 0
+        else:
+            side.owed += end - start
+            direction["seg_ptr"] = 1
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""
@@ -375,9 +413,12 @@ class TopModel:
                 outcome.reason = L.REASON_OLD_DATA
                 return True
             if start <= point:
+                # stored without its bytes before the point, as in-order bytes
                 kept = kept[point - start:]
                 self._deliver(flow, d, point, kept)
                 self._advance(flow, d, end)
+                if desc["port"] != direction["lane"]:
+                    outcome.reason = L.REASON_OTHER_LANE
                 return True
             plan = array.plan(start, kept, policy)
             if plan.new_blocks > quota:
@@ -437,7 +478,8 @@ class TopModel:
         before = (stream.delivered_bytes, stream.gap_bytes)
         stream.deliver(offset, bytes(data))
         self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-        self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+        self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+            flow.sides[d], stream.gap_bytes - before[1])
 
     def _advance(self, flow, d, end):
         direction = flow.direction(d)

@@ -347,3 +347,7 @@ def test_quota_and_pool():
 
 def test_recreate_with_buffered_data():
     run_checked("recreate_with_buffered_data")
+
+
+def test_owed_gap():
+    run_checked("owed_gap")

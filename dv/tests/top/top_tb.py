@@ -1324,6 +1324,63 @@ async def quota_and_pool(dut):
 
 
 @cocotb.test()
+async def owed_gap(dut):
+    bench = await setup(dut, SEED + 42, features=FULL_DESIGN, name="owed_gap", scan_ready=0.9)
+    await bench.bring_up(pool=256)
+    await bench.write(B.LOW_WATERMARK, 0)
+    await bench.write(B.HIGH_WATERMARK, 0)
+    await bench.set_quota(961)
+    rng = bench.rng
+
+    # eight segments of 32 full blocks take the whole pool
+    pool = with_body(Conversation(rng, "pool", client_port=0, server_port=0), (90000, 0))
+    pool.clean = False
+    script = pool.handshake() + spans(pool, 0, [(0, 100)])
+    for index in range(8):
+        low = 10000 * (index + 1)
+        script += spans(pool, 0, [(start, min(start + 1400, low + 8192))
+                                  for start in range(low, low + 8192, 1400)])
+    await bench.run([script])
+    await settle(bench)
+
+    # in-order bytes from the other port find no block: skipped under a marker the record
+    # keeps, which the next cut-through carries; a refused fin ends its stream
+    cut = with_body(Conversation(rng, "owed_cut", client_port=0, server_port=0), (900, 600))
+    cut.clean = False
+    stored = with_body(Conversation(rng, "owed_store", client_port=1, server_port=1), (900, 0))
+    stored.clean = False
+    script = cut.handshake() + spans(cut, 0, [(0, 100)]) + spans(cut, 1, [(0, 100)])
+    script += [cut.at(0, 100, bytes(cut.body[0][100:600]), "refused", port=1),
+               cut.at(1, 100, bytes(cut.body[1][100:600]), "refused fin", port=1,
+                      flags="FPA")]
+    script += stored.handshake() + spans(stored, 0, [(0, 100)])
+    script += [stored.at(0, 100, bytes(stored.body[0][100:500]), "refused", port=0)]
+    await bench.run([script])
+    await settle(bench)
+    await bench.run([spans(cut, 0, [(600, 700)], "marked cut")])
+    await settle(bench)
+
+    # once the pool is free again, the marker goes into a new array with the next store
+    pool.next[0] = (pool.isn[0] + 1 + 100) & 0xFFFFFFFF
+    await bench.run([[pool.rst(0)]])
+    await settle(bench)
+    await bench.run([[stored.at(0, 500, bytes(stored.body[0][500:600]), "marked store", port=0)]])
+    await settle(bench)
+    await bench.check_gauges()
+    streams = [side.stream for flow in bench.model.flows.values() for side in flow.sides
+               if side.stream is not None]
+    marked = [stream for stream in streams if len(stream.runs) == 2 and stream.runs[1].gap
+              and stream.runs[0].end == 100 and stream.runs[1].offset in (500, 600)]
+    ended = [stream for stream in streams if stream.end == "end_of_stream"
+             and stream.end_offset == 100]
+    refused = [event for event in bench.model.events if event.kind == L.EVENT_POOL_EMPTY]
+    if len(marked) != 2 or len(ended) != 1 or len(refused) != 1:
+        bench.error(f"the model has {len(marked)} marked streams, {len(ended)} refused fins and "
+                    f"{len(refused)} EVENT_POOL_EMPTY, the stimulus asks for 2, 1 and 1")
+    await bench.finish()
+
+
+@cocotb.test()
 async def recreate_with_buffered_data(dut):
     # an expired flow with segments behind holes in both directions, recreated by a syn
     bench = await setup(dut, SEED + 41, features=FULL_DESIGN, name="recreate_buffered",
