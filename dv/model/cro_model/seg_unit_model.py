@@ -58,6 +58,7 @@ class Outcome:
         self.needs_array = False
         self.refusal = None
         self.finished = False
+        self.trim = 0
 
     def __repr__(self):
         return (f"{self.label}: action {self.action} reason {self.reason} next "
@@ -259,6 +260,7 @@ class DirectionModel:
                 return outcome
             if offset < self.point:
                 # bytes before the new point are trimmed, the rest are in order
+                outcome.trim = self.point - offset
                 payload = payload[self.point - offset:]
                 offset = self.point
             array = SegmentArray()

@@ -75,6 +75,7 @@ class StoreEngine:
     def expect(self, plan, direction, op, payload, offset, outcome, differ):
         self.plans.append({"plan": plan, "direction": direction, "payload": payload,
                            "offset": offset, "differ": differ, "policy": op["policy"],
+                           "trim": outcome.trim,
                            "due": self.bench.cycle + self.rng.randint(0, 40), "items": []})
 
     def busy(self):
@@ -234,8 +235,9 @@ class StoreEngine:
                 for index, value in enumerate(values):
                     self.index.set_word(item["target"], item["at"] + index, value)
 
-        # the model's compare
-        if written + overlapped != head["length"] and written + overlapped != len(stream):
+        # the model's compare; bytes trimmed before the in-order point are neither
+        covered = written + overlapped + plan["trim"]
+        if covered != head["length"] and covered != len(stream):
             direction.fail(f"{where}: items cover {written} new and {overlapped} overlapped bytes "
                            f"of a {head['length']}-byte store stream")
         if plan["differ"] and not overlapped:
