@@ -1136,16 +1136,16 @@ a resource runs out again only after a store has obtained some of it since its l
 A direction without a segment array has nowhere in cro_seg to keep such a gap, so its flow record
 keeps it. The marker is owed when the in-order point of a direction without an array moves past
 bytes that are neither delivered nor buffered, and when a direction's array has nothing left to
-deliver but the marker. Such an array is returned, and the marker goes to the record with the
-result that returns it. The marker is held in bit 0 of the direction's ``seg_ptr``, which has no
-other use while ``seg_valid`` is clear, because the record has a single spare bit and two
-directions. The next in-order payload that dispatch cuts through for the direction carries the
-marker on its first data beat, and the same record write clears it. When the next payload is stored
-instead, the marker goes to cro_seg with the store, and the first drain of the new array starts
-with it, as after a gap behind a running drain. The length of such a gap is not kept, so
-``STAT_GAP_BYTES`` counts none of its bytes, whether the marker is delivered on a cut-through or on
-a drain. A drain that starts with the marker counts only the bytes from the in-order point at which
-its array took the marker to the drain's start.
+deliver but the marker. Such an array is returned by the next packet or flush of the direction,
+whose result hands the marker to the record. The marker is held in bit 0 of the direction's
+``seg_ptr``, which has no other use while ``seg_valid`` is clear, because the record has a single
+spare bit and two directions. The next in-order payload that dispatch cuts through for the
+direction carries the marker on its first data beat, and the same record write clears it. When the
+next payload is stored instead, the marker goes to cro_seg with the store, and the first drain of
+the new array starts with it, as after a gap behind a running drain. The length of such a gap is
+not kept, so ``STAT_GAP_BYTES`` counts none of its bytes, whether the marker is delivered on a
+cut-through or on a drain. A drain that starts with the marker counts only the bytes from the
+in-order point at which its array took the marker to the drain's start.
 
 Fragments
 ~~~~~~~~~

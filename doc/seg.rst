@@ -319,10 +319,12 @@ nothing dying, so the handle cannot come back between the passes.
 An array is returned when it holds no segment, no drain is queued or running, no FIN is held unended
 and every plan has been reported, by whichever request leaves it so, as long as no gap marker is
 owed. A dying array, or one whose stream has ended, owes no gap and no FIN. An array that owes only
-a gap marker (``delivered`` short of n, or ``drain_gap`` set with no drain) is returned only by a
-request whose result dispatch writes into the record: a ``SEG_DATA`` commit or answer, or a
-``SEG_DRAIN_END`` or ``SEG_FLUSH`` whose record names the array. The result then has ``seg_valid`` 0
-and ``gap`` set. The record may otherwise still name a returned array. A freed array keeps its cache
+a gap marker (``delivered`` short of n, or ``drain_gap`` set with no drain) is returned only by an
+operation whose record names the array, so that dispatch writes the marker into the record with the
+result: a ``SEG_DATA`` answer or commit, or a ``SEG_FLUSH``. The result then has ``seg_valid`` 0 and
+``gap`` set. Drain-done reports reach cro_seg without the record's fields, so an array emptied by
+its last drain while a marker is owed stays until the next such operation. The record may otherwise
+still name a returned array. A freed array keeps its cache
 line with a cleared header (``live`` 0), so an operation whose record names an array that is no
 longer its own (``live`` clear, or another flow ID or direction) is handled as for a direction
 without an array, and its result clears ``seg_valid``. A FIN without payload at the record's
@@ -975,9 +977,9 @@ Limitations
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
 * A parked request whose line is being fetched holds back the parked requests behind it.
-* An array that owes only a gap marker when a plan report or a pop empties it stays until the next
-  result of its direction that dispatch writes, because only such a result can hand the marker
-  to the record.
+* An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it
+  stays until the next packet or pressure flush of its direction, because only such a result can
+  hand the marker to the record.
 * A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
   drain, ends no stream. The stream end would have to be counted at admission like that of a
   packet with ``fin``, and the array stays until the deletion.

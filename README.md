@@ -152,7 +152,7 @@ their stimulus in the unit and top-level tests named.
 | Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`) | not analysed |
 | A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow | cro_tcpst does not compare the flow ID of a flush with the record's |
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
-| An array that owes only a gap marker when a plan report or a pop empties it is kept until the next result of its direction that dispatch writes, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only a result written into the record can take the marker, and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
+| An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
 | On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
