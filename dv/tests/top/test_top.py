@@ -106,7 +106,7 @@ def run_case(case, seed=None, extra_env=None):
     cro_sim.check_results(simulate(case, [case], seed, extra_env))
 
 
-def run_checked(case, module="top_tb"):
+def run_checked(case, module="top_tb", seed=None):
     """Runs a case and tells a failed check from a case that could not check.
 
     A failed check, or an assertion of the design stopping the simulation, raises
@@ -118,7 +118,8 @@ def run_checked(case, module="top_tb"):
         results.unlink()
     # a design assertion stops the simulator with an exit code, and its results file tells why
     try:
-        results = simulate(case, [case], module=module)
+        extra_env = None if seed is None else {"CRO_SEED": str(seed)}
+        results = simulate(case, [case], seed=seed, extra_env=extra_env, module=module)
     except RuntimeError as failure:
         if not results.exists():
             raise RuntimeError(f"cocotb test {case} left no results: {failure}") from failure
@@ -339,6 +340,13 @@ def test_line_rate_out_of_order(percent):
 
 def test_block_fill():
     run_checked("block_fill")
+
+
+@known("drain-done reports of the lanes reach cro_seg tens of microseconds late or not at all, so "
+       "every drain slot of a lane stays held and the drains of the other directions are never "
+       "popped (SEG-20)")
+def test_block_fill_seed_2024():
+    run_checked("block_fill_2024", seed=2024)
 
 
 def test_quota_and_pool():

@@ -1208,7 +1208,17 @@ async def line_rate_ooo10(dut):
 
 @cocotb.test()
 async def block_fill(dut):
-    bench = await setup(dut, SEED + 32, features=FULL_DESIGN, name="block_fill", scan_ready=0.9)
+    await run_block_fill(dut, SEED, "block_fill", "test_block_fill")
+
+
+@cocotb.test()
+async def block_fill_2024(dut):
+    # the stimulus of CRO_SEED 2024, whose drains stop behind filled holes
+    await run_block_fill(dut, 2024, "block_fill_2024", "test_block_fill_seed_2024")
+
+
+async def run_block_fill(dut, seed, name, test):
+    bench = await setup(dut, seed + 32, features=FULL_DESIGN, name=name, scan_ready=0.9)
     pool = 8192
     nodes = 16384
     seg_log2 = 10
@@ -1260,9 +1270,9 @@ async def block_fill(dut):
         f"segment-array bytes 256 x (2^SEG_ARRAYS {1 << seg_log2} - STAT_FREE_SEG_ARRAYS "
         f"{free_arrays}) = {256 * ((1 << seg_log2) - free_arrays)}",
         "target: at least 80%, " + ("met" if ratio >= 0.80 else "MISSED"),
-        B.rerun_command("test_block_fill"),
+        B.rerun_command(test),
     ]
-    results_file("block_fill.txt").write_text("\n".join(lines) + "\n")
+    results_file(f"{name}.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         cocotb.log.info(line)
     if ratio < 0.80:
