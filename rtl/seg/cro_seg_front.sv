@@ -777,13 +777,14 @@ module cro_seg_front
                 done_report.abort == head.published_abort;
             leafless_finish = leafless_end;
             if (matched) begin
-              finish         = 1'b1;
-              head.drain_gap = 1'b0;
-              head.blocks    = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
+              finish      = 1'b1;
+              head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);
               head.ended  = head.ended || head.published_end_of_stream || head.published_abort;
               head.drain  = DRAIN_NONE;
               head.count  = head.count - 1'b1;
               ent         = drop_head(ent);
+              // the next drain decides its own gap
+              head.drain_gap = 1'b0;
               if (head.count == '0) begin
                 head.flushing = 1'b0;
               end
