@@ -83,12 +83,17 @@ module cro_seg_apply
     return result;
   endfunction
 
-  // refused bytes: in-order ones are skipped, out-of-order ones leave their hole
-  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop);
+  // refused bytes: in-order ones are skipped with their fin, out-of-order ones leave their hole
+  function automatic seg_header_t refused(seg_header_t header, seq_t start, seq_t stop,
+                                          logic fin);
     seg_header_t result;
     result = header;
     if (!seq_lt(header.next_seq, start) && seq_lt(header.next_seq, stop)) begin
       result.next_seq = stop;
+      if (fin) begin
+        result.fin_valid = 1'b1;
+        result.fin_seq   = stop;
+      end
     end
     return result;
   endfunction
@@ -172,21 +177,27 @@ module cro_seg_apply
               raise_event.detail = {1'b0, commit.root_full, head.blocks};
             end
 
-            // The flushed segments no longer count against the quota, so a packet that starts at
-            // or after the new in-order point is decided again from the start.
-            if (head.next_seq != line_header.next_seq && !seq_lt(
-                    commit.op.seq, head.next_seq
-                )) begin
+            // The flushed segments no longer count against the quota, so a packet that ends after
+            // the new in-order point is decided again from the start, without its bytes before
+            // that point.
+            if (head.next_seq != line_header.next_seq && !old_after_flush) begin
               answer      = 1'b0;
               again_valid = 1'b1;
               again       = rerun_req;
+              if (seq_lt(commit.op.seq, head.next_seq)) begin
+                again.op.seq    = head.next_seq;
+                again.op.length = commit.op.length - frame_len_t'(head.next_seq - commit.op.seq);
+                again.trim      = commit.trim + frame_len_t'(head.next_seq - commit.op.seq);
+              end
             end else begin
-              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+              head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length),
+                             commit.op.fin);
               answer_res.reason = old_after_flush ? REASON_OLD_DATA : REASON_NO_BUFFER;
             end
           end
           STORE_REFUSED: begin
-            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length));
+            head = refused(head, commit.op.seq, commit.op.seq + seq_t'(commit.op.length),
+                           commit.op.fin);
             answer_res.reason = REASON_NO_BUFFER;
           end
           default: begin
@@ -293,7 +304,7 @@ module cro_seg_apply
               settle_allow_free = 1'b1;
             end else if (ninth || too_long) begin
               write_line         = 1'b1;
-              head               = refused(head, request.op.seq, pkt_stop);
+              head               = refused(head, request.op.seq, pkt_stop, request.op.fin);
               answer_res.reason  = REASON_NO_BUFFER;
               raise              = ninth;
               raise_event.kind   = EVENT_NINTH_HOLE;
@@ -359,6 +370,8 @@ module cro_seg_apply
               head.drain  = DRAIN_NONE;
               head.count  = head.count - 1'b1;
               ent         = drop_head(ent);
+              // the next drain decides its own gap
+              head.drain_gap = 1'b0;
               if (head.count == '0) begin
                 head.flushing = 1'b0;
               end

@@ -171,6 +171,7 @@ module cro_seg_front
     rerun_req.carry_seg_ptr   = commit.array;
     rerun_req.carry_seg_valid = 1'b1;
     rerun_req.carry_next_seq  = commit.op.next_seq;
+    rerun_req.trim            = commit.trim;
     commit_req       = '0;
     commit_req.kind  = REQ_COMMIT;
     commit_req.op    = commit.op;
@@ -189,8 +190,8 @@ module cro_seg_front
     if (!rst_n) begin
       ends_owed <= '0;
     end else begin
-      ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) -
-          6'(ends_done);
+      ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) +
+          6'(op_ready && stores_payload(op.op) && op.fin) - 6'(ends_done);
     end
   end
 
@@ -242,7 +243,8 @@ module cro_seg_front
       pop_ready = take;
     end else if (op_valid && room && again_free && (back_room || !stores_payload(op.op)) &&
                  (gram_room || op.op != SEG_DATAGRAM) &&
-                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE})) &&
+                 (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ||
+                                (stores_payload(op.op) && op.fin))) &&
                  (parked_room || op.op != SEG_DELETE)) begin
       pick     = op_req;
       op_ready = take;
@@ -352,6 +354,10 @@ module cro_seg_front
   plan_seq_t                    settle_publish_plan;
   publish_t                     settle_publish_data;
   logic                         settle_free;
+  logic                         settle_gap;
+  logic                         settle_fin_end;
+  logic                         hand_gap;
+  logic                         data_answer;
   decide_t                      decision;
   seq_t                         pkt_stop;
   logic                         in_order;
@@ -388,9 +394,9 @@ module cro_seg_front
       image.header.lane      = s2_fresh_op.lane;
       image.header.isn       = s2_fresh_op.isn;
       image.header.next_seq  = s2_fresh_op.next_seq;
-      // A gap owed by the record is kept as a delivered point one byte short, so the next drain
-      // starts with the marker and the array is kept until then.
-      image.header.delivered = s2_fresh_op.next_seq - seq_t'(s2_fresh_op.gap);
+      // a gap owed by the record goes to the first drain, which counts no bytes for it
+      image.header.delivered = s2_fresh_op.next_seq;
+      image.header.drain_gap = s2_fresh_op.gap;
       image.header.ctx_valid = s2_fresh_op.ctx_valid;
     end
   end
@@ -413,6 +419,7 @@ module cro_seg_front
   assign cut = s2_req.op.op == SEG_DATA && in_order && image.header.drain == DRAIN_NONE &&
       !image.header.flushing &&
       s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
+      !image.header.drain_gap && s2_req.trim == '0 &&
       !decision.overlap_valid[0] && s2_req.op.length != '0;
 
   // deletions
@@ -503,6 +510,14 @@ module cro_seg_front
       .settle_allow_free(settle_allow_free)
   );
 
+  // A result that dispatch writes into the record can take over an owed gap marker. The answer
+  // to a packet with a fin may end its stream, because its stream end was counted at admission.
+  assign hand_gap = answer && !stale && (s2_req.kind == REQ_COMMIT ||
+      (s2_req.kind == REQ_OP && s2_req.op.seg_valid && s2_req.op.seg_ptr == s2_req.array &&
+       !s2_req.peer && !leafless_end && s2_req.op.op != SEG_DELETE));
+  assign data_answer = s2_valid && answer && !bounce && stores_payload(s2_req.op.op) &&
+      s2_req.op.fin && (s2_req.kind == REQ_OP || s2_req.kind == REQ_COMMIT);
+
   cro_seg_settle u_settle (
       .header_in    (head),
       .entries_in   (ent),
@@ -518,7 +533,11 @@ module cro_seg_front
       .publish_valid(settle_publish),
       .publish_plan (settle_publish_plan),
       .publish      (settle_publish_data),
-      .free_array   (settle_free)
+      .hand_gap     (hand_gap),
+      .end_allowed  (data_answer && !stale),
+      .free_array   (settle_free),
+      .gap_handed   (settle_gap),
+      .fin_end      (settle_fin_end)
   );
 
   // second passes wait here; operations are admitted only while it has room
@@ -622,7 +641,8 @@ module cro_seg_front
     end_next               = '0;
     end_next.flow_id       = s2_req.op.flow_id;
     end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
-    end_next.abort         = 1'b1;
+    end_next.abort         = !settle_fin_end;
+    end_next.end_of_stream = settle_fin_end;
     end_next.dying         = s2_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
       end_lane_next      = head.lane;
@@ -644,7 +664,7 @@ module cro_seg_front
   // a pass that went round again still owes its stream ends
   assign ends_done = (s2_valid && s2_req.kind == REQ_OP &&
                       s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !bounce) ?
-      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : '0;
+      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : {1'b0, data_answer};
 
   // stage 3: line write and side effects, registered
   logic track_change;
@@ -740,7 +760,7 @@ module cro_seg_front
       push_valid       <= s2_valid && !stale && (settle_push || report_push ||
           (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
       drain_valid      <= s2_valid && pop_out;
-      end_valid        <= s2_valid && stream_end;
+      end_valid        <= s2_valid && (stream_end || settle_fin_end);
       extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
       finish_valid     <= s2_valid && (finish || leafless_finish);
       publish_valid    <= s2_valid && !stale && settle_publish;
@@ -790,11 +810,12 @@ module cro_seg_front
       res.seg_valid <= s2_req.carry_seg_valid;
       res.next_seq  <= s2_req.carry_next_seq;
     end
-    res.gap <= 1'b0;
+    res.gap <= settle_gap;
     if (s2_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
       res.seg_valid   <= 1'b0;
-      res.fin_reached <= 1'b0;
-      res.gap         <= commit.op.gap || settled_header.next_seq != commit.op.next_seq;
+      res.fin_reached <= settle_fin_end;
+      res.gap         <= (commit.op.gap || settled_header.next_seq != commit.op.next_seq) &&
+          !settled_header.ended;
     end
     if (fin_only) begin
       res.seg_ptr     <= s2_req.op.seg_ptr;
@@ -809,6 +830,7 @@ module cro_seg_front
     build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
     build.array     <= s2_req.array;
     build.new_array <= !s2_req.op.seg_valid || stale;
+    build.trim      <= s2_req.trim;
     build.decision  <= decision;
     build.header    <= image.header;
     build.entries   <= image.entries;

@@ -270,15 +270,21 @@ class TopModel:
         if flush_side(flow, index):
             stream = flow.sides[index].stream
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-            self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+            self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+                flow.sides[index], stream.gap_bytes - before[1])
+
+    @staticmethod
+    def _counted_gap(side, skipped):
+        # the length of a gap marker kept by the record is not known, so none of it is counted
+        if skipped:
+            skipped -= side.owed
+            side.owed = 0
+        return skipped
 
     def _cut(self, flow, d, out, kept, datagram):
         stream = flow.stream(d, out["lane"])
         if kept:
-            # a cut-through gap is one the record owed, and its length is not kept
-            if out["offset"] > stream.delivered_end:
-                self.counters[f"gap_bytes{stream.lane}"] += 1
-            flow.sides[d].gap_owed = False
+            flow.sides[d].owed = 0
             stream.deliver(out["offset"], kept)
             self.counters[f"delivered_bytes{stream.lane}"] += len(kept)
             if not datagram:
@@ -306,10 +312,7 @@ class TopModel:
         start = out["offset"]
         point = flow.offset_of(d, direction["next_seq"])
         if in_order:
-            self._store_in_order(flow, d, start, kept, desc, outcome)
-            if outcome.reason == L.REASON_NO_BUFFER:
-                if desc["flags"]["fin"] and side.fin_offset is None:
-                    side.fin_offset = (start + len(kept)) & MASK32
+            if not self._store_in_order(flow, d, start, kept, desc, outcome):
                 self._drain(flow, d)
                 return
         elif kept:
@@ -317,6 +320,10 @@ class TopModel:
                 return
             point = flow.offset_of(d, direction["next_seq"])
             if start + len(kept) <= point:
+                # a packet trimmed at the point of its quota flush keeps its fin
+                if (desc["flags"]["fin"] and side.fin_offset is None and
+                        outcome.reason != L.REASON_OLD_DATA):
+                    side.fin_offset = (start + len(kept)) & MASK32
                 self._drain(flow, d)
                 return
         if desc["flags"]["fin"] and side.fin_offset is None:
@@ -329,7 +336,7 @@ class TopModel:
         side = flow.sides[d]
         array = side.array
         if not kept:
-            return
+            return True
         end = start + len(kept)
 
         # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
@@ -339,8 +346,8 @@ class TopModel:
             free = self.cfg["pool_blocks"] - self.held_blocks()
             refuse = self.decision == "refuse" or (free <= 0 and self.decision is None)
             if refuse and free < -(-len(kept) // 256) + 1:
-                self._refuse_in_order(flow, d, end, desc, outcome)
-                return
+                self._refuse_in_order(flow, d, start, end, desc, outcome)
+                return False
             if free < -(-len(kept) // 256) + 1 and self.decision != "grant":
                 raise NotModelled("an in-order store with the pool nearly empty")
             if self.empty_raised["blocks"]:
@@ -351,24 +358,40 @@ class TopModel:
                 self.segment_cases[NARROW] += 1
             self._deliver(flow, d, start, kept)
             self._advance(flow, d, end)
-            return
+            return True
         plan = array.plan(start, kept, desc["policy"])
         self._raise_differ(flow, d, plan, desc, outcome)
         array.apply(plan)
         self.segment_cases[FILL] += 1
         side.drains += 1
+        return True
 
-    def _refuse_in_order(self, flow, d, end, desc, outcome):
-        """In-order bytes that find the pool empty are skipped, and the next delivered byte
-        carries a gap marker. Without an array the record owes it, and counts one byte."""
+    def _refuse_in_order(self, flow, d, start, end, desc, outcome):
+        """In-order bytes that the pool refuses are skipped, and the next delivered byte carries
+        a gap marker. An array keeps the marker and counts its bytes, and skipped bytes that
+        reach its first segment make that segment deliverable. Without an array the record keeps
+        the marker, whose bytes are not counted, and a fin ends the stream where the delivered
+        bytes end."""
         side = flow.sides[d]
+        direction = flow.direction(d)
         outcome.reason = L.REASON_NO_BUFFER
         self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
-        if not side.array:
-            side.gap_owed = True
         self._advance(flow, d, end)
-        if side.array.segments and side.array.segments[0].start <= end:
-            side.drains += 1
+        if side.array:
+            if side.array.segments[0].start <= end:
+                side.drains += 1
+            if desc["flags"]["fin"] and side.fin_offset is None:
+                side.fin_offset = end & MASK32
+            return
+        if desc["flags"]["fin"]:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, d, start)
+            side.owed = 0
+            direction["seg_ptr"] = 0
+        else:
+            side.owed += end - start
+            direction["seg_ptr"] = 1
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""
@@ -404,9 +427,12 @@ class TopModel:
                 outcome.reason = L.REASON_OLD_DATA
                 return True
             if start <= point:
+                # stored without its bytes before the point, as in-order bytes
                 kept = kept[point - start:]
                 self._deliver(flow, d, point, kept)
                 self._advance(flow, d, end)
+                if desc["port"] != direction["lane"]:
+                    outcome.reason = L.REASON_OTHER_LANE
                 return True
             plan = array.plan(start, kept, policy)
             if plan.new_blocks > quota:
@@ -484,16 +510,11 @@ class TopModel:
 
     def _deliver(self, flow, d, offset, data):
         stream = flow.stream(d)
-        side = flow.sides[d]
         before = (stream.delivered_bytes, stream.gap_bytes)
         stream.deliver(offset, bytes(data))
-        gap = stream.gap_bytes - before[1]
-        if gap and side.gap_owed:
-            gap = 1
-        if data:
-            side.gap_owed = False
         self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-        self.counters[f"gap_bytes{stream.lane}"] += gap
+        self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+            flow.sides[d], stream.gap_bytes - before[1])
 
     def _advance(self, flow, d, end):
         direction = flow.direction(d)

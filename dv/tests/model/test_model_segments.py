@@ -369,19 +369,19 @@ def test_other_port_store_refused_on_empty_pool():
     assert runs[-1].end == 2500 and model.counters["gap_bytes0"] == 300
 
 
-def test_refused_without_array_owes_one_gap_byte():
+def test_refused_without_array_owes_an_uncounted_gap():
     model, talk, flow = opened(24, pool_blocks=2, dir_quota_blocks=961)
     other = Conversation(random.Random(25), "o", client_port=0, server_port=0)
     feed(model, other.handshake())
     feed(model, [at(other, 1000, bytes(512))])
     feed(model, [talk.data(0, 100)])
     refused = feed(model, [at(talk, 100, bytes(200), port=1)])[0]
-    assert refused.reason == L.REASON_NO_BUFFER and flow.sides[0].gap_owed
+    assert refused.reason == L.REASON_NO_BUFFER and flow.sides[0].owed == 200
     cut = feed(model, [at(talk, 300, b"c" * 50)])[0]
-    assert cut.reason == L.REASON_NONE and not flow.sides[0].gap_owed
+    assert cut.reason == L.REASON_NONE and flow.sides[0].owed == 0
     assert [(run.offset, run.gap) for run in flow.sides[0].stream.runs] == [(0, False),
                                                                            (300, True)]
-    assert model.counters["gap_bytes0"] == 1
+    assert model.counters["gap_bytes0"] == 0
 
 
 def test_forced_decisions_of_a_racing_store():

@@ -158,14 +158,11 @@ their stimulus in the unit and top-level tests named.
 | Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
 | Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`; `test_top_pool.py::test_pool_race_flush`, `::test_pool_arrays_flush`, `::test_pool_nodes_flush`, `::test_pool_stale_key_abort`) | not analysed |
 | A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow (`test_top_pool.py::test_pool_stale_key`) | cro_tcpst does not compare the flow ID of a flush with the record's |
-| The random unit bench of cro_seg fails in `serial_seed_13` (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`; the random seeds pass) | after the deletions at the end of the run, stream ends on both lanes are never finished and their handles stay held; not analysed |
-| Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
-| The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
-| Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` (`test_top_pool.py::test_pool_context_refused`) | the payload metadata has no gap length |
+| Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held (`test_top.py::test_block_fill_seed_2024`, the stimulus of CRO_SEED 2024; seeds 12345, 1 and 31337 pass) | drain-done reports of the lanes reach cro_seg tens of microseconds late or not at all, so every drain slot of a lane stays held by a running drain and the drains of the other directions wait in cro_seg's output queue; the delay lies on the way from the lanes through cro_flow and was not found |
+| An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
 | On-chip SRAM is 7,160,192 bits in macros, 1,160,192 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
-| A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`); the same rule for a reassembled datagram that is never delivered cannot be seen while datagrams are not delivered (`::test_pool_context_datagram_fresh`) | the flag is set at the store's verdict and kept when the store is refused |
