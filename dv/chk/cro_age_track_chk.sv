@@ -18,7 +18,11 @@ module cro_age_track_chk
     input logic                                  replace,
     input logic     [INDEX_W-1:0]                target,
     input logic                                  report_keyed,
-    input logic                                  pressure
+    input logic                                  pressure,
+    input logic                                  flush_done,
+    input logic                                  busy,
+    input flow_id_t                              busy_flow,
+    input logic                                  busy_dir
 );
 
   // $past has no history until two edges have been simulated
@@ -52,6 +56,22 @@ module cro_age_track_chk
   a_select_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) select |=> !select);
 
+  // one flush on its way at a time, and its direction is not tracked meanwhile
+  logic [1:0] on_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      on_way <= '0;
+    end else begin
+      on_way <= on_way + 2'(select) - 2'(flush_done && on_way != '0);
+    end
+  end
+
+  a_one_on_way :
+  assert property (@(posedge clk) disable iff (!rst_n) on_way <= 2'd1);
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> on_way == 2'd1);
+
   // tracker contents: one entry per direction, each holding blocks
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_blocks_held :
@@ -62,6 +82,9 @@ module cro_age_track_chk
           !(entry_valid[i] && entry_valid[j] && entry_flow[i] == entry_flow[j] &&
             entry_dir[i] == entry_dir[j]));
     end
+    a_on_way_untracked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(busy && entry_valid[i] && entry_flow[i] == busy_flow && entry_dir[i] == busy_dir));
   end
 
 endmodule
@@ -84,5 +107,9 @@ bind cro_age_track cro_age_track_chk #(
     .replace     (replace),
     .target      (target),
     .report_keyed(report.keyed),
-    .pressure    (pressure)
+    .pressure    (pressure),
+    .flush_done  (flush_done),
+    .busy        (busy),
+    .busy_flow   (busy_flow),
+    .busy_dir    (busy_dir)
 );

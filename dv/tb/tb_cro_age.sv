@@ -22,6 +22,7 @@ module tb_cro_age
     output logic                       flush_valid,
     input  logic                       flush_ready,
     output ctl_req_t                   flush_req,
+    input  logic                       flush_done,
     input  logic                       track_valid,
     input  flow_id_t                   track_flow_id,
     input  logic                       track_dir,
@@ -87,6 +88,7 @@ module tb_cro_age
       .track     (track_bus.age),
       .pressure  (pressure),
       .flush     (flush_bus.source),
+      .flush_done(flush_done),
       .flush_sent(stat_flushes)
   );
 

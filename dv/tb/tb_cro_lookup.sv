@@ -225,6 +225,7 @@ module tb_cro_lookup
 
   assign seg_op_valid = seg_bus.op_valid;
   assign seg_bus.op_ready = seg_op_ready;
+  assign seg_bus.delete_room = 1'b1;
   assign seg_op = seg_bus.op;
   assign seg_bus.res_valid = seg_res_valid;
   assign seg_bus.res = seg_res;
@@ -236,11 +237,12 @@ module tb_cro_lookup
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic seg_side;
+  logic age_flush_done;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
   assign seg_side = ^{seg_bus.count_valid, seg_bus.count_seg_ptr, seg_bus.count_cut_count,
                       seg_bus.handle_ready, seg_bus.key, chain_bus.valid, chain_bus.kind,
-                      chain_bus.ptr};
+                      chain_bus.ptr, age_flush_done};
 
   // returned fragment chains are taken at once
   assign chain_bus.ready = 1'b1;
@@ -367,7 +369,8 @@ module tb_cro_lookup
       .stat           (flow_stat),
       .table_ready    (table_ready),
       .stash_used     (stash_used),
-      .free_handles   (free_handles)
+      .free_handles   (free_handles),
+      .age_flush_done (age_flush_done)
   );
 
   cro_fcache #(

@@ -6,6 +6,7 @@ module cro_age_track
            cro_track_if.age  track,
     input  logic             pressure,
            cro_req_if.source flush,
+    input  logic             flush_done,
     output logic             flush_sent
 );
 
@@ -66,6 +67,10 @@ module cro_age_track
   logic                                  max_valid;
   logic      [$clog2(HOLD_CYCLES+1)-1:0] hold;
   logic                                  select;
+  logic                                  busy;
+  flow_id_t                              busy_flow;
+  logic                                  busy_dir;
+  logic                                  covered;
   logic                                  request_valid;
   ctl_req_t                              request_next;
   ctl_req_t                              request;
@@ -106,15 +111,37 @@ module cro_age_track
     end
   end
 
+  // A report of the direction whose flush is on its way was made before the flush reached
+  // cro_seg, so the flush covers it.
+  assign covered = busy && report.flow_id == busy_flow && report.dir == busy_dir;
+
   // The minimum is two cycles old, so it is compared with the entry as it is now. A new
   // direction needs the key of its store, because the flush enters the lookup by key.
-  assign replace = report_valid && !hit_any && report.keyed && report.blocks != '0 &&
+  assign replace = report_valid && !hit_any && !covered && report.keyed && report.blocks != '0 &&
       (free_any || report.blocks > entry_blocks[min_index]);
   assign target = free_any ? free_index : min_index;
 
-  // flush selection, once the maximum reflects the previous removal
-  assign select = pressure && hold == '0 && max_valid && entry_valid[max_index] &&
+  // Flushes go one at a time, the next once the last has left dispatch, so that they reach
+  // cro_seg in the order chosen although a flush waits behind its own flow's packets.
+  assign select = pressure && !busy && hold == '0 && max_valid && entry_valid[max_index] &&
       (!request_valid || flush.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else if (select) begin
+      busy <= 1'b1;
+    end else if (flush_done) begin
+      busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) begin
+      busy_flow <= entry_flow[max_index];
+      busy_dir  <= entry_dir[max_index];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

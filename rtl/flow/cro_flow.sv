@@ -30,7 +30,8 @@ module cro_flow
            cro_stat_if.source                     stat,
     output logic                                  table_ready,
     output logic                     [ STASH_W:0] stash_used,
-    output logic                     [HANDLE_W:0] free_handles
+    output logic                     [HANDLE_W:0] free_handles,
+    output logic                                  age_flush_done
 );
 
   // side band with the record cache
@@ -472,6 +473,7 @@ module cro_flow
       .seg_op_valid        (seg.op_valid),
       .seg_op_ready        (seg.op_ready),
       .seg_op              (seg.op),
+      .seg_delete_room     (seg.delete_room),
       .seg_res_valid       (seg.res_valid),
       .seg_res             (seg.res),
       .seg_count_valid     (seg.count_valid),
@@ -497,7 +499,8 @@ module cro_flow
       .event_data          (dispatch_event),
       .count_created       (count_created),
       .count_deleted       (count_deleted),
-      .count_reason        (count_reason)
+      .count_reason        (count_reason),
+      .age_flush_done      (age_flush_done)
   );
 
   assign event_out.valid      = dispatch_event_valid;

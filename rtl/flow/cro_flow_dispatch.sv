@@ -38,6 +38,7 @@ module cro_flow_dispatch
     output logic                            seg_op_valid,
     input  logic                            seg_op_ready,
     output seg_op_t                         seg_op,
+    input  logic                            seg_delete_room,
     input  logic                            seg_res_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_res_t                        seg_res,
@@ -70,7 +71,8 @@ module cro_flow_dispatch
     output event_t                          event_data,
     output logic                            count_created,
     output logic                            count_deleted,
-    output logic         [     REASONS-1:0] count_reason
+    output logic         [     REASONS-1:0] count_reason,
+    output logic                            age_flush_done
 );
 
   typedef struct packed {
@@ -86,31 +88,51 @@ module cro_flow_dispatch
   localparam int WAITS = 8;
   localparam int WAIT_W = $clog2(WAITS);
 
-  lookup_e                          side_lookup     [TCPST_LATENCY];
-  logic         [              1:0] side_way        [TCPST_LATENCY];
-  logic         [TCPST_LATENCY-1:0] side_fresh;
-  logic         [      SPACE_W-1:0] occupancy;
-  logic                             head_valid;
-  item_t                            head;
-  item_t                            push_item;
-  logic                             pop;
+  lookup_e                                side_lookup      [TCPST_LATENCY];
+  logic         [              1:0]       side_way         [TCPST_LATENCY];
+  logic         [TCPST_LATENCY-1:0]       side_fresh;
+  logic         [      SPACE_W-1:0]       occupancy;
+  logic                                   head_valid;
+  item_t                                  head;
+  logic                                   drain_valid;
+  item_t                                  drain_head;
+  item_t                                  push_item;
+  logic                                   push_drain;
+  logic                                   pop_head;
+  logic                                   pop_drain;
 
-  logic         [        WAITS-1:0] wait_used;
-  logic         [        WAITS-1:0] wait_done;
-  item_t                            wait_item       [WAITS];
-  seg_res_t                         wait_res        [WAITS];
-  logic                             wait_free;
-  logic         [       WAIT_W-1:0] wait_free_index;
-  logic                             wait_any;
-  logic         [       WAIT_W-1:0] wait_index;
-  logic                             issue;
-  logic                             from_wait;
-  item_t                            cur;
+  logic         [        WAITS-1:0]       wait_used;
+  logic         [        WAITS-1:0]       wait_sent;
+  logic         [        WAITS-1:0]       wait_done;
+  item_t                                  wait_item        [        WAITS];
+  seg_res_t                               wait_res         [        WAITS];
+  logic         [        WAITS-1:0]       wait_whole;
+  logic         [        WAITS-1:0]       wait_delete;
+  logic         [        WAITS-1:0]       wait_drain;
+  logic         [        WAITS-1:0]       wait_offer;
+  logic         [        WAITS-1:0]       wait_ready;
+  logic         [        WAITS-1:0]       wait_handle;
+  logic         [        WAITS-1:0]       deletes_out;
+  logic         [         WAIT_W:0]       free_count;
+  logic         [       WAIT_W-1:0]       free_index;
+  logic                                   enter;
+  logic                                   enter_drain;
+  item_t                                  enter_item;
+  logic                                   offer_any;
+  logic         [       WAIT_W-1:0]       offer_pick;
+  logic         [       WAIT_W-1:0]       op_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  seg_res_t                         cur_res;
+  tcpst_out_t                             op_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             cur_valid;
-  logic                             cur_has_res;
+  logic                                   wait_any;
+  logic         [       WAIT_W-1:0]       wait_index;
+  logic                                   from_wait;
+  item_t                                  cur;
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_res_t                               cur_res;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   cur_valid;
+  logic                                   cur_has_res;
   logic         [        LANES-1:0][31:0] lane_notices;
   logic                             packet;
   logic                             port_packet;
@@ -163,12 +185,18 @@ module cro_flow_dispatch
           way: side_way[TCPST_LATENCY-1]
       };
 
-  // results wait here; the cache sends nothing the queue could not take
+  // Drain-done reports queue apart from the other results, so that none waits behind a deletion
+  // that waits for room in cro_seg. The cache sends nothing the two queues together could not
+  // take, so each is as deep as the whole.
+  assign push_drain = tcpst_out_data.req.source == SOURCE_DRAIN;
+
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                queue_in_ready;
   logic [$clog2(DISPATCH_DEPTH+1)-1:0] queue_count;
-  logic [                         2:0] free_count;
+  logic                                drains_in_ready;
+  logic [$clog2(DISPATCH_DEPTH+1)-1:0] drains_count;
+  logic [                         2:0] free_count_fifo;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
@@ -178,31 +206,94 @@ module cro_flow_dispatch
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tcpst_out_valid),
+      .in_valid (tcpst_out_valid && !push_drain),
       .in_ready (queue_in_ready),
       .in_data  (push_item),
       .out_valid(head_valid),
-      .out_ready(pop),
+      .out_ready(pop_head),
       .out_data (head),
       .count    (queue_count)
+  );
+
+  cro_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(DISPATCH_DEPTH)
+  ) u_drains (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tcpst_out_valid && push_drain),
+      .in_ready (drains_in_ready),
+      .in_data  (push_item),
+      .out_valid(drain_valid),
+      .out_ready(pop_drain),
+      .out_data (drain_head),
+      .count    (drains_count)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupancy <= '0;
     end else begin
-      occupancy <= occupancy + SPACE_W'(tcpst_in_valid) - SPACE_W'(pop);
+      occupancy <= occupancy + SPACE_W'(tcpst_in_valid) - SPACE_W'(pop_head) - SPACE_W'(pop_drain);
     end
   end
 
   assign space = SPACE_W'(unsigned'(DISPATCH_DEPTH)) - occupancy;
 
-  // a segment operation takes the head into a wait slot until its result returns
+  // An item with a segment operation moves into a wait slot, is offered to cro_seg from there and
+  // waits for the result. The last free slot is kept for a drain-done report.
   assign need_seg = head.out.seg_op != SEG_NONE;
 
-  // An offered operation keeps its tag and notice number while it waits, though a slot may free up
-  // and other items may send notices meanwhile. The flow has no other item here, so its own order
-  // with the lane is kept.
+  always_comb begin
+    free_count = '0;
+    free_index = '0;
+    for (int w = WAITS - 1; w >= 0; w--) begin
+      free_count = free_count + (WAIT_W + 1)'(!wait_used[w]);
+      if (!wait_used[w]) begin
+        free_index = WAIT_W'(unsigned'(w));
+      end
+    end
+  end
+
+  assign enter_drain = drain_valid && free_count != '0;
+  assign enter = enter_drain || (head_valid && need_seg && free_count > (WAIT_W + 1)'(1'b1));
+  assign enter_item = enter_drain ? drain_head : head;
+  assign pop_drain = enter_drain;
+
+  // A deletion or valid rst is offered only while cro_seg has room for its stream ends and, for a
+  // deletion, while at most one other deletion is unanswered, so cro_seg takes it without waiting
+  // for a drain-done report. Drain-done reports go first.
+  for (genvar w = 0; w < WAITS; w++) begin : g_offer
+    assign wait_whole[w]  = wait_item[w].out.seg_op inside {SEG_DELETE, SEG_FLUSH_ALL};
+    assign wait_delete[w] = wait_item[w].out.seg_op == SEG_DELETE;
+    assign wait_drain[w]  = wait_item[w].out.req.source == SOURCE_DRAIN;
+    assign deletes_out[w] = wait_used[w] && wait_sent[w] && !wait_done[w] && wait_delete[w];
+  end
+
+  always_comb begin
+    logic few_deletes;
+    few_deletes = (deletes_out & (deletes_out - 1'b1)) == '0;
+    for (int w = 0; w < WAITS; w++) begin
+      wait_offer[w] = wait_used[w] && !wait_sent[w] &&
+          (!wait_whole[w] || (seg_delete_room && (!wait_delete[w] || few_deletes)));
+    end
+    offer_any  = wait_offer != '0;
+    offer_pick = '0;
+    for (int w = WAITS - 1; w >= 0; w--) begin
+      if (wait_offer[w]) begin
+        offer_pick = WAIT_W'(unsigned'(w));
+      end
+    end
+    for (int w = WAITS - 1; w >= 0; w--) begin
+      if (wait_offer[w] && wait_drain[w]) begin
+        offer_pick = WAIT_W'(unsigned'(w));
+      end
+    end
+  end
+
+  // An offered operation keeps its slot and notice number while it waits, though other items may
+  // send notices meanwhile. The flow has no other item here, so its own order with the lane is
+  // kept.
   logic              offer_held;
   logic [WAIT_W-1:0] offer_index;
   logic [      31:0] offer_cut_count;
@@ -214,33 +305,38 @@ module cro_flow_dispatch
     end else begin
       offer_held <= seg_op_valid && !seg_op_ready;
     end
-    offer_index     <= wait_free_index;
+    offer_index          <= op_index;
     offer_cut_count      <= seg_op.cut_count;
     offer_peer_cut_count <= seg_op.peer_cut_count;
   end
 
+  assign op_index = offer_held ? offer_index : offer_pick;
+  assign op_out = wait_item[op_index].out;
+  assign seg_op_valid = offer_held || offer_any;
+
+  // A result that needs a handle the stack cannot give now is passed over, so no other item waits
+  // behind it. A recreate whose old flow still holds its handle waits in its slot for one.
+  for (genvar w = 0; w < WAITS; w++) begin : g_handle
+    logic fresh_line;
+    logic recreate;
+    assign recreate = wait_item[w].out.recreate;
+    assign fresh_line = wait_item[w].fresh &&
+        wait_item[w].lookup inside {LOOKUP_FOUND, LOOKUP_CREATED};
+    assign wait_handle[w] = !alloc_valid && (recreate || fresh_line) &&
+        !(recreate && alloc_empty && !wait_res[w].hold_handle);
+    assign wait_ready[w] = wait_used[w] && wait_done[w] && !wait_handle[w];
+  end
+
   always_comb begin
-    wait_free       = 1'b0;
-    wait_free_index = '0;
-    wait_any        = 1'b0;
-    wait_index      = '0;
+    wait_any   = 1'b0;
+    wait_index = '0;
     for (int w = WAITS - 1; w >= 0; w--) begin
-      if (!wait_used[w] && !offer_held) begin
-        wait_free       = 1'b1;
-        wait_free_index = WAIT_W'(unsigned'(w));
-      end
-      if (wait_used[w] && wait_done[w]) begin
+      if (wait_ready[w]) begin
         wait_any   = 1'b1;
         wait_index = WAIT_W'(unsigned'(w));
       end
     end
-    if (offer_held) begin
-      wait_free       = 1'b1;
-      wait_free_index = offer_index;
-    end
   end
-
-  assign issue = head_valid && need_seg && wait_free && seg_op_ready;
 
   // the item completed this cycle: a waiting one with its result, else the head
   assign from_wait   = wait_any;
@@ -339,7 +435,7 @@ module cro_flow_dispatch
   assign ready_chain = !need_chain || chain_fifo_ready;
   assign pre = cur_valid && (!need_alloc || alloc_valid);
   assign fire = pre && ready_verdict && ready_free && ready_chain && release_ready;
-  assign pop = (fire && !from_wait) || issue;
+  assign pop_head = (fire && !from_wait) || (enter && !enter_drain);
 
   assign release_valid = fire;
   assign release_key = cur.out.req.key;
@@ -350,11 +446,16 @@ module cro_flow_dispatch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wait_used <= '0;
+      wait_sent <= '0;
       wait_done <= '0;
     end else begin
-      if (issue) begin
-        wait_used[wait_free_index] <= 1'b1;
-        wait_done[wait_free_index] <= 1'b0;
+      if (enter) begin
+        wait_used[free_index] <= 1'b1;
+        wait_sent[free_index] <= 1'b0;
+        wait_done[free_index] <= 1'b0;
+      end
+      if (seg_op_valid && seg_op_ready) begin
+        wait_sent[op_index] <= 1'b1;
       end
       if (seg_res_valid) begin
         wait_done[seg_res.tag[WAIT_W-1:0]] <= 1'b1;
@@ -367,15 +468,13 @@ module cro_flow_dispatch
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      wait_item[wait_free_index] <= head;
+    if (enter) begin
+      wait_item[free_index] <= enter_item;
     end
     if (seg_res_valid) begin
       wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
     end
   end
-
-  assign seg_op_valid = head_valid && need_seg && wait_free;
 
   // A deletion or valid rst takes both directions as they were before the request, because a
   // recreate returns the new record.
@@ -383,44 +482,42 @@ module cro_flow_dispatch
   seg_dir_t sender;
   seg_dir_t peer;
 
-  assign whole_flow = head.out.seg_op inside {SEG_DELETE, SEG_FLUSH_ALL};
-  assign sender = head.out.dir ? head.out.seg_dir1 : head.out.seg_dir0;
-  assign peer = head.out.dir ? head.out.seg_dir0 : head.out.seg_dir1;
+  assign whole_flow = op_out.seg_op inside {SEG_DELETE, SEG_FLUSH_ALL};
+  assign sender = op_out.dir ? op_out.seg_dir1 : op_out.seg_dir0;
+  assign peer = op_out.dir ? op_out.seg_dir0 : op_out.seg_dir1;
 
   always_comb begin
-    seg_op                = '0;
-    seg_op.op             = head.out.seg_op;
-    seg_op.tag            = seg_tag_t'(wait_free_index);
-    seg_op.flow_id        = head.out.req.source == SOURCE_DRAIN ? head.out.req.ctl.flow_id :
-        head.out.record.fields.flow_id;
-    seg_op.dir            = head.out.dir;
-    seg_op.port           = head.out.req.port;
-    seg_op.slot           = head.out.req.slot;
-    seg_op.lane           = head.out.lane;
-    seg_op.seg_ptr        = head.out.dir ? head.out.record.fields.dir1.seg_ptr :
-                                           head.out.record.fields.dir0.seg_ptr;
-    seg_op.seg_valid      = head.out.dir ? head.out.record.fields.dir1.seg_valid :
-                                           head.out.record.fields.dir0.seg_valid;
-    seg_op.next_seq       = head.out.dir ? head.out.record.fields.dir1.next_seq :
-                                           head.out.record.fields.dir0.next_seq;
-    seg_op.isn            = head.out.dir ? head.out.record.fields.dir1.isn :
-                                           head.out.record.fields.dir0.isn;
-    seg_op.peer_seg_ptr   = head.out.dir ? head.out.record.fields.dir0.seg_ptr :
-                                           head.out.record.fields.dir1.seg_ptr;
-    seg_op.peer_seg_valid = head.out.dir ? head.out.record.fields.dir0.seg_valid :
-                                           head.out.record.fields.dir1.seg_valid;
-    seg_op.seq            = head.out.seq;
-    seg_op.length         = head.out.length;
-    seg_op.fin            = head.out.req.desc.flags.fin && is_port(head.out.req.source);
-    seg_op.policy         = head.out.req.desc.policy;
-    seg_op.ctx_valid      = (head.out.dir ? head.out.record.fields.dir1.ctx_valid :
-                                            head.out.record.fields.dir0.ctx_valid) &&
-        ((head.out.dir ? head.out.record.fields.dir1.ctx_replay :
-                         head.out.record.fields.dir0.ctx_replay) == replay_mode);
-    seg_op.cut_count      = offer_held ? offer_cut_count : lane_notices[head.out.lane];
-    seg_op.detail         = head.out.req.ctl.detail;
-    seg_op.gap            = head.out.seg_op == SEG_DATA &&
-        owes_gap(seg_op.seg_valid, seg_op.seg_ptr[0]);
+    seg_op = '0;
+    seg_op.op = op_out.seg_op;
+    seg_op.tag = seg_tag_t'(op_index);
+    seg_op.flow_id        = op_out.req.source == SOURCE_DRAIN ? op_out.req.ctl.flow_id :
+        op_out.record.fields.flow_id;
+    seg_op.dir = op_out.dir;
+    seg_op.port = op_out.req.port;
+    seg_op.slot = op_out.req.slot;
+    seg_op.lane = op_out.lane;
+    seg_op.seg_ptr        = op_out.dir ? op_out.record.fields.dir1.seg_ptr :
+                                              op_out.record.fields.dir0.seg_ptr;
+    seg_op.seg_valid      = op_out.dir ? op_out.record.fields.dir1.seg_valid :
+                                              op_out.record.fields.dir0.seg_valid;
+    seg_op.next_seq       = op_out.dir ? op_out.record.fields.dir1.next_seq :
+                                              op_out.record.fields.dir0.next_seq;
+    seg_op.isn = op_out.dir ? op_out.record.fields.dir1.isn : op_out.record.fields.dir0.isn;
+    seg_op.peer_seg_ptr   = op_out.dir ? op_out.record.fields.dir0.seg_ptr :
+                                              op_out.record.fields.dir1.seg_ptr;
+    seg_op.peer_seg_valid = op_out.dir ? op_out.record.fields.dir0.seg_valid :
+                                              op_out.record.fields.dir1.seg_valid;
+    seg_op.seq = op_out.seq;
+    seg_op.length = op_out.length;
+    seg_op.fin = op_out.req.desc.flags.fin && is_port(op_out.req.source);
+    seg_op.policy = op_out.req.desc.policy;
+    seg_op.ctx_valid      = (op_out.dir ? op_out.record.fields.dir1.ctx_valid :
+                                               op_out.record.fields.dir0.ctx_valid) &&
+        ((op_out.dir ? op_out.record.fields.dir1.ctx_replay :
+                            op_out.record.fields.dir0.ctx_replay) == replay_mode);
+    seg_op.cut_count = offer_held ? offer_cut_count : lane_notices[op_out.lane];
+    seg_op.detail = op_out.req.ctl.detail;
+    seg_op.gap = op_out.seg_op == SEG_DATA && owes_gap(seg_op.seg_valid, seg_op.seg_ptr[0]);
     if (whole_flow) begin
       seg_op.lane           = sender.lane;
       seg_op.seg_ptr        = sender.seg_ptr;
@@ -580,7 +677,7 @@ module cro_flow_dispatch
       .out_valid(free_valid),
       .out_ready(free_ready),
       .out_data (free_id),
-      .count    (free_count)
+      .count    (free_count_fifo)
   );
 
   // handles empty, raised once until a handle comes back
@@ -600,11 +697,13 @@ module cro_flow_dispatch
   // events and counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_valid   <= 1'b0;
-      count_created <= 1'b0;
-      count_deleted <= 1'b0;
-      count_reason  <= '0;
+      event_valid    <= 1'b0;
+      count_created  <= 1'b0;
+      count_deleted  <= 1'b0;
+      count_reason   <= '0;
+      age_flush_done <= 1'b0;
     end else begin
+      age_flush_done <= fire && cur.out.req.source == SOURCE_AGE_FLUSH;
       event_valid <= fire && raise_event;
       count_created <= fire && packet && record.fields.valid &&
           (cur.lookup == LOOKUP_CREATED || cur.out.recreate);
@@ -625,6 +724,10 @@ module cro_flow_dispatch
       end
       if ((need_alloc || reuse) && cur.out.event_data.kind != EVENT_TABLE_FULL) begin
         event_data.flow_id <= new_flow_id;
+      end
+      // a pressure flush reports the blocks that cro_seg found in the direction
+      if (cur_has_res && cur.out.seg_op == SEG_FLUSH && cur.out.event_valid) begin
+        event_data.detail <= cur_res.event_data.detail;
       end
 
       // an event of a packet without a flow names neither flow nor direction

@@ -495,6 +495,9 @@ interface cro_seg_if;
   logic        res_valid;
   seg_res_t    res;
 
+  // a deletion or valid rst offered now is taken without waiting for a drain to end
+  logic        delete_room;
+
   // cut-through count of a drain created by a cut fill, sent when its verdict leaves
   logic        count_valid;
   seg_ptr_t    count_seg_ptr;
@@ -513,6 +516,7 @@ interface cro_seg_if;
       output op_valid,
       output op,
       input op_ready,
+      input delete_room,
       input res_valid,
       input res,
       output count_valid,
@@ -529,6 +533,7 @@ interface cro_seg_if;
       input op_valid,
       input op,
       output op_ready,
+      output delete_room,
       output res_valid,
       output res,
       input count_valid,

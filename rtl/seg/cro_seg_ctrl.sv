@@ -176,6 +176,7 @@ module cro_seg_ctrl
       .op_valid            (seg.op_valid),
       .op                  (seg.op),
       .op_ready            (seg.op_ready),
+      .delete_room         (seg.delete_room),
       .room                (room),
       .back_room           (back_room),
       .push_room           (push_room),

@@ -36,6 +36,7 @@ module cro_seg_front
     input  logic                       op_valid,
     input  seg_op_t                    op,
     output logic                       op_ready,
+    output logic                       delete_room,
     input  logic                       room,
     input  logic                       back_room,
     input  logic                       push_room,
@@ -731,10 +732,8 @@ module cro_seg_front
                 stream_end = pass_open;
               end
             end
-            // only bytes still waiting behind a hole make a pressure flush
-            if (s2_req.op.op == SEG_FLUSH && head.next_seq != image.header.next_seq && !stale)
-            begin
-              raise              = 1'b1;
+            // dispatch raises the pressure flush event with the blocks found here
+            if (s2_req.op.op == SEG_FLUSH && !stale) begin
               raise_event.kind   = EVENT_PRESSURE_FLUSH;
               raise_event.detail = 26'(head.blocks);
             end
@@ -869,6 +868,7 @@ module cro_seg_front
 
   // the deletions in stages 1 and 2 and the one taken back out may all have to wait
   assign parked_room = parked_count <= 3'd1;
+  assign delete_room = end_room && parked_room;
 
   assign commit_done = s2_valid && s2_req.kind == REQ_COMMIT;
   assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;
@@ -1088,6 +1088,7 @@ module cro_seg_front
     res.count_needed <= settle_created && !settle_counted;
     res.hold_handle <= s2_req.carry_hold || pass_dying != '0;
     res.event_valid <= 1'b0;
+    res.event_data  <= raise_event;
 
     build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
     build.array     <= s2_req.array;

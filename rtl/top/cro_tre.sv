@@ -147,6 +147,7 @@ module cro_tre
   logic  [          21:0]      free_nodes;
   logic  [   SEG_PTR_W:0]      free_seg_arrays;
   logic                        pressure;
+  logic                        age_flush_done;
   logic  [     PORTS-1:0][1:0] mem_error;
   desc_t                       frag_req_desc;
   logic  [          12:0]      frag_used;
@@ -390,6 +391,7 @@ module cro_tre
       .track     (track_bus),
       .pressure  (pressure),
       .flush     (request_bus[REQUEST_AGE_FLUSH]),
+      .flush_done(age_flush_done),
       .flush_sent(age_pulse[AGE_FLUSH_SENT])
   );
 
@@ -420,7 +422,8 @@ module cro_tre
       .stat           (flow_stat),
       .table_ready    (table_ready),
       .stash_used     (stash_used),
-      .free_handles   (free_handles)
+      .free_handles   (free_handles),
+      .age_flush_done (age_flush_done)
   );
 
   cro_fcache #(

@@ -95,6 +95,8 @@ class AgeBench:
         self.expected_probes = []
         self.flush_shown = None
         self.flushes = []
+        # cycles at which a taken flush leaves dispatch, a few cycles after the slot took it
+        self.flush_done_at = []
 
         # tracker reports, each with the cycle it was presented
         self.report_queue = deque()
@@ -127,6 +129,10 @@ class AgeBench:
         dut.rd_req_ready.value = int(rng.random() < self.rd_ready_rate)
         dut.probe_ready.value = int(rng.random() < self.probe_ready_rate)
         dut.flush_ready.value = int(rng.random() < self.flush_ready_rate)
+        done = not self.in_reset and self.cycle in self.flush_done_at
+        dut.flush_done.value = int(done)
+        if done:
+            self.flush_done_at.remove(self.cycle)
 
         # read data, one burst at a time and due bursts in random order
         if not self.burst and not self.in_reset:
@@ -197,6 +203,7 @@ class AgeBench:
                 self.flushes.append((self.flush_shown,
                                      L.ctl_req_t.unpack(int(dut.flush_req.value))))
                 self.flush_shown = None
+                self.flush_done_at.append(self.cycle + self.rng.randint(1, 6))
 
         for name in self.stats:
             self.stats[name] += int(getattr(dut, f"stat_{name}").value)
@@ -215,6 +222,7 @@ class AgeBench:
         self.pending.clear()
         self.burst.clear()
         self.flush_shown = None
+        self.flush_done_at.clear()
         self.dut.rst_n.value = 1
         self.in_reset = False
 
