@@ -19,6 +19,7 @@ module cro_tcpst (
     logic         no_record;
     logic         delete_flow;
     logic         recreate;
+    logic         stale_flush;
     logic         fresh;
     logic         d;
     logic         syn_only;
@@ -147,6 +148,7 @@ module cro_tcpst (
     s3_next.no_record     = 1'b0;
     s3_next.delete_flow   = 1'b0;
     s3_next.recreate      = 1'b0;
+    s3_next.stale_flush   = 1'b0;
     s3_next.capture       = 1'b0;
     s3_next.negotiate     = 1'b0;
     s3_next.peer_open     = 1'b0;
@@ -200,8 +202,12 @@ module cro_tcpst (
     end else begin
       s3_next.delete_flow = s3_next.found && s2.req.source == SOURCE_AGE_PROBE && s2.expired;
 
+      // a flush chosen for a deleted flow finds the newer flow of its key and leaves it alone
+      s3_next.stale_flush = s2.req.source inside {SOURCE_AGE_FLUSH, SOURCE_SEG_FLUSH} &&
+          fields.flow_id != s2.req.ctl.flow_id;
+
       // a pressure flush is reported once it finds buffered data to flush
-      if (s3_next.found && s2.req.source == SOURCE_AGE_FLUSH &&
+      if (s3_next.found && !s3_next.stale_flush && s2.req.source == SOURCE_AGE_FLUSH &&
           dir_of(fields.dir0, fields.dir1, s2.req.ctl.dir).seg_valid) begin
         s3_next.event_valid = 1'b1;
         s3_next.event_kind  = EVENT_PRESSURE_FLUSH;
@@ -479,7 +485,7 @@ module cro_tcpst (
         s4_next.seg_op = SEG_DRAIN_END;
       end else if (s3.req.source == SOURCE_AGE_PROBE) begin
         s4_next.seg_op = old_delete ? SEG_DELETE : SEG_NONE;
-      end else if (s3.found) begin
+      end else if (s3.found && !s3.stale_flush) begin
         s4_next.seg_op = SEG_FLUSH;
       end
     end

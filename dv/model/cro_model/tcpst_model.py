@@ -163,7 +163,9 @@ def control_request(tcpst_in, cfg):
             expected.set(delete_flow=1, seg_op=L.SEG_DELETE
                          if has_segments(fields) or has_open(fields) else L.SEG_NONE)
             fields["valid"] = 0
-    elif found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
+    elif (found and source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH)
+          and L.flow_id_t.pack(ctl["flow_id"]) == L.flow_id_t.pack(fields["flow_id"])):
+        # a flush names its flow by ID, and a newer flow of the same key is left alone
         expected.set(seg_op=L.SEG_FLUSH)
         direction = fields[f"dir{ctl['dir']}"]
         if source == L.SOURCE_AGE_FLUSH and direction["seg_valid"]:

@@ -419,6 +419,20 @@ def expiry_classes():
     result = stream.control(conn.flow, L.SOURCE_AGE_FLUSH, 1, lookup=L.LOOKUP_ABSENT)
     assert result.out["event_valid"] == 0 and result.out["seg_op"] == L.SEG_NONE
 
+    # a flush chosen for the previous flow of the key leaves the newer flow alone
+    current = copy.deepcopy(conn.flow.flow_id)
+    older = [{"gen": (current["gen"] - 1) & 0x3FF, "handle": current["handle"]},
+             {"gen": current["gen"], "handle": current["handle"] ^ 1}]
+    for source in (L.SOURCE_AGE_FLUSH, L.SOURCE_SEG_FLUSH):
+        for flow_id in older:
+            conn.flow.flow_id = flow_id
+            result = stream.control(conn.flow, source, 1)
+            assert result.out["seg_op"] == L.SEG_NONE and result.out["event_valid"] == 0
+            assert result.write_back == 1
+    conn.flow.flow_id = current
+    result = stream.control(conn.flow, L.SOURCE_AGE_FLUSH, 1)
+    assert result.out["seg_op"] == L.SEG_FLUSH and result.out["event_valid"] == 1
+
     # a timeout of zero never expires, in any class
     stream.cfg = make_cfg(idle=0, half_open=0, close=0)
     for closing in ("", "R", "S"):
