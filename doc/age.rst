@@ -86,6 +86,10 @@ Ports
    * - ``flush``
      - ``cro_req_if.source``
      - Request slot ``REQUEST_AGE_FLUSH``, ``SOURCE_AGE_FLUSH`` requests
+   * - ``flush_done``
+     - logic, in
+     - One-cycle pulse from dispatch (``age_flush_done`` of cro_flow) when a flush request has
+       left the lookup pipeline
    * - ``flush_sent``
      - logic, out
      - One-cycle pulse per flush request accepted by the slot (``STAT_PRESSURE_FLUSHES``)
@@ -180,20 +184,28 @@ levels per cycle, so both are two cycles old when used. A replacement compares t
 the current count of the entry the minimum names, so a stale minimum can replace an entry that is
 not the smallest, but never a larger one than the report.
 
-While ``pressure`` is high and the request slot is free or being freed, the largest tracked entry
-(the lowest index on a tie) is taken out of the table and presented as a flush request
-(``SOURCE_AGE_FLUSH``, ``key``, ``flow_id``, ``dir``, and the tracked count in ``detail[23:0]``).
-The request enters the lookup by its key, like a packet of the flow. The next
-choice waits two cycles, until the maximum has been recomputed without the removed entry. A
-report for the chosen direction that reaches the table in the cycle of the choice is covered by
-the flush and dropped, so a direction is flushed once per report. A later report tracks it again,
-and it can then be chosen again. A request already presented when ``pressure`` falls stays until
-its handshake. Which directions are chosen is otherwise free.
+While ``pressure`` is high, no flush is on its way and the request slot is free or being freed,
+the largest tracked entry (the lowest index on a tie) is taken out of the table and presented as a
+flush request (``SOURCE_AGE_FLUSH``, ``key``, ``flow_id``, ``dir``, and the tracked count in
+``detail[23:0]``). The request enters the lookup by its key, like a packet of the flow, and is on
+its way until dispatch reports it on ``flush_done``. The next choice waits for that pulse and at
+least two cycles, until the maximum has been recomputed without the removed entry.
 
-cro_tcpst turns each flush request into ``SEG_FLUSH`` for the direction, and raises
-``EVENT_PRESSURE_FLUSH`` when the direction holds a segment array, with the in-order point before
-the flush in ``seq`` and the tracked count in the detail (see :doc:`tcpst`). The event is raised
-in the pipeline because only the record holds the in-order point.
+A flush waits behind the packets of its flow already in the lookup, so flushes chosen one after
+another without this wait would reach cro_seg out of the order chosen, and a smaller direction
+could be flushed first. A report for the chosen direction that reaches the table from the cycle of
+the choice until ``flush_done`` comes from an operation ahead of the flush, so the flush covers it
+and the report is dropped. A direction is thus flushed once per keyed report. A later report
+tracks it again, and it can then be chosen again. A request already presented when ``pressure``
+falls stays until its handshake. Which directions are chosen is otherwise free.
+
+cro_tcpst turns each flush request into ``SEG_FLUSH`` for the direction when the record's flow ID
+is the request's, and raises ``EVENT_PRESSURE_FLUSH`` when the direction holds a segment array,
+with the in-order point before the flush in ``seq`` (see :doc:`tcpst`). The event is raised in the
+pipeline because only the record holds the in-order point, and dispatch puts into its detail the
+blocks that cro_seg found in the array when it flushed it, so stores reported after the choice are
+counted. A request whose flow was deleted, and whose key may now belong to a newer flow, changes
+nothing.
 
 Statistics
 ----------
@@ -222,7 +234,8 @@ first cycle after reset is tracked.
 Verification
 ------------
 
-The testbench ``tb_cro_age`` instantiates the three modules and exposes their ports flat. The
+The testbench ``tb_cro_age`` instantiates the three modules and exposes their ports flat. It
+pulses ``flush_done`` one to six cycles after the slot takes each flush request. The
 tests are in ``dv/tests/unit/age`` and compare with ``dv/model/cro_model/age_model.py``.
 ``test_model_expiry_rule`` checks on 2,000 random records that every record expired in the cache
 by the rule of the tcpst model has a DRAM copy that looks expired, for any copy seen no later.
@@ -267,8 +280,17 @@ The bound checkers ``cro_age_sweep_chk`` and ``cro_age_track_chk`` assert that t
 flush slots are idle in reset and stable until their handshake, that every read covers one
 bucket of the table with a free tag and every response has a tag in flight, that the probe credit
 stays in range, that a flush is chosen only under pressure from a valid entry that then leaves the
-table, that choices are at least two cycles apart, that an entry is started only by a keyed
-report, and that no two entries track the same direction and none holds a zero count.
+table, that choices are at least two cycles apart, that at most one flush is on its way and
+``flush_done`` follows one, that the direction on its way is not tracked, that an entry is started
+only by a keyed report, and that no two entries track the same direction and none holds a zero
+count.
+
+At the top level, ``dv/tests/top/test_top_age.py`` runs the aging cases against the whole design.
+``age_pressure_largest`` and ``age_pressure_arrays`` check that the flush events come largest first
+with the block counts of the model, one per flushed direction. ``age_flush_stale`` keeps the entry
+of a flow deleted by a SYN on its 5-tuple in the tracker while the newer flow of that key buffers
+a little, and checks that the old entry's request flushes nothing and the other directions are
+flushed largest first.
 
 The mutants of cro_age are m025, m026 and m033 to m036 in ``dv/mutants/mutants.tsv``, and
 ``test_age`` kills all six (``make mutants``).

@@ -56,7 +56,8 @@ Ports
      - Verdicts to the ports, cut-through notices to the lanes
    * - ``seg``
      - ``cro_seg_if.pipe``
-     - Segment-store operations and their results
+     - Segment-store operations and their results. ``seg.delete_room`` from cro_seg says that a
+       deletion or valid RST offered now is taken without waiting for a drain to end.
    * - ``table_rd``, ``table_wr``
      - ``cro_mem_*_if.client``
      - ``CLIENT_TABLE``: bucket reads, write-throughs, displacement writes, clear sweep
@@ -69,6 +70,10 @@ Ports
    * - ``table_ready``, ``stash_used``, ``free_handles``
      - out
      - Clear sweep done, stash records in use, handles not in use
+   * - ``age_flush_done``
+     - out
+     - One-cycle pulse, one cycle after a ``SOURCE_AGE_FLUSH`` request left dispatch, to the
+       largest-flow tracker of cro_age
 
 The side band between cro_flow and cro_fcache is carried by ``pipe`` (``cro_pipe_if``, modport
 ``flow`` here and ``fcache`` in cro_fcache). cro_fcache drives the input of cro_tcpst and cro_flow
@@ -108,7 +113,7 @@ receives its output, so the two halves of ``cro_tcpst_if`` are split between the
      - Result of cro_tcpst
    * - ``pipe.dispatch_space``
      - out
-     - Free places in the dispatch queue, counting the requests inside cro_tcpst
+     - Free places in the dispatch queues, counting the requests inside cro_tcpst
    * - ``pipe.handle_room``
      - out
      - More handles are free than the in-place creations still waiting for one, plus
@@ -416,13 +421,29 @@ until reset. Misses are not accepted before.
 Dispatch
 --------
 
-The results of cro_tcpst enter a 16-entry queue in cro_tcpst order. cro_fcache sends a request to
-cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so the queue
-never overflows. A head whose ``seg_op`` is not ``SEG_NONE`` sends its segment operation, tagged
-with the index of a free wait slot, and moves into that slot (eight slots), so the queue goes on
-while cro_seg works. Results return by tag in any order. One item is completed a cycle: a waiting
-item whose result has returned, else the head of the queue if it has no segment operation. The
-item is completed once it has what it needs:
+The results of cro_tcpst enter two 16-entry queues in cro_tcpst order. Drain-done reports
+(``SOURCE_DRAIN``) go to the drain-done queue and every other result to the main queue. cro_fcache
+sends a request to cro_tcpst only while ``dispatch_space`` covers every request in its own
+pipeline, counted over both queues, so neither overflows.
+
+An item with a segment operation (``seg_op`` not ``SEG_NONE``) moves from its queue into one of
+eight wait slots, so the queues go on while cro_seg works. The head of the drain-done queue takes
+any free slot and goes first. The head of the main queue takes one only while another slot stays
+free, so a drain-done report always finds a slot. From the slots one operation a cycle is offered
+to cro_seg, tagged with the slot index: a drain-done report first, else the operation of the lowest
+slot. An offered operation stays, with its notice counts, until cro_seg takes it. Results return
+by tag in any order.
+
+A deletion or valid RST (``SEG_DELETE``, ``SEG_FLUSH_ALL``) is offered only while cro_seg raises
+``delete_room`` (its stream-end queues have room for the two stream ends of the operation and its
+queue of deletions waiting for the dying table has room), and a ``SEG_DELETE`` only while at most
+one other deletion is unanswered. At most two deletions are then in cro_seg, so the room cannot
+fall while the operation is offered, and cro_seg takes it without waiting for a drain to end.
+
+One item is completed a cycle: the lowest slot whose result has returned, else the head of the main
+queue if it has no segment operation. A returned item that needs a flow ID the handle stack cannot
+give now (`Flow IDs`_) is passed over, and the items behind it go on. The item is completed once
+it has what it needs:
 
 * a new flow ID, if it was created again by cro_tcpst (``recreate``) or in its line by
   cro_fcache;
@@ -453,7 +474,10 @@ counts. Every request is released, whether or not it had a record.
    * - Event
      - The event of cro_tcpst. A packet refused for want of a handle raises
        ``EVENT_HANDLES_EMPTY`` in place of ``EVENT_TABLE_FULL``, once until a deleted flow
-       returns a handle. Later refusals in that time raise no event.
+       returns a handle. Later refusals in that time raise no event. ``EVENT_PRESSURE_FLUSH``
+       carries in ``detail`` the blocks that cro_seg found in the direction when it flushed it
+       (``detail`` of the result's ``event_data``), which includes stores reported after the
+       tracker chose the direction.
    * - Notice
      - Packets with ``ACTION_CUT``, on the lane of the direction, one cycle after dispatch.
        ``ctx_valid`` comes from the record as cro_tcpst received it. Each lane counts its
@@ -472,6 +496,24 @@ counts. Every request is released, whether or not it had a record.
      - A deleted flow returns its handle with the generation incremented, unless the result holds
        it (``hold_handle``). cro_seg returns a held handle later, and dispatch queues it behind its
        own.
+
+Order and waits
+~~~~~~~~~~~~~~~
+
+The hazard table lets one request of a flow at a time past cro_fcache, so dispatch may complete
+the items of different flows in any order. Drain-done reports free the dying arrays and stream
+ends that deletions wait for in cro_seg, and through them the handles of deleted flows. No wait in
+dispatch may therefore depend on an item that itself waits for a drain-done report or a handle:
+
+* a drain-done report never waits behind another item, in a queue or for a wait slot;
+* a deletion or valid RST is not offered while cro_seg would hold it for room, so it never holds
+  the operation port;
+* an item that waits for a flow ID holds its own wait slot only, never the completion of another
+  item.
+
+A recreate whose old flow still holds its handle (``hold_handle``) with the handle stack empty
+therefore waits in its slot until a handle comes back, while drain-done reports keep reaching
+cro_seg.
 
 Flow IDs
 --------
@@ -541,6 +583,13 @@ The RTL differs from the models of :doc:`model` in the places below, with the sa
 Known limitations
 -----------------
 
+* The main queue waits at its head while only the slot kept for drain-done reports is free. If
+  seven slots hold deletions waiting for room in cro_seg or recreates waiting for a handle, and
+  sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache, and drain-done
+  reports still in the lookup pipeline then wait as well. No test reaches this state.
+* The drain-done queue adds 16 items of 1,771 bits (28,336 bits) beside the main queue, because
+  cro_fcache counts one ``dispatch_space`` for both. Most of each item is unused for a drain-done
+  report.
 * A chain is searched and carried out for one mover at a time. Near full load a chain costs
   several DRAM round trips, so creations that must go to the stash are limited to the rate at
   which the engine empties it (`Measured table load`_).

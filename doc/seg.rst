@@ -61,8 +61,8 @@ Ports
        store engine, one pair per port
    * - ``event_out``
      - ``cro_event_if.source``
-     - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH``, ``EVENT_PRESSURE_FLUSH`` and the store
-       engine's ``EVENT_RETRANS_DIFFER``
+     - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH`` and the store engine's
+       ``EVENT_RETRANS_DIFFER``
 
 The parameters are ``SEGMENTS`` (holes per direction, 8), ``SEQ_BITS`` (width of the sequence
 arithmetic of the case decision, 32) and ``LINES`` (segment-array cache lines, 32).
@@ -96,8 +96,9 @@ return in any order. Apart from drain-done reports, one flow never has two opera
        ``flow_id`` is the drain's own flow ID, so the report is matched by generation. The
        request carries no flow key, so it is not ordered with the packets of its flow.
    * - ``SEG_FLUSH``
-     - Pressure flush of ``dir``, raising ``EVENT_PRESSURE_FLUSH`` when bytes were waiting behind a
-       hole (the flush moved the in-order point)
+     - Pressure flush of ``dir``. The result carries the array's block count in
+       ``event_data.detail`` (``kind`` ``EVENT_PRESSURE_FLUSH``), which dispatch puts into the
+       event that cro_tcpst raised, and cro_seg raises no event of its own.
    * - ``SEG_FLUSH_ALL``
      - Valid RST: both directions are flushed and their streams end with abort
    * - ``SEG_DELETE``
@@ -337,7 +338,10 @@ The dying table holds 16 flows. A deletion whose first pass finds fewer than two
 changes nothing and waits in a queue of four deletions, apart from the second passes, and goes
 round again once the table has room. A deletion is admitted only while that queue has room for
 it. Drain-done operations, pops, reports and counts never wait for the table, so the drains of
-the dying arrays finish and release their entries while the deletion waits.
+the dying arrays finish and release their entries while the deletion waits. ``delete_room`` tells
+dispatch that both the stream-end queues and this queue have room, and dispatch offers a deletion
+or valid RST only then, with at most two deletions unanswered, so neither waits on the operation
+port in front of the drain-done reports that make the room.
 
 The cache is direct-mapped by the array number. A request whose array is not in its line parks
 in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
@@ -949,9 +953,4 @@ Limitations
 * A packet that straddles the in-order point set by its own quota flush is refused rather than
   trimmed.
 * ``SEG_DATAGRAM`` is not handled.
-* A recreate whose deletion holds the old handle takes a new one. With the handle stack empty,
-  dispatch completes nothing until a handle comes back, and the drain-done reports that would
-  return the held one still need free wait slots to reach cro_seg, so the pipeline can stop once
-  the wait slots fill. Deletions of open streams hold the handle until their stream ends have
-  finished, which makes this more likely. No test covers it.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

@@ -311,10 +311,13 @@ trim and length.
      - An expired record (same rule as for packets) is deleted, with ``SEG_DELETE`` when either
        direction has ``seg_valid`` or an open stream. Otherwise nothing changes.
    * - ``SOURCE_AGE_FLUSH``, ``SOURCE_SEG_FLUSH``
-     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found. A ``SOURCE_AGE_FLUSH`` request
-       whose direction has ``seg_valid`` also raises ``EVENT_PRESSURE_FLUSH`` with ``seq`` set to
-       that direction's ``next_seq`` (the in-order point before the flush) and ``detail`` set to
-       ``ctl.detail[23:0]``, the block count that cro_age tracked for the direction.
+     - ``SEG_FLUSH`` for ``ctl.dir`` when the record was found and its ``flow_id`` equals
+       ``ctl.flow_id``. A flush for an older flow of the key, deleted since it was chosen, changes
+       nothing. A ``SOURCE_AGE_FLUSH`` request that flushes a direction with ``seg_valid`` also
+       raises ``EVENT_PRESSURE_FLUSH`` with ``seq`` set to that direction's ``next_seq`` (the
+       in-order point before the flush) and ``detail`` set to ``ctl.detail[23:0]``, the block
+       count that cro_age tracked for the direction. Dispatch replaces that detail with the count
+       cro_seg finds (:doc:`flow`).
    * - ``SOURCE_DRAIN``
      - ``SEG_DRAIN_END`` for ``ctl.dir``, whether or not the record was found, so that cro_seg can
        free the segment array of a deleted flow

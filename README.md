@@ -148,9 +148,8 @@ their stimulus in the unit and top-level tests named.
 |---|---|
 | Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
 | A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | its one segment operation is the deletion; the chain is returned and its bytes are skipped |
-| Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
-| Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`) | not analysed |
-| A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow | cro_tcpst does not compare the flow ID of a flush with the record's |
+| Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
+| The drain-done queue of dispatch adds 16 items of 1,771 bits beside the main queue | cro_fcache counts one `dispatch_space` for both queues |
 | The random unit bench of cro_seg fails in `serial_seed_13` (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`; the random seeds pass) | after the deletions at the end of the run, stream ends on both lanes are never finished and their handles stay held; not analysed |
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
