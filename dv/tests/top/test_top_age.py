@@ -1,13 +1,9 @@
 import fcntl
 
 import cro_sim
-from test_top import SESSION, known, run_checked, simulate, verdicts
+from test_top import SESSION, run_checked, simulate, verdicts
 
 MODULE = "top_age_tb"
-DOUBLE_FLUSH = ("every EVENT_PRESSURE_FLUSH is raised twice, and the first flush can pick a "
-                "direction smaller than the largest tracked one")
-HANDLE_WAIT = ("pass-through stops once 24 flows with open streams are deleted on access and new "
-               "flows need their handles")
 
 
 def run_pair(case, check):
@@ -68,14 +64,16 @@ def test_age_probe_race_abort():
     expect("age_probe_race", "age_probe_race_abort", "age_probe_race_abort")
 
 
-@known(DOUBLE_FLUSH)
 def test_age_pressure_largest():
     run_checked("age_pressure_largest", module=MODULE)
 
 
-@known(DOUBLE_FLUSH)
 def test_age_pressure_arrays():
     run_checked("age_pressure_arrays", module=MODULE)
+
+
+def test_age_flush_stale():
+    run_checked("age_flush_stale", module=MODULE)
 
 
 def test_age_eviction_race():
@@ -86,11 +84,9 @@ def test_age_eviction_race_abort():
     expect("age_eviction_race", "age_eviction_race_abort", "age_eviction_race_abort")
 
 
-@known(HANDLE_WAIT)
 def test_age_abort_beats():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats")
 
 
-@known(HANDLE_WAIT)
 def test_age_abort_beats_abort():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats_abort")

@@ -460,6 +460,63 @@ async def age_pressure_arrays(dut):
     await fill_and_close(bench, conversations)
 
 
+@cocotb.test()
+async def age_flush_stale(dut):
+    """A flush chosen for a deleted flow leaves the newer flow of its key alone."""
+    bench = await setup(dut, SEED + 59, "age_flush_stale")
+    timeout = 150
+    low, high = 106, 200
+    await bench.bring_up(pool=256, replay=1, tick_cycles=64, timeouts={"idle_timeout": timeout})
+    await bench.write(B.LOW_WATERMARK, low)
+    await bench.write(B.HIGH_WATERMARK, high)
+    rng = bench.rng
+
+    # the old flow is tracked with the most blocks, then expires
+    old = conversation_at(rng, "old", 0)
+    old.clean = False
+    await bench.run([old.handshake()])
+    await bench.quiesce()
+    old.body = [b"", b""]
+    await bench.run([held_segment(old, 0, 60)])
+    await bench.quiesce()
+    await bench.wait_ticks(timeout + 4)
+
+    # A syn on the same 5-tuple deletes it and creates the newer flow. The lanes take nothing
+    # meanwhile, so the old flow's drain and its blocks stay, and so does its tracker entry.
+    for lane in bench.lanes:
+        lane.ready_rate = 0.0
+    new = Conversation(rng, "new", client=old.endpoints[0], server=old.endpoints[1],
+                       client_port=0, server_port=0, wscale=(7, 7), timestamps=False)
+    new.clean = False
+    others = [conversation_at(rng, f"big{blocks}", index + 1)
+              for index, blocks in enumerate((48, 36))]
+    await bench.run([new.handshake()] + [conversation.handshake() for conversation in others])
+    await ClockCycles(dut.clk, 2000)
+    for conversation in [new] + others:
+        conversation.body = [b"", b""]
+    stores = [held_segment(new, 0, 8)] + [held_segment(conversation, 0, blocks)
+                                         for conversation, blocks in zip(others, (48, 36))]
+    crossing = [stores[1].pop()]
+    await bench.run(stores)
+    await ClockCycles(dut.clk, 2000)
+    await no_pressure_yet(bench, "the crossing store")
+    await bench.run([crossing])
+    await ClockCycles(dut.clk, 3000)
+
+    # the old flow's request is counted but flushes nothing, the others go largest first
+    chosen = await learn_flushes(bench, blocks_needed(bench.model, high))
+    requests = await bench.counter(STAT_PRESSURE_FLUSHES)
+    if not chosen:
+        bench.error("no EVENT_PRESSURE_FLUSH after free blocks fell below LOW_WATERMARK")
+    if requests <= len(chosen):
+        bench.error(f"{requests} flush requests for {len(chosen)} flushed directions, so the "
+                    f"deleted flow's entry was never chosen")
+    for lane in bench.lanes:
+        lane.ready_rate = 1.0
+    await bench.quiesce()
+    await fill_and_close(bench, [new] + others)
+
+
 # pool exhaustion while an eviction races the flow's own in-order packet
 
 class InvariantBench(AgingBench):
