@@ -587,9 +587,9 @@ Known limitations
   seven slots hold deletions waiting for room in cro_seg or recreates waiting for a handle, and
   sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache, and drain-done
   reports still in the lookup pipeline then wait as well. No test reaches this state.
-* The drain-done queue adds 16 items of 1,771 bits (28,336 bits) beside the main queue, because
-  cro_fcache counts one ``dispatch_space`` for both. Most of each item is unused for a drain-done
-  report.
+* The drain-done queue holds 16 items of 1,771 bits beside the main queue, because cro_fcache
+  counts one ``dispatch_space`` for both. ``make sram`` counts 39 more macros and 57,408 more bits
+  for cro_flow than with the single queue. Most of each item is unused for a drain-done report.
 * A chain is searched and carried out for one mover at a time. Near full load a chain costs
   several DRAM round trips, so creations that must go to the stash are limited to the rate at
   which the engine empties it (`Measured table load`_).

@@ -93,7 +93,7 @@ cro_emit; the rest of `make measure` was not run on this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,744,384 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,801,792 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -123,7 +123,7 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 124 | 424,448 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 124 | 424,448 | 682.7 | 0 of 57,007 |
-| cro_flow | not synthesized | 82 | 162,688 | not timed | |
+| cro_flow | not synthesized | 121 | 220,096 | not timed | |
 | cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
@@ -132,9 +132,9 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 | cro_mem | not synthesized | 26 | 38,272 | not timed | |
 | cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
 | cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
-| Total | | 936 | 7,744,384 | | |
+| Total | | 975 | 7,801,792 | | |
 
-The total SRAM is 1,744,384 bits over the 6,000,000-bit target. No run of the whole design has
+The total SRAM is 1,801,792 bits over the 6,000,000-bit target. No run of the whole design has
 finished on this release.
 
 ## Known issues
@@ -149,13 +149,13 @@ their stimulus in the unit and top-level tests named.
 | Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
 | A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | its one segment operation is the deletion; the chain is returned and its bytes are skipped |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
-| The drain-done queue of dispatch adds 16 items of 1,771 bits beside the main queue | cro_fcache counts one `dispatch_space` for both queues |
+| The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
 | The random unit bench of cro_seg fails in `serial_seed_13` (`dv/tests/unit/seg/test_seg_random.py::test_seg_random`; the random seeds pass) | after the deletions at the end of the run, stream ends on both lanes are never finished and their handles stay held; not analysed |
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held; seen in `test_block_fill` on one build of this release and not with seed 12345 on the final tree | timing-dependent, not bisected |
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
-| On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
+| On-chip SRAM is 7,801,792 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
