@@ -12,6 +12,7 @@ module cro_flow_chk
     input logic                 seg_op_valid,
     input logic                 seg_op_ready,
     input seg_op_t              seg_op,
+    input logic                 seg_delete_room,
     input logic                 table_ready
 );
 
@@ -50,19 +51,26 @@ module cro_flow_chk
       seg_op
   ));
 
+  // a deletion or valid rst is first offered only while cro_seg has room for it
+  a_whole_flow_room :
+  assert property (@(posedge clk) disable iff (!rst_n || history != 2'b11)
+      seg_op_valid && seg_op.op inside {SEG_DELETE, SEG_FLUSH_ALL} &&
+      !$past(seg_op_valid && !seg_op_ready && rst_n) |-> seg_delete_room);
+
 endmodule
 
 bind cro_flow cro_flow_chk u_cro_flow_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .desc_ready   (desc_ready),
-    .ctl_ready    (ctl_ready),
-    .reread_valid (reread_valid),
-    .verdict_valid(verdict_valid),
-    .verdict_ready(verdict_ready),
-    .verdict_data (verdict_data),
-    .seg_op_valid (seg.op_valid),
-    .seg_op_ready (seg.op_ready),
-    .seg_op       (seg.op),
-    .table_ready  (table_ready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .desc_ready     (desc_ready),
+    .ctl_ready      (ctl_ready),
+    .reread_valid   (reread_valid),
+    .verdict_valid  (verdict_valid),
+    .verdict_ready  (verdict_ready),
+    .verdict_data   (verdict_data),
+    .seg_op_valid   (seg.op_valid),
+    .seg_op_ready   (seg.op_ready),
+    .seg_op         (seg.op),
+    .seg_delete_room(seg.delete_room),
+    .table_ready    (table_ready)
 );
