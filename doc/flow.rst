@@ -557,7 +557,7 @@ Checks
    * - ``cro_flow_chk``
      - No descriptor or request slot is taken in reset or before the sweep. Verdicts and
        segment operations hold until taken. A verdict with ``flow_valid`` 0 has ``flow_id`` and
-       ``dir`` 0.
+       ``dir`` 0. A deletion or valid RST is first offered only while ``delete_room`` is set.
    * - ``cro_flow_hazard_chk``
      - A key is never in two entries. A release finds exactly one entry, an owner finds its
        own. The lookup request holds until taken.
