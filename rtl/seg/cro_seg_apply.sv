@@ -338,9 +338,8 @@ module cro_seg_apply
                 stream_end = pass_open;
               end
             end
-            // only bytes still waiting behind a hole make a pressure flush
-            if (request.op.op == SEG_FLUSH && head.next_seq != line_header.next_seq && !stale) begin
-              raise              = 1'b1;
+            // dispatch raises the pressure flush event with the blocks found here
+            if (request.op.op == SEG_FLUSH && !stale) begin
               raise_event.kind   = EVENT_PRESSURE_FLUSH;
               raise_event.detail = 26'(head.blocks);
             end

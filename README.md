@@ -127,7 +127,7 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | not synthesized | 82 | 162,688 | not timed | |
+| cro_flow | not synthesized | 121 | 220,096 | not timed | |
 | cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
@@ -155,9 +155,8 @@ their stimulus in the unit and top-level tests named.
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
 | A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
 | A FIN carried by a reassembled datagram without TCP payload does not end its direction, and no top-level test sends a datagram with a FIN | dispatch could only cut such a FIN through, and no frame carries it, so `seg_op_t.fin` is passed for datagrams with payload only |
-| Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
-| Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`; `test_top_pool.py::test_pool_race_flush`, `::test_pool_arrays_flush`, `::test_pool_nodes_flush`, `::test_pool_stale_key_abort`) | not analysed |
-| A pressure flush of a tracker entry whose flow was deleted and whose key now belongs to a newer flow flushes the newer flow (`test_top_pool.py::test_pool_stale_key`) | cro_tcpst does not compare the flow ID of a flush with the record's |
+| Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
+| The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
 | Some runs of reordered traffic with blocks behind several holes leave directions that are never drained after their holes fill, with their arrays, blocks and nodes held (`test_top.py::test_block_fill_seed_2024`, the stimulus of CRO_SEED 2024; seeds 12345, 1 and 31337 pass) | drain-done reports of the lanes reach cro_seg tens of microseconds late or not at all, so every drain slot of a lane stays held by a running drain and the drains of the other directions wait in cro_seg's output queue; the delay lies on the way from the lanes through cro_flow and was not found |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
