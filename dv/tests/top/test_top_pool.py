@@ -5,7 +5,6 @@ MODULE = "top_pool_tb"
 RACE_LEAK = ("a pressure flush that reaches the lookup a few cycles ahead of the direction's own "
              "in-order packet leaves the second segment's blocks, its array and its index nodes "
              "held, so pressure never falls")
-CUT_GAP = "cut-through beats that carry a gap add nothing to STAT_GAP_BYTES"
 REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
                 "direction's first burst reads a context slot that was never written")
 STALE_READ = ("index-node lines written before a reset are read after it before being written "
