@@ -55,3 +55,38 @@ def test_frag_full_pool():
 @known(NOT_DELIVERED)
 def test_frag_reset_in_traffic():
     run_checked("frag_reset_in_traffic", module=MODULE)
+
+
+# datagrams against buffered bytes, one arrangement per flow
+
+@known(NOT_DELIVERED)
+def test_frag_lands_late():
+    run_checked("frag_lands_late", module=MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_frag_fills_hole():
+    run_checked("frag_fills_hole", module=MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_frag_surrounds_first_wins():
+    run_checked("frag_surrounds_first_wins", module=MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_frag_surrounds_last_wins():
+    run_checked("frag_surrounds_last_wins", module=MODULE)
+
+
+@known(NOT_DELIVERED)
+def test_frag_recreate_half_open():
+    run_checked("frag_recreate_half_open", module=MODULE)
+
+
+def test_frag_recreate_expired():
+    run_checked("frag_recreate_expired", module=MODULE)
+
+
+def test_frag_syn_unfragmented():
+    run_checked("frag_syn_unfragmented", module=MODULE)

@@ -785,8 +785,9 @@ class Bench:
                 break
         return events
 
-    async def check_events(self):
-        seen = Counter(await self.pop_events())
+    async def check_events(self, popped=None):
+        # a test that inspects events itself pops them first and passes them here
+        seen = Counter(await self.pop_events() if popped is None else popped)
         expected = Counter()
         for event in self.model.events:
             flow_id = 0 if event.flow is None else self.binding.get(event.flow.number, -1)

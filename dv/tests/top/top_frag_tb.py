@@ -5,6 +5,7 @@ import shutil
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, Reassembly, row_sharing_keys, segment_blocks
 from cro_model.top_model import Features
 
@@ -29,7 +30,8 @@ FRAG_TIMEOUT = 0x0210
 class Datagram:
     """One TCP segment of a conversation, cut into IP fragments at chosen byte ranges."""
 
-    def __init__(self, conversation, side, offset, payload, ident, port=None, corrupt=False):
+    def __init__(self, conversation, side, offset, payload, ident, port=None, corrupt=False,
+                 flags="PA", options=()):
         self.conversation = conversation
         self.side = side
         self.offset = offset
@@ -38,12 +40,15 @@ class Datagram:
         self.port = conversation.ports[side] if port is None else port
         self.clean = not corrupt
         self.good = []
+        # stream ranges where buffered bytes win over the datagram's
+        self.wins = []
         source, destination = conversation.endpoints[side], conversation.endpoints[side ^ 1]
         self.addresses = (source[0], destination[0])
-        seq = (conversation.isn[side] + 1 + offset) & MASK32
-        segment = TCP(sport=source[1], dport=destination[1], seq=seq,
-                      ack=conversation.next[side ^ 1], flags="PA",
-                      window=conversation.window) / Raw(self.payload)
+        # the payload of a syn starts one sequence number after it
+        seq = (conversation.isn[side] + 1 + offset - int("S" in flags)) & MASK32
+        ack = conversation.next[side ^ 1] if "A" in flags else 0
+        segment = TCP(sport=source[1], dport=destination[1], seq=seq, ack=ack, flags=flags,
+                      window=conversation.window, options=list(options)) / Raw(self.payload)
         if conversation.ipv6:
             self.whole = IPv6(src=source[0], dst=destination[0]) / segment
             self.transport = bytearray(bytes(self.whole)[40:])
@@ -113,7 +118,7 @@ class Datagram:
         if whole is None or not whole.haslayer(TCP):
             return None
         segment = whole[TCP]
-        return segment.seq, bytes(segment.payload)
+        return (segment.seq + int(segment.flags.S)) & MASK32, bytes(segment.payload)
 
 
 def arrange(items, order, rng):
@@ -205,6 +210,10 @@ def check_reference(bench, datagrams):
         offset = (seq - conversation.isn[datagram.side] - 1) & MASK32
         if payload != datagram.payload:
             bench.error(f"{label}: scapy's reassembly differs from the segment sent")
+        payload = bytearray(payload)
+        for start, data in datagram.wins:
+            payload[start - offset:start - offset + len(data)] = data
+        payload = bytes(payload)
         seen = delivered_at(bench, conversation, datagram.side, offset, len(payload))
         if seen != payload:
             bench.error(f"{label}: {len(payload)} bytes at offset {offset} not delivered as "
@@ -280,18 +289,57 @@ async def check_pool(bench):
                 bench.error(f"gauge {name}: expected {bench.model.cfg[size]}, seen {seen}")
 
 
-async def finish(bench, datagrams=(), conversations=()):
+async def finish(bench, datagrams=(), conversations=(), differ=None):
     await bench.quiesce()
     bench.check_streams()
     check_reference(bench, datagrams)
     await check_pool(bench)
     await check_fragment_counters(bench)
     await bench.check_counter_values()
-    await bench.check_events()
+    popped = await bench.pop_events()
+    if differ is not None:
+        check_differ(bench, popped, differ)
+    await bench.check_events(popped)
     if conversations:
         check_tshark(bench, conversations)
     if bench.errors:
         raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
+
+
+def flow_of(bench, conversation):
+    for item in bench.items:
+        if item.conversation is conversation and item.outcome.flow is not None:
+            return item.outcome.flow
+    return None
+
+
+def check_differ(bench, popped, differ):
+    """EVENT_RETRANS_DIFFER of each named conversation, as (dir, seq, detail), against the list
+    the test gives, whatever the model raises."""
+    for conversation, wanted in differ.items():
+        flow = flow_of(bench, conversation)
+        flow_id = bench.binding.get(flow.number) if flow is not None else None
+        if flow_id is None:
+            bench.error(f"{conversation.name}: no flow ID seen, its events cannot be checked")
+            continue
+        seen = sorted((direction, seq, detail) for kind, flow, direction, seq, detail in popped
+                      if kind == L.EVENT_RETRANS_DIFFER and flow == flow_id)
+        if seen != sorted(wanted):
+            bench.error(f"{conversation.name}: EVENT_RETRANS_DIFFER (dir, seq, detail) "
+                        f"{[tuple(hex(value) for value in event) for event in seen]}, expected "
+                        f"{[tuple(hex(value) for value in event) for event in sorted(wanted)]}")
+
+
+def check_body(bench, conversation, expected):
+    """The whole client stream as the test builds it, apart from the model."""
+    seen = bench.delivered_bytes(conversation, 0)
+    if seen is None or seen != bytes(expected):
+        first = None if seen is None else next(
+            (position for position, (a, b) in enumerate(zip(seen, expected)) if a != b),
+            min(len(seen), len(expected)))
+        bench.error(f"{conversation.name}: client stream of "
+                    f"{None if seen is None else len(seen)} bytes differs from the "
+                    f"{len(expected)} expected from byte {first}")
 
 
 def opened(rng, conversations, side=0, length=100):
@@ -708,3 +756,317 @@ async def frag_reset_in_traffic(dut):
     await phases(bench, opening, scripts, closed(after))
     bench.check_archive()
     await finish(bench, datagrams)
+
+
+# datagrams against buffered bytes, one arrangement per flow, with the arrays walked in DRAM
+
+def bodied(rng, names, length):
+    conversations = []
+    for index, name in enumerate(names):
+        conversation = conversation_at(rng, name, index)
+        conversation.body = [conversation.payload(length), b""]
+        conversations.append(conversation)
+    return conversations
+
+
+def part(conversation, start, end, data=None):
+    payload = conversation.body[0][start:end] if data is None else data
+    return conversation.at(0, start, payload, "range")
+
+
+def gram(rng, conversation, start, end, order="shuffled", spread=False):
+    datagram = Datagram(conversation, 0, start, conversation.body[0][start:end],
+                        rng.getrandbits(16))
+    items = datagram.pieces(8 * rng.randint(12, 40), order, rng)
+    if spread:
+        for position, item in enumerate(items):
+            item.port = position & 1
+    return datagram, items
+
+
+def finished(conversation):
+    length = len(conversation.body[0])
+    conversation.sent[0] = bytearray(conversation.body[0])
+    conversation.next[0] = (conversation.isn[0] + 1 + length) & MASK32
+    return [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+
+
+def crowd(rng, count):
+    """Directions holding one segment each, which push the earlier arrays out of the cache."""
+    conversations = bodied(rng, [f"crowd{index}" for index in range(count)], 900)
+    opening = [conversation.handshake() + [part(conversation, 0, 100),
+                                           part(conversation, 500, 900)]
+               for conversation in conversations]
+    closing = [[part(conversation, 100, 500)] + finished(conversation)
+               for conversation in conversations]
+    return conversations, opening, closing
+
+
+async def walk(bench, conversations):
+    """Walks the segment arrays in DRAM, which must include those of the conversations named."""
+    await bench.settle()
+    walked = {entry[0] for entry in bench.shadow.walk(bench.memory)}
+    for conversation in conversations:
+        flow = flow_of(bench, conversation)
+        if flow is None or not flow.sides[0].array:
+            continue
+        if bench.binding.get(flow.number) not in walked:
+            bench.error(f"{conversation.name}: segment array not in DRAM at the walk, its "
+                        f"blocks and segments were not checked there")
+
+
+@cocotb.test()
+async def frag_lands_late(dut):
+    bench = await setup(dut, SEED + 49, "frag_lands_late", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = bodied(rng, [f"late{index}" for index in range(4)], 8000)
+    others, crowding, leaving = crowd(rng, 36)
+    datagrams = []
+    first, second, third = [], [], []
+
+    # two datagrams behind two holes, the second spread over both ports
+    for index, conversation in enumerate(conversations):
+        early, early_items = gram(rng, conversation, 2000, 3500)
+        later, later_items = gram(rng, conversation, 5000, 6200, "reversed", spread=index & 1)
+        datagrams += [early, later]
+        first.append(conversation.handshake() + [part(conversation, 0, 1000)] + early_items)
+        second.append(later_items)
+        third.append([part(conversation, 1000, 2000), part(conversation, 3500, 5000),
+                      part(conversation, 6200, 8000)] + finished(conversation))
+    await phases(bench, first, second, crowding)
+    await walk(bench, conversations)
+    await phases(bench, third + leaving)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.body[0])
+    await finish(bench, datagrams, conversations + others,
+                 differ={conversation: [] for conversation in conversations})
+
+
+@cocotb.test()
+async def frag_fills_hole(dut):
+    bench = await setup(dut, SEED + 50, "frag_fills_hole", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+
+    # buffered ranges, the datagram, then the plain ranges that complete the body
+    arrangements = {
+        "at_point": ([(0, 1000), (2500, 3200)], (1000, 2500), [(3200, 6000)]),
+        "between": ([(0, 800), (1500, 2400), (3000, 3600)], (2400, 3000),
+                    [(800, 1500), (3600, 6000)]),
+        "prepend": ([(0, 800), (2500, 3300)], (1700, 2500), [(800, 1700), (3300, 6000)]),
+        "append": ([(0, 800), (1500, 2300)], (2300, 3100), [(800, 1500), (3100, 6000)]),
+    }
+    names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
+    conversations = bodied(rng, names, 6000)
+    others, crowding, leaving = crowd(rng, 36)
+    datagrams = []
+    first, second = [], []
+    for index, conversation in enumerate(conversations):
+        buffered, (start, end), rest = list(arrangements.values())[index // 2]
+        datagram, items = gram(rng, conversation, start, end, spread=index % 3 == 0)
+        datagrams.append(datagram)
+        first.append(conversation.handshake()
+                     + [part(conversation, low, high) for low, high in buffered] + items)
+        second.append([part(conversation, low, high) for low, high in rest]
+                      + finished(conversation))
+    await phases(bench, first, crowding)
+    await walk(bench, conversations)
+    await phases(bench, second + leaving)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.body[0])
+    await finish(bench, datagrams, conversations + others,
+                 differ={conversation: [] for conversation in conversations})
+
+
+def flipped(data):
+    return bytes(byte ^ 0x5A for byte in data)
+
+
+async def surrounds(dut, seed, name, last_wins):
+    bench = await setup(dut, seed, name, scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    policy = int(last_wins)
+
+    # the other policy by default, so that each flow's own comes from the prefix table
+    await bench.set_policy_default(not last_wins)
+
+    # in-order bytes, buffered ranges with those that differ, the datagram, the rest
+    arrangements = {
+        "out_of_order": ([(0, 800)], [(1500, 1800)], (1000, 2600), [(800, 1000)]),
+        "in_order": ([(0, 1000)], [(1500, 1800)], (1000, 2600), []),
+        "head": ([(0, 800), (2200, 3000)], [(2000, 2200)], (1200, 2200), [(800, 1200)]),
+        "tail": ([(0, 800), (1200, 1800)], [(1800, 2000)], (1800, 2600), [(800, 1200)]),
+        "two": ([(0, 800), (1300, 1500)], [(1900, 2100)], (1000, 2600), [(800, 1000)]),
+        "equal": ([(0, 800), (1500, 1800)], [], (1000, 2600), [(800, 1000)]),
+    }
+    names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
+    conversations = bodied(rng, names, 5000)
+    for index, conversation in enumerate(conversations):
+        server = conversation.endpoints[1][0]
+        await bench.set_policy(index, server, 128 if conversation.ipv6 else 32, last_wins,
+                               ipv6=conversation.ipv6)
+    others, crowding, leaving = crowd(rng, 36)
+    datagrams = []
+    first, second = [], []
+    differ = {}
+    for index, conversation in enumerate(conversations):
+        plain, changed, (start, end), rest = list(arrangements.values())[index // 2]
+        body = conversation.body[0]
+        expected = bytearray(body)
+        script = conversation.handshake() + [part(conversation, low, high)
+                                             for low, high in plain]
+        datagram, items = gram(rng, conversation, start, end, spread=index % 3 == 0)
+        for low, high in changed:
+            script.append(part(conversation, low, high, flipped(body[low:high])))
+            if not last_wins:
+                expected[low:high] = flipped(body[low:high])
+                datagram.wins.append((low, flipped(body[low:high])))
+
+        # one event per datagram, at its first overlapped byte, with all overlapped bytes
+        overlapped = [(max(low, start), min(high, end)) for low, high in plain + changed
+                      if low < end and high > start and low >= 1000]
+        if changed:
+            first_byte = min(low for low, _ in overlapped)
+            length = sum(high - low for low, high in overlapped)
+            differ[conversation] = [(0, (conversation.isn[0] + 1 + first_byte) & MASK32,
+                                     length | (policy << 14))]
+        else:
+            differ[conversation] = []
+        conversation.expected = bytes(expected)
+        datagrams.append(datagram)
+        first.append(script + items)
+        last = max([end] + [high for _, high in plain + changed])
+        second.append([part(conversation, low, high) for low, high in rest]
+                      + [part(conversation, last, 5000)] + finished(conversation))
+    await phases(bench, first, crowding)
+    await walk(bench, conversations)
+    await phases(bench, second + leaving)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.expected)
+    await finish(bench, datagrams, others, differ=differ)
+
+
+@cocotb.test()
+async def frag_surrounds_first_wins(dut):
+    await surrounds(dut, SEED + 51, "frag_surrounds_first_wins", last_wins=False)
+
+
+@cocotb.test()
+async def frag_surrounds_last_wins(dut):
+    await surrounds(dut, SEED + 52, "frag_surrounds_last_wins", last_wins=True)
+
+
+# a syn in fragments that recreates an expired flow
+
+def again(rng, old):
+    """A new connection on the 5-tuple of an old one."""
+    return Conversation(rng, f"{old.name}_again", ipv6=old.ipv6, tags=old.tags,
+                        client_port=old.ports[0], server_port=old.ports[1], wscale=(7, 7),
+                        client=old.endpoints[0], server=old.endpoints[1])
+
+
+def syn_datagram(rng, conversation, length):
+    datagram = Datagram(conversation, 0, 0, conversation.payload(length), rng.getrandbits(16),
+                        flags="S", options=[("WScale", 7)])
+    conversation.sent[0] += datagram.payload
+    conversation.next[0] = (conversation.isn[0] + 1 + length) & MASK32
+    return datagram
+
+
+def accepted(conversation):
+    """The syn-ack and ack of a connection whose syn carried data the server did not take."""
+    sent = conversation.next[0]
+    conversation.next[0] = (conversation.isn[0] + 1) & MASK32
+    script = [conversation.syn_ack(1)]
+    conversation.next[0] = sent
+    return script + [conversation.ack(0)]
+
+
+async def expire_all(bench, timeout):
+    # tick_cycles is 64, and a margin of 15 ticks covers the tick boundaries
+    await ClockCycles(bench.dut.clk, 64 * (timeout + 15))
+
+
+@cocotb.test()
+async def frag_recreate_half_open(dut):
+    bench = await setup(dut, SEED + 53, "frag_recreate_half_open", scan_ready=0.8)
+    timeout = 200
+    await bench.bring_up(tick_cycles=64, timeouts={"half_open_timeout": timeout,
+                                                   "idle_timeout": timeout})
+    rng = bench.rng
+    olds = [conversation_at(rng, f"half_open{index}", index) for index in range(4)]
+    await phases(bench, [[old.syn()] for old in olds])
+    await expire_all(bench, timeout)
+
+    # the syn's payload is stored for the new flow and delivered from offset 0
+    news = [again(rng, old) for old in olds]
+    datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
+    grams = [datagram.pieces(8 * rng.randint(10, 30), ("in order", "shuffled")[index % 2], rng)
+             for index, datagram in enumerate(datagrams)]
+    rest = [accepted(new) + [new.data(0, rng.randint(100, 900)), new.data(1, 300)]
+            + [new.fin(0), new.fin(1), new.ack(0)] for new in news]
+    await phases(bench, grams, rest)
+    if bench.model.counters["flows_deleted"] != len(olds):
+        bench.error(f"the model deletes {bench.model.counters['flows_deleted']} flows, the "
+                    f"stimulus expires {len(olds)}")
+    for new in news:
+        check_body(bench, new, new.sent[0])
+    await finish(bench, datagrams)
+
+
+@cocotb.test()
+async def frag_recreate_expired(dut):
+    bench = await setup(dut, SEED + 54, "frag_recreate_expired", scan_ready=0.8)
+    timeout = 200
+    await bench.bring_up(tick_cycles=64, timeouts={"half_open_timeout": timeout,
+                                                   "idle_timeout": timeout})
+    rng = bench.rng
+    olds = bodied(rng, [f"expired{index}" for index in range(4)], 3000)
+    await phases(bench, [old.handshake() + [part(old, 0, 700), part(old, 1500, 2200),
+                                            old.data(1, 200)] for old in olds])
+    await expire_all(bench, timeout)
+
+    # the old flow holds an open stream and a segment, so the datagram that deletes it is not
+    # stored, and the client sends its bytes again
+    news = [again(rng, old) for old in olds]
+    datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
+    grams = [datagram.pieces(8 * rng.randint(10, 30), ("shuffled", "reversed")[index % 2], rng)
+             for index, datagram in enumerate(datagrams)]
+    rest = []
+    for new, datagram in zip(news, datagrams):
+        rest.append(accepted(new) + [new.at(0, 0, datagram.payload, "syn data again"),
+                                     new.data(0, rng.randint(100, 900)), new.data(1, 300),
+                                     new.fin(0), new.fin(1), new.ack(0)])
+    await phases(bench, grams, rest)
+    aborted = [stream for flow, _, stream in bench.model.streams()
+               if stream.ended and stream.cause == "expiry"]
+    if len(aborted) != 2 * len(olds):
+        bench.error(f"the model aborts {len(aborted)} old streams on expiry, expected "
+                    f"{2 * len(olds)}")
+    for new in news:
+        check_body(bench, new, new.sent[0])
+    await finish(bench, datagrams)
+
+
+@cocotb.test()
+async def frag_syn_unfragmented(dut):
+    """The syns of frag_recreate_half_open as whole packets, cut through on new flows."""
+    bench = await setup(dut, SEED + 55, "frag_syn_unfragmented", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"syn_data{index}", index) for index in range(4)]
+    scripts = []
+    for conversation in conversations:
+        payload = conversation.payload(rng.randint(200, 1200))
+        syn = conversation.frame(0, "S", ack=0, payload=payload, options=[("WScale", 7)])
+        conversation.sent[0] += payload
+        conversation.next[0] = (conversation.isn[0] + 1 + len(payload)) & MASK32
+        scripts.append([conversation.item(0, syn, "syn with data")] + accepted(conversation)
+                       + [conversation.data(0, rng.randint(100, 900)), conversation.data(1, 300),
+                          conversation.fin(0), conversation.fin(1), conversation.ack(0)])
+    await phases(bench, scripts)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.sent[0])
+    await finish(bench, (), conversations)
