@@ -351,7 +351,8 @@ def packet_request(tcpst_in, cfg):
         expected.write_back = 1
         return expected
 
-    # sequence class
+    # sequence class, where the payload of a syn starts one sequence number after the syn
+    seq = (seq + flags["syn"]) & MASK32
     rel = signed32(seq - d["next_seq"])
     span = length + fin
     end_rel = signed32(seq + span - d["next_seq"])

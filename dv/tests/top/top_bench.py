@@ -714,7 +714,7 @@ class Bench:
             if (outcome.flow is flow and outcome.dir == index
                     and outcome.reason in accepted and outcome.desc is not None
                     and outcome.desc["payload_len"]):
-                offset = flow.offset_of(index, outcome.desc["seq"])
+                offset = flow.offset_of(index, outcome.desc["seq"] + outcome.desc["flags"]["syn"])
                 if offset >= 1 << 31:
                     continue
                 ranges.append((offset, outcome.desc["payload_len"]))
