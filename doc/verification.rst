@@ -325,6 +325,44 @@ drawn from the frames that have a later frame in their flow, and each is sent be
 three later frames of its flow. The result file gives the number of frames that the model
 classes as out of order.
 
+``test_top_mixed.py`` sends random traffic of 20 connections (64 under ``CRO_MEASURE=1``) over
+IPv4 and IPv6 on both ports, in three phases (six under ``CRO_MEASURE=1``). In each phase the new
+bytes of each direction are cut into pieces of 1 to 1,460 bytes, which are sent in a random order
+with at most eight segments buffered, 5% of them on the other port, with retransmissions of
+equal bytes and retransmissions into buffered segments with some bytes changed. A third of the
+connections match a last-wins entry of the prefix table and the rest use the first-wins default.
+The scanner is ready on 70% of the cycles and pauses, and the DRAM model accepts write addresses
+on 50%, write data on 60% and returns write responses on 70% of the cycles. Each phase is split
+by a quiescent point with the segment walk. The last phase ends each connection by FINs, by a
+valid RST while the other direction holds segments behind a hole, by FINs and a new connection
+on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments. In
+``test_mixed_fragments`` one piece of a direction per phase, a fifth of them 1,500 to 5,000
+bytes long, is sent as a datagram of at least two IP fragments in order, reversed or shuffled,
+some spread over both ports, and some after bytes inside its range that differ. The order of a
+datagram against later packets of its flow is free, so a datagram is the last frame of its flow
+before the next quiescent point. The model gives every delivered byte, gap, end and event. The
+test also fails when the stimulus misses one of its cases (each policy's differing
+retransmission, an equal retransmission, each ending, and with fragments a datagram in order,
+behind a hole, filling the hole at the in-order point and around differing bytes under each
+policy) or when no segment array was written back during the run. Data frames acknowledge only
+what the other side had sent when the phase began, because tshark treats bytes acknowledged
+before it saw them as lost. Connections with changed bytes, a RST or a reconnect are left out
+of the tshark check, and scapy's ``defragment`` checks the datagrams of the connections without
+changed bytes.
+
+The cases of ``test_top_frag.py`` that place datagrams against buffered bytes give each flow one
+arrangement: behind one or two holes (``test_frag_lands_late``), filling the hole at the in-order
+point, between two segments, in front of a segment and behind one (``test_frag_fills_hole``), and
+around buffered bytes that differ, in order and out of order, over the head or the tail of a
+segment, over two segments and over equal bytes (``test_frag_surrounds_first_wins``,
+``::test_frag_surrounds_last_wins``). The delivered bytes are built by the test from the policy,
+the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence number, overlap
+length and policy) is compared with the test's own list, and 36 further directions with one
+segment each push the flows' arrays out of the cache before the walk, which must reach every
+flow that holds segments. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
+send a SYN with data as fragments on the 5-tuple of an expired flow, without and with an open
+stream and segments. ``test_frag_syn_unfragmented`` sends the same SYNs whole.
+
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
 while a build error or an unexpected pass fails the suite. The mark is removed when the block
@@ -904,12 +942,15 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_seg: the five fill cases, including a merge while the head segment drains
      - test: ``top/test_top.py::test_fill_cases`` (each case on its own flow),
        ``::test_reorder`` (5% and 10% late, up to eight holes per flow, overlaps and
-       retransmissions); ``model/test_model_segments.py``; ``unit/seg/test_seg.py::test_seg``
+       retransmissions); ``top/test_top_mixed.py::test_mixed_plain``, ``::test_mixed_fragments``;
+       ``top/test_top_frag.py::test_frag_fills_hole`` (datagrams in each fill case);
+       ``model/test_model_segments.py``; ``unit/seg/test_seg.py::test_seg``
        (five_cases, merge_racing_drain, directed, with the store engine replaced by a stand-in
        that reads each plan and reports it); see C2
    * - F28
      - cro_seg: first-wins or last-wins from the 16-entry prefix table, event on differing bytes
-     - test: ``top/test_top.py::test_retransmission_differs``; see C3
+     - test: ``top/test_top.py::test_retransmission_differs``;
+       ``top/test_top_mixed.py::test_mixed_plain`` (both policies in random traffic); see C3
    * - F29
      - cro_buf: 256-byte blocks, 23-bit pointers, free stack in DRAM, 512-pointer cache with
        hysteresis
@@ -925,8 +966,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        datagram_9216_in_8_byte_fragments, timeout, full_pool, reset_mid_traffic),
        ``::test_frag_open_4096``, reassembled bytes read back through the leaf chain and compared
        with scapy's ``defragment``; ``top/test_top_model.py::test_fragments_in_full_design``
-       (model only), ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag
-       is connected)
+       (model only), ``top/test_top.py::test_fragment_delivery``, ``top/test_top_frag.py``
+       (orders, drops, limits, timeout, placement against buffered bytes, recreates),
+       ``top/test_top_mixed.py::test_mixed_fragments``; the top-level tests that check delivered
+       datagram bytes are expected to fail until cro_seg handles ``SEG_DATAGRAM``
    * - F32
      - cro_frag: overlapping and tiny first fragments dropped with an event
      - test: ``unit/frag/test_frag.py::test_frag`` (drops_and_events: exact duplicate,
@@ -971,27 +1014,34 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - I1
      - Every accepted byte is delivered once, in order, or covered by a gap marker
      - test: all top-level tests (``Bench.finish()``), out-of-order traffic in the tests of
-       F26 to F28 and C1 to C4; ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model
-       only). planned: an SVA on each lane
+       F26 to F28 and C1 to C4, ``top/test_top_mixed.py``;
+       ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only). planned: an SVA on
+       each lane
    * - I2
      - Every block is free or owned by one segment, never both
      - test: ``unit/common/test_common.py::test_free_stack`` (no number handed out twice, none
        lost); ``cro_buf_own_chk`` in every simulation that contains cro_buf, the top level
        included; every top-level test of the full design (ownership shadow, segment walk of the
        arrays in DRAM at quiescence, free gauges against the model at quiescence). Arrays held
-       in the segment-array cache are not walked. planned: a SymbiYosys proof on cro_seg
+       in the segment-array cache are not walked. ``top/test_top_frag.py`` (lands_late,
+       fills_hole, surrounds) fails when the walk misses an array of its datagram flows.
+       planned: a SymbiYosys proof on cro_seg
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
      - test: asserted by the model at every store, checked in every top-level test of the full
        design on each segment array written back and through the delivered streams;
        ``a_array_ordered`` of ``cro_seg_front_chk`` on every segment-array write in the
-       cro_seg unit simulations. planned: a SymbiYosys proof with four segments and 8-bit sequence
+       cro_seg unit simulations. ``top/test_top_mixed.py`` fails when no array was written back. planned: a SymbiYosys proof with four segments and 8-bit sequence
        numbers (the configuration elaborates in Yosys)
    * - C1
      - A hole straddling the 2^32 wrap at window scale 14
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,
        classes and offsets only); ``top/test_top.py::test_wrap_hole_scale_14`` (holes across
-       the wrap in both directions, buffered and filled)
+       the wrap in both directions, buffered and filled);
+       ``top/test_top_mixed.py::test_wrap_edge_scale_14`` (a hole across the wrap, a segment that
+       ends exactly at the right edge of the scaled window and one byte beyond it refused, the
+       segment flushed by a valid RST behind a gap of about 1 GiB, ``STAT_GAP_BYTES`` read once
+       the gap is paid out)
    * - C2
      - A merge racing the head segment's drain
      - test: ``top/test_top.py::test_merge_racing_drain`` (a 28,000-byte head segment made
@@ -1003,7 +1053,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        deep and past its end, events and delivered bytes checked),
        ``::test_retransmission_differs_deep`` (last-wins, a 900-block segment, overlaps 72
        blocks deep, across leaf boundaries at blocks 93 and 620, in the last leaf, equal at
-       block 80 and past the end)
+       block 80 and past the end); ``top/test_top_frag.py::test_frag_surrounds_first_wins``,
+       ``::test_frag_surrounds_last_wins`` (reassembled datagrams, expected to fail until cro_seg
+       handles ``SEG_DATAGRAM``); ``top/test_top_mixed.py::test_mixed_plain``
    * - C4
      - A valid RST with eight segments buffered
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);

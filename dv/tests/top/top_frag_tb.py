@@ -31,7 +31,7 @@ class Datagram:
     """One TCP segment of a conversation, cut into IP fragments at chosen byte ranges."""
 
     def __init__(self, conversation, side, offset, payload, ident, port=None, corrupt=False,
-                 flags="PA", options=()):
+                 flags="PA", options=(), ack=None):
         self.conversation = conversation
         self.side = side
         self.offset = offset
@@ -46,7 +46,8 @@ class Datagram:
         self.addresses = (source[0], destination[0])
         # the payload of a syn starts one sequence number after it
         seq = (conversation.isn[side] + 1 + offset - int("S" in flags)) & MASK32
-        ack = conversation.next[side ^ 1] if "A" in flags else 0
+        if ack is None:
+            ack = conversation.next[side ^ 1] if "A" in flags else 0
         segment = TCP(sport=source[1], dport=destination[1], seq=seq, ack=ack, flags=flags,
                       window=conversation.window, options=list(options)) / Raw(self.payload)
         if conversation.ipv6:

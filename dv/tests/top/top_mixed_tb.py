@@ -105,7 +105,7 @@ class Mixed:
         conversation.next[side.index] = (conversation.isn[side.index] + 1 + end) & MASK32
 
     def order(self, side, indices, withheld=(), late=()):
-        """A send order with at most seven segments buffered at any time, split where the walk
+        """A send order with at most eight segments buffered at any time, split where the walk
         waits. Pieces in late are left out, to be sent at the end of a part."""
         rng = self.rng
         count = len(side.pieces)
@@ -121,7 +121,7 @@ class Mixed:
                 waiting.remove(choice)
                 sent.add(choice)
                 order.append(choice)
-                fits = fits and segments(sent, count) <= SEGMENTS - 1
+                fits = fits and segments(sent, count) <= SEGMENTS
             if fits:
                 break
         else:
@@ -201,7 +201,7 @@ class Mixed:
                        f"{'last' if self.last_wins else 'first'}-wins"] += 1
         conversation = self.conversation
         gram = Datagram(conversation, side.index, start, bytes(side.body[start:end]),
-                        rng.getrandbits(32 if conversation.ipv6 else 16))
+                        rng.getrandbits(32 if conversation.ipv6 else 16), ack=side.ack)
         order = rng.choice(("in order", "reversed", "shuffled"))
         pieces = gram.pieces(8 * rng.randint(8, max(8, len(gram) // 16)), order, rng)
         if rng.random() < 0.3:
@@ -258,6 +258,7 @@ class MixedRun:
             ending = rng.choice(("fin", "fin", "rst", "recreate", "open")) if last else None
             for side in flow.sides:
                 side.ack = flow.conversation.next[side.index ^ 1]
+            for side in flow.sides:
                 indices = side.add(rng.randint(4, 12) if side.index == 0 else rng.randint(2, 6),
                                    self.fragments)
                 withheld = ()
@@ -347,6 +348,8 @@ class MixedRun:
             cocotb.log.info(f"model events: {name} {count}")
             if not count:
                 self.bench.error(f"the model raises no {name}, the stimulus asks for some")
+        if any(event.kind == L.EVENT_NINTH_HOLE for event in model.events):
+            self.bench.error("the model refuses a ninth segment, which the stimulus never sends")
         held = sum(1 for event in model.events
                    if event.kind == L.EVENT_RETRANS_DIFFER and event.detail >> 14 & 1)
         if not held:
