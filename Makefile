@@ -57,6 +57,8 @@ measure:
 		$(addprefix dv/tests/top/test_top.py::,$(MEASURED)) \
 		dv/tests/top/test_top_age.py::test_age_probe_race \
 		dv/tests/top/test_top_frag.py::test_frag_open_4096 \
+		dv/tests/top/test_top_mixed.py::test_mixed_plain \
+		dv/tests/top/test_top_mixed.py::test_mixed_fragments \
 		dv/tests/unit/lookup/test_lookup.py::test_table_fill
 
 mutants:

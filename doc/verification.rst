@@ -326,7 +326,8 @@ three later frames of its flow. The result file gives the number of frames that 
 classes as out of order.
 
 ``test_top_mixed.py`` sends random traffic of 20 connections (64 under ``CRO_MEASURE=1``) over
-IPv4 and IPv6 on both ports, in three phases (six under ``CRO_MEASURE=1``). In each phase the new
+IPv4 and IPv6 on both ports, in three phases (six under ``CRO_MEASURE=1``, so ``make measure``
+runs both variants at that length). In each phase the new
 bytes of each direction are cut into pieces of 1 to 1,460 bytes, which are sent in a random order
 with at most eight segments buffered, 5% of them on the other port, with retransmissions of
 equal bytes and retransmissions into buffered segments with some bytes changed. A third of the
@@ -357,9 +358,9 @@ around buffered bytes that differ, in order and out of order, over the head or t
 segment, over two segments and over equal bytes (``test_frag_surrounds_first_wins``,
 ``::test_frag_surrounds_last_wins``). The delivered bytes are built by the test from the policy,
 the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence number, overlap
-length and policy) is compared with the test's own list, and 36 further directions with one
-segment each push the flows' arrays out of the cache before the walk, which must reach every
-flow that holds segments. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
+length and policy) is compared with the test's own list, and 96 further directions with one
+segment each push the flows' arrays out of the direct-mapped cache before the walk, which must
+reach every flow that holds segments. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
 send a SYN with data as fragments on the 5-tuple of an expired flow, without and with an open
 stream and segments. ``test_frag_syn_unfragmented`` sends the same SYNs whole.
 

@@ -793,13 +793,25 @@ def finished(conversation):
 
 
 def crowd(rng, count):
-    """Directions holding one segment each, which push the earlier arrays out of the cache."""
+    """Connections holding one segment in each direction. The segment-array cache is
+    direct-mapped, so three arrays a line push the earlier arrays out of it."""
     conversations = bodied(rng, [f"crowd{index}" for index in range(count)], 900)
-    opening = [conversation.handshake() + [part(conversation, 0, 100),
-                                           part(conversation, 500, 900)]
-               for conversation in conversations]
-    closing = [[part(conversation, 100, 500)] + finished(conversation)
-               for conversation in conversations]
+    opening = []
+    closing = []
+    for conversation in conversations:
+        conversation.body[1] = conversation.payload(900)
+        script = conversation.handshake()
+        for side in (0, 1):
+            body = conversation.body[side]
+            script += [conversation.at(side, 0, body[:100], "range"),
+                       conversation.at(side, 500, body[500:], "range")]
+        opening.append(script)
+        script = [conversation.at(side, 100, conversation.body[side][100:500], "range")
+                  for side in (0, 1)]
+        for side in (0, 1):
+            conversation.sent[side] = bytearray(conversation.body[side])
+            conversation.next[side] = (conversation.isn[side] + 1 + 900) & MASK32
+        closing.append(script + [conversation.fin(0), conversation.fin(1), conversation.ack(0)])
     return conversations, opening, closing
 
 
@@ -822,7 +834,7 @@ async def frag_lands_late(dut):
     await bench.bring_up()
     rng = bench.rng
     conversations = bodied(rng, [f"late{index}" for index in range(4)], 8000)
-    others, crowding, leaving = crowd(rng, 36)
+    others, crowding, leaving = crowd(rng, 48)
     datagrams = []
     first, second, third = [], [], []
 
@@ -860,7 +872,7 @@ async def frag_fills_hole(dut):
     }
     names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
     conversations = bodied(rng, names, 6000)
-    others, crowding, leaving = crowd(rng, 36)
+    others, crowding, leaving = crowd(rng, 48)
     datagrams = []
     first, second = [], []
     for index, conversation in enumerate(conversations):
@@ -908,7 +920,7 @@ async def surrounds(dut, seed, name, last_wins):
         server = conversation.endpoints[1][0]
         await bench.set_policy(index, server, 128 if conversation.ipv6 else 32, last_wins,
                                ipv6=conversation.ipv6)
-    others, crowding, leaving = crowd(rng, 36)
+    others, crowding, leaving = crowd(rng, 48)
     datagrams = []
     first, second = [], []
     differ = {}
