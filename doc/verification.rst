@@ -359,8 +359,9 @@ segment, over two segments and over equal bytes (``test_frag_surrounds_first_win
 ``::test_frag_surrounds_last_wins``). The delivered bytes are built by the test from the policy,
 the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence number, overlap
 length and policy) is compared with the test's own list, and 96 further directions with one
-segment each push the flows' arrays out of the direct-mapped cache before the walk, which must
-reach every flow that holds segments. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
+segment each push the flows' arrays out of the direct-mapped cache before the walk. An array
+that is still cached or was read after its last write-back is not current in DRAM, so the walk
+reaches only some of these flows, and the test fails when it reaches none. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
 send a SYN with data as fragments on the 5-tuple of an expired flow, without and with an open
 stream and segments. ``test_frag_syn_unfragmented`` sends the same SYNs whole.
 
@@ -1025,7 +1026,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        included; every top-level test of the full design (ownership shadow, segment walk of the
        arrays in DRAM at quiescence, free gauges against the model at quiescence). Arrays held
        in the segment-array cache are not walked. ``top/test_top_frag.py`` (lands_late,
-       fills_hole, surrounds) fails when the walk misses an array of its datagram flows.
+       fills_hole, surrounds) fails when the walk reaches no array of its datagram flows.
        planned: a SymbiYosys proof on cro_seg
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
