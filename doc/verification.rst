@@ -325,9 +325,9 @@ drawn from the frames that have a later frame in their flow, and each is sent be
 three later frames of its flow. The result file gives the number of frames that the model
 classes as out of order.
 
-``test_top_mixed.py`` sends random traffic of 20 connections (64 under ``CRO_MEASURE=1``) over
-IPv4 and IPv6 on both ports, in three phases (six under ``CRO_MEASURE=1``, so ``make measure``
-runs both variants at that length). In each phase the new
+``test_top_mixed.py`` sends random traffic of 16 connections (12 with fragments) over IPv4 and
+IPv6 on both ports, in three phases. Under ``CRO_MEASURE=1``, which ``make measure`` sets, both
+variants run 64 connections in six phases. In each phase the new
 bytes of each direction are cut into pieces of 1 to 1,460 bytes, which are sent in a random order
 with at most eight segments buffered, 5% of them on the other port, with retransmissions of
 equal bytes and retransmissions into buffered segments with some bytes changed. A third of the
@@ -358,7 +358,7 @@ around buffered bytes that differ, in order and out of order, over the head or t
 segment, over two segments and over equal bytes (``test_frag_surrounds_first_wins``,
 ``::test_frag_surrounds_last_wins``). The delivered bytes are built by the test from the policy,
 the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence number, overlap
-length and policy) is compared with the test's own list, and 96 further directions with one
+length and policy) is compared with the test's own list, and 48 further directions with one
 segment each push the flows' arrays out of the direct-mapped cache before the walk. An array
 that is still cached or was read after its last write-back is not current in DRAM, so the walk
 reaches only some of these flows, and the test fails when it reaches none. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``

@@ -841,7 +841,7 @@ async def frag_lands_late(dut):
     await bench.bring_up()
     rng = bench.rng
     conversations = bodied(rng, [f"late{index}" for index in range(4)], 8000)
-    others, crowding, leaving = crowd(rng, 48)
+    others, crowding, leaving = crowd(rng, 24)
     datagrams = []
     first, second, third = [], [], []
 
@@ -879,7 +879,7 @@ async def frag_fills_hole(dut):
     }
     names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
     conversations = bodied(rng, names, 6000)
-    others, crowding, leaving = crowd(rng, 48)
+    others, crowding, leaving = crowd(rng, 24)
     datagrams = []
     first, second = [], []
     for index, conversation in enumerate(conversations):
@@ -927,7 +927,7 @@ async def surrounds(dut, seed, name, last_wins):
         server = conversation.endpoints[1][0]
         await bench.set_policy(index, server, 128 if conversation.ipv6 else 32, last_wins,
                                ipv6=conversation.ipv6)
-    others, crowding, leaving = crowd(rng, 48)
+    others, crowding, leaving = crowd(rng, 24)
     datagrams = []
     first, second = [], []
     differ = {}

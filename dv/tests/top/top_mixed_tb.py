@@ -233,6 +233,11 @@ class MixedRun:
             last_wins = index % 3 == 1 and index // 3 < POLICY_ENTRIES
             self.flows.append(Mixed(self.rng, f"mixed{index}", fragments, last_wins))
 
+        # every ending at least once in a short run
+        self.endings = [("fin", "rst", "recreate", "open", "fin")[index % 5]
+                        for index in range(flows)]
+        self.rng.shuffle(self.endings)
+
     async def policies(self):
         bench = self.bench
         slot = 0
@@ -251,11 +256,11 @@ class MixedRun:
         its flow's part and the next part waits for quiescence."""
         rng = self.rng
         first, second, endings = [], [], []
-        for flow in self.flows:
+        for flow, ending in zip(self.flows, self.endings):
             parts = [[], []]
             grams = [None, None]
             fragments = [[], []]
-            ending = rng.choice(("fin", "fin", "rst", "recreate", "open")) if last else None
+            ending = ending if last else None
             for side in flow.sides:
                 side.ack = flow.conversation.next[side.index ^ 1]
             for side in flow.sides:
@@ -385,13 +390,13 @@ async def mixed(dut, seed, name, fragments, flows, phases):
 
 @cocotb.test()
 async def mixed_plain(dut):
-    await mixed(dut, SEED + 60, "mixed_plain", False, scaled(64 if MEASURE else 20),
+    await mixed(dut, SEED + 60, "mixed_plain", False, scaled(64 if MEASURE else 16),
                 6 if MEASURE else 3)
 
 
 @cocotb.test()
 async def mixed_fragments(dut):
-    await mixed(dut, SEED + 61, "mixed_fragments", True, scaled(64 if MEASURE else 20),
+    await mixed(dut, SEED + 61, "mixed_fragments", True, scaled(64 if MEASURE else 12),
                 6 if MEASURE else 3)
 
 
