@@ -8,7 +8,7 @@ from cro_model import layout as L
 from cro_model.top_model import FULL_DESIGN
 
 from top_bench import Bench
-from top_frag_tb import Datagram, check_fragment_counters, check_reference
+from top_frag_tb import Datagram, check_fragment_counters, check_reference, check_tshark
 from top_traffic import MASK32, Conversation
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
@@ -383,9 +383,15 @@ async def mixed(dut, seed, name, fragments, flows, phases):
     # where bytes that differ were sent, the model alone gives the delivered bytes
     datagrams = [gram for flow in run.flows if not flow.altered for gram in flow.datagrams]
     check_reference(bench, datagrams)
+    conversations = [flow.conversation for flow in run.flows]
     if fragments:
         await check_fragment_counters(bench)
-    await bench.finish([flow.conversation for flow in run.flows])
+
+        # the fragment bench's tshark check finds the ports of IPv6 fragments
+        check_tshark(bench, [conversation for conversation in conversations
+                             if conversation.clean][:48])
+        conversations = []
+    await bench.finish(conversations)
 
 
 @cocotb.test()
