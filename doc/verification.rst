@@ -327,9 +327,9 @@ classes as out of order.
 
 ``test_top_mixed.py`` sends random traffic of 16 connections (12 with fragments) over IPv4 and
 IPv6 on both ports, in three phases. Under ``CRO_MEASURE=1``, which ``make measure`` sets, both
-variants run 64 connections in six phases. In each phase the new
-bytes of each direction are cut into pieces of 1 to 1,460 bytes, which are sent in a random order
-with at most eight segments buffered, 5% of them on the other port, with retransmissions of
+variants run 64 connections in six phases. In each phase the new bytes of each direction are
+cut into pieces of 1 to 1,460 bytes, which are sent in a random order with at most eight
+segments buffered, 5% of them on the other port, with retransmissions of
 equal bytes and retransmissions into buffered segments with some bytes changed. A third of the
 connections match a last-wins entry of the prefix table and the rest use the first-wins default.
 The scanner is ready on 70% of the cycles and pauses, and the DRAM model accepts write addresses
@@ -361,9 +361,10 @@ the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence 
 length and policy) is compared with the test's own list, and 48 further directions with one
 segment each push the flows' arrays out of the direct-mapped cache before the walk. An array
 that is still cached or was read after its last write-back is not current in DRAM, so the walk
-reaches only some of these flows, and the test fails when it reaches none. ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired``
-send a SYN with data as fragments on the 5-tuple of an expired flow, without and with an open
-stream and segments. ``test_frag_syn_unfragmented`` sends the same SYNs whole.
+reaches only some of these flows, and the test fails when it reaches none.
+``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired`` send a SYN with data as
+fragments on the 5-tuple of an expired flow, without and with an open stream and segments.
+``test_frag_syn_unfragmented`` sends such SYNs whole on new flows.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
