@@ -337,9 +337,10 @@ on 50%, write data on 60% and returns write responses on 70% of the cycles. Each
 by a quiescent point with the segment walk. The last phase ends each connection by FINs, by a
 valid RST while the other direction holds segments behind a hole, by FINs and a new connection
 on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments. In
-``test_mixed_fragments`` one piece of a direction per phase, a fifth of them 1,500 to 5,000
-bytes long, is sent as a datagram of at least two IP fragments in order, reversed or shuffled,
-some spread over both ports, and some after bytes inside its range that differ. The order of a
+``test_mixed_fragments`` a fifth of the pieces are 1,500 to 5,000 bytes long, and in most
+parts of a phase one piece of 200 bytes or more of the connection is sent as a datagram of at
+least two IP fragments in order, reversed or shuffled, some spread over both ports, and some
+after bytes inside its range that differ. The order of a
 datagram against later packets of its flow is free, so a datagram is the last frame of its flow
 before the next quiescent point. The model gives every delivered byte, gap, end and event. The
 test also fails when the stimulus misses one of its cases (each policy's differing
