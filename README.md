@@ -149,6 +149,7 @@ their stimulus in the unit and top-level tests named.
 | Reassembled datagrams are not delivered (`test_top.py::test_fragment_delivery`, and `test_top_frag.py`: `test_frag_orders`, `test_frag_drops`, `test_frag_size_limit`, `test_frag_timeout`, `test_frag_placement`, `test_frag_full_pool`, `test_frag_reset_in_traffic`, and `test_frag_open_4096` under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`: it answers with the record unchanged, so the datagram's direction keeps a hole, and dispatch returns the chain to cro_frag, which frees it. Pass-through, the fragment counters and events and the blocks of open datagrams match the model in these tests |
 | A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | its one segment operation is the deletion; the chain is returned and its bytes are skipped |
 | Reassembled datagrams placed against buffered bytes and in mixed random traffic are not delivered (`test_top_frag.py`: `test_frag_lands_late`, `test_frag_fills_hole`, `test_frag_surrounds_first_wins`, `test_frag_surrounds_last_wins`, `test_frag_recreate_half_open`; `test_top_mixed.py::test_mixed_fragments`, also under `make measure`) | cro_seg does not handle `SEG_DATAGRAM`, so the datagram's bytes are skipped and its direction keeps a hole; the fragment-free variant `test_mixed_plain` passes |
+| The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: freed segment arrays are written back with their live bit set, so arrays in DRAM hold segments the model has delivered, and near the end a FIN is cut through where the model stores it, one direction has beats on the wrong lane and two streams never end; the short run in `make test` passes | not analysed or reduced |
 | With datagram stores added to cro_seg, the payload of a SYN datagram that recreates an expired half-open flow goes out under the old flow ID, and the new flow's stream starts after a gap (`test_top_frag.py::test_frag_recreate_half_open`) | seen on a build with cro_seg's datagram store, which is not in this release; not analysed |
 | Pass-through stops once 24 flows with open streams are deleted on access and new flows need their handles (`test_top_age.py::test_age_abort_beats`, `::test_age_abort_beats_abort`) | not analysed; a deletion of a flow with an open stream holds the handle until its abort drain finishes, and dispatch completes nothing while it waits for a handle, so this is the likely cause. The same wait can stop the lookup pipeline for a recreate behind its own deletion when the handle stack is empty |
 | Every `EVENT_PRESSURE_FLUSH` is raised twice, and the first pressure flush can pick a direction smaller than the largest tracked one (`test_top_age.py::test_age_pressure_largest`, `::test_age_pressure_arrays`) | not analysed |
