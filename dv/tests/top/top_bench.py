@@ -715,7 +715,7 @@ class Bench:
             if (outcome.flow is flow and outcome.dir == index
                     and outcome.reason in accepted and outcome.desc is not None
                     and outcome.desc["payload_len"]):
-                offset = flow.offset_of(index, outcome.desc["seq"])
+                offset = flow.offset_of(index, outcome.desc["seq"] + outcome.desc["flags"]["syn"])
                 if offset >= 1 << 31:
                     continue
                 ranges.append((offset, outcome.desc["payload_len"]))
@@ -786,8 +786,9 @@ class Bench:
                 break
         return events
 
-    async def check_events(self):
-        seen = Counter(await self.pop_events())
+    async def check_events(self, popped=None):
+        # a test that inspects events itself pops them first and passes them here
+        seen = Counter(await self.pop_events() if popped is None else popped)
         expected = Counter()
         for event in self.model.events:
             flow_id = 0 if event.flow is None else self.binding.get(event.flow.number, -1)
