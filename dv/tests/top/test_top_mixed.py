@@ -1,8 +1,6 @@
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_mixed_tb"
-NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
-                 "delivered")
 
 
 # longer under CRO_MEASURE=1 (make measure)
@@ -10,7 +8,6 @@ def test_mixed_plain():
     run_checked("mixed_plain", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_mixed_fragments():
     run_checked("mixed_fragments", module=MODULE)
 
