@@ -99,6 +99,8 @@ module cro_fcache_miss
   logic        [ QUEUE_SLOTS-1:0] slot_used;
   logic        [     QUEUE_W-1:0] next_slot       [ QUEUE_SLOTS];
   logic        [     QUEUE_W-1:0] new_slot;
+  logic        [     QUEUE_W-1:0] send_next;
+  logic        [     QUEUE_W-1:0] head_next;
   logic        [      MISS_W-1:0] alloc_index;
   logic                           take_slot;
   logic        [     QUEUE_W-1:0] free_slot_index;
@@ -380,13 +382,16 @@ module cro_fcache_miss
     end
   end
 
-  // queues
+  // queues, whose links are read once for the sender and once for the popped entry
+  assign send_next = next_slot[send[sender]];
+  assign head_next = next_slot[head[pop_index]];
+
   always_ff @(posedge clk) begin
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       logic [COUNT_W-1:0] unsent_after;
       unsent_after = unsent[e] - COUNT_W'(send_fire && sender == MISS_W'(unsigned'(e)));
       if (send_fire && sender == MISS_W'(unsigned'(e))) begin
-        send[e] <= next_slot[send[e]];
+        send[e] <= send_next;
       end
       if (join_valid && join_index == MISS_W'(unsigned'(e))) begin
         tail[e]  <= new_slot;
@@ -397,7 +402,7 @@ module cro_fcache_miss
         unsent_after = unsent_after + COUNT_W'(1'b1);
       end
       if (pop && pop_index == MISS_W'(unsigned'(e))) begin
-        head[e]  <= next_slot[head[e]];
+        head[e]  <= head_next;
         count[e] <= count[e] - COUNT_W'(1'b1);
       end
       unsent[e] <= unsent_after;
