@@ -316,7 +316,9 @@ Data RAM conflicts
 
 A data RAM is single-ported. Writes (record write-backs and installs, up to two a cycle) wait in
 the RAM's queue and are written in cycles in which the RAM is not read. A read returns the newest
-queued write of its line instead of the RAM contents. When a queue reaches two entries no
+queued write of its line instead of the RAM contents. That entry is chosen in the read cycle,
+counting the writes queued in the same cycle, and registered, so that only one mux follows the
+RAM output. When a queue reaches two entries no
 operation is admitted, which frees the RAM within two cycles. Splitting each way by set parity
 makes a read and a write meet in one RAM in about one cycle in eight, and hits are then served at
 one per cycle.

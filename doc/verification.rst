@@ -696,7 +696,10 @@ fail the run. At most two rows may carry a waiver, and both are in use:
      - Inverted constant in a ``default`` arm that the access-type decode cannot reach
 
 Both waivers rest on a written argument, and m004 has also been proved equivalent with eqy
-(``make mutants-prove ID=m004``). Any further survivor must be killed by a new test or proved. The
+(``make mutants-prove ID=m004``). m016 (``cro_flow_slots.sv``) is proved equivalent inside the
+harness ``dv/mutants/harness/cro_flow_slots_used.sv``, which takes reads and registers their address
+and tag only while a read is found, as ``cro_flow_table`` does. The command is in the row's waiver
+column, and a proved row does not count as a waiver. Any further survivor must be killed by a new test or proved. The
 table holds rows for every unit.
 
 CI targets

@@ -59,7 +59,8 @@ module cro_flow_slots_used
   mem_tag_t  slots_rd_tag;
 
   // as in cro_flow_table, a read is taken and its address and tag are registered only while
-  // rd_found is set
+  // rd_found is set. The proof leaves the read slot and the nets formed from it unmatched, so
+  // that every register is proved through the found flag.
   cro_flow_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
