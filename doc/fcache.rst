@@ -198,7 +198,7 @@ Pipeline
    * - D
      - Decides and acts (tables below)
    * - E
-     - Request to cro_tcpst, divert to cro_flow
+     - Request to cro_tcpst, divert to cro_flow, write of the homes and set state
 
 The stages are split over these modules:
 
@@ -221,9 +221,11 @@ The stages are split over these modules:
    * - ``cro_fcache``
      - Stage registers and the connections between the above
 
-An operation is admitted only when no operation of the same set is in stages T, C or D, so
-changes to one set never overlap. The set state read at admission is therefore still current when
-the operation writes it back at D. After reset the valid bits and replacement pointers are
+The homes and set state decided at D are written to their RAMs from registers in the following
+cycle (E), because the write address and enables drive every macro of those arrays. An operation
+is admitted only when no operation of the same set is in stages T, C or D and no write of the set
+is waiting at E, so changes to one set never overlap. The set state read at admission is therefore
+still current when the operation writes it back. After reset the valid bits and replacement pointers are
 cleared one set a cycle, and no operation is admitted for the 2,048 cycles this takes. It also needs more free write-back entries than operations in
 the pipeline plus one, no write queue at two or more entries, and, for a lookup, room in the
 dispatch queue for every lookup in the pipeline.

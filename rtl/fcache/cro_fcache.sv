@@ -100,6 +100,8 @@ module cro_fcache
   logic                       line_valid_new;
   logic                       line_dirty_new;
   way_mask_t                  tag_pin;
+  logic                       tags_writing;
+  fcache_set_t                tags_writing_set;
 
   // data
   way_mask_t                  read_mask;
@@ -185,6 +187,8 @@ module cro_fcache
       .d_valid       (d_valid),
       .d_op          (d_op),
       .e_valid       (e_valid),
+      .writing       (tags_writing),
+      .writing_set   (tags_writing_set),
       .rehome_valid  (table_port.rehome_valid),
       .rehome_ready  (table_port.rehome_ready),
       .rehome_key    (table_port.rehome_key),
@@ -251,6 +255,8 @@ module cro_fcache
       .line_valid  (line_valid_new),
       .line_dirty  (line_dirty_new),
       .line_used   (launch && launch_line),
+      .writing     (tags_writing),
+      .writing_set (tags_writing_set),
       .pin         (tag_pin)
   );
 

@@ -21,6 +21,9 @@ module cro_fcache_admit
     input  op_t                       d_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      e_valid,
+    // set whose line state is being written
+    input  logic                      writing,
+    input  fcache_set_t               writing_set,
     // rehomes from the table engine
     input  logic                      rehome_valid,
     output logic                      rehome_ready,
@@ -59,8 +62,9 @@ module cro_fcache_admit
   fcache_set_t            rehome_set_q;
 
   function automatic logic same_set(fcache_set_t set, logic tv, fcache_set_t ts, logic cv,
-                                    fcache_set_t cs, logic dv, fcache_set_t ds);
-    return (tv && ts == set) || (cv && cs == set) || (dv && ds == set);
+                                    fcache_set_t cs, logic dv, fcache_set_t ds, logic wv,
+                                    fcache_set_t ws);
+    return (tv && ts == set) || (cv && cs == set) || (dv && ds == set) || (wv && ws == set);
   endfunction
 
   // admission: rehome, then install, then lookups
@@ -74,14 +78,14 @@ module cro_fcache_admit
   assign common_ok = rst_n && ready && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
 
   assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
-      rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+      rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
   );
   assign take_maint = common_ok && !take_rehome && install_valid && !same_set(
-      info_set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+      info_set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
   );
   assign take_lookup = common_ok && !take_rehome && !take_maint && lookup_valid &&
       ({1'b0, lookups_to_tcpst} + 1'b1 < dispatch_space) && !same_set(
-      lookup_req.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+      lookup_req.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
   );
   assign admit = take_rehome || take_maint || take_lookup;
 

@@ -33,6 +33,9 @@ module cro_fcache_tags
     input  logic        line_valid,
     input  logic        line_dirty,
     input  logic        line_used,
+    // set whose update is written a cycle after the decision
+    output logic        writing,
+    output fcache_set_t writing_set,
     // pinned ways of the registered set
     input  way_mask_t   pin
 );
@@ -47,16 +50,46 @@ module cro_fcache_tags
     way_mask_t valid;
   } set_state_t;
 
-  set_state_t state_word;
-  set_state_t state_word_d;
-  set_state_t state_new;
-  logic       state_write;
-  way_mask_t  valid_c;
-  way_mask_t  valid_d;
-  way_t       turn_c;
-  way_t       turn_d;
-  way_mask_t  dirty_c;
-  way_mask_t  dirty_d;
+  set_state_t  state_word;
+  set_state_t  state_word_d;
+  set_state_t  state_new;
+  logic        state_write;
+  way_mask_t   valid_c;
+  way_mask_t   valid_d;
+  way_t        turn_c;
+  way_t        turn_d;
+  way_mask_t   dirty_c;
+  way_mask_t   dirty_d;
+
+  // write port registers
+  way_mask_t   home_we;
+  home_t       home_value;
+  logic        state_we;
+  set_state_t  state_value;
+  fcache_set_t write_set_q;
+
+  // the write address and enables drive every macro of the arrays, so the update decided at D
+  // is registered and written a cycle later, and admission holds back its set meanwhile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      home_we  <= '0;
+      state_we <= 1'b0;
+    end else begin
+      for (int w = 0; w < FCACHE_WAYS; w++) begin
+        home_we[w] <= home_write && write_way == way_t'(unsigned'(w));
+      end
+      state_we <= state_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    home_value  <= write_home;
+    state_value <= state_new;
+    write_set_q <= clearing ? clear_set : write_set;
+  end
+
+  assign writing     = home_we != '0 || state_we;
+  assign writing_set = write_set_q;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -64,9 +97,9 @@ module cro_fcache_tags
         .DEPTH(FCACHE_SETS)
     ) u_home (
         .clk  (clk),
-        .we   (home_write && write_way == way_t'(unsigned'(w))),
-        .waddr(write_set),
-        .wdata(write_home),
+        .we   (home_we[w]),
+        .waddr(write_set_q),
+        .wdata(home_value),
         .re   (read),
         .raddr(read_set),
         .rdata(home[w])
@@ -118,9 +151,9 @@ module cro_fcache_tags
       .DEPTH(FCACHE_SETS)
   ) u_state (
       .clk  (clk),
-      .we   (state_write),
-      .waddr(clearing ? clear_set : write_set),
-      .wdata(state_new),
+      .we   (state_we),
+      .waddr(write_set_q),
+      .wdata(state_value),
       .re   (read),
       .raddr(read_set),
       .rdata(state_word)
