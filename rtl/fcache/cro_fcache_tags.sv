@@ -82,14 +82,15 @@ module cro_fcache_tags
     end
   end
 
+  // admission compares its own copy of the set, which leaves the address copy to the macros
   always_ff @(posedge clk) begin
     home_value  <= write_home;
     state_value <= state_new;
     write_set_q <= clearing ? clear_set : write_set;
+    writing_set <= write_set;
   end
 
-  assign writing     = home_we != '0 || state_we;
-  assign writing_set = write_set_q;
+  assign writing = home_we != '0 || state_we;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
@@ -106,8 +107,14 @@ module cro_fcache_tags
     );
   end
 
-  // clear sweep of the valid bits and replacement turns
-  assign ready = !clearing;
+  // clear sweep of the valid bits and replacement turns, ready once its last write is done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= !clearing;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
