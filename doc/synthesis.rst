@@ -43,8 +43,9 @@ the timing output cannot be parsed, or when the section of a unit is missing.
 
 Synthesis uses ``ABC_AREA``, the shorter of the two mapping scripts of the flow, because the speed
 script had not mapped cro_emit (about 254,000 gates) after 16 minutes. Even so the whole design
-takes more than an hour: the coarse passes take about 35 minutes, cro_emit maps in 14 minutes and
-cro_fcache reaches abc with about 735,000 gates. ``make synth BLACKBOX="cro_fcache cro_flow"``
+takes more than an hour: the coarse passes take about 35 minutes and cro_emit maps in 14 minutes.
+cro_fcache reached abc with about 735,000 gates before its write queues were rebuilt (Units
+synthesized alone) and was not mapped after three hours. ``make synth BLACKBOX="cro_fcache cro_flow"``
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
 ``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
@@ -219,3 +220,106 @@ The total is 976,640 bits over the target of 6,000,000 bits. cro_frag is not ins
 (524,288 bits each), the packet rings of the two parsers (262,144 bits each), the store plan items
 of cro_seg (131,072 bits) and the descriptor tables of the parsers (105,984 bits each).
 
+
+Units synthesized alone
+-----------------------
+
+Each run below keeps one unit and leaves every other unit out as a black box. Paths inside the
+unit and between its ports and the ports of ``cro_tre`` are timed with the constraints above,
+and paths to and from the units left out are not. The cro_flow run is ``make synth
+BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep
+cro_age_track cro_seg cro_buf cro_frag"``, and the cro_fcache runs are the same command with
+``cro_flow`` in place of ``cro_fcache``. The time is that of the two Yosys steps of the flow,
+read from their logs, on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 16 28
+
+   * - Run
+     - Yosys time
+     - Cells
+     - Worst slack ps
+     - Failing endpoints
+   * - cro_flow
+     - 27 min
+     - 335,239
+     - -57.4
+     - 2 of 46,664
+   * - cro_fcache, write queues rebuilt
+     - 42 min
+     - 490,408
+     - -44,713.1
+     - 36,843 of 89,924
+   * - cro_fcache, line state written at E
+     - 15 min
+     - 490,919
+     - -110,339.6
+     - 3,202 of 89,979
+   * - cro_fcache, admission with its own copy of the set written
+     - 13 min
+     - 497,160
+     - -75,369.6
+     - 2,774 of 89,991
+
+cro_fcache
+~~~~~~~~~~
+
+Two structures made the unit too large for abc. Each of the eight data write queues compared
+every entry with the line read through an index rotated by the queue head, which put eight
+8-to-1 multiplexers of 512 bits behind every data RAM. Each of the 64 miss entries read the 128
+links of the merged-request queue with its own pointers, which made 128 multiplexers of 128 to 1.
+The queue entry to forward is now chosen in the read cycle and read through one multiplexer, and
+the links are read once for the sender and once for the popped entry. A Yosys count of simple
+gates after the coarse passes and ``techmap``, taken outside ``make synth`` with the other units
+as black boxes, fell from 606,655 to 354,036, and the unit then mapped in the time given above.
+
+In the first run every failing endpoint had a path through one net, bit 0 of the set at stage D.
+As the write address of the home and set-state RAMs it selects the folded lane of every macro of
+those arrays, so it drove 930 loads directly and 937 through one inverter, about 4.6 pF each, with
+about 30 ns on that inverter. Admission, the write queues, the pins and the miss entries all read
+the same bit. The homes and set state are now written from registers a cycle after the decision
+(:doc:`fcache`). In the second run the new address register also fed the compare at admission, so
+the admission paths still failed through it, and in the third run admission compares a register
+of its own.
+
+The paths below still fail in the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Write mask of the set-state RAM macros (``u_tags.u_state``)
+     - -75,369.6
+     - 2
+     - ``u_tags.write_set_q[0]``
+   * - Write mask of the home RAM macros (``u_tags.g_way[*].u_home``)
+     - -70,293.4
+     - 1
+     - ``u_tags.write_set_q[0]``
+   * - Admitted operation (``t_op``)
+     - -1,072.0
+     - 54
+     - ``u_miss.need_install[63]``
+
+The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
+bit 0 of the registered write address into the mask pins of every macro of the array, so one
+register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
+and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
+entries, reads its set, compares it with the sets in the pipeline and selects the admitted
+operation in the same cycle. It needs the install candidate registered a cycle ahead, which has not
+been done. The next group, the read address of the merged-request RAM of the miss entries, meets
+timing by 219.1 ps.
+
+cro_flow
+~~~~~~~~
+
+The two failing endpoints are bits of the read pointer of the dispatch queue
+(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The next four
+endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
+keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
+The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
