@@ -225,10 +225,11 @@ The homes and set state decided at D are written to their RAMs from registers in
 cycle (E), because the write address and enables drive every macro of those arrays. An operation
 is admitted only when no operation of the same set is in stages T, C or D and no write of the set
 is waiting at E, so changes to one set never overlap. The set state read at admission is therefore
-still current when the operation writes it back. After reset the valid bits and replacement pointers are
-cleared one set a cycle, and no operation is admitted for the 2,048 cycles this takes and one more for its last write. It also needs more free write-back entries than operations in
-the pipeline plus one, no write queue at two or more entries, and, for a lookup, room in the
-dispatch queue for every lookup in the pipeline.
+still current when the operation writes it back. After reset the valid bits and replacement
+pointers are cleared one set a cycle, and no operation is admitted for the 2,048 cycles this takes
+and one more for its last write. An operation also needs more free write-back entries than
+operations in the pipeline plus one, no write queue at two or more entries, and, for a lookup,
+room in the dispatch queue for every lookup in the pipeline.
 
 Lookups
 ~~~~~~~
