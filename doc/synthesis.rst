@@ -305,14 +305,21 @@ The paths below still fail in the last run.
      - -1,072.0
      - 54
      - ``u_miss.need_install[63]``
+   * - Read address of the home and set-state RAM macros
+     - -798.0
+     - 54
+     - ``u_miss.need_install[63]``
 
 The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
 bit 0 of the registered write address into the mask pins of every macro of the array, so one
 register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
 and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
 entries, reads its set, compares it with the sets in the pipeline and selects the admitted
-operation in the same cycle. It needs the install candidate registered a cycle ahead, which has not
-been done. The next group, the read address of the merged-request RAM of the miss entries, meets
+operation in the same cycle, and the read address of the tag RAMs is that selection driving the
+address pins of all their macros. Both need the install candidate registered a cycle ahead and
+the read address taken from a register, which has not been done. The report of ``make synth``
+names one group per macro, so it shows the write masks of these macros and not their read
+addresses. The next group, the read address of the merged-request RAM of the miss entries, meets
 timing by 219.1 ps.
 
 cro_flow

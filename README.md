@@ -128,7 +128,7 @@ gives the earlier cro_fcache runs and the paths still failing).
 | cro_parse, port 0 | 329,341 | 124 | 424,448 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 124 | 424,448 | 682.7 | 0 of 57,007 |
 | cro_flow | 335,239 | 82 | 162,688 | -57.4 | 2 of 46,664 (the dispatch queue's read pointer, from `cro_flow_dispatch`) |
-| cro_fcache | 497,160 | 144 | 4,548,096 | -75,369.6 | 2,774 of 89,991 (the write masks of the home and set-state RAM macros, all driven from one register by the fold of the RAM wrapper, and the admitted operation at -1,072.0, reached from the install choice among the miss entries) |
+| cro_fcache | 497,160 | 144 | 4,548,096 | -75,369.6 | 2,774 of 89,991 (the write masks of the home and set-state RAM macros, all driven from one register by the fold of the RAM wrapper, and the admitted operation at -1,072.0 and the tag RAM read address at -798.0, both reached from the install choice among the miss entries) |
 | cro_emit | not synthesized | 152 | 625,664 | not timed | |
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
@@ -160,7 +160,7 @@ their stimulus in the unit and top-level tests named.
 | The owed gap marker of a direction without a segment array is kept in bit 0 of its `seg_ptr` while `seg_valid` is clear, a direction keeps its array while it owes a gap, `STAT_GAP_BYTES` counts one byte too many for such a gap, and a FIN on a refused in-order packet is dropped with its bytes, so that stream ends without end_of_stream | the 512-bit record has one spare bit; the rest of the rule in `doc/interface.rst` ("Buffering and overlaps") is not yet built |
 | Cut-through beats that carry a gap add nothing to `STAT_GAP_BYTES` | the payload metadata has no gap length |
 | Line rate is not met at 10% out of order: 1,440 and 1,723 backpressure cycles in 30,734 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
-| Synthesized alone, cro_fcache fails setup at 2,774 of 89,991 endpoints, the write masks of the home and set-state RAM macros (-75,369.6 ps) and the admitted operation (-1,072.0 ps), and cro_flow at 2 endpoints of its dispatch queue (-57.4 ps) (`make synth`, `doc/synthesis.rst`) | the masks are driven from one register by the fold of `cro_ram_1r1w_macro` without a buffer, which a layout adds; admission chooses an install among the 64 miss entries, compares its set and selects the operation in one cycle; the dispatch path lies in `cro_flow_dispatch` |
+| Synthesized alone, cro_fcache fails setup at 2,774 of 89,991 endpoints, the write masks of the home and set-state RAM macros (-75,369.6 ps), the admitted operation (-1,072.0 ps) and the read address of those macros (-798.0 ps), and cro_flow at 2 endpoints of its dispatch queue (-57.4 ps) (`make synth`, `doc/synthesis.rst`) | the masks are driven from one register by the fold of `cro_ram_1r1w_macro` without a buffer, which a layout adds; admission chooses an install among the 64 miss entries, compares its set and selects the operation and the tag RAM read address in one cycle; the dispatch path lies in `cro_flow_dispatch` |
 | On-chip SRAM is 7,744,384 bits in macros, over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings and cro_frag's tags (815 kbit) were not in the budget |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | A packet that straddles the in-order point set by its own quota flush is refused rather than trimmed | not yet built |
