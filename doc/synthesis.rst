@@ -44,8 +44,9 @@ the timing output cannot be parsed, or when the section of a unit is missing.
 
 Synthesis uses ``ABC_AREA``, the shorter of the two mapping scripts of the flow, because the speed
 script had not mapped cro_emit (about 254,000 gates) after 16 minutes. Even so the whole design
-takes more than an hour: the coarse passes take about 35 minutes, cro_emit maps in 14 minutes and
-cro_fcache reaches abc with about 735,000 gates. ``make synth BLACKBOX="cro_fcache cro_flow"``
+takes more than an hour: the coarse passes take about 35 minutes and cro_emit maps in 14 minutes.
+cro_fcache reached abc with about 735,000 gates before its write queues were rebuilt (Units
+synthesized alone) and was not mapped after three hours. ``make synth BLACKBOX="cro_fcache cro_flow"``
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
 ``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
