@@ -331,9 +331,7 @@ def test_block_fill():
     run_checked("block_fill")
 
 
-@known("drain-done reports of the lanes reach cro_seg tens of microseconds late or not at all, so "
-       "every drain slot of a lane stays held and the drains of the other directions are never "
-       "popped (SEG-20)")
+# drain-done reports once waited behind deletions in dispatch, which left these directions undrained
 def test_block_fill_seed_2024():
     run_checked("block_fill_2024", seed=2024)
 
