@@ -168,6 +168,209 @@ layout buffers the net only if the logic before it leaves room. The address and 
 large array should therefore come straight from registers, as those of the descriptor table of
 cro_parse do.
 
+Results
+-------
+
+Each run below synthesizes a few units and leaves the rest out as black boxes, so paths from and
+to the units left out are not timed. Slack is the worst setup slack at the slow corner on the
+netlist before placement.
+
+Control, memory and aging units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_emit cro_seg cro_buf cro_frag"``
+synthesizes cro_tcpst, cro_mem, cro_csr and the three aging modules together. It took about 25
+minutes, and Yosys peaked at 2.8 GB. Every endpoint meets the clock, so none of these units was
+changed for timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 18 22
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Failing endpoints
+   * - cro_tcpst
+     - 15,023
+     - 1,943.0
+     - 0 of 6,794
+   * - cro_mem
+     - 167,444
+     - 673.0
+     - 0 of 21,125
+   * - cro_csr
+     - 209,030
+     - 1,272.9
+     - 0 of 32,904
+   * - cro_age
+     - 908
+     - 2,152.4
+     - 0 of 88
+   * - cro_age_sweep
+     - 4,821
+     - 1,643.0
+     - 0 of 1,156
+   * - cro_age_track
+     - 23,989
+     - 1,659.7
+     - 0 of 3,946
+   * - top
+     - 95
+     - 1,225.9
+     - 0 of 1,390
+
+The worst path of cro_mem starts at the ``wready`` input of AXI port 1 and ends at the occupancy
+count of the write-data queue (18 cells). The write-address decode of the register bus limits
+cro_csr (40 cells), and the top row is limited by the AXI write-address outputs of cro_mem.
+
+cro_emit
+~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
+cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
+of this release it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
+61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
+and Yosys peaked at 7.5 GB. The failing paths, grouped
+by endpoint with ``sta`` on the same netlist, were of three kinds:
+
+* the claim path: a lane picks the head, a side queue or a drain for a burst, the cache looks the
+  direction up in its tags, and the grant drives the tag state, the data RAM read, the lane's burst
+  registers and the cache's response registers (about -0.9 to -1.1 ns at those endpoints);
+* the same lookup continued through a claim that found no entry into the allocation, the
+  reference counts, the victim pointers and the prefetch queues (to -2,040 ps);
+* RAMs whose read enable or address followed the lane's pop: the lane FIFO, the side-queue RAM, the
+  prefetch queues, the piece queue and the drain ring (-100 to -900 ps).
+
+Changes against the second and third kinds were tried on a separate tree: a claim that finds no
+entry asks for its allocation in the next cycle, the allocation no longer looks at the claims of
+its cycle, the RAM FIFOs read ahead into three staged entries, and the side queues write through a
+register and choose their read from flops. The same command on that tree gave 584,408 cells and a
+worst slack of -1,357.9 ps, with 7,284 of 68,527 endpoints failing, in 68 minutes with Yosys at
+9.7 GB. Its worst paths run through the claim, which takes a registered claim and a cycle per
+burst to fix. The changes are not in this release, because with them
+``test_top.py::test_block_fill`` fails its ownership and delivery checks, a fault of the
+out-of-order path that their changed timing exposes and that has not been found.
+
+Control half of cro_seg
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age
+cro_age_sweep cro_age_track cro_buf cro_frag cro_seg_store"`` keeps only the control half of
+cro_seg. The run was stopped after abc had mapped for 15 minutes and held 5.6 GB, because less than
+3 GB of the machine was left for the other runs. No timing was obtained, and the store half
+(``cro_seg_ctrl`` left out instead) has not been run.
+
+Units synthesized alone
+-----------------------
+
+Each run below keeps one unit and leaves every other unit out as a black box. Paths inside the
+unit and between its ports and the ports of ``cro_tre`` are timed with the constraints above,
+and paths to and from the units left out are not. The cro_flow run is ``make synth
+BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep
+cro_age_track cro_seg cro_buf cro_frag"``, and the cro_fcache runs are the same command with
+``cro_flow`` in place of ``cro_fcache``. The time is that of the two Yosys steps of the flow,
+read from their logs, on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 12 16 28
+
+   * - Run
+     - Yosys time
+     - Cells
+     - Worst slack ps
+     - Failing endpoints
+   * - cro_flow
+     - 27 min
+     - 335,239
+     - -57.4
+     - 2 of 46,664
+   * - cro_fcache, write queues rebuilt
+     - 42 min
+     - 490,408
+     - -44,713.1
+     - 36,843 of 89,924
+   * - cro_fcache, line state written at E
+     - 15 min
+     - 490,919
+     - -110,339.6
+     - 3,202 of 89,979
+   * - cro_fcache, admission with its own copy of the set written
+     - 13 min
+     - 497,160
+     - -75,369.6
+     - 2,774 of 89,991
+
+cro_fcache
+~~~~~~~~~~
+
+Two structures made the unit too large for abc. Each of the eight data write queues compared
+every entry with the line read through an index rotated by the queue head, which put eight
+8-to-1 multiplexers of 512 bits behind every data RAM. Each of the 64 miss entries read the 128
+links of the merged-request queue with its own pointers, which made 128 multiplexers of 128 to 1.
+The queue entry to forward is now chosen in the read cycle and read through one multiplexer, and
+the links are read once for the sender and once for the popped entry. A Yosys count of simple
+gates after the coarse passes and ``techmap``, taken outside ``make synth`` with the other units
+as black boxes, fell from 606,655 to 354,036, and the unit then mapped in the time given above.
+
+In the first run every failing endpoint had a path through one net, bit 0 of the set at stage D.
+As the write address of the home and set-state RAMs it selects the folded lane of every macro of
+those arrays, so it drove 930 loads directly and 937 through one inverter, about 4.6 pF each, with
+about 30 ns on that inverter. Admission, the write queues, the pins and the miss entries all read
+the same bit. The homes and set state are now written from registers a cycle after the decision
+(:doc:`fcache`). In the second run the new address register also fed the compare at admission, so
+the admission paths still failed through it, and in the third run admission compares a register
+of its own.
+
+The paths below still fail in the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Write mask of the set-state RAM macros (``u_tags.u_state``)
+     - -75,369.6
+     - 2
+     - ``u_tags.write_set_q[0]``
+   * - Write mask of the home RAM macros (``u_tags.g_way[*].u_home``)
+     - -70,293.4
+     - 1
+     - ``u_tags.write_set_q[0]``
+   * - Admitted operation (``t_op``)
+     - -1,072.0
+     - 54
+     - ``u_miss.need_install[63]``
+   * - Read address of the home and set-state RAM macros
+     - -798.0
+     - 54
+     - ``u_miss.need_install[63]``
+
+The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
+bit 0 of the registered write address into the mask pins of every macro of the array, so one
+register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
+and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
+entries, reads its set, compares it with the sets in the pipeline and selects the admitted
+operation in the same cycle, and the read address of the tag RAMs is that selection driving the
+address pins of all their macros. Both need the install candidate registered a cycle ahead and
+the read address taken from a register, which has not been done. The report of ``make synth``
+names one group per macro, so it shows the write masks of these macros and not their read
+addresses. The next group, the read address of the merged-request RAM of the miss entries, meets
+timing by 219.1 ps.
+
+cro_flow
+~~~~~~~~
+
+The two failing endpoints are bits of the read pointer of the dispatch queue
+(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The next four
+endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
+keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
+The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+
 SRAM
 ----
 
@@ -212,15 +415,16 @@ The measured figures were read from ``make sram`` on this tree.
    * - cro_flow, cro_seg, cro_buf, cro_mem, cro_age_sweep (stash, segment-array cache, event
        queue, cro_mem buffers, pointer and handle caches, parking and drain state)
      - about 250,000 together
-     - 906,624 (162,688, 679,168, 17,664, 38,272 and 8,832)
+     - 978,368 (220,096, 693,504, 17,664, 38,272 and 8,832)
    * - cro_tcpst, cro_csr, cro_age, cro_age_track, top
      - 0
      - 0
    * - Total
      - about 5,800,000
-     - 7,160,192
+     - 7,231,936
 
-The total is 1,160,192 bits over the target. The parsers are below their plan because their slot
+The total is 1,231,936 bits over the target. Since the parser and cro_frag changes, the drain-done
+queue of dispatch added 57,408 bits and the datagram path of cro_seg 14,336. The parsers are below their plan because their slot
 table is sized from the lookup latency it must cover, 128 slots a port (:doc:`parse`, Sizing).
 Packet rings of 256 beats would save 262,144 bits more, but they fill behind the store path at 5%
 out of order, so the rings keep 512 beats. cro_frag

@@ -869,8 +869,10 @@ The following parts of the verification flow do not exist yet:
   proved by induction (see `Formal proofs`_).
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
-* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), but only
-  cro_parse and cro_buf have been synthesized and timed on this release.
+* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
+  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow and
+  cro_fcache have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
+  has not been timed.
 * Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
   linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in
   a segment.
@@ -1122,8 +1124,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``::test_retransmission_differs_deep`` (last-wins, a 900-block segment, overlaps 72
        blocks deep, across leaf boundaries at blocks 93 and 620, in the last leaf, equal at
        block 80 and past the end); ``top/test_top_frag.py::test_frag_surrounds_first_wins``,
-       ``::test_frag_surrounds_last_wins`` (reassembled datagrams, expected to fail until cro_seg
-       handles ``SEG_DATAGRAM``); ``top/test_top_mixed.py::test_mixed_plain``
+       ``::test_frag_surrounds_last_wins`` (reassembled datagrams);
+       ``top/test_top_mixed.py::test_mixed_plain``
    * - C4
      - A valid RST with eight segments buffered
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);

@@ -96,7 +96,7 @@ cro_buf and cro_emit; the rest of `make measure` was not run on this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,160,192 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,231,936 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -111,38 +111,39 @@ The two flow-table figures and the lane-alone drain and rotation figures were re
 
 ### Synthesis
 
-The cro_parse rows below were read from one run of `make synth BLACKBOX="cro_flow cro_fcache
-cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf"`, which
-synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from the same
-command with `cro_parse` in place of `cro_buf`. Both runs were made before the last merge of this
-release, on a tree without cro_frag, before one line of `cro_parse_readout.sv` (the gap flag of
-the payload metadata) changed and before the slot table of cro_parse was halved; they have not
-been repeated. Paths from and to the units left out are
-not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack
-at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
-SRAM bits come from `make sram` on this tree, which counts the macros of the elaborated design as
-`make synth` does. The cro_flow and cro_fcache rows were read on this tree from `make synth
-BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep
-cro_age_track cro_seg cro_buf cro_frag"` and from the same command with `cro_flow` in place of
-`cro_fcache`; each keeps its unit alone (`doc/synthesis.rst`, Units synthesized alone, which also
-gives the earlier cro_fcache runs and the paths still failing).
+Each row below was read from one run of `make synth BLACKBOX="<units>"` that keeps one unit, or
+a group of small units, and leaves every other unit of `cro_parse cro_flow cro_fcache cro_tcpst
+cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag` out as a
+black box. No run was made on the final tree. The cro_parse and cro_buf runs were made on an earlier
+release, before cro_frag was added and before the slot table of cro_parse was halved. The
+cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made before the last
+merge, which changed cro_tcpst, cro_age_track and dispatch but not cro_emit, cro_mem or cro_csr, and
+the cro_flow and cro_fcache runs before the dispatch changes of that merge (`doc/synthesis.rst`,
+Units synthesized alone). cro_seg and cro_frag have not been synthesized, and paths from and to
+the units left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack
+is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
+period of 2,604 ps. Macros and SRAM bits come from `make sram` on this tree, which counts the
+macros of the elaborated design as `make synth` does.
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | not synthesized | 121 | 220,096 | not timed | |
-| cro_fcache | not synthesized | 144 | 4,548,096 | not timed | |
-| cro_emit | not synthesized | 152 | 625,664 | not timed | |
-| cro_seg | not synthesized | 224 | 679,168 | not timed | |
+| cro_flow | 335,239 | 121 | 220,096 | -57.4 | 2 of 46,664 (the dispatch queue's read pointer, from `cro_flow_dispatch`) |
+| cro_fcache | 497,160 | 144 | 4,548,096 | -75,369.6 | 2,774 of 89,991 (the write masks of the home and set-state RAM macros, all driven from one register by the fold of the RAM wrapper, and the admitted operation at -1,072.0 and the tag RAM read address at -798.0, both reached from the install choice among the miss entries) |
+| cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
+| cro_seg | not synthesized | 252 | 693,504 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | not synthesized | 28 | 393,216 | not timed | |
-| cro_mem | not synthesized | 26 | 38,272 | not timed | |
-| cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
-| cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
-| Total | | 830 | 7,160,192 | | |
+| cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
+| cro_tcpst | 15,023 | 0 | 0 | 1,943.0 | 0 of 6,794 |
+| cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
+| cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
+| cro_age_sweep | 4,821 | 6 | 8,832 | 1,643.0 | 0 of 1,156 |
+| cro_age_track | 23,989 | 0 | 0 | 1,659.7 | 0 of 3,946 |
+| Total | | 897 | 7,231,936 | | |
 
-The total SRAM is 1,160,192 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+The total SRAM is 1,231,936 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
 budget by unit against the plan and the changes that would close the rest, with their figures. No
 run of the whole design has finished on this release.
 
@@ -155,12 +156,22 @@ their stimulus in the unit and top-level tests named.
 
 | Issue | Reason |
 |---|---|
+| A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built; until then a stored datagram needs its blocks twice and can be refused where a link would need none |
+| The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
+| A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
+| A FIN carried by a reassembled datagram without TCP payload does not end its direction, and no top-level test sends a datagram with a FIN | dispatch could only cut such a FIN through, and no frame carries it, so `seg_op_t.fin` is passed for datagrams with payload only |
+| Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
+| The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
+| An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
+| Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
+| On-chip SRAM is 7,231,936 bits in macros, 1,231,936 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: freed segment arrays are written back with their live bit set, so arrays in DRAM hold segments the model has delivered, and near the end a FIN is cut through where the model stores it, one direction has beats on the wrong lane and two streams never end; the short run in `make test` passes | not analysed or reduced |
 | The payload of a SYN datagram that recreates an expired half-open flow goes out under the old flow ID, and the new flow's stream starts after a gap (`test_top_frag.py::test_frag_recreate_half_open`) | not analysed |
+| Synthesized alone, cro_fcache fails setup at 2,774 of 89,991 endpoints, the write masks of the home and set-state RAM macros (-75,369.6 ps), the admitted operation (-1,072.0 ps) and the read address of those macros (-798.0 ps), and cro_flow at 2 endpoints of its dispatch queue (-57.4 ps) (`make synth`, `doc/synthesis.rst`) | the masks are driven from one register by the fold of `cro_ram_1r1w_macro` without a buffer, which a layout adds; admission chooses an install among the 64 miss entries, compares its set and selects the operation and the tag RAM read address in one cycle; the dispatch path lies in `cro_flow_dispatch` |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
-| An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`); the same rule for a reassembled datagram that is never delivered cannot be seen while datagrams are not delivered (`::test_pool_context_datagram_fresh`) | the flag is set at the store's verdict and kept when the store is refused |
+| An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`; the same case for a reassembled datagram, `::test_pool_context_datagram_fresh`, passes) | the flag is set at the store's verdict and kept when the store is refused |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
@@ -168,11 +179,12 @@ their stimulus in the unit and top-level tests named.
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
-| A pressure flush that reaches the lookup a few cycles ahead of the direction's own in-order packet delivers only the first of the direction's two segments; the second segment's blocks, array and index nodes stay held and pressure never falls (`test_top_pool.py::test_pool_race`) | not analysed; the flush gets a repeated event at the in-order point past the lost segment |
+| A pressure flush that reaches the lookup a few cycles ahead of the direction's own in-order packet delivers only the first of the direction's two segments; the second segment's blocks, array and index nodes stay held and pressure never falls (`test_top_pool.py::test_pool_race`) | not analysed; still seen with one pressure flush at a time and one event per flush |
 | Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | not analysed; the delivered data is right, so the stale words look unused |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| Only cro_parse and cro_buf have been synthesized and timed on this release (both meet 2,604 ps before placement); cro_fcache, cro_flow, cro_tcpst, cro_emit, cro_seg, cro_frag, cro_mem, cro_csr and cro_age have not | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, and a run with cro_seg ran out of memory at 8.6 GB; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_emit's lane FIFOs, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
+| cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit, cro_fcache and cro_flow fail (see below and above), and cro_seg and cro_frag have not been timed on this release | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
+| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the worst paths, about 126 cells deep, run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags; the RAM reads of the lane FIFO, prefetch, piece and side queues take their address from logic, and a burst's claim is decided in one cycle. A first set of fixes (read addresses from flops, side queues written through a register) reached -1,357.9 ps with 7,284 failing endpoints, but with it `test_top.py::test_block_fill` fails its ownership and delivery checks (a segment array stale in DRAM, a stream cut short, the symptom of the full-length mixed run), so it is not in this release |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved; the cro_seg array-order proof is not written | the induction step of the ownership tasks was not decided in 10 minutes, 16 numbers cannot fill the rows a spill needs, and the array layout is private to cro_seg |
