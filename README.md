@@ -195,4 +195,6 @@ their stimulus in the unit and top-level tests named.
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
-| `.ci/run` took 1,221 s (about 20 minutes) on 8 cores, above the ten-minute aim (`make test` about 11 minutes, `make mutants` about 8) | the top-level cases, the fragment and aging benches, the out-of-order unit benches and the mutants dominate |
+| With Verilator seed 99 of the random initial state (`CRO_SEED=99`), a request of cro_frag's second tag table with an address beyond its depth in the first cycle of reset stops the run on the RAM checker; seeds 1, 2024, 12345 and 31337 do not | the request of that RAM is not held off while `rst_n` is low, or the checker is not disabled in reset; not analysed |
+| `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
+| `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes) | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
