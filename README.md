@@ -71,15 +71,14 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 
 ## Measured results
 
-The top-level and unit figures below were read from the logs and from `build/results/` of runs of
-`python -m pytest dv/tests` on this tree with seed 12345, except where the test column names another
-command. After the slot table of cro_parse was halved and the cro_frag tags were narrowed, only the
-parse, frag and lookup unit tests, `test_top.py` (`test_latency`, `test_latency_during_drains`,
-`test_line_rate`, `test_fragment_delivery`, `test_line_rate_out_of_order`) and `test_top_frag.py`
-were run again. The two `make measure` rows of the out-of-order line rate were read from
-full-length runs of those tests with seed 12345 on this tree (`CRO_MEASURE=1`), and the 256-flow
-block fill from a full-length run on an earlier merge of this release with the same cro_seg,
-cro_buf and cro_emit; the rest of `make measure` was not run on this release.
+The top-level figures of `make test` below (latency, line rate at 0%, the 48-flow block fill,
+the scattered-pool drain and the latency during drains) were read from `build/results/` of the
+`.ci/run` of this tree, seed 12345. The unit figures were read from the unit test runs, with the
+same seed, of the branch that last changed each unit before it was merged into this release. The
+two `make measure` rows of the out-of-order line rate were read from full-length runs
+(`CRO_MEASURE=1`) on the branch that halved the slot table of cro_parse, before the merge, and the
+256-flow block fill from a full-length run on an earlier release with the same cro_buf and
+cro_emit. The rest of `make measure` was not run on this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -89,8 +88,8 @@ cro_buf and cro_emit; the rest of `make measure` was not run on this release.
 | The same with 5% of the data frames sent late (120 of 2,400, 164 classed out of order) | none | none (0.516 and 0.501 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
 | The same with 10% of the data frames sent late (240 of 2,400, 325 classed out of order) | none | not met: 1,454 and 250 backpressure cycles in 30,281 (0.498 and 0.497 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.742 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
-| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 96 cycles (median 52 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.761 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 103 cycles (median 54 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 19.7 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
@@ -173,7 +172,7 @@ their stimulus in the unit and top-level tests named.
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`; the same case for a reassembled datagram, `::test_pool_context_datagram_fresh`, passes) | the flag is set at the store's verdict and kept when the store is refused |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.761 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 393,216 bits of macros (367,744 bits of array with the stash), against about 200 kbit planned | the 24-bit first-fragment tick is kept in every tag way, because `FRAG_TIMEOUT` spans 23 bits and must hold to one tick and one sweep pass (`doc/frag.rst`, Limits) |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
