@@ -6,6 +6,7 @@ import signal
 import subprocess
 import sys
 import time
+import traceback
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -30,9 +31,10 @@ def read_rows(path):
 
 def copy_tree(destination):
     def ignore(folder, names):
+        skipped = ["__pycache__", ".pytest_cache"]
         if Path(folder) == REPO:
-            return [name for name in names if name in ("build", ".git")]
-        return [name for name in names if name in ("__pycache__", ".pytest_cache")]
+            skipped += ["build", ".git"]
+        return [name for name in names if name in skipped]
 
     if destination.exists():
         shutil.rmtree(destination)
@@ -73,6 +75,16 @@ def build_failed(build):
 
 
 def run_row(row, output, timeout):
+    # any failure of the runner itself is reported as a row that could not run
+    try:
+        return run_mutant(row, output, timeout)
+    except Exception as error:
+        with (output / f"{row['id']}.log").open("a") as handle:
+            traceback.print_exc(file=handle)
+        return f"error {type(error).__name__}", 0.0
+
+
+def run_mutant(row, output, timeout):
     start = time.monotonic()
     tree = output / row["id"]
     log = output / f"{row['id']}.log"
@@ -91,11 +103,17 @@ def run_row(row, output, timeout):
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
             process.wait()
             return "timeout", time.monotonic() - start
     seconds = time.monotonic() - start
 
+    # a survivor's copy is kept to be looked at, every other copy only fills the disk
+    if status == 1 and not build_failed(build) or status == 0 and row["waiver"] != "-":
+        shutil.rmtree(tree, ignore_errors=True)
     if status == 0:
         if row["waiver"].startswith(PROVED):
             return "equivalent", seconds
@@ -103,7 +121,6 @@ def run_row(row, output, timeout):
     if status == 1 and build_failed(build):
         return "build error", seconds
     if status == 1:
-        shutil.rmtree(tree, ignore_errors=True)
         return "killed", seconds
     return f"pytest exit {status}", seconds
 
@@ -156,6 +173,9 @@ def main():
             print(f"{row['id']:<6} {row['unit']:<8} {location:<36} {row['operator']:<12} "
                   f"{row['class']:<8} {result:<14} {seconds:.0f}s")
             table.write(f"{row['id']}\t{result}\t{seconds:.0f}\n")
+            if result.startswith("error"):
+                lines = (args.output / f"{row['id']}.log").read_text().splitlines()
+                print(f"       {lines[-1] if lines else 'no traceback written'}")
 
     counts = {}
     for result, _ in results:
