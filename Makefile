@@ -24,6 +24,7 @@ ci:
 	@$(MAKE) lint
 	@$(MAKE) test
 	@$(MAKE) elab
+	@$(MAKE) coverage
 	@$(MAKE) mutants
 	@# CI reads the last line, so end on the pytest summary
 	@tail -n 1 $(BUILD)/test.log
@@ -31,12 +32,15 @@ ci:
 lint:
 	@bash dv/scripts/lint.sh
 
-# pytest exits 5 when it collects nothing, and that fails here as well
+# pytest exits 5 when it collects nothing, and that fails here as well. every simulation is
+# built with coverage, and the stamp ties the data to this tree for make coverage
 test:
 	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/coverage/report.py --build $(BUILD) --start
 	@status=0; \
-	CRO_BUILD=$(CURDIR)/$(BUILD) $(PYTHON) -m pytest -n $(JOBS) -q dv/tests \
+	CRO_BUILD=$(CURDIR)/$(BUILD) CRO_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q dv/tests \
 		>$(BUILD)/test.log 2>&1 || status=$$?; \
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --finish $$status; \
 	grep -E '^(FAILED|ERROR) ' $(BUILD)/test.log || true; \
 	if [[ $$status -eq 5 ]]; then echo "test: no tests collected, log in $(BUILD)/test.log"; \
 	elif [[ $$status -ne 0 ]]; then echo "test: pytest exit $$status, log in $(BUILD)/test.log"; fi; \
@@ -80,9 +84,9 @@ model:
 	@[[ -f dv/murphi/run.sh ]] || { echo "model: dv/murphi/run.sh is missing"; exit 1; }
 	@bash dv/murphi/run.sh
 
-# later checks fail until they exist, so nothing passes unrun
+# line, branch and cover-point figures of the data from the last make test of this tree
 coverage:
-	@echo "coverage: not yet available: no coverage run, it joins once every unit runs at the top level"; exit 1
+	@$(PYTHON) dv/coverage/report.py --build $(BUILD) --jobs $(JOBS)
 
 # proofs on cro_buf at 16 numbers per kind, outside ci
 formal:

@@ -1,5 +1,6 @@
 import os
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -7,6 +8,10 @@ from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
 BUILD = Path(os.environ.get("CRO_BUILD", REPO / "build"))
+
+# make test sets CRO_COVERAGE=1, and every run then writes its own data file
+COVERAGE = os.environ.get("CRO_COVERAGE", "") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def read_filelist(path):
@@ -48,7 +53,7 @@ def run(name, toplevel, filelists, test_module, parameters=None, defines=None,
         "-Wno-DECLFILENAME",
         "-O2",
         "-j", "2",
-    ] + list(build_args or [])
+    ] + list(build_args or []) + coverage_build_args()
     runner.build(
         sources=sources,
         hdl_toplevel=toplevel,
@@ -73,13 +78,28 @@ def run(name, toplevel, filelists, test_module, parameters=None, defines=None,
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed & 0x7fffffff or 1}"]
-        + list(plusargs or []),
+        + list(plusargs or []) + coverage_plusargs(name),
         extra_env=dict(extra_env or {}),
         waves=waves,
         results_xml=str(build_dir / "results.xml"),
         log_file=build_dir / "test.log",
     )
     check_results(results)
+
+
+def coverage_build_args():
+    return list(COVERAGE_ARGS) if COVERAGE else []
+
+
+def coverage_plusargs(name):
+    if not COVERAGE:
+        return []
+    # one file per pytest node and simulation, so parallel workers never share one
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+    label = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{node}__{name}" if node else name).strip("_")
+    folder = BUILD / "coverage"
+    folder.mkdir(parents=True, exist_ok=True)
+    return [f"+verilator+coverage+file+{folder / label}.dat"]
 
 
 def _python_path(module_dir):

@@ -95,6 +95,7 @@ def run_mutant(row, output, timeout):
 
     build = tree / "build"
     environment = dict(os.environ, CRO_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
+    environment.pop("CRO_COVERAGE", None)
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
     with log.open("w") as handle:
         process = subprocess.Popen(command, cwd=tree, env=environment, stdout=handle,

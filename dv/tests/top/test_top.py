@@ -46,20 +46,25 @@ def build():
         fcntl.flock(lock, fcntl.LOCK_EX)
         binary = build_dir / "Vtop"
         newest = max(path.stat().st_mtime for path in sources)
+        build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                      "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME", "-O2",
+                      "-j", "2"] + cro_sim.coverage_build_args()
+        used_args = build_dir / "build_args.txt"
         # relinking under a running simulation of another worker kills it
-        if binary.exists() and binary.stat().st_mtime > newest:
+        if (binary.exists() and binary.stat().st_mtime > newest and used_args.exists()
+                and used_args.read_text() == " ".join(build_args)):
             return runner, build_dir
+        used_args.unlink(missing_ok=True)
         runner.build(
             sources=sources,
             hdl_toplevel="cro_tre",
             build_dir=build_dir,
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME", "-O2",
-                        "-j", "2"],
+            build_args=build_args,
             includes=[cro_sim.REPO / "rtl" / "pkg"],
             timescale=("1ns", "1ps"),
             log_file=build_dir / "build.log",
         )
+        used_args.write_text(" ".join(build_args))
     return runner, build_dir
 
 
@@ -82,7 +87,8 @@ def simulate(case, testcases, seed=None, extra_env=None, module="top_tb"):
             test_dir=test_dir,
             seed=seed,
             testcase=list(testcases),
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed & 0x7fffffff or 1}"],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed & 0x7fffffff or 1}"]
+            + cro_sim.coverage_plusargs(f"top_{case}"),
             extra_env=dict(extra_env or {}, CRO_BUILD=str(cro_sim.BUILD)),
             results_xml=str(results),
             log_file=test_dir / "test.log",
