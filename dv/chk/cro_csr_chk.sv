@@ -170,6 +170,15 @@ module cro_csr_chk
   a_irq_reset :
   assert property (@(posedge clk) history[1] && $past(!rst_n) |-> !irq);
 
+  // event queue
+  c_event_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(event_count) == DEPTH);
+  c_event_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) event_lost != '0);
+  c_event_interrupt :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq && int_status[CSR_INT_EVENT_LSB] && !int_mask[CSR_INT_EVENT_LSB]);
+
 endmodule
 
 bind cro_csr cro_csr_chk #(

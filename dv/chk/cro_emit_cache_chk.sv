@@ -20,7 +20,11 @@ module cro_emit_cache_chk
     input logic [      1:0] write_valid,
     input logic [      1:0] write_ready,
     input logic             refs_held,
-    input logic             evict_held
+    input logic             evict_held,
+    input logic             alloc_valid,
+    input logic             alloc_hit,
+    input logic             alloc_do,
+    input logic [LANES-1:0] park
 );
 
   // a fill lands only on an entry waiting for it
@@ -58,6 +62,18 @@ module cro_emit_cache_chk
   a_held_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !(refs_held && evict_held));
 
+  // context cache
+  c_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_hit);
+  c_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_do);
+  c_miss_evicts :
+  cover property (@(posedge clk) disable iff (!rst_n) evict_held);
+  c_write_through :
+  cover property (@(posedge clk) disable iff (!rst_n) (write_valid & write_ready) != '0);
+  c_notice_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) park != '0);
+
 endmodule
 
 bind cro_emit_cache cro_emit_cache_chk u_cro_emit_cache_chk (
@@ -81,5 +97,9 @@ bind cro_emit_cache cro_emit_cache_chk u_cro_emit_cache_chk (
     .write_valid(write_valid),
     .write_ready(write_ready),
     .refs_held(refs[alloc_set][alloc_way] != '0),
-    .evict_held(alloc_do && tags[alloc_set][alloc_way].valid)
+    .evict_held(alloc_do && tags[alloc_set][alloc_way].valid),
+    .alloc_valid(alloc_valid),
+    .alloc_hit(alloc_hit),
+    .alloc_do(alloc_do),
+    .park(park)
 );

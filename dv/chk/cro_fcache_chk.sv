@@ -33,7 +33,11 @@ module cro_fcache_chk
     input logic                    launch_line,
     input way_mask_t               busy,
     input logic                    pin_add,
-    input logic      [   PINS-1:0] pin_used
+    input logic      [   PINS-1:0] pin_used,
+    input logic                    alloc,
+    input logic                    join_valid,
+    input logic                    wb_hit,
+    input logic      [   MISS_W:0] entries_free
 );
 
   logic [1:0] history = 2'b00;
@@ -86,6 +90,19 @@ module cro_fcache_chk
       t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
       |-> !busy[t_victim]);
 
+  // record cache
+  c_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_op.kind == OP_LOOKUP && !d_op.replay && d_hit);
+  c_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc);
+  c_miss_merged :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid);
+  c_miss_in_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc && wb_hit);
+  c_miss_entries_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) entries_free == '0);
+
 endmodule
 
 bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
@@ -115,5 +132,9 @@ bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
     .launch_line   (launch_line),
     .busy          (busy),
     .pin_add       (pin_add),
-    .pin_used      (u_pins.used)
+    .pin_used      (u_pins.used),
+    .alloc         (alloc),
+    .join_valid    (join_valid),
+    .wb_hit        (wb_hit),
+    .entries_free  (entries_free)
 );

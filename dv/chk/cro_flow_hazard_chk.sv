@@ -19,7 +19,9 @@ module cro_flow_hazard_chk
     input logic                           out_valid,
     input logic                           out_ready,
     input pipe_req_t                      out_req,
-    input logic      [          PARK_W:0] park_free
+    input logic      [          PARK_W:0] park_free,
+    input logic                           replay_push,
+    input logic                           more_behind
 );
 
   logic [1:0] history = 2'b00;
@@ -56,6 +58,18 @@ module cro_flow_hazard_chk
   a_out_reset :
   assert property (@(posedge clk) history == 2'b11 && !rst_n |=> !out_valid);
 
+  // hazard parking
+  c_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) in_parked);
+  c_represented :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && in_take && in_meta.owned);
+  c_park_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) park_free == '0);
+  c_replay_released :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_push);
+  c_replay_with_more_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_push && more_behind);
+
 endmodule
 
 bind cro_flow_hazard cro_flow_hazard_chk u_cro_flow_hazard_chk (
@@ -73,5 +87,7 @@ bind cro_flow_hazard cro_flow_hazard_chk u_cro_flow_hazard_chk (
     .out_valid  (out_valid),
     .out_ready  (out_ready),
     .out_req    (out_req),
-    .park_free  (park_free)
+    .park_free  (park_free),
+    .replay_push(replay_push),
+    .more_behind(entry[rel_index].queued && entry[rel_index].head != entry[rel_index].tail)
 );

@@ -1,1 +1,2 @@
 dv/chk/cro_mem_chk.sv
+dv/chk/cro_mem_coalesce_chk.sv

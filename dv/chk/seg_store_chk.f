@@ -1,2 +1,3 @@
 dv/chk/cro_seg_store_chk.sv
 dv/chk/cro_seg_store_gram_chk.sv
+dv/chk/cro_seg_store_cover_chk.sv
