@@ -41,7 +41,10 @@ def fingerprint():
 
 
 def run_tool(command, log):
-    result = subprocess.run(command, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except FileNotFoundError:
+        raise Failure(f"{command[0]} is not on PATH")
     log.write(f"$ {' '.join(map(str, command))}\n{result.stdout}{result.stderr}\n")
     if result.returncode != 0:
         lines = (result.stderr or result.stdout).strip().splitlines()
@@ -188,7 +191,8 @@ def read_bench(folder, data, build):
         results = build / "sim" / case.group(1) / "results.xml"
         if not results.exists():
             raise Failure(f"{results} is missing, so the bench counts of {case.group(1)} cannot be matched")
-        wanted.update(testcase.get("name") for testcase in ElementTree.parse(results).iter("testcase"))
+        wanted.update(testcase.get("name") for testcase in ElementTree.parse(results).iter("testcase")
+                      if testcase.find("skipped") is None)
     files = sorted(bench.glob("*.json")) if bench.exists() else []
     if not files:
         raise Failure(f"no bench counts in {bench}")

@@ -49,16 +49,17 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 
 ## Running
 
-The test command is `make ci`. It runs `make lint`, `make test`, `make elab` and `make mutants` in
-that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
+The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage` and
+`make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
 `make ci`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang with all warnings on every build of `rtl/builds.txt`, and every mutant row still finding its line |
-| `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on) |
+| `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on), with every simulation built for line, branch and cover-property coverage |
 | `make elab` | Yosys reads each build, and the proof configurations of `rtl/proof_builds.txt`, and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make coverage` | merges the coverage data of the last `make test` of this tree, counts the lines and branches of the RTL under `rtl/` less the exclusions of `dv/coverage/exclusions.tsv` against 90% each, and the hits of every cover property of the bound checkers and every bin the top-level bench counts, report in `build/results/coverage.txt`. A figure short of its target fails unless `dv/coverage/expected_shortfall.txt` declares it with a reason, and a declared shortfall that is met fails as well |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol and of the segment and drain protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
@@ -67,7 +68,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
 
-`make coverage` and `make pnr` are not set up yet and fail with a message saying so.
+`make pnr` is not set up yet and fails with a message saying so.
 
 ## Measured results
 
