@@ -29,14 +29,16 @@ class Failure(Exception):
 
 
 def fingerprint():
-    digest = hashlib.sha256()
+    paths = []
     for top in FINGERPRINTED:
-        for folder, names, files in sorted(os.walk(REPO / top)):
-            names[:] = sorted(name for name in names if name not in SKIPPED)
-            for name in sorted(files):
-                path = Path(folder) / name
-                digest.update(str(path.relative_to(REPO)).encode() + b"\0")
-                digest.update(path.read_bytes())
+        for folder, names, files in os.walk(REPO / top):
+            # the exclusions and declared shortfalls are read at report time
+            names[:] = [name for name in names if name not in SKIPPED and Path(folder) / name != HERE]
+            paths += [Path(folder) / name for name in files if not name.endswith(".pyc")]
+    digest = hashlib.sha256()
+    for path in sorted(paths):
+        digest.update(str(path.relative_to(REPO)).encode() + b"\0")
+        digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
@@ -281,6 +283,7 @@ def report(build, output, jobs):
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         per_unit = dict(pool.map(unit_totals, units))
     run_tool(["lcov", "--list", str(kept), "--branch-coverage"], log)
+    run_tool(["genhtml", "--branch-coverage", "-q", "-o", str(work / "html"), str(kept)], log)
 
     lines = [f"coverage of the shipped RTL under rtl/ from {len(data)} simulations of make test",
              f"target {TARGET:.0f}% of lines and of branches", ""]
@@ -364,7 +367,7 @@ def main():
     for line in lines:
         if line.startswith(("lines ", "branches ", "known issue", "FAIL", "coverage:")):
             print(line)
-    print(f"coverage: report in {output}")
+    print(f"coverage: report in {output}, annotated sources in {build / 'coverage' / 'report' / 'html'}")
     return 0 if passed else 1
 
 
