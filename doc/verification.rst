@@ -806,7 +806,8 @@ table holds rows for every unit.
 CI targets
 ----------
 
-``make ci`` runs lint, test, elab and mutants in that order and stops at the first failure.
+``make ci`` runs lint, test, elab, coverage and mutants in that order and stops at the first
+failure.
 ``.ci/run`` installs the Debian packages and a Python environment from ``requirements-dv.txt``
 and then calls ``make ci``.
 
@@ -826,7 +827,7 @@ and then calls ``make ci``.
      - yes
    * - test
      - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test
-       fails or when none is collected.
+       fails or when none is collected. Every simulation is built for coverage (see `Coverage`_).
      - yes
    * - elab
      - For each build, Yosys ``read_slang``, ``hierarchy -check``, ``proc``, no latch cells,
@@ -836,6 +837,9 @@ and then calls ``make ci``.
        ``rtl/proof_builds.txt`` are elaborated as well, with the top parameters their lines set
        (``cro_seg`` and ``tb_cro_seg``, which holds ``cro_buf``, with four segments and 8-bit
        sequence numbers).
+     - yes
+   * - coverage
+     - See `Coverage`_
      - yes
    * - mutants
      - See `Mutants`_
@@ -852,9 +856,69 @@ and then calls ``make ci``.
    * - synth
      - See :doc:`synthesis`
      - no
-   * - coverage, pnr
-     - Not available. Each target prints the reason and fails.
+   * - pnr
+     - Not available. The target prints the reason and fails.
      - no
+
+Coverage
+~~~~~~~~
+
+``make test`` sets ``CRO_COVERAGE=1``, and ``dv/cro_sim.py`` then builds every simulation, unit
+and top level, with Verilator's ``--coverage-line`` and ``--coverage-user``. Line coverage counts
+each statement block and each arm of an ``if``, ``case`` or ``?:`` as a branch, and user coverage
+counts every ``cover property`` of the bound checkers. Toggle coverage is not collected, because it
+slows the simulations too much. Each simulation writes its own data file,
+``build/coverage/<pytest node>__<simulation>.dat``. Before pytest starts, ``make test`` clears
+``build/coverage`` and writes ``run.json`` there with a SHA-256 fingerprint of every file under
+``rtl/`` and ``dv/`` (``dv/coverage`` and Python caches left out), and it adds pytest's exit status
+when pytest ends. The mutant runner removes ``CRO_COVERAGE`` from the environment of its runs, so
+mutants are never instrumented.
+
+``make coverage`` (``dv/coverage/report.py``) merges the data with ``verilator_coverage --write``,
+converts it with ``verilator_coverage --write-info``, keeps the files under ``rtl/`` with
+``lcov --extract`` and drops the exclusions with ``lcov --remove`` (whole files) or
+``lcov --omit-lines`` (source lines matching a pattern). ``lcov --summary`` gives the totals, the
+same extract per folder of ``rtl/`` gives the per-unit figures, and ``genhtml`` writes annotated
+sources to ``build/coverage/report/html``. The testbenches, the checkers and the RAM macro models
+in ``dv/`` are never counted. The report, ``build/results/coverage.txt``, holds the totals, the
+per-unit table, the exclusions with their reasons, the hit count of every cover property and the
+count of every bin of the top-level bench.
+
+The checks of ``make coverage`` are the following:
+
+* At least 90% of the lines and 90% of the branches of the RTL under ``rtl/``, less the
+  exclusions.
+* Every cover property written in ``dv/chk`` has data and is hit at least once.
+* When the top-level bench counts its cover points (``dv/tests/top/top_cover.py``), every
+  top-level cocotb test named in the ``results.xml`` of its simulation has written
+  ``build/coverage/bench/<test>.json``, and every bin summed over these files is reached. Without
+  that module in the tree no bench counts are read, and the report says so.
+
+A figure that is not met fails unless ``dv/coverage/expected_shortfall.txt`` declares it, one line
+per item with the item (``lines``, ``branches``, ``cover <checker>.<label>`` or
+``bench <point>: <bin>``), the measured value and the reason, separated by tabs. A declared item is
+reported as "not met, known issue" and does not fail. A declared item that is met, or that the
+report does not measure, fails, in the manner of a strict expected failure. The 90% targets are
+never changed in that file. ``make coverage`` also fails when ``run.json`` is missing, when the
+``make test`` that wrote it failed or did not finish, when ``rtl/`` or ``dv/`` changed after it,
+when a data file is missing or older than it, when a tool is missing or fails, when a line of the
+data, of a table or of an lcov summary cannot be parsed, and when an exclusion has no reason or
+names no file.
+
+Each line of ``dv/coverage/exclusions.tsv`` gives the kind (``file`` or ``lines``), the pattern
+and the reason, separated by tabs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Excluded
+     - Reason
+   * - ``rtl/common/cro_ram_1rw_macro.sv``, ``rtl/common/cro_ram_1r1w_macro.sv``
+     - Built only with ``CRO_RAM_MACROS``, for synthesis and for the wrapper cases of
+       ``unit/common``. Every other build keeps its arrays in the flop model of the wrapper, and
+       the macro shape is chosen by a constant function that runs at elaboration, not in
+       simulation.
 
 Not yet in place
 ~~~~~~~~~~~~~~~~
