@@ -925,8 +925,10 @@ Not yet in place
 
 The following parts of the verification flow do not exist yet:
 
-* Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
-  cover points below are planned unless marked as measured.
+* Part of the functional coverage. The bins marked planned in `Cover points`_ have no cover
+  property or bench count, among them overlaps of equal bytes, the two causes of a stale lookup
+  told apart and a displacement victim in the write-back buffer. Toggle coverage is not
+  collected.
 * Formal proofs of cro_seg. The segment-array invariants are to be proved with four segments
   and 8-bit sequence numbers. That configuration elaborates (``make elab``), but no proof is
   written. Block ownership in cro_buf is bounded, not
@@ -1366,9 +1368,10 @@ Cover points
 ------------
 
 The cover points below show that the tests reach the situations the plan depends on. Where a
-point is marked measured, a test fails when the point is not reached. The other points are planned
-and will be counted either by the top-level bench from the model's outcomes or by cover properties
-in the bound checkers.
+point is marked measured, a test or ``make coverage`` fails when the point is not reached, unless
+``dv/coverage/expected_shortfall.txt`` declares it (see `Coverage`_). Cover properties are named
+as in the report, ``<checker>.<label>``, and count over every simulation of ``make test``. The
+points marked planned are not counted yet.
 
 .. list-table::
    :header-rows: 1
@@ -1394,15 +1397,22 @@ in the bound checkers.
      - scale 0, 1 to 13, 14 and unknown, each with and without a packet crossing 2^32
      - planned: counted in the top-level bench
    * - Hole-filling case
-     - narrow, fill, prepend, append, merge, merge during the head segment's drain
-     - planned: cover properties in the cro_seg checker, and a classification in the model from
-       the segments before and after each store
+     - narrow, fill, prepend, append, merge, merge during the head segment's drain, new segment
+     - measured: ``cro_seg_cover_chk`` (bound to cro_seg_front) ``c_narrow``, ``c_fill``,
+       ``c_prepend``, ``c_append``, ``c_merge``, ``c_merge_draining_head`` and
+       ``c_new_segment``, classified from the decision of each payload-carrying request. planned:
+       the same classification in the model
    * - Segments per direction
      - 0 to 8, ninth refused
-     - planned: cro_seg checker
+     - measured: ``cro_seg_cover_chk`` ``c_holes_0`` to ``c_holes_8`` on every write of a live
+       array (the draining head not counted) and ``c_ninth_refused``
    * - Overlap
      - first-wins or last-wins, equal or differing, at the start, middle or end of a segment
-     - planned: cro_seg checker and model
+     - measured: ``cro_seg_cover_chk`` ``c_first_wins_start``, ``c_first_wins_middle``,
+       ``c_first_wins_end`` and the three ``c_last_wins_*`` points for the first segment a
+       packet overlaps, and ``cro_seg_store_cover_chk`` (bound to cro_seg_store_port)
+       ``c_compare_read``, ``c_overwrite_read``, ``c_differ_kept`` and ``c_differ_replaced``.
+       planned: equal bytes, which the store engine does not flag
    * - Flush cause
      - valid RST, deletion, quota, root node full, pool pressure
      - planned: counted from the model's events
@@ -1419,28 +1429,35 @@ in the bound checkers.
      - measured: ``unit/emit/test_emit.py::test_emit`` (open_burst_continuation)
    * - Context cache
      - hit, miss, write-through, notice parked for a held set
-     - planned: checker cover properties. The emit testbench logs the miss count only.
+     - measured: ``cro_emit_cache_chk`` ``c_hit``, ``c_miss``, ``c_miss_evicts``,
+       ``c_write_through`` and ``c_notice_parked``
    * - Record cache
      - hit, miss, miss merged, miss on a record in the write-back buffer, all 64 miss entries
        busy
      - measured: hits plus misses equal lookups in all top-level tests, and
        ``unit/lookup/test_lookup.py::test_lookup`` (miss_merging) fails unless the requests of a
-       new flow merge into one bucket read each. planned: the last two bins
+       new flow merge into one bucket read each. ``cro_fcache_chk`` ``c_hit``, ``c_miss``,
+       ``c_miss_merged``, ``c_miss_in_write_back`` and ``c_miss_entries_busy``
    * - Stash use
      - empty, in use, full with a refusal
      - measured: ``unit/lookup/test_lookup.py::test_lookup`` (stash_fill_refused) requires 64
-       entries and refusals
+       entries and refusals. ``cro_flow_table_chk`` ``c_stash_empty``, ``c_stash_in_use`` and
+       ``c_stash_full_refused``
    * - Displacement
      - chain of 1 to 8 steps, dirty victim, victim in the write-back buffer, abandoned attempt
-     - measured: displacement_chain requires the stash to empty by displacement. planned: chain
-       length and the other bins in the cro_flow_table checker
+     - measured: displacement_chain requires the stash to empty by displacement.
+       ``cro_flow_table_chk`` ``c_chain_1`` to ``c_chain_8`` (moves of a started chain),
+       ``c_victim_cached`` (the record cache held a victim and answered the rehome),
+       ``c_chain_cut_short`` and ``c_attempt_abandoned`` (a search or chain given up). planned:
+       a victim in the write-back buffer
    * - Claim conflict
      - lookup made stale by a claim, by a lock
-     - planned: cro_flow_table checker. The Murphi models reach both, the simulation does not
-       count them.
+     - measured: ``cro_flow_table_chk`` ``c_lookup_stale`` counts lookups sent back by either
+       cause. planned: the two causes apart. The Murphi models reach both.
    * - Hazard parking
      - request parked, re-presented, merged request replayed with more behind
-     - planned: cro_flow_hazard checker
+     - measured: ``cro_flow_hazard_chk`` ``c_parked``, ``c_represented``,
+       ``c_park_slots_full``, ``c_replay_released`` and ``c_replay_with_more_behind``
    * - AXI reads in flight
      - 128 on each port
      - measured: ``unit/mem/test_mem.py::test_mem`` (throughput) requires 128 on both ports
@@ -1449,7 +1466,8 @@ in the bound checkers.
      - planned: counted in the DRAM model
    * - Write coalescing
      - beats merged into an open burst, burst closed by the wait limit
-     - planned: cro_mem checker
+     - measured: ``cro_mem_coalesce_chk`` ``c_beat_merged``, ``c_beat_appended``,
+       ``c_closed_by_wait``, ``c_closed_full`` and ``c_closed_by_read``
    * - Free-stack cache
      - spill, refill, empty
      - measured: ``unit/common/test_common.py::test_free_stack`` fails when spill and refill are
@@ -1460,7 +1478,8 @@ in the bound checkers.
        ``test_bypass_reasons``.
    * - Event queue
      - full, event lost, interrupt by threshold
-     - planned: csr checker. The csr tests reach each bin in directed steps.
+     - measured: ``cro_csr_chk`` ``c_event_queue_full``, ``c_event_lost`` and
+       ``c_event_interrupt``. The csr tests reach each bin in directed steps.
    * - Ready signals
      - scanner, pass-through, context return and DRAM ready held low
      - planned: counted in the bench components, which drive random ready today

@@ -265,6 +265,9 @@ def report(build, output, jobs):
     if exclusions:
         command = ["lcov", "--branch-coverage", "--remove", str(shipped)]
         command += [f"{REPO}/{pattern}" for pattern, _ in exclusions] + ["-o", str(kept)]
+    # lcov reads the source for --omit-lines only in the languages it knows, so .sv is named as one
+    if omitted:
+        command += ["--rc", "c_file_extensions=sv"]
     for pattern, _ in omitted:
         command += ["--omit-lines", pattern]
     run_tool(command, log)
