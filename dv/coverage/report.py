@@ -49,9 +49,10 @@ def run_tool(command, log):
         raise Failure(f"{command[0]} is not on PATH")
     log.write(f"$ {' '.join(map(str, command))}\n{result.stdout}{result.stderr}\n")
     if result.returncode != 0:
-        lines = (result.stderr or result.stdout).strip().splitlines()
+        lines = (result.stderr + result.stdout).strip().splitlines()
+        errors = [line for line in lines if "ERROR" in line or "Error" in line]
         raise Failure(f"{Path(command[0]).name} exit {result.returncode}: "
-                      f"{lines[-1] if lines else 'no output'}")
+                      f"{(errors or lines or ['no output'])[0].strip()}")
     return result.stdout
 
 
