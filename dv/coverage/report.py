@@ -261,11 +261,22 @@ def report(build, output, jobs):
     shipped = work / "rtl.info"
     run_tool(["lcov", "--branch-coverage", "--extract", str(everything), f"{REPO}/rtl/*",
               "-o", str(shipped)], log)
-    kept = work / "kept.info"
-    command = ["lcov", "--branch-coverage", "--add-tracefile", str(shipped), "-o", str(kept)]
+    # a module that no simulation built would otherwise count as nothing rather than as missed
+    present = {line[3:].strip() for line in shipped.read_text().splitlines() if line.startswith("SF:")}
+    unseen = [str(path.relative_to(REPO)) for path in sorted((REPO / "rtl").rglob("*.sv"))
+              if str(path) not in present and not any(
+                  fnmatch.fnmatch(str(path.relative_to(REPO)), pattern) for pattern, _ in exclusions)]
+    if unseen:
+        raise Failure(f"no coverage data for {len(unseen)} files under rtl/, first {unseen[0]}")
+    removed = work / "removed.info"
+    command = ["lcov", "--branch-coverage", "--add-tracefile", str(shipped), "-o", str(removed)]
     if exclusions:
-        command = ["lcov", "--branch-coverage", "--remove", str(shipped)]
-        command += [f"{REPO}/{pattern}" for pattern, _ in exclusions] + ["-o", str(kept)]
+        # a file without data (none of its builds ran) leaves its pattern unused
+        command = ["lcov", "--branch-coverage", "--ignore-errors", "unused", "--remove", str(shipped)]
+        command += [f"{REPO}/{pattern}" for pattern, _ in exclusions] + ["-o", str(removed)]
+    run_tool(command, log)
+    kept = work / "kept.info"
+    command = ["lcov", "--branch-coverage", "--add-tracefile", str(removed), "-o", str(kept)]
     # lcov reads the source for --omit-lines only in the languages it knows, so .sv is named as one
     if omitted:
         command += ["--rc", "c_file_extensions=sv"]
