@@ -894,6 +894,13 @@ The checks of ``make coverage`` are the following:
   ``build/coverage/bench/<test>.json``, and every bin summed over these files is reached. Without
   that module in the tree no bench counts are read, and the report says so.
 
+Verilator's lcov export lists every coverage point of a line that holds more than one as a
+branch, and it keeps the points of each module specialization (one parameter set) in each build (a
+unit testbench or the top level) apart. A line counts as hit when any simulation reaches it, but a
+branch of a module that is compiled into several builds or parameter sets counts once for each, and
+each of them must be reached in its own build. A cover property's hit count is the number of
+cycles in which it held, summed over its instances and simulations.
+
 A figure that is not met fails unless ``dv/coverage/expected_shortfall.txt`` declares it, one line
 per item with the item (``lines``, ``branches``, ``cover <checker>.<label>`` or
 ``bench <point>: <bin>``), the measured value and the reason, separated by tabs. A declared item is
@@ -906,7 +913,10 @@ data, of a table or of an lcov summary cannot be parsed, and when an exclusion h
 names no file.
 
 Each line of ``dv/coverage/exclusions.tsv`` gives the kind (``file`` or ``lines``), the pattern
-and the reason, separated by tabs.
+and the reason, separated by tabs. Every ``.sv`` file under ``rtl/`` must have data or be excluded,
+so a module that no simulation builds fails the report rather than dropping out of it. Packages,
+interfaces and modules of continuous assignments only carry no coverage point and are excluded for
+that reason.
 
 .. list-table::
    :header-rows: 1
@@ -919,6 +929,31 @@ and the reason, separated by tabs.
        ``unit/common``. Every other build keeps its arrays in the flop model of the wrapper, and
        the macro shape is chosen by a constant function that runs at elaboration, not in
        simulation.
+   * - ``rtl/pkg/cro_pkg.sv``, ``rtl/pkg/cro_csr_pkg.sv``, ``rtl/buf/cro_buf_pkg.sv``
+     - Types, parameters and functions only. Verilator places no coverage point in a package, and
+       the functions are counted where they are called.
+   * - ``rtl/pkg/cro_if.sv``
+     - Interfaces with signals and modports only.
+   * - ``rtl/pkg/cro_pkg_check.sv``
+     - Elaboration-time width checks, built by ``make lint`` and ``make elab`` and never
+       simulated.
+   * - ``rtl/top/cro_axi_flat.sv``
+     - Continuous assignments between the flat AXI ports and the interfaces only, which line
+       coverage does not instrument.
+
+No full ``make test`` with coverage has been run on this release, so the 90% targets are not yet
+measured over the whole suite. The unit tests of ``unit/csr``, ``unit/mem``, ``unit/lookup``,
+``unit/seg``, ``unit/emit`` and ``unit/seg_store`` and seven top-level tests
+(``test_fill_cases``, ``test_merge_racing_drain``, ``test_retransmission_differs``,
+``test_rst_with_eight_segments``, ``test_quota_and_pool`` and both cases of ``test_reorder``),
+collected as ``make test`` collects and reported by ``make coverage``, reached 91.8% of the lines
+(8,171 of 8,899) and 90.6% of the branches (21,472 of 23,701). cro_frag reached 43.0% of its lines,
+because neither its unit tests nor the fragment tests were part of that run. 62 of the 65 cover
+properties were hit. The three that were not are declared in ``expected_shortfall.txt``:
+``cro_fcache_chk.c_miss_entries_busy``, ``cro_fcache_chk.c_miss_in_write_back`` and
+``cro_flow_hazard_chk.c_park_slots_full``, which no test aims at. Building with coverage did not
+slow the simulations measurably: ``unit/emit`` and five top-level tests (``-n 2``) took 544 s
+without coverage and 525 s with it, both under the same load from other runs on the machine.
 
 Not yet in place
 ~~~~~~~~~~~~~~~~
