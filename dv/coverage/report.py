@@ -118,7 +118,10 @@ def read_exclusions():
                 raise Failure(f"exclusions line {number}: {pattern} matches no file under rtl/")
             files.append((pattern, reason))
         elif kind == "lines":
-            re.compile(pattern)
+            try:
+                re.compile(pattern)
+            except re.error as error:
+                raise Failure(f"exclusions line {number}: {pattern} is no regular expression ({error})")
             lines.append((pattern, reason))
         else:
             raise Failure(f"exclusions line {number}: kind {kind!r} is neither file nor lines")
@@ -166,7 +169,8 @@ def read_points(merged):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
         if fields.get("t") != "user":
             continue
-        module = fields.get("page", "").rsplit("/", 1)[-1]
+        # a parameterized checker is named with its specialization, cro_x_chk__W8
+        module = fields.get("page", "").rsplit("/", 1)[-1].split("__")[0]
         points[f"{module}.{fields.get('o', '?')}"] += int(match.group(2))
     return points
 
