@@ -192,7 +192,7 @@ def read_bench(folder, data, build):
         return None
     wanted = set()
     for path in data:
-        case = re.search(r"__(top_\w+)\.dat$", path.name)
+        case = re.search(r"__(top_[\w.-]+)\.dat$", path.name)
         if not case:
             continue
         results = build / "sim" / case.group(1) / "results.xml"
