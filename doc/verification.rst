@@ -864,9 +864,9 @@ Coverage
 ~~~~~~~~
 
 ``make test`` sets ``CRO_COVERAGE=1``, and ``dv/cro_sim.py`` then builds every simulation, unit
-and top level, with Verilator's ``--coverage-line`` and ``--coverage-user``. Line coverage counts
-each statement block and each arm of an ``if``, ``case`` or ``?:`` as a branch, and user coverage
-counts every ``cover property`` of the bound checkers. Toggle coverage is not collected, because it
+and top level, with Verilator's ``--coverage-line`` and ``--coverage-user``. Line coverage places
+a point on each statement block and on each arm of an ``if``, ``case`` or ``?:``, and user
+coverage counts every ``cover property`` of the bound checkers. Toggle coverage is not collected, because it
 slows the simulations too much. Each simulation writes its own data file,
 ``build/coverage/<pytest node>__<simulation>.dat``. Before pytest starts, ``make test`` clears
 ``build/coverage`` and writes ``run.json`` there with a SHA-256 fingerprint of every file under
