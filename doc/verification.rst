@@ -1472,7 +1472,8 @@ points marked planned are not counted yet.
      - measured: hits plus misses equal lookups in all top-level tests, and
        ``unit/lookup/test_lookup.py::test_lookup`` (miss_merging) fails unless the requests of a
        new flow merge into one bucket read each. ``cro_fcache_chk`` ``c_hit``, ``c_miss``,
-       ``c_miss_merged``, ``c_miss_in_write_back`` and ``c_miss_entries_busy``
+       ``c_miss_merged``, ``c_miss_in_write_back`` and ``c_miss_entries_busy``, the last two not
+       reached and declared short
    * - Stash use
      - empty, in use, full with a refusal
      - measured: ``unit/lookup/test_lookup.py::test_lookup`` (stash_fill_refused) requires 64
@@ -1492,7 +1493,8 @@ points marked planned are not counted yet.
    * - Hazard parking
      - request parked, re-presented, merged request replayed with more behind
      - measured: ``cro_flow_hazard_chk`` ``c_parked``, ``c_represented``,
-       ``c_park_slots_full``, ``c_replay_released`` and ``c_replay_with_more_behind``
+       ``c_park_slots_full`` (not reached, declared short), ``c_replay_released`` and
+       ``c_replay_with_more_behind``
    * - AXI reads in flight
      - 128 on each port
      - measured: ``unit/mem/test_mem.py::test_mem`` (throughput) requires 128 on both ports
