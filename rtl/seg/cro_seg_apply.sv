@@ -44,6 +44,7 @@ module cro_seg_apply
     output logic                            stream_end,
     output logic                            leafless_finish,
     output logic                            fin_only,
+    output logic                            fin_lane_end,
     output logic                            settle_counted,
     output logic        [             31:0] settle_cut_count,
     output logic                            settle_allow_free
@@ -118,6 +119,7 @@ module cro_seg_apply
     old_after_flush      = 1'b0;
     bounce               = 1'b0;
     fin_only             = 1'b0;
+    fin_lane_end         = 1'b0;
     stream_end           = 1'b0;
     leafless_finish      = 1'b0;
 
@@ -263,10 +265,17 @@ module cro_seg_apply
                   REASON_OTHER_LANE : REASON_NO_BUFFER;
             end else if ((!request.op.seg_valid || stale) && request.op.length == '0 &&
                          request.op.seq == request.op.next_seq) begin
-              // a fin without payload at the record's in-order point needs no array
-              fin_only                 = 1'b1;
-              answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
-              answer_res.end_of_stream = request.op.fin;
+              // A fin without payload at the record's in-order point needs no array. On the
+              // other port it must not pass the lane's packets, so a stream end on the lane
+              // carries it.
+              fin_only = 1'b1;
+              if (request.op.port == request.op.lane) begin
+                answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
+                answer_res.end_of_stream = request.op.fin;
+              end else begin
+                fin_lane_end      = request.op.fin;
+                answer_res.reason = REASON_OTHER_LANE;
+              end
             end else if (!request.op.seg_valid || (stale && !cut)) begin
               hand_over = 1'b1;
               answer    = 1'b0;
@@ -281,11 +290,15 @@ module cro_seg_apply
               if (request.op.fin) begin
                 head.fin_valid = 1'b1;
                 head.fin_seq   = request.op.seq;
-                if (in_order && head.drain == DRAIN_NONE && head.count == '0) begin
+                if (in_order && head.drain == DRAIN_NONE && head.count == '0 &&
+                    request.op.port == request.op.lane) begin
                   head.ended               = 1'b1;
                   answer_res.end_of_stream = 1'b1;
                   answer_res.action        = ACTION_CUT;
                 end
+              end
+              if (in_order && request.op.port != request.op.lane) begin
+                answer_res.reason = REASON_OTHER_LANE;
               end
               settle_allow_free = 1'b1;
             end else if (cut) begin

@@ -464,6 +464,7 @@ module cro_seg_front
   logic     again_valid;
   logic     bounce;
   logic     fin_only;
+  logic     fin_lane_end;
   logic     stream_end;
   logic     leafless_finish;
 
@@ -506,6 +507,7 @@ module cro_seg_front
       .stream_end       (stream_end),
       .leafless_finish  (leafless_finish),
       .fin_only         (fin_only),
+      .fin_lane_end     (fin_lane_end),
       .settle_counted   (settle_counted),
       .settle_cut_count (settle_cut_count),
       .settle_allow_free(settle_allow_free)
@@ -643,8 +645,8 @@ module cro_seg_front
     end_next               = '0;
     end_next.flow_id       = s2_req.op.flow_id;
     end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
-    end_next.abort         = !settle_fin_end;
-    end_next.end_of_stream = settle_fin_end;
+    end_next.abort         = !(settle_fin_end || fin_lane_end);
+    end_next.end_of_stream = settle_fin_end || fin_lane_end;
     end_next.dying         = s2_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
       end_lane_next      = head.lane;
@@ -762,7 +764,7 @@ module cro_seg_front
       push_valid       <= s2_valid && !stale && (settle_push || report_push ||
           (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
       drain_valid      <= s2_valid && pop_out;
-      end_valid        <= s2_valid && (stream_end || settle_fin_end);
+      end_valid        <= s2_valid && (stream_end || settle_fin_end || fin_lane_end);
       extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
       finish_valid     <= s2_valid && (finish || leafless_finish);
       publish_valid    <= s2_valid && !stale && settle_publish;

@@ -399,6 +399,43 @@ async def stale_array(dut):
 
 
 @cocotb.test()
+async def fin_other_port(dut):
+    # a payload-less fin in order on the other port ends the stream on the lane, never cut
+    bench = await setup(dut)
+    direction = bench.direction(flow=0x68, dir=1, isn=ISN, lane=1)
+    free_arrays = int(dut.free_seg_arrays.value)
+    await bench.data(direction, BASE + 1000, 100)
+    result = await bench.data(direction, BASE, 1000)
+    bench.check(result["action"] == ACTION_CUT, "fill packet not cut through")
+    await bench.quiet()
+    await bench.cycles(50)
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays,
+                "the emptied array was not returned")
+
+    async def fin_on_port_zero(seq, what):
+        ends_before = len(bench.drains)
+        result = await bench.data(direction, seq, 0, port=0, fin=1)
+        bench.check(result["action"] != ACTION_CUT and not result["end_of_stream"] and
+                    result["reason"] == L.REASON_OTHER_LANE and not result["seg_valid"] and
+                    result["fin_reached"] and result["next_seq"] == seq + 1,
+                    f"fin on the other port, {what}: {result}")
+        await bench.quiet()
+        ends = [(d["lane"], d["entry"], d["start"] - BASE, d["stop"] - BASE,
+                 d["end_of_stream"], d["abort"]) for d in bench.drains[ends_before:]]
+        bench.check(ends == [(1, 0, seq - BASE, seq - BASE, 1, 0)],
+                    f"stream ends after the fin, {what}: {ends}")
+
+    # the record still names the freed array, then names none
+    direction.seg_valid = 1
+    await fin_on_port_zero(BASE + 1100, "record naming a freed array")
+    direction.seg_valid = 0
+    direction.next_seq = BASE + 2000
+    await fin_on_port_zero(BASE + 2000, "record without an array")
+    bench.check(int(dut.free_seg_arrays.value) == free_arrays, "an array was taken for a fin")
+    finish(bench)
+
+
+@cocotb.test()
 async def owed_gap(dut):
     # a pool of nine blocks, so that in-order stores are refused once another flow holds seven
     bench = await setup(dut, pool_blocks=9)
