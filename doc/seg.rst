@@ -159,8 +159,11 @@ A drain created by a packet that is itself cut through (a fill) must count that 
 notice number is known only when dispatch issues the verdict. Such a result has ``count_needed``
 set, and dispatch sends the notice number of the packet on ``count_valid``, ``count_seg_ptr`` and
 ``count_cut_count`` in the cycle after the verdict. The drain waits in ``DRAIN_WAIT`` until the
-count arrives. Every other drain takes ``cut_count`` from the operation that creates it, which
-already counts every cut-through packet of its direction.
+count arrives. A drain created when the previous one finishes keeps the finished drain's count,
+because no packet of a direction is cut through while it has a drain, and because a
+``SEG_DRAIN_END`` carries no record fields, so its own ``cut_count`` may belong to the other lane.
+Every other drain takes ``cut_count`` from the operation that creates it, which already counts
+every cut-through packet of its direction.
 
 Cases
 -----

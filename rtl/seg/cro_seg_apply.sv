@@ -375,6 +375,10 @@ module cro_seg_apply
                 done_end_of_stream == head.published_end_of_stream &&
                 done_abort == head.published_abort;
             leafless_finish = leafless_end;
+            // A drain-done report carries no record fields, so its cut_count may be that of the
+            // other lane. The next drain keeps the finished one's count instead, which is exact
+            // because no packet of the direction is cut through while it has a drain.
+            settle_cut_count = head.drain_cut_count;
             if (matched) begin
               finish      = 1'b1;
               head.blocks = head.blocks - (BLOCK_PTR_W + 1)'(ent[0].blocks);

@@ -239,6 +239,8 @@ class SegBench:
         self.plan_ranges = {}
         self.reported = set()
         self.drain_end_record = True
+        # a drain-done report carries the notices of whichever lane dispatch picks
+        self.drain_end_cut_count = 0
 
     # configuration and reset
     async def start(self, quota=512, pool_blocks=4096):
@@ -308,14 +310,14 @@ class SegBench:
         return direction
 
     def op(self, direction, kind, seq=0, length=0, port=None, fin=0, policy=0, detail=0,
-           flow=None, peer=None, delay=0):
+           flow=None, peer=None, delay=0, cut_count=0):
         done = {}
         op = seg_op_t.zero()
         op.update(op=kind, flow_id=L.flow_id_t.unpack(flow if flow is not None else
                                                       direction.flow),
                   dir=direction.dir, port=direction.lane if port is None else port,
                   lane=direction.lane, seq=seq & 0xFFFFFFFF, length=length, fin=fin,
-                  policy=policy, detail=detail, isn=direction.isn)
+                  policy=policy, detail=detail, isn=direction.isn, cut_count=cut_count)
         direction.queue.append((op, done, peer, self.cycle + delay))
         return done
 
@@ -592,7 +594,8 @@ class SegBench:
         if direction is None:
             direction = self.dying_direction(flow, dir)
         self.op(direction, L.SEG_DRAIN_END, seq=drain["stop"], flow=flow,
-                detail=done_detail(drain), delay=self.drain_delay)
+                detail=done_detail(drain), delay=self.drain_delay,
+                cut_count=self.drain_end_cut_count)
 
     def dying_direction(self, flow, dir):
         direction = Direction(flow, dir, 0, 0)

@@ -436,6 +436,23 @@ async def fin_other_port(dut):
 
 
 @cocotb.test()
+async def next_drain_count(dut):
+    # a flush drains two segments, the second created by the first one's drain-done report,
+    # whose cut_count belongs to the other lane
+    bench = await setup(dut)
+    bench.drain_end_cut_count = 5000
+    direction = bench.direction(flow=0x6c, dir=1, isn=ISN, lane=1)
+    for offset in (1000, 1500):
+        await bench.data(direction, BASE + offset, 100)
+    await bench.quiet()
+    await bench.wait(bench.op(direction, L.SEG_FLUSH, cut_count=7))
+    await bench.quiet()
+    seen = [(d["start"] - BASE, d["cut_count"]) for d in bench.drains]
+    bench.check(seen == [(1000, 7), (1500, 7)], f"drains and their counts {seen}")
+    finish(bench)
+
+
+@cocotb.test()
 async def owed_gap(dut):
     # a pool of nine blocks, so that in-order stores are refused once another flow holds seven
     bench = await setup(dut, pool_blocks=9)
