@@ -44,6 +44,8 @@ class OwnershipShadow:
         self.free = {kind: Counter() for kind in POOLS}
         # array pointer to its last whole write-back, None once read again
         self.written_back = {}
+        # beats still to come of a freed array's write-back that the controller split
+        self.releasing = {}
 
     def configure(self, regions, counts):
         """regions maps a region name to (base, size), counts a pool kind to its size."""
@@ -74,7 +76,9 @@ class OwnershipShadow:
             released = not self._check_array(cycle, offset // ARRAY_BYTES, value)
             self.written_back[offset // ARRAY_BYTES] = None if released else value
         elif name == "seg_array":
-            self.written_back.pop(offset // ARRAY_BYTES, None)
+            pointer = offset // ARRAY_BYTES
+            self.written_back.pop(pointer, None)
+            released = self._split_release(pointer, offset % ARRAY_BYTES, beats)
         for index, (data, strb, _) in enumerate(beats):
             line = addr + LINE_BYTES * index
             if not strb:
@@ -112,6 +116,30 @@ class OwnershipShadow:
                         if not self.free[kind][pointer]:
                             del self.free[kind][pointer]
                 self.counts[f"{kind}_refills"] += 1
+
+    def _split_release(self, pointer, first, beats):
+        """A freed array's write-back that reached DRAM in more than one burst.
+
+        Its first beat carries the header with live clear, and the later beats of the same
+        write-back follow in order, so none of them is a use of the free array."""
+        full = (1 << LINE_BYTES) - 1
+        if any(strb != full for _, strb, _ in beats):
+            self.releasing.pop(pointer, None)
+            return False
+        index = first // LINE_BYTES
+        if index == 0:
+            if (beats[0][0] >> ARRAY_LIVE) & 1:
+                self.releasing.pop(pointer, None)
+                return False
+            self.releasing[pointer] = len(beats)
+            return True
+        if self.releasing.get(pointer) != index:
+            self.releasing.pop(pointer, None)
+            return False
+        self.releasing[pointer] = index + len(beats)
+        if self.releasing[pointer] >= ARRAY_BYTES // LINE_BYTES:
+            del self.releasing[pointer]
+        return True
 
     def _spill(self, kind, cycle, offset, data, strb):
         for slot in range(LINE_BYTES // STACK_ENTRY_BYTES):

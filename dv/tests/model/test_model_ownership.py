@@ -158,3 +158,20 @@ def test_walk_reports_short_chain():
     watch.write(1, REGIONS["seg_array"][0], array_image([(0x100, 800, 3, 0, fields)]))
     watch.walk(memory)
     assert any("hold 700 bytes, the segment 800" in text for text in watch.errors)
+
+
+def test_split_write_back_of_freed_array():
+    watch = walker()
+    array = REGIONS["seg_array"][0] + 256 * 5
+    spill = [(5, 0xF, 1)]
+    watch.write(1, REGIONS["seg_stack"][0], spill)
+    freed = array_image([], live=0)
+    watch.write(2, array, freed[:1])
+    watch.write(3, array + 64, freed[1:])
+    assert not watch.errors
+
+    # a live header split the same way is a use of the free array
+    live = array_image([(0x10, 0x20, 1, 0)])
+    watch.write(4, array, live[:2])
+    watch.write(5, array + 128, live[2:])
+    assert len(watch.errors) == 4 and all("array 5" in text for text in watch.errors)
