@@ -2,9 +2,6 @@ from test_top import known
 from test_top_age import expect
 
 MODULE = "top_pool_tb"
-RACE_LEAK = ("a pressure flush that reaches the lookup a few cycles ahead of the direction's own "
-             "in-order packet leaves the second segment's blocks, its array and its index nodes "
-             "held, so pressure never falls")
 REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
                 "direction's first burst reads a context slot that was never written")
 STALE_READ = ("index-node lines written before a reset are read after it before being written "
@@ -12,7 +9,6 @@ STALE_READ = ("index-node lines written before a reset are read after it before 
 RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
 
 
-@known(RACE_LEAK)
 def test_pool_race():
     expect("pool_race", "pool_race_flush", "pool_race", MODULE)
 
