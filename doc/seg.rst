@@ -145,7 +145,8 @@ longer names returns the record's own fields.
    * - ``REASON_NONE``
      - Cut through or stored
    * - ``REASON_OTHER_LANE``
-     - Stored in-order bytes that arrived on the port that is not the direction's lane
+     - Stored in-order bytes, or an in-order FIN without payload, that arrived on the port that
+       is not the direction's lane
    * - ``REASON_NO_BUFFER``
      - A ninth hole, a refused reservation, or a plan longer than 63 items (about 9 KB of new
        bytes in one packet)
@@ -376,7 +377,11 @@ still name a returned array. A freed array keeps its cache
 line with a cleared header (``live`` 0), so an operation whose record names an array that is no
 longer its own (``live`` clear, or another flow ID or direction) is handled as for a direction
 without an array, and its result clears ``seg_valid``. A FIN without payload at the record's
-in-order point is then cut through with end_of_stream and takes no new array.
+in-order point then takes no new array. On the lane's port it is cut through with end_of_stream.
+On the other port it would pass the lane's packets if it were cut through, so it is answered with
+``REASON_OTHER_LANE`` and the stream ends with a stream end on the lane that carries
+end_of_stream. A FIN without payload that reaches the in-order point of an array with nothing to
+drain ends the stream in the same two ways.
 
 Drain-done reports are not ordered with their flow's packets. While the plan builder holds an
 operation of a direction (``building`` set in the header), a drain-done report, flush or deletion
