@@ -1088,7 +1088,7 @@ Limitations
 * The store engine reads whole index nodes (root, leaf and root-copy reads, four beats each),
   while node words are written only as they are used. After a reset a node with few entries can
   therefore be read in lines that were written before the reset, against "Reset and bring-up" in
-  :doc:`interface`. The stale words lie past the node's count and are not used
-  (``test_top_pool.py::test_pool_reset_stale``, an expected failure). The drain slots' leaf read
+  :doc:`interface`. The stale words lie past the node's count, and the streams of that test match
+  the model (``test_top_pool.py::test_pool_reset_stale``, an expected failure). The drain slots' leaf read
   in ``cro_emit`` does the same.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
