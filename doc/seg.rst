@@ -145,7 +145,8 @@ longer names returns the record's own fields.
    * - ``REASON_NONE``
      - Cut through or stored
    * - ``REASON_OTHER_LANE``
-     - Stored in-order bytes that arrived on the port that is not the direction's lane
+     - Stored in-order bytes, or an in-order FIN without payload, that arrived on the port that
+       is not the direction's lane
    * - ``REASON_NO_BUFFER``
      - A ninth hole, a refused reservation, or a plan longer than 63 items (about 9 KB of new
        bytes in one packet)
@@ -159,8 +160,11 @@ A drain created by a packet that is itself cut through (a fill) must count that 
 notice number is known only when dispatch issues the verdict. Such a result has ``count_needed``
 set, and dispatch sends the notice number of the packet on ``count_valid``, ``count_seg_ptr`` and
 ``count_cut_count`` in the cycle after the verdict. The drain waits in ``DRAIN_WAIT`` until the
-count arrives. Every other drain takes ``cut_count`` from the operation that creates it, which
-already counts every cut-through packet of its direction.
+count arrives. A drain created when the previous one finishes keeps the finished drain's count,
+because no packet of a direction is cut through while it has a drain, and because a
+``SEG_DRAIN_END`` carries no record fields, so its own ``cut_count`` may belong to the other lane.
+Every other drain takes ``cut_count`` from the operation that creates it, which already counts
+every cut-through packet of its direction.
 
 Cases
 -----
@@ -373,7 +377,11 @@ still name a returned array. A freed array keeps its cache
 line with a cleared header (``live`` 0), so an operation whose record names an array that is no
 longer its own (``live`` clear, or another flow ID or direction) is handled as for a direction
 without an array, and its result clears ``seg_valid``. A FIN without payload at the record's
-in-order point is then cut through with end_of_stream and takes no new array.
+in-order point then takes no new array. On the lane's port it is cut through with end_of_stream.
+On the other port it would pass the lane's packets if it were cut through, so it is answered with
+``REASON_OTHER_LANE`` and the stream ends with a stream end on the lane that carries
+end_of_stream. A FIN without payload that reaches the in-order point of an array with nothing to
+drain ends the stream in the same two ways.
 
 Drain-done reports are not ordered with their flow's packets. While the plan builder holds an
 operation of a direction (``building`` set in the header), a drain-done report, flush or deletion
@@ -1077,4 +1085,10 @@ Limitations
 * A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
   drain, ends no stream. The stream end would have to be counted at admission like that of a
   packet with ``fin``, and the array stays until the deletion.
+* The store engine reads whole index nodes (root, leaf and root-copy reads, four beats each),
+  while node words are written only as they are used. After a reset a node with few entries can
+  therefore be read in lines that were written before the reset, against "Reset and bring-up" in
+  :doc:`interface`. The stale words lie past the node's count, and the streams of that test match
+  the model (``test_top_pool.py::test_pool_reset_stale``, an expected failure). The drain slots' leaf read
+  in ``cro_emit`` does the same.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
