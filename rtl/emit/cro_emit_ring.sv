@@ -61,7 +61,8 @@ module cro_emit_ring
 
   cro_fifo #(
       .WIDTH($bits(piece_t)),
-      .DEPTH(DRAIN_PIECES)
+      .DEPTH(DRAIN_PIECES),
+      .AHEAD(1'b1)
   ) u_pieces (
       .clk      (clk),
       .rst_n    (rst_n),
