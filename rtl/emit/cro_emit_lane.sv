@@ -535,7 +535,7 @@ module cro_emit_lane
     end
 
     // saturate past any quantum, because an uncontested burst has no length limit
-    if (claim_grant) begin
+    if (state == BURST_WAIT) begin
       quantum_used <= '0;
     end else if (data_load && !quantum_used[16]) begin
       quantum_used <= quantum_used + 17'(beat_bytes);
@@ -612,9 +612,12 @@ module cro_emit_lane
       .update_count        (update_count)
   );
 
-  // counts
+  // counts, the delivered packets a cycle late so that their adder starts from a flop
+  logic packet_done;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      packet_done       <= 1'b0;
       delivered_packets <= '0;
       stat_bytes_inc    <= 1'b0;
       stat_cut          <= 1'b0;
@@ -623,7 +626,8 @@ module cro_emit_lane
       stat_miss_inc     <= 1'b0;
       stat_gap_inc      <= 1'b0;
     end else begin
-      if (data_load && end_of_packet && !burst_drain) begin
+      packet_done <= data_load && end_of_packet && !burst_drain;
+      if (packet_done) begin
         delivered_packets <= delivered_packets + 32'd1;
       end
       stat_bytes_inc <= data_load && (beat_bytes != '0);
