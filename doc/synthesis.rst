@@ -166,6 +166,62 @@ layout buffers the net only if the logic before it leaves room. The address and 
 large array should therefore come straight from registers, as those of the descriptor table of
 cro_parse do.
 
+Results
+-------
+
+Each run below synthesizes a few units and leaves the rest out as black boxes, so paths from and
+to the units left out are not timed. Slack is the worst setup slack at the slow corner on the
+netlist before placement.
+
+Control, memory and aging units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_emit cro_seg cro_buf cro_frag"``
+synthesizes cro_tcpst, cro_mem, cro_csr and the three aging modules together. It took about 25
+minutes, and Yosys peaked at 2.8 GB. Every endpoint meets the clock, so none of these units was
+changed for timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 18 22
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Failing endpoints
+   * - cro_tcpst
+     - 15,023
+     - 1,943.0
+     - 0 of 6,794
+   * - cro_mem
+     - 167,444
+     - 673.0
+     - 0 of 21,125
+   * - cro_csr
+     - 209,030
+     - 1,272.9
+     - 0 of 32,904
+   * - cro_age
+     - 908
+     - 2,152.4
+     - 0 of 88
+   * - cro_age_sweep
+     - 4,821
+     - 1,643.0
+     - 0 of 1,156
+   * - cro_age_track
+     - 23,989
+     - 1,659.7
+     - 0 of 3,946
+   * - top
+     - 95
+     - 1,225.9
+     - 0 of 1,390
+
+The worst path of cro_mem starts at the ``wready`` input of AXI port 1 and ends at the occupancy
+count of the write-data queue (18 cells). The write-address decode of the register bus limits
+cro_csr (40 cells), and the top row is limited by the AXI write-address outputs of cro_mem.
+
 SRAM
 ----
 

@@ -86,10 +86,10 @@ cro_emit; the rest of `make measure` was not run on this release.
 | The same with 5% of the data frames sent late (120 of 2,400, 171 classed out of order) | none | none (0.507 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
 | The same with 10% of the data frames sent late (240 of 2,400, 305 classed out of order) | none | not met: 1,440 and 1,723 backpressure cycles in 30,734 (0.498 and 0.493 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.742 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.736 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 96 cycles (median 52 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
-| One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
-| One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 19.7 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
+| One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.976 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
+| One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 19.6 and 19.8 million a second (lanes 0 and 1) | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
@@ -113,9 +113,11 @@ cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg c
 synthesizes both parser instances alone (`doc/synthesis.rst`), and the cro_buf row from the same
 command with `cro_parse` in place of `cro_buf`. Both runs were made before the last merge of this
 release, on a tree without cro_frag and before one line of `cro_parse_readout.sv` (the gap flag of
-the payload metadata) changed; they have not been repeated. Paths from and to the units left out are
-not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack
-at the slow corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
+the payload metadata) changed; they have not been repeated. The cro_tcpst, cro_mem, cro_csr and
+aging rows were read from one run of `make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_emit
+cro_seg cro_buf cro_frag"` on this release. Paths from and to the units left out are not timed.
+Cells are counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow
+corner (WC) on the netlist before placement, at a clock period of 2,604 ps. Macros and
 SRAM bits come from `make sram` on this tree, which counts the macros of the elaborated design as
 `make synth` does.
 
@@ -129,9 +131,12 @@ SRAM bits come from `make sram` on this tree, which counts the macros of the ela
 | cro_seg | not synthesized | 224 | 679,168 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | not synthesized | 42 | 815,104 | not timed | |
-| cro_mem | not synthesized | 26 | 38,272 | not timed | |
-| cro_age_sweep | not synthesized | 6 | 8,832 | not timed | |
-| cro_tcpst, cro_csr, cro_age, cro_age_track | not synthesized | 0 | 0 | not timed | |
+| cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
+| cro_tcpst | 15,023 | 0 | 0 | 1,943.0 | 0 of 6,794 |
+| cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
+| cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
+| cro_age_sweep | 4,821 | 6 | 8,832 | 1,643.0 | 0 of 1,156 |
+| cro_age_track | 23,989 | 0 | 0 | 1,659.7 | 0 of 3,946 |
 | Total | | 936 | 7,744,384 | | |
 
 The total SRAM is 1,744,384 bits over the 6,000,000-bit target. No run of the whole design has
@@ -163,7 +168,7 @@ their stimulus in the unit and top-level tests named.
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | The top-level scanner model does not flag a context beat marked fresh where a context was owed, and the record's saved-context flag is wrong for an in-order store that is then refused on a direction that never had a burst, and for a datagram that was never delivered | found in review, no test covers them |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.742 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| One direction drains at 0.976 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.736 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags, stash and free list take about 414 kbit, against about 200 kbit planned | 24-bit signatures and first-fragment ticks are kept in every tag way; the costs of narrowing them are given in `doc/frag.rst` |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
