@@ -222,12 +222,43 @@ The worst path of cro_mem starts at the ``wready`` input of AXI port 1 and ends 
 count of the write-data queue (18 cells). The write-address decode of the register bus limits
 cro_csr (40 cells), and the top row is limited by the AXI write-address outputs of cro_mem.
 
+cro_emit
+~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
+cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
+before the timing changes it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
+61,003 endpoints failing. abc took about 45 minutes on a shared machine. The failing paths, grouped
+by endpoint with ``sta`` on the same netlist, were of three kinds:
+
+* the claim path: a lane picks the head, a side queue or a drain for a burst, the cache looks the
+  direction up in its tags, and the grant drives the tag state, the data RAM read, the lane's burst
+  registers and the cache's response registers (about -0.9 to -1.1 ns at those endpoints);
+* the same lookup continued through a claim that found no entry into the allocation, the
+  reference counts, the victim pointers and the prefetch queues (to -2,040 ps);
+* RAMs whose read enable or address followed the lane's pop: the lane FIFO, the side-queue RAM, the
+  prefetch queues, the piece queue and the drain ring (-100 to -900 ps).
+
+The second and third kinds were removed: a claim that finds no entry asks for its allocation in the
+next cycle, the allocation no longer looks at the claims of its cycle, the RAM FIFOs read ahead
+into three staged entries (``cro_fifo`` parameter ``AHEAD``), the side queues write through a
+register and choose their read from flops, and the drain ring keeps three output entries.
+
+Control half of cro_seg
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age
+cro_age_sweep cro_age_track cro_buf cro_frag cro_seg_store"`` keeps only the control half of
+cro_seg. The run was stopped after abc had mapped for 15 minutes and held 5.6 GB, because less than
+3 GB of the machine was left for the other runs. No timing was obtained, and the store half
+(``cro_seg_ctrl`` left out instead) has not been run.
+
 SRAM
 ----
 
-The table below was read from ``make sram`` on this tree, which counts the macros of the elaborated
-design exactly as ``make synth`` does. Padding is included, so a wrapper that does not fill its
-macros costs the whole macro.
+The table below was read from the macro count of the ``make synth`` runs above, which is taken
+from an elaboration of the whole design exactly as ``make sram`` does. Padding is included, so a
+wrapper that does not fill its macros costs the whole macro.
 
 .. list-table::
    :header-rows: 1
@@ -243,20 +274,23 @@ macros costs the whole macro.
      - 124
      - 424,448
    * - cro_flow
-     - 78
-     - 156,800
+     - 82
+     - 162,688
    * - cro_fcache
-     - 130
-     - 4,540,928
+     - 144
+     - 4,548,096
    * - cro_emit
-     - 328
-     - 697,856
+     - 152
+     - 625,664
    * - cro_seg
-     - 216
-     - 667,392
+     - 224
+     - 679,168
    * - cro_buf
      - 12
      - 17,664
+   * - cro_frag
+     - 42
+     - 815,104
    * - cro_mem
      - 26
      - 38,272
@@ -267,11 +301,8 @@ macros costs the whole macro.
      - 0
      - 0
    * - Total
-     - 1,044
-     - 6,976,640
+     - 936
+     - 7,744,384
 
-The total is 976,640 bits over the target of 6,000,000 bits. cro_frag is not instantiated in
-``cro_tre`` and is not counted. The largest arrays are the eight data banks of the record cache
-(524,288 bits each), the packet rings of the two parsers (262,144 bits each), the store plan items
-of cro_seg (131,072 bits) and the descriptor tables of the parsers (105,984 bits each).
-
+The total is 1,744,384 bits over the target of 6,000,000 bits. The record cache alone takes
+4,548,096 bits.

@@ -764,8 +764,10 @@ The following parts of the verification flow do not exist yet:
   proved by induction (see `Formal proofs`_).
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
-* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), but only
-  cro_parse and cro_buf have been synthesized and timed on this release.
+* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
+  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules and cro_emit have been
+  synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
+  has not been timed.
 * Delivery of reassembled datagrams. cro_seg does not handle ``SEG_DATAGRAM`` yet, so the
   top-level fragment tests that check delivered bytes are expected failures.
 
