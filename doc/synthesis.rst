@@ -228,7 +228,8 @@ cro_emit
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
 cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
 before the timing changes it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
-61,003 endpoints failing. abc took about 45 minutes on a shared machine. The failing paths, grouped
+61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
+and Yosys peaked at 7.5 GB. The failing paths, grouped
 by endpoint with ``sta`` on the same netlist, were of three kinds:
 
 * the claim path: a lane picks the head, a side queue or a drain for a burst, the cache looks the
@@ -243,6 +244,35 @@ The second and third kinds were removed: a claim that finds no entry asks for it
 next cycle, the allocation no longer looks at the claims of its cycle, the RAM FIFOs read ahead
 into three staged entries (``cro_fifo`` parameter ``AHEAD``), the side queues write through a
 register and choose their read from flops, and the drain ring keeps three output entries.
+
+The same command on the tree with the first two of these changes (the allocation, the FIFO read
+ahead and the side queues) gave the figures below. It took 68 minutes, and Yosys peaked at 9.7 GB.
+The drain ring change and the one-cycle-late delivered-packet count came after this run and have
+not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 18 22
+
+   * - Tree
+     - Cells
+     - Worst slack (ps)
+     - Failing endpoints
+   * - before the changes
+     - 524,455
+     - -2,040.4
+     - 16,234 of 61,003
+   * - allocation, read ahead, side queues
+     - 584,408
+     - -1,357.9
+     - 7,284 of 68,527
+
+Every path that still fails runs through the claim. The worst ends at the read enable of the
+context data RAM (-1,357.9 ps, 102 cells from a side queue's stage pointer), followed by the tag
+state written by the grant (-1,108.7 ps) and the entry index a side queue learns from a refused
+claim (-1,091.0 ps). Taking the claim off the cycle of the pick needs a registered claim, which
+costs a cycle per burst, so the back-to-back claim of the next packet would also have to move a
+cycle earlier. That has not been done.
 
 Control half of cro_seg
 ~~~~~~~~~~~~~~~~~~~~~~~
