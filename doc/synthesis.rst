@@ -267,10 +267,13 @@ not been synthesized.
      - -1,357.9
      - 7,284 of 68,527
 
-Every path that still fails runs through the claim. The worst ends at the read enable of the
-context data RAM (-1,357.9 ps, 102 cells from a side queue's stage pointer), followed by the tag
-state written by the grant (-1,108.7 ps) and the entry index a side queue learns from a refused
-claim (-1,091.0 ps). Taking the claim off the cycle of the pick needs a registered claim, which
+The worst paths run through the claim. The worst ends at the read enable of the context data RAM
+(-1,357.9 ps, 102 cells from a side queue's stage pointer), followed by the tag state written by
+the grant (-1,108.7 ps), the entry index a side queue learns from a refused claim (-1,091.0 ps),
+the cache's response registers and the lane's burst registers (about -0.9 to -1.1 ns). Smaller
+failures follow the claim's lookup into the registered absent claim (-591.6 ps) and the lane's
+beat decision into the entry references (-421.3 ps), the delivered-packet count (-247.7 ps), the
+drain ring, its piece and slot counts (-197.4 to -47.0 ps) and the notice count (-147.9 ps). Taking the claim off the cycle of the pick needs a registered claim, which
 costs a cycle per burst, so the back-to-back claim of the next packet would also have to move a
 cycle earlier. That has not been done.
 

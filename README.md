@@ -182,7 +182,7 @@ their stimulus in the unit and top-level tests named.
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit fails (see below), and cro_fcache, cro_flow, cro_seg and cro_frag have not been timed on this release | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
-| cro_emit fails 2,604 ps before placement: worst slack -1,357.9 ps with 7,284 of 68,527 endpoints failing (-2,040.4 ps and 16,234 of 61,003 before its timing changes) (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`, `doc/synthesis.rst`) | the claim path is still one cycle: the lane picks a source, the cache looks the direction up in its tags, and the grant drives the tag state, the data RAM read and the burst registers. A registered claim costs a cycle per burst, and back-to-back one-beat packets of different directions then need three cycles each instead of two, which 65-byte frames at line rate cannot afford unless the next packet is claimed a cycle earlier |
+| cro_emit fails 2,604 ps before placement: worst slack -1,357.9 ps with 7,284 of 68,527 endpoints failing (-2,040.4 ps and 16,234 of 61,003 before its timing changes) (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`, `doc/synthesis.rst`) | most of them are on the claim path, which is still one cycle: the lane picks a source, the cache looks the direction up in its tags, and the grant drives the tag state, the data RAM read and the burst registers. A registered claim costs a cycle per burst, and back-to-back one-beat packets of different directions then need three cycles each instead of two, which 65-byte frames at line rate cannot afford unless the next packet is claimed a cycle earlier. The rest (-592 to -47 ps) follow the lane's beat decision into the entry references, the drain ring and the packet and notice counts; the drain ring and packet count were changed after the run and not synthesized again |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved; the cro_seg array-order proof is not written | the induction step of the ownership tasks was not decided in 10 minutes, 16 numbers cannot fill the rows a spill needs, and the array layout is private to cro_seg |
