@@ -33,7 +33,8 @@ are ignored and the clock is ideal.
      - Reads the netlist and the WC libraries, and writes the worst setup slack of every unit and
        the worst path into each of its five worst endpoint groups, with start point and logic depth
    * - ``syn/report.py``
-     - Reads the Yosys cell statistics and the timing output, and prints the report
+     - Reads the Yosys cell statistics and the timing output, and prints the report. For
+       ``make sram`` it also reads the slang dump of the RAM wrappers.
 
 Results are written under ``$CRO_BUILD/syn`` (``build/syn`` by default). The report itself is
 ``report.txt``, the timing output ``timing.txt`` and the flow log ``flow.log``, and the flow keeps
@@ -43,8 +44,9 @@ the timing output cannot be parsed, or when the section of a unit is missing.
 
 Synthesis uses ``ABC_AREA``, the shorter of the two mapping scripts of the flow, because the speed
 script had not mapped cro_emit (about 254,000 gates) after 16 minutes. Even so the whole design
-takes more than an hour: the coarse passes take about 35 minutes, cro_emit maps in 14 minutes and
-cro_fcache reaches abc with about 735,000 gates. ``make synth BLACKBOX="cro_fcache cro_flow"``
+takes more than an hour: the coarse passes take about 35 minutes and cro_emit maps in 14 minutes.
+cro_fcache reached abc with about 735,000 gates before its write queues were rebuilt (Units
+synthesized alone) and was not mapped after three hours. ``make synth BLACKBOX="cro_fcache cro_flow"``
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
 ``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
@@ -227,7 +229,7 @@ cro_emit
 
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
 cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
-before the timing changes it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
+of this release it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
 61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
 and Yosys peaked at 7.5 GB. The failing paths, grouped
 by endpoint with ``sta`` on the same netlist, were of three kinds:
@@ -240,42 +242,15 @@ by endpoint with ``sta`` on the same netlist, were of three kinds:
 * RAMs whose read enable or address followed the lane's pop: the lane FIFO, the side-queue RAM, the
   prefetch queues, the piece queue and the drain ring (-100 to -900 ps).
 
-The second and third kinds were removed: a claim that finds no entry asks for its allocation in the
-next cycle, the allocation no longer looks at the claims of its cycle, the RAM FIFOs read ahead
-into three staged entries (``cro_fifo`` parameter ``AHEAD``), the side queues write through a
-register and choose their read from flops, and the drain ring keeps three output entries.
-
-The same command on the tree with the first two of these changes (the allocation, the FIFO read
-ahead and the side queues) gave the figures below. It took 68 minutes, and Yosys peaked at 9.7 GB.
-The drain ring change and the one-cycle-late delivered-packet count came after this run and have
-not been synthesized.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 18 22
-
-   * - Tree
-     - Cells
-     - Worst slack (ps)
-     - Failing endpoints
-   * - before the changes
-     - 524,455
-     - -2,040.4
-     - 16,234 of 61,003
-   * - allocation, read ahead, side queues
-     - 584,408
-     - -1,357.9
-     - 7,284 of 68,527
-
-The worst paths run through the claim. The worst ends at the read enable of the context data RAM
-(-1,357.9 ps, 102 cells from a side queue's stage pointer), followed by the tag state written by
-the grant (-1,108.7 ps), the entry index a side queue learns from a refused claim (-1,091.0 ps),
-the cache's response registers and the lane's burst registers (about -0.9 to -1.1 ns). Smaller
-failures follow the claim's lookup into the registered absent claim (-591.6 ps) and the lane's
-beat decision into the entry references (-421.3 ps), the delivered-packet count (-247.7 ps), the
-drain ring, its piece and slot counts (-197.4 to -47.0 ps) and the notice count (-147.9 ps). Taking the claim off the cycle of the pick needs a registered claim, which
-costs a cycle per burst, so the back-to-back claim of the next packet would also have to move a
-cycle earlier. That has not been done.
+Changes against the second and third kinds were tried on a separate tree: a claim that finds no
+entry asks for its allocation in the next cycle, the allocation no longer looks at the claims of
+its cycle, the RAM FIFOs read ahead into three staged entries, and the side queues write through a
+register and choose their read from flops. The same command on that tree gave 584,408 cells and a
+worst slack of -1,357.9 ps, with 7,284 of 68,527 endpoints failing, in 68 minutes with Yosys at
+9.7 GB. Its worst paths run through the claim, which takes a registered claim and a cycle per
+burst to fix. The changes are not in this release, because with them
+``test_top.py::test_block_fill`` fails its ownership and delivery checks, a fault of the
+out-of-order path that their changed timing exposes and that has not been found.
 
 Control half of cro_seg
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,56 +261,217 @@ cro_seg. The run was stopped after abc had mapped for 15 minutes and held 5.6 GB
 3 GB of the machine was left for the other runs. No timing was obtained, and the store half
 (``cro_seg_ctrl`` left out instead) has not been run.
 
-SRAM
-----
+Units synthesized alone
+-----------------------
 
-The table below was read from the macro count of the ``make synth`` runs above, which is taken
-from an elaboration of the whole design exactly as ``make sram`` does. Padding is included, so a
-wrapper that does not fill its macros costs the whole macro.
+Each run below keeps one unit and leaves every other unit out as a black box. Paths inside the
+unit and between its ports and the ports of ``cro_tre`` are timed with the constraints above,
+and paths to and from the units left out are not. The cro_flow run is ``make synth
+BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep
+cro_age_track cro_seg cro_buf cro_frag"``, and the cro_fcache runs are the same command with
+``cro_flow`` in place of ``cro_fcache``. The time is that of the two Yosys steps of the flow,
+read from their logs, on a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 20
+   :widths: 30 14 12 16 28
+
+   * - Run
+     - Yosys time
+     - Cells
+     - Worst slack ps
+     - Failing endpoints
+   * - cro_flow
+     - 27 min
+     - 335,239
+     - -57.4
+     - 2 of 46,664
+   * - cro_fcache, write queues rebuilt
+     - 42 min
+     - 490,408
+     - -44,713.1
+     - 36,843 of 89,924
+   * - cro_fcache, line state written at E
+     - 15 min
+     - 490,919
+     - -110,339.6
+     - 3,202 of 89,979
+   * - cro_fcache, admission with its own copy of the set written
+     - 13 min
+     - 497,160
+     - -75,369.6
+     - 2,774 of 89,991
+
+cro_fcache
+~~~~~~~~~~
+
+Two structures made the unit too large for abc. Each of the eight data write queues compared
+every entry with the line read through an index rotated by the queue head, which put eight
+8-to-1 multiplexers of 512 bits behind every data RAM. Each of the 64 miss entries read the 128
+links of the merged-request queue with its own pointers, which made 128 multiplexers of 128 to 1.
+The queue entry to forward is now chosen in the read cycle and read through one multiplexer, and
+the links are read once for the sender and once for the popped entry. A Yosys count of simple
+gates after the coarse passes and ``techmap``, taken outside ``make synth`` with the other units
+as black boxes, fell from 606,655 to 354,036, and the unit then mapped in the time given above.
+
+In the first run every failing endpoint had a path through one net, bit 0 of the set at stage D.
+As the write address of the home and set-state RAMs it selects the folded lane of every macro of
+those arrays, so it drove 930 loads directly and 937 through one inverter, about 4.6 pF each, with
+about 30 ns on that inverter. Admission, the write queues, the pins and the miss entries all read
+the same bit. The homes and set state are now written from registers a cycle after the decision
+(:doc:`fcache`). In the second run the new address register also fed the compare at admission, so
+the admission paths still failed through it, and in the third run admission compares a register
+of its own.
+
+The paths below still fail in the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Write mask of the set-state RAM macros (``u_tags.u_state``)
+     - -75,369.6
+     - 2
+     - ``u_tags.write_set_q[0]``
+   * - Write mask of the home RAM macros (``u_tags.g_way[*].u_home``)
+     - -70,293.4
+     - 1
+     - ``u_tags.write_set_q[0]``
+   * - Admitted operation (``t_op``)
+     - -1,072.0
+     - 54
+     - ``u_miss.need_install[63]``
+   * - Read address of the home and set-state RAM macros
+     - -798.0
+     - 54
+     - ``u_miss.need_install[63]``
+
+The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
+bit 0 of the registered write address into the mask pins of every macro of the array, so one
+register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
+and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
+entries, reads its set, compares it with the sets in the pipeline and selects the admitted
+operation in the same cycle, and the read address of the tag RAMs is that selection driving the
+address pins of all their macros. Both need the install candidate registered a cycle ahead and
+the read address taken from a register, which has not been done. The report of ``make synth``
+names one group per macro, so it shows the write masks of these macros and not their read
+addresses. The next group, the read address of the merged-request RAM of the miss entries, meets
+timing by 219.1 ps.
+
+cro_flow
+~~~~~~~~
+
+The two failing endpoints are bits of the read pointer of the dispatch queue
+(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The next four
+endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
+keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
+The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+
+SRAM
+----
+
+``make sram`` elaborates ``cro_tre`` with the RAM macros as ``make synth`` does and prints two
+tables. The first lists every RAM wrapper under its unit, with its depth, width, array bits
+(depth times width), the macros it is tiled from and their bits. A wrapper of at most 4,096 bits
+is listed as flops with no macro bits. The second gives the macros and macro bits of each unit,
+the total and whether it is within the 6,000,000-bit target. Depth and width are read from a
+slang dump of the elaborated design (``rams.json``, with ``rams.log`` beside it under
+``$CRO_BUILD/syn``), and the run fails when a wrapper has no readable parameters or when the
+macro bits of a unit's wrappers differ from the unit's count. Padding is counted, so a wrapper
+that does not fill its macros costs the whole macros.
+
+Budget
+~~~~~~
+
+The planned figures are the allocation of the architecture plan, which sums to about 5.8 Mbit.
+The measured figures were read from ``make sram`` on this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
 
    * - Unit
-     - Macros
-     - SRAM bits
-   * - cro_parse, port 0
-     - 124
-     - 424,448
+     - Planned bits
+     - Measured bits (``make sram``)
+   * - cro_parse, port 0 (ring 512 x 512, slot table 256 x about 360)
+     - about 354,000
+     - 343,296
    * - cro_parse, port 1
-     - 124
-     - 424,448
-   * - cro_flow
-     - 82
-     - 162,688
-   * - cro_fcache
-     - 144
+     - about 354,000
+     - 343,296
+   * - cro_fcache (data 4,194,304, tags 8,192 x 20)
+     - 4,358,144
      - 4,548,096
-   * - cro_emit
-     - 152
+   * - cro_emit (lane FIFOs 2 x 128 x 512, context cache 256 x 512 and tags)
+     - about 262,000 and tags
      - 625,664
-   * - cro_seg
-     - 224
-     - 679,168
-   * - cro_buf
-     - 12
-     - 17,664
-   * - cro_frag
-     - 42
-     - 815,104
-   * - cro_mem
-     - 26
-     - 38,272
-   * - cro_age_sweep
-     - 6
-     - 8,832
+   * - cro_frag (tags and free list)
+     - about 200,000
+     - 393,216
+   * - cro_flow, cro_seg, cro_buf, cro_mem, cro_age_sweep (stash, segment-array cache, event
+       queue, cro_mem buffers, pointer and handle caches, parking and drain state)
+     - about 250,000 together
+     - 978,368 (220,096, 693,504, 17,664, 38,272 and 8,832)
    * - cro_tcpst, cro_csr, cro_age, cro_age_track, top
      - 0
      - 0
    * - Total
-     - 936
-     - 7,744,384
+     - about 5,800,000
+     - 7,231,936
 
-The total is 1,744,384 bits over the target of 6,000,000 bits. The record cache alone takes
-4,548,096 bits.
+The total is 1,231,936 bits over the target. Since the parser and cro_frag changes, the drain-done
+queue of dispatch added 57,408 bits and the datagram path of cro_seg 14,336. The parsers are below their plan because their slot
+table is sized from the lookup latency it must cover, 128 slots a port (:doc:`parse`, Sizing).
+Packet rings of 256 beats would save 262,144 bits more, but they fill behind the store path at 5%
+out of order, so the rings keep 512 beats. cro_frag
+takes 393,216 bits of macros for 367,744 bits of tags and free list (:doc:`frag`).
+
+Closing the gap
+~~~~~~~~~~~~~~~
+
+The changes below are proposals for units outside this budget work, with the macro bits that
+``make sram`` gives for them today. None of them has been made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 20 22
+
+   * - Change
+     - Saving
+     - Cost
+   * - cro_seg store engine reads payload from the packet ring and the ring keeps a frame's
+       space until its store plan has issued (R25), so the four store payload buffers
+       (``u_store.g_port[p].u_port.u_buffer.u_even`` and ``u_odd``, 128 x 512 each) go
+     - 262,144
+     - Ring space is held until the plan has issued. The 512-beat ring is already needed at 5%
+       out of order, so whether it holds the longer stay must be measured with
+       ``test_line_rate_out_of_order`` under ``make measure``.
+   * - cro_seg build RAM (16 x 2,872 in 63 ``fakeregfile_32x46``, half of every macro empty)
+       held as 32 rows of 1,436 bits, two rows an entry
+     - 45,632
+     - Two cycles a build read or write
+   * - cro_seg parking, report and count FIFOs (16 x 518 each, 12 macros each) held as 32 rows of
+       259 bits
+     - 26,496
+     - Two cycles an entry
+   * - cro_emit slot write queues (``u_slot.g_writes[l]``, 8 x 535, 4,280 bits in 12 macros each)
+       narrowed to 512 bits or seven entries, so each stays in flops
+     - 35,328
+     - 8,192 flop bits
+   * - cro_emit lane FIFOs (128 x 603) and side stores (64 x 604) narrowed to 576 bits, one macro
+       column less each
+     - 24,576
+     - 27 and 28 sideband bits to move elsewhere
+   * - Total of the proposals
+     - 394,176
+     - 6,766,016 bits left
+
+The proposals leave about 766 kbit over the target. The rest of the excess over the plan is in
+the record cache beyond its data (353,792 bits: the 29-bit home of every line, where the plan
+had 20 bits of tag, the set state, the merged requests and the miss fills) and in cro_flow (162,688 bits,
+of which the dispatch queue takes 57,408 in macros for 28,336 bits and the found-record buffer
+17,664 for 4,328 bits).

@@ -269,7 +269,9 @@ frame to ``TopModel`` as it is sent.
        50 to 400 cycles started with a chance of 1 in 1,500 per cycle. It checks the scanner rules of
        :doc:`interface` beat by beat and returns a context a set number of cycles after each
        context-mode burst. The returned context is a hash of the previous context and the bytes
-       delivered, so a lost, stale or reordered context is detected.
+       delivered, so a lost, stale or reordered context is detected. A context beat marked fresh
+       is an error when the direction's previous burst was a context burst and ``SCAN.MODE`` has
+       not changed since 64 cycles before that burst.
    * - CSR master
      - A cocotbext-axi ``AxiLiteMaster`` on ``s_csr``. ``Bench.bring_up()`` follows the bring-up
        sequence of the specification: sizes, region bases and keys, then ``CTRL.ENABLE``, then
@@ -325,12 +327,111 @@ drawn from the frames that have a later frame in their flow, and each is sent be
 three later frames of its flow. The result file gives the number of frames that the model
 classes as out of order.
 
+``test_top_mixed.py`` sends random traffic of 16 connections (12 with fragments) over IPv4 and
+IPv6 on both ports, in three phases. Under ``CRO_MEASURE=1``, which ``make measure`` sets, both
+variants run 64 connections in six phases. In each phase the new bytes of each direction are
+cut into pieces of 1 to 1,460 bytes, which are sent in a random order with at most eight
+segments buffered, 5% of them on the other port, with retransmissions of
+equal bytes and retransmissions into buffered segments with some bytes changed. A third of the
+connections match a last-wins entry of the prefix table and the rest use the first-wins default.
+The scanner is ready on 70% of the cycles and pauses, and the DRAM model accepts write addresses
+on 50%, write data on 60% and returns write responses on 70% of the cycles. Each phase is split
+by a quiescent point with the segment walk. The last phase ends each connection by FINs, by a
+valid RST while the other direction holds segments behind a hole, by FINs and a new connection
+on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments. In
+``test_mixed_fragments`` a fifth of the pieces are 1,500 to 5,000 bytes long, and in most
+parts of a phase one piece of 200 bytes or more of the connection is sent as a datagram of at
+least two IP fragments in order, reversed or shuffled, some spread over both ports, and some
+after bytes inside its range that differ. The order of a
+datagram against later packets of its flow is free, so a datagram is the last frame of its flow
+before the next quiescent point. The model gives every delivered byte, gap, end and event. The
+test also fails when the stimulus misses one of its cases (each policy's differing
+retransmission, an equal retransmission, each ending, and with fragments a datagram in order,
+behind a hole, filling the hole at the in-order point and around differing bytes under each
+policy) or when no segment array was written back during the run. Data frames acknowledge only
+what the other side had sent when the phase began, because tshark treats bytes acknowledged
+before it saw them as lost. Connections with changed bytes, a RST or a reconnect are left out
+of the tshark check, and scapy's ``defragment`` checks the datagrams of the connections without
+changed bytes.
+
+The cases of ``test_top_frag.py`` that place datagrams against buffered bytes give each flow one
+arrangement: behind one or two holes (``test_frag_lands_late``), filling the hole at the in-order
+point, between two segments, in front of a segment and behind one (``test_frag_fills_hole``), and
+around buffered bytes that differ, in order and out of order, over the head or the tail of a
+segment, over two segments and over equal bytes (``test_frag_surrounds_first_wins``,
+``::test_frag_surrounds_last_wins``). The delivered bytes are built by the test from the policy,
+the ``EVENT_RETRANS_DIFFER`` of each flow (direction, first overlapped sequence number, overlap
+length and policy) is compared with the test's own list, and 48 further directions with one
+segment each push the flows' arrays out of the direct-mapped cache before the walk. An array
+that is still cached or was read after its last write-back is not current in DRAM, so the walk
+reaches only some of these flows, and the test fails when it reaches none.
+``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired`` send a SYN with data as
+fragments on the 5-tuple of an expired flow, without and with an open stream and segments.
+``test_frag_syn_unfragmented`` sends such SYNs whole on new flows.
+
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
 while a build error or an unexpected pass fails the suite. The mark is removed when the block
 lands. The tests of the out-of-order path also count a design assertion that stops the
 simulation as a failed check, and fail when the model does not cover their stimulus
 (``NotModelled``) or the testbench itself breaks.
+
+Pool, flush and reset tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/top/test_top_pool.py`` runs the cases of ``top_pool_tb.py`` on a bench derived from
+the aging bench, with the scanner and the DRAM ready 85% of cycles. Where the outcome of a frame
+depends on a race with a pressure flush, the frame is sent without a prediction. Once its
+pass-through frame shows the outcome, the model takes it in the order the block chose: a store
+refused for a resource that a flush had not yet freed, or granted because one had, and a flush
+before or after the direction's own packet. Every other frame is predicted as it is sent, and
+every test ends with ``Bench.finish()``. The flushes are learned from the events and applied to
+the model once per direction. A repeated flush event of a direction and a choice against the
+largest-first rule are collected in their own known-issue category, so each case is a pair of
+pytest tests: the case and the check of those categories.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Stimulus and checks
+   * - ``pool_race``
+     - POOL_BLOCKS 256, LOW_WATERMARK 1. In each trial one direction takes the whole pool in
+       two segments behind a hole, and the packet that fills the hole follows the last store
+       by 0 to 120 cycles, on the lane's port (cut through) or the other one (refused for want
+       of a block). Pressure is unmasked to ``irq``. The flush event's in-order point and the
+       packet's reason tell the order. The case fails when either order never happened, and it
+       stops at the first trial that leaves the pool short. Under ``CRO_MEASURE=1`` it runs 64
+       trials with the packet 0 to 62 cycles after the last store.
+   * - ``pool_arrays``
+     - SEG_ARRAYS 4 (16 arrays). The 16th array taken raises pressure, and six more directions
+       store right behind it. Fails unless at least one store was refused for want of an
+       array. Every ``EVENT_SEG_ARRAYS_EMPTY`` must name a refused store.
+   * - ``pool_nodes``
+     - NODE_COUNT 64. Thirty one-block segments hold 60 nodes, the 31st segment raises
+       pressure, and four more directions store behind it. The model counts two nodes for a
+       segment made by one packet of at most 31 blocks and otherwise predicts only the outcome
+       the block chose. Fails unless a store was refused for want of a node.
+   * - ``pool_stale_key``
+     - A flow holding 80 blocks expires, and with the scanner held its key is taken by a new
+       flow holding 4 blocks. Three larger directions then raise pressure. No flush event may
+       name the new flow with a count it never reported.
+   * - ``pool_context_refused``
+     - Context mode. A direction's first payload is refused out of order, its in-order store on
+       the other port is refused as well, and later payload is cut through. The first burst of
+       the direction must start with a fresh context beat.
+   * - ``pool_context_datagram``
+     - Context mode. A direction's first payload is a reassembled datagram, followed by two
+       packets. Its first burst must start with a fresh context beat.
+   * - ``pool_reset``
+     - Resets of 3 cycles during the clear sweep, 1 cycle while pressure flushes drain and 8
+       cycles while the sweep deletes flows. In each cycle of reset and the two after it every
+       ready and valid output of ``cro_tre`` must be low, and an ID read presented from the
+       first cycle after reset must be accepted two cycles after ``rst_n`` is first sampled
+       high. After each reset no DRAM line written before it may be read before it is written
+       again. Streams cut by a reset must match the model as far as they got, counting bytes
+       the model still held as possibly flushed.
 
 Assertions
 ----------
@@ -696,7 +797,10 @@ fail the run. At most two rows may carry a waiver, and both are in use:
      - Inverted constant in a ``default`` arm that the access-type decode cannot reach
 
 Both waivers rest on a written argument, and m004 has also been proved equivalent with eqy
-(``make mutants-prove ID=m004``). Any further survivor must be killed by a new test or proved. The
+(``make mutants-prove ID=m004``). m016 (``cro_flow_slots.sv``) is proved equivalent inside the
+harness ``dv/mutants/harness/cro_flow_slots_used.sv``, which takes reads and registers their address
+and tag only while a read is found, as ``cro_flow_table`` does. The command is in the row's waiver
+column, and a proved row does not count as a waiver. Any further survivor must be killed by a new test or proved. The
 table holds rows for every unit.
 
 CI targets
@@ -717,7 +821,8 @@ and then calls ``make ci``.
      - For each build in ``rtl/builds.txt``, ``verilator --lint-only -Wall`` with
        ``dv/lint/waivers.vlt`` and ``slang -Weverything -Werror``. Each Verilator waiver carries
        its reason in the waiver file. slang waives only unused definitions and unused package
-       items, because a build reads whole file lists.
+       items, because a build reads whole file lists. Every row of ``dv/mutants/mutants.tsv``
+       must still find its original text at its line (``run.py --check``).
      - yes
    * - test
      - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test
@@ -765,11 +870,12 @@ The following parts of the verification flow do not exist yet:
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
 * Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
-  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules and cro_emit have been
-  synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
+  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow and
+  cro_fcache have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
   has not been timed.
-* Delivery of reassembled datagrams. cro_seg does not handle ``SEG_DATAGRAM`` yet, so the
-  top-level fragment tests that check delivered bytes are expected failures.
+* Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
+  linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in
+  a segment.
 
 Test plan
 ---------
@@ -906,12 +1012,15 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_seg: the five fill cases, including a merge while the head segment drains
      - test: ``top/test_top.py::test_fill_cases`` (each case on its own flow),
        ``::test_reorder`` (5% and 10% late, up to eight holes per flow, overlaps and
-       retransmissions); ``model/test_model_segments.py``; ``unit/seg/test_seg.py::test_seg``
+       retransmissions); ``top/test_top_mixed.py::test_mixed_plain``, ``::test_mixed_fragments``;
+       ``top/test_top_frag.py::test_frag_fills_hole`` (datagrams in each fill case);
+       ``model/test_model_segments.py``; ``unit/seg/test_seg.py::test_seg``
        (five_cases, merge_racing_drain, directed, with the store engine replaced by a stand-in
        that reads each plan and reports it); see C2
    * - F28
      - cro_seg: first-wins or last-wins from the 16-entry prefix table, event on differing bytes
-     - test: ``top/test_top.py::test_retransmission_differs``; see C3
+     - test: ``top/test_top.py::test_retransmission_differs``;
+       ``top/test_top_mixed.py::test_mixed_plain`` (both policies in random traffic); see C3
    * - F29
      - cro_buf: 256-byte blocks, 23-bit pointers, free stack in DRAM, 512-pointer cache with
        hysteresis
@@ -927,8 +1036,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        datagram_9216_in_8_byte_fragments, timeout, full_pool, reset_mid_traffic),
        ``::test_frag_open_4096``, reassembled bytes read back through the leaf chain and compared
        with scapy's ``defragment``; ``top/test_top_model.py::test_fragments_in_full_design``
-       (model only), ``top/test_top.py::test_fragment_delivery`` (expected to fail until cro_frag
-       is connected)
+       (model only), ``top/test_top.py::test_fragment_delivery``, ``top/test_top_frag.py``
+       (orders, drops, limits, timeout, placement against buffered bytes, recreates),
+       ``top/test_top_mixed.py::test_mixed_fragments``
    * - F32
      - cro_frag: overlapping and tiny first fragments dropped with an event
      - test: ``unit/frag/test_frag.py::test_frag`` (drops_and_events: exact duplicate,
@@ -948,7 +1058,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_age: pressure flush of the largest flows as gap-marked streams
      - test: ``unit/age/test_age.py::test_age`` (tracker_choice, tracker_random);
        ``top/test_top.py::test_pressure_flush`` (expected to fail until the flush is wired in
-       and cro_seg exists)
+       and cro_seg exists); ``top/test_top_pool.py`` (``test_pool_race``,
+       ``test_pool_arrays``, ``test_pool_nodes``, ``test_pool_stale_key``)
    * - F36
      - cro_csr: AXI4-Lite registers, access types, locking and range checks
      - test: ``unit/csr/test_csr.py::test_csr`` (reset_values_and_access_types,
@@ -973,27 +1084,34 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - I1
      - Every accepted byte is delivered once, in order, or covered by a gap marker
      - test: all top-level tests (``Bench.finish()``), out-of-order traffic in the tests of
-       F26 to F28 and C1 to C4; ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model
-       only). planned: an SVA on each lane
+       F26 to F28 and C1 to C4, ``top/test_top_mixed.py``;
+       ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only). planned: an SVA on
+       each lane
    * - I2
      - Every block is free or owned by one segment, never both
      - test: ``unit/common/test_common.py::test_free_stack`` (no number handed out twice, none
        lost); ``cro_buf_own_chk`` in every simulation that contains cro_buf, the top level
        included; every top-level test of the full design (ownership shadow, segment walk of the
        arrays in DRAM at quiescence, free gauges against the model at quiescence). Arrays held
-       in the segment-array cache are not walked. planned: a SymbiYosys proof on cro_seg
+       in the segment-array cache are not walked. ``top/test_top_frag.py`` (lands_late,
+       fills_hole, surrounds) fails when the walk reaches no array of its datagram flows.
+       planned: a SymbiYosys proof on cro_seg
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
      - test: asserted by the model at every store, checked in every top-level test of the full
        design on each segment array written back and through the delivered streams;
        ``a_array_ordered`` of ``cro_seg_front_chk`` on every segment-array write in the
-       cro_seg unit simulations. planned: a SymbiYosys proof with four segments and 8-bit sequence
+       cro_seg unit simulations. ``top/test_top_mixed.py`` fails when no array was written back. planned: a SymbiYosys proof with four segments and 8-bit sequence
        numbers (the configuration elaborates in Yosys)
    * - C1
      - A hole straddling the 2^32 wrap at window scale 14
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,
        classes and offsets only); ``top/test_top.py::test_wrap_hole_scale_14`` (holes across
-       the wrap in both directions, buffered and filled)
+       the wrap in both directions, buffered and filled);
+       ``top/test_top_mixed.py::test_wrap_edge_scale_14`` (a hole across the wrap, a segment that
+       ends exactly at the right edge of the scaled window and one byte beyond it refused, the
+       segment flushed by a valid RST behind a gap of about 1 GiB, ``STAT_GAP_BYTES`` read once
+       the gap is paid out)
    * - C2
      - A merge racing the head segment's drain
      - test: ``top/test_top.py::test_merge_racing_drain`` (a 28,000-byte head segment made
@@ -1005,7 +1123,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        deep and past its end, events and delivered bytes checked),
        ``::test_retransmission_differs_deep`` (last-wins, a 900-block segment, overlaps 72
        blocks deep, across leaf boundaries at blocks 93 and 620, in the last leaf, equal at
-       block 80 and past the end)
+       block 80 and past the end); ``top/test_top_frag.py::test_frag_surrounds_first_wins``,
+       ``::test_frag_surrounds_last_wins`` (reassembled datagrams);
+       ``top/test_top_mixed.py::test_mixed_plain``
    * - C4
      - A valid RST with eight segments buffered
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush`` (model only);
@@ -1014,8 +1134,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        then a reconnect on the same 5-tuple)
    * - C5
      - Pool exhaustion while an eviction races the flow's own in-order packet
-     - planned: a small pool nearly full, a pressure flush of a direction started while its next
-       in-order packet arrives, stream and free counts checked
+     - test: ``top/test_top_pool.py::test_pool_race`` (both orders, the packet cut through or
+       refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
+       nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
+       ``::test_pool_arrays``
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
@@ -1050,8 +1172,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        of 20 and 100 cycles, side_queue, open_burst_continuation)
    * - R4
      - A reassembled datagram's drain overtaken by later cut-through data
-     - test: ``top/test_top.py::test_fragment_delivery`` (IPv4 and IPv6, expected to fail until
-       cro_frag exists)
+     - test: ``top/test_top.py::test_fragment_delivery`` (IPv4 and IPv6),
+       ``unit/seg/test_seg_random.py::test_seg_datagram`` (an in-order datagram stored and
+       drained, never cut through)
    * - R5
      - A cached-flow packet waits behind another flow's miss
      - test: ``unit/lookup/test_lookup.py::test_lookup`` (hit_passes_miss);
@@ -1142,14 +1265,18 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - X1
      - Block reset in mid-traffic
      - test: ``top/test_top.py::test_reset_in_traffic`` (frames and AXI transactions cut off,
-       earlier streams checked as far as they got)
+       earlier streams checked as far as they got); ``top/test_top_pool.py::test_pool_reset``
+       (one-cycle reset while pressure flushes drain, eight-cycle reset while the sweep deletes
+       flows, no stale DRAM read afterwards)
    * - X2
      - A register access and a frame in the first cycle after the block reset
-     - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``
+     - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``;
+       ``top/test_top_pool.py::test_pool_reset`` (the cycle of acceptance checked)
    * - X3
      - No port accepts a transfer while in reset
      - test: the ``*_in_reset`` and ``*_reset`` properties of the checkers in the unit
-       simulations. planned: a checker on the ports of ``cro_tre``
+       simulations; ``top/test_top_pool.py::test_pool_reset_gate`` (every ready and valid output
+       of ``cro_tre``, cycle by cycle, in reset and the two cycles after)
    * - X4
      - Reset of each unit alone in mid-traffic, and a transfer in the first cycle after it
      - test: ``unit/common/test_common.py`` (fifo, skid and free-stack reset_mid_traffic,
@@ -1164,8 +1291,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        cro_frag
    * - X5
      - Reset during the clear sweep and during a drain
-     - test: ``unit/emit/test_emit.py::test_emit`` (drain_reset). planned: top-level reset while
-       ``STATUS.CLEARING`` is set and while drains are running
+     - test: ``unit/emit/test_emit.py::test_emit`` (drain_reset);
+       ``top/test_top_pool.py::test_pool_reset`` (during the clear sweep and while flush
+       drains run)
 
 The specification defines one clock domain and one reset, so "each reset" of the requirements is
 the block reset at the top level and the reset of each unit in its unit test.

@@ -6,6 +6,7 @@ import signal
 import subprocess
 import sys
 import time
+import traceback
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -30,23 +31,34 @@ def read_rows(path):
 
 def copy_tree(destination):
     def ignore(folder, names):
+        skipped = ["__pycache__", ".pytest_cache"]
         if Path(folder) == REPO:
-            return [name for name in names if name in ("build", ".git")]
-        return [name for name in names if name in ("__pycache__", ".pytest_cache")]
+            skipped += ["build", ".git"]
+        return [name for name in names if name in skipped]
 
     if destination.exists():
         shutil.rmtree(destination)
     shutil.copytree(REPO, destination, ignore=ignore, symlinks=True)
 
 
-def apply(row, tree):
+def locate(row, tree):
     path = tree / row["file"]
     if not path.is_file():
         return "file gone"
-    lines = path.read_text().splitlines(keepends=True)
+    lines = path.read_text().splitlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         return "line gone"
+    return None
+
+
+def apply(row, tree):
+    problem = locate(row, tree)
+    if problem:
+        return problem
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -63,6 +75,16 @@ def build_failed(build):
 
 
 def run_row(row, output, timeout):
+    # any failure of the runner itself is reported as a row that could not run
+    try:
+        return run_mutant(row, output, timeout)
+    except Exception as error:
+        with (output / f"{row['id']}.log").open("a") as handle:
+            traceback.print_exc(file=handle)
+        return f"error {type(error).__name__}", 0.0
+
+
+def run_mutant(row, output, timeout):
     start = time.monotonic()
     tree = output / row["id"]
     log = output / f"{row['id']}.log"
@@ -81,11 +103,17 @@ def run_row(row, output, timeout):
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
             process.wait()
             return "timeout", time.monotonic() - start
     seconds = time.monotonic() - start
 
+    # a survivor's copy is kept to be looked at, every other copy only fills the disk
+    if status == 1 and not build_failed(build) or status == 0 and row["waiver"] != "-":
+        shutil.rmtree(tree, ignore_errors=True)
     if status == 0:
         if row["waiver"].startswith(PROVED):
             return "equivalent", seconds
@@ -93,7 +121,6 @@ def run_row(row, output, timeout):
     if status == 1 and build_failed(build):
         return "build error", seconds
     if status == 1:
-        shutil.rmtree(tree, ignore_errors=True)
         return "killed", seconds
     return f"pytest exit {status}", seconds
 
@@ -105,9 +132,16 @@ def main():
     parser.add_argument("--timeout", type=float, default=600, help="seconds per mutant")
     parser.add_argument("--only", nargs="*", help="run these ids whatever their ci column says")
     parser.add_argument("--output", type=Path, default=Path(os.environ.get("CRO_BUILD", REPO / "build")) / "mutants")
+    parser.add_argument("--check", action="store_true", help="only check that every row still finds its line")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
+    if args.check:
+        stale = [f"{row['id']} {row['file']}:{row['line']}" for row in rows if locate(row, REPO)]
+        for entry in stale:
+            print(f"mutants: {entry} no longer holds its original text")
+        print(f"mutants: {len(rows) - len(stale)} of {len(rows)} rows find their line")
+        sys.exit(1 if stale else 0)
     # rows proved equivalent by eqy (make mutants-prove) are not waivers
     waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(PROVED)]
     if args.only:
@@ -139,6 +173,9 @@ def main():
             print(f"{row['id']:<6} {row['unit']:<8} {location:<36} {row['operator']:<12} "
                   f"{row['class']:<8} {result:<14} {seconds:.0f}s")
             table.write(f"{row['id']}\t{result}\t{seconds:.0f}\n")
+            if result.startswith("error"):
+                lines = (args.output / f"{row['id']}.log").read_text().splitlines()
+                print(f"       {lines[-1] if lines else 'no traceback written'}")
 
     counts = {}
     for result, _ in results:

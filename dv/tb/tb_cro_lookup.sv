@@ -225,6 +225,7 @@ module tb_cro_lookup
 
   assign seg_op_valid = seg_bus.op_valid;
   assign seg_bus.op_ready = seg_op_ready;
+  assign seg_bus.delete_room = 1'b1;
   assign seg_op = seg_bus.op;
   assign seg_bus.res_valid = seg_res_valid;
   assign seg_bus.res = seg_res;
@@ -236,11 +237,12 @@ module tb_cro_lookup
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic seg_side;
+  logic age_flush_done;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
   assign seg_side = ^{seg_bus.count_valid, seg_bus.count_seg_ptr, seg_bus.count_cut_count,
                       seg_bus.handle_ready, seg_bus.key, chain_bus.valid, chain_bus.kind,
-                      chain_bus.ptr};
+                      chain_bus.ptr, age_flush_done};
 
   // returned fragment chains are taken at once
   assign chain_bus.ready = 1'b1;
@@ -276,69 +278,71 @@ module tb_cro_lookup
 
   // flat axi ports
   cro_axi_flat u_axi0 (
-      .axi    (axi[0]),
-      .awid   (m0_axi_awid),
-      .awaddr (m0_axi_awaddr),
-      .awlen  (m0_axi_awlen),
-      .awsize (m0_axi_awsize),
-      .awburst(m0_axi_awburst),
-      .awvalid(m0_axi_awvalid),
-      .awready(m0_axi_awready),
-      .wdata  (m0_axi_wdata),
-      .wstrb  (m0_axi_wstrb),
-      .wlast  (m0_axi_wlast),
-      .wvalid (m0_axi_wvalid),
-      .wready (m0_axi_wready),
-      .bid    (m0_axi_bid),
-      .bresp  (m0_axi_bresp),
-      .bvalid (m0_axi_bvalid),
-      .bready (m0_axi_bready),
-      .arid   (m0_axi_arid),
-      .araddr (m0_axi_araddr),
-      .arlen  (m0_axi_arlen),
-      .arsize (m0_axi_arsize),
-      .arburst(m0_axi_arburst),
-      .arvalid(m0_axi_arvalid),
-      .arready(m0_axi_arready),
-      .rid    (m0_axi_rid),
-      .rdata  (m0_axi_rdata),
-      .rresp  (m0_axi_rresp),
-      .rlast  (m0_axi_rlast),
-      .rvalid (m0_axi_rvalid),
-      .rready (m0_axi_rready)
+      .ports_on(1'b1),
+      .axi     (axi[0]),
+      .awid    (m0_axi_awid),
+      .awaddr  (m0_axi_awaddr),
+      .awlen   (m0_axi_awlen),
+      .awsize  (m0_axi_awsize),
+      .awburst (m0_axi_awburst),
+      .awvalid (m0_axi_awvalid),
+      .awready (m0_axi_awready),
+      .wdata   (m0_axi_wdata),
+      .wstrb   (m0_axi_wstrb),
+      .wlast   (m0_axi_wlast),
+      .wvalid  (m0_axi_wvalid),
+      .wready  (m0_axi_wready),
+      .bid     (m0_axi_bid),
+      .bresp   (m0_axi_bresp),
+      .bvalid  (m0_axi_bvalid),
+      .bready  (m0_axi_bready),
+      .arid    (m0_axi_arid),
+      .araddr  (m0_axi_araddr),
+      .arlen   (m0_axi_arlen),
+      .arsize  (m0_axi_arsize),
+      .arburst (m0_axi_arburst),
+      .arvalid (m0_axi_arvalid),
+      .arready (m0_axi_arready),
+      .rid     (m0_axi_rid),
+      .rdata   (m0_axi_rdata),
+      .rresp   (m0_axi_rresp),
+      .rlast   (m0_axi_rlast),
+      .rvalid  (m0_axi_rvalid),
+      .rready  (m0_axi_rready)
   );
 
   cro_axi_flat u_axi1 (
-      .axi    (axi[1]),
-      .awid   (m1_axi_awid),
-      .awaddr (m1_axi_awaddr),
-      .awlen  (m1_axi_awlen),
-      .awsize (m1_axi_awsize),
-      .awburst(m1_axi_awburst),
-      .awvalid(m1_axi_awvalid),
-      .awready(m1_axi_awready),
-      .wdata  (m1_axi_wdata),
-      .wstrb  (m1_axi_wstrb),
-      .wlast  (m1_axi_wlast),
-      .wvalid (m1_axi_wvalid),
-      .wready (m1_axi_wready),
-      .bid    (m1_axi_bid),
-      .bresp  (m1_axi_bresp),
-      .bvalid (m1_axi_bvalid),
-      .bready (m1_axi_bready),
-      .arid   (m1_axi_arid),
-      .araddr (m1_axi_araddr),
-      .arlen  (m1_axi_arlen),
-      .arsize (m1_axi_arsize),
-      .arburst(m1_axi_arburst),
-      .arvalid(m1_axi_arvalid),
-      .arready(m1_axi_arready),
-      .rid    (m1_axi_rid),
-      .rdata  (m1_axi_rdata),
-      .rresp  (m1_axi_rresp),
-      .rlast  (m1_axi_rlast),
-      .rvalid (m1_axi_rvalid),
-      .rready (m1_axi_rready)
+      .ports_on(1'b1),
+      .axi     (axi[1]),
+      .awid    (m1_axi_awid),
+      .awaddr  (m1_axi_awaddr),
+      .awlen   (m1_axi_awlen),
+      .awsize  (m1_axi_awsize),
+      .awburst (m1_axi_awburst),
+      .awvalid (m1_axi_awvalid),
+      .awready (m1_axi_awready),
+      .wdata   (m1_axi_wdata),
+      .wstrb   (m1_axi_wstrb),
+      .wlast   (m1_axi_wlast),
+      .wvalid  (m1_axi_wvalid),
+      .wready  (m1_axi_wready),
+      .bid     (m1_axi_bid),
+      .bresp   (m1_axi_bresp),
+      .bvalid  (m1_axi_bvalid),
+      .bready  (m1_axi_bready),
+      .arid    (m1_axi_arid),
+      .araddr  (m1_axi_araddr),
+      .arlen   (m1_axi_arlen),
+      .arsize  (m1_axi_arsize),
+      .arburst (m1_axi_arburst),
+      .arvalid (m1_axi_arvalid),
+      .arready (m1_axi_arready),
+      .rid     (m1_axi_rid),
+      .rdata   (m1_axi_rdata),
+      .rresp   (m1_axi_rresp),
+      .rlast   (m1_axi_rlast),
+      .rvalid  (m1_axi_rvalid),
+      .rready  (m1_axi_rready)
   );
 
   cro_flow u_flow (
@@ -367,7 +371,8 @@ module tb_cro_lookup
       .stat           (flow_stat),
       .table_ready    (table_ready),
       .stash_used     (stash_used),
-      .free_handles   (free_handles)
+      .free_handles   (free_handles),
+      .age_flush_done (age_flush_done)
   );
 
   cro_fcache #(

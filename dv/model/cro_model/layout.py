@@ -120,7 +120,7 @@ MEM_ADDR_W = 40
 BLOCK_PTR_W = 23
 MAX_FRAME_BYTES = 9600
 RING_BEATS = 512
-SLOTS = 256
+SLOTS = 128  # of one port, numbered in SLOT_W bits
 
 # reason codes
 REASON_NONE = 0

@@ -9,11 +9,12 @@ class Drain:
     """Bytes of one direction committed to one drain, in stream offsets."""
 
     __slots__ = ("segment", "gap", "end_of_stream", "abort", "dying", "first_stop",
-                 "pushed", "popped")
+                 "pushed", "popped", "leafless")
 
-    def __init__(self, segment, gap):
+    def __init__(self, segment, gap, leafless=False):
         self.segment = segment
         self.gap = gap
+        self.leafless = leafless
         self.end_of_stream = 0
         self.abort = 0
         self.dying = 0
@@ -57,6 +58,7 @@ class Outcome:
         self.needs_array = False
         self.refusal = None
         self.finished = False
+        self.trim = 0
 
     def __repr__(self):
         return (f"{self.label}: action {self.action} reason {self.reason} next "
@@ -88,14 +90,16 @@ class DirectionModel:
         return self.segments.blocks + sum(drain.blocks for drain in self.drains)
 
     def holds(self):
-        return bool(self.segments) or bool(self.drains)
+        # a stream end reads no array
+        return bool(self.segments) or any(not drain.leafless for drain in self.drains)
 
     def record_seg_valid(self):
-        """seg_valid after an operation, or None while skipped in-order bytes still owe a gap
-        marker to the next delivered byte (the array may be kept for it)."""
+        """seg_valid after an operation, or None when it depends on whether the direction's
+        last plan has been reported: an array that owes only a gap marker, or whose stream has
+        ended, is returned then."""
         if self.holds():
             return 1
-        if self.committed != self.point and not self.ended:
+        if (self.committed != self.point or self.ended) and self.array:
             return None
         return int(self.array)
 
@@ -171,23 +175,26 @@ class DirectionModel:
             self.ended = True
 
     # operations
-    def data(self, offset, payload, fin, port, policy, free_blocks=None, free_arrays=None):
-        """Alternatives for one SEG_DATA, each as (outcome, model after it)."""
+    def data(self, offset, payload, fin, port, policy, free_blocks=None, free_arrays=None,
+             datagram=False):
+        """Alternatives for one SEG_DATA, or for a SEG_DATAGRAM with datagram set, each as
+        (outcome, model after it). A datagram is never cut through and, stored whatever port it
+        completed on, never takes REASON_OTHER_LANE."""
         outcomes = []
-        for variant in self._variants(offset, payload, fin, port):
+        for variant in self._variants(offset, payload, fin, port, datagram):
             model = self.copy()
-            outcome = model._data(offset, payload, fin, port, policy, variant)
+            outcome = model._data(offset, payload, fin, port, policy, variant, datagram)
             if outcome is not None:
                 outcome.label = variant
                 outcomes.append((outcome, model))
         return outcomes
 
-    def _variants(self, offset, payload, fin, port):
+    def _variants(self, offset, payload, fin, port, datagram=False):
         variants = ["stored"]
         end = offset + len(payload)
         head = self.segments.segments[0] if self.segments else None
         in_order = offset == self.point
-        if in_order and port == self.lane and not self.drains:
+        if in_order and port == self.lane and not self.drains and not datagram:
             if head is None or end < head.start:
                 return ["cut"] if self.committed == self.point else ["cut", "stored", "refused"]
             if end == head.start:
@@ -196,7 +203,7 @@ class DirectionModel:
             raise NotModelled("in-order packet on its lane overlapping the first segment")
         return variants + ["refused"]
 
-    def _data(self, offset, payload, fin, port, policy, variant):
+    def _data(self, offset, payload, fin, port, policy, variant, datagram=False):
         outcome = Outcome(variant)
         end = offset + len(payload)
         start_point = self.point
@@ -232,7 +239,7 @@ class DirectionModel:
             outcome.reason = L.REASON_NO_BUFFER
             outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
             outcome.refusal = "ninth"
-            self._skip(offset, end)
+            self._skip(offset, end, fin)
             outcome.next_offset = self.point
             outcome.seg_valid = self.record_seg_valid()
             return outcome
@@ -240,10 +247,10 @@ class DirectionModel:
 
         # Only segments after the in-order point count against the quota, so a packet at or
         # before the point is never held to it. A flush that moves the point raises the event,
-        # and the packet is then decided again against the new point if it starts at or after it.
+        # and the packet is then decided again against the new point if it ends after it.
         if offset > self.point and self.segments.blocks + blocks > self.quota:
             if not self.segments:
-                return self._refused(outcome, variant, "quota", offset, end)
+                return self._refused(outcome, variant, "quota", offset, end, fin)
             outcome.events.append((L.EVENT_QUOTA_FLUSH, start_point, self.blocks))
             self.flush()
             if end <= self.point:
@@ -255,7 +262,10 @@ class DirectionModel:
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             if offset < self.point:
-                return self._refused(outcome, variant, "straddle", offset, end)
+                # bytes before the new point are trimmed, the rest are in order
+                outcome.trim = self.point - offset
+                payload = payload[self.point - offset:]
+                offset = self.point
             array = SegmentArray()
             array.segments = list(self.segments.segments)
             plan = array.plan(offset, payload, policy)
@@ -267,13 +277,13 @@ class DirectionModel:
                 outcome.reason = L.REASON_NO_BUFFER
                 outcome.events.append((L.EVENT_NINTH_HOLE, offset, None))
                 outcome.refusal = "ninth"
-                self._skip(offset, end)
+                self._skip(offset, end, fin)
                 outcome.next_offset = self.point
                 outcome.seg_valid = self.record_seg_valid()
                 return outcome
             blocks = self._blocks_needed(offset, payload, plan, joins_drain)
             if self.segments.blocks + blocks > self.quota:
-                return self._refused(outcome, variant, "quota", offset, end)
+                return self._refused(outcome, variant, "quota", offset, end, fin)
         outcome.blocks = blocks
         outcome.needs_array = not self.array
 
@@ -281,11 +291,11 @@ class DirectionModel:
         if variant == "refused":
             if not blocks and not outcome.needs_array:
                 return None
-            return self._refused(outcome, variant, "pool", offset, end)
+            return self._refused(outcome, variant, "pool", offset, end, fin)
 
         # stored
         outcome.action = L.ACTION_STORE
-        if in_order and port != self.lane:
+        if in_order and port != self.lane and not datagram:
             outcome.reason = L.REASON_OTHER_LANE
         self.array = True
         if plan.differ:
@@ -324,18 +334,30 @@ class DirectionModel:
         holes = entries - int(bool(self.drains))
         return entries > SEGMENT_LIMIT or (not in_order and holes >= SEGMENT_LIMIT)
 
-    def _skip(self, offset, end):
-        # refused in-order bytes are skipped, and the packet's FIN is dropped with them
-        if offset <= self.point < end:
-            self.point = end
-            self._deliverable()
+    def _skip(self, offset, end, fin=0):
+        # Refused in-order bytes are skipped. The packet's fin ends the stream on the drain of
+        # the last segment, or on a stream end when nothing is left to drain.
+        if not offset <= self.point < end:
+            return
+        self.point = end
+        if fin and self.fin is None:
+            self.fin = end
+        while self.segments and self.segments.segments[0].start <= self.point:
+            self._join(self.segments.segments.pop(0))
+            self.point = max(self.point, end)
+        was_ended = self.ended
+        self._settle_fin()
+        if fin and self.ended and not was_ended and not self.drains:
+            stream_end = Drain(Segment(self.committed, b"", []), 0, leafless=True)
+            stream_end.end_of_stream = 1
+            self.drains.append(stream_end)
 
-    def _refused(self, outcome, variant, refusal, offset, end):
+    def _refused(self, outcome, variant, refusal, offset, end, fin=0):
         if variant != "refused":
             return None
         outcome.reason = L.REASON_NO_BUFFER
         outcome.refusal = refusal
-        self._skip(offset, end)
+        self._skip(offset, end, fin)
         outcome.next_offset = self.point
         outcome.seg_valid = self.record_seg_valid()
         return outcome

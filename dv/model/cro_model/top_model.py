@@ -5,7 +5,7 @@ from . import layout as L
 from . import tcpst_model
 from .flows import MASK32, Flow, NotModelled, end_streams, flush_side, fresh_fields
 from .parse_model import parse_frame
-from .segments import FILL, NARROW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
+from .segments import FILL, NARROW, NEW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
 from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE, L.REASON_SEGMENTS_LEFT}
@@ -112,8 +112,12 @@ class TopModel:
         self.lookups = 0
         self.datagrams = {}
         self.numbers = 0
-        self.empty_raised = {"blocks": False, "arrays": False}
+        self.empty_raised = {"blocks": False, "arrays": False, "nodes": False}
         self.segment_cases = Counter()
+        # segments made by one packet and never changed, whose index nodes are known exactly
+        self.pristine = {}
+        # a store that races a flush freeing its resource: "grant" or "refuse" as observed
+        self.decision = None
 
     def configure(self, **changes):
         unknown = set(changes) - set(self.cfg)
@@ -266,11 +270,21 @@ class TopModel:
         if flush_side(flow, index):
             stream = flow.sides[index].stream
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-            self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+            self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+                flow.sides[index], stream.gap_bytes - before[1])
+
+    @staticmethod
+    def _counted_gap(side, skipped):
+        # the length of a gap marker kept by the record is not known, so none of it is counted
+        if skipped:
+            skipped -= side.owed
+            side.owed = 0
+        return skipped
 
     def _cut(self, flow, d, out, kept, datagram):
         stream = flow.stream(d, out["lane"])
         if kept:
+            flow.sides[d].owed = 0
             stream.deliver(out["offset"], kept)
             self.counters[f"delivered_bytes{stream.lane}"] += len(kept)
             if not datagram:
@@ -298,12 +312,18 @@ class TopModel:
         start = out["offset"]
         point = flow.offset_of(d, direction["next_seq"])
         if in_order:
-            self._store_in_order(flow, d, start, kept, desc, outcome)
+            if not self._store_in_order(flow, d, start, kept, desc, outcome):
+                self._drain(flow, d)
+                return
         elif kept:
             if not self._store_future(flow, d, start, kept, desc, outcome):
                 return
             point = flow.offset_of(d, direction["next_seq"])
             if start + len(kept) <= point:
+                # a packet trimmed at the point of its quota flush keeps its fin
+                if (desc["flags"]["fin"] and side.fin_offset is None and
+                        outcome.reason != L.REASON_OLD_DATA):
+                    side.fin_offset = (start + len(kept)) & MASK32
                 self._drain(flow, d)
                 return
         if desc["flags"]["fin"] and side.fin_offset is None:
@@ -316,7 +336,7 @@ class TopModel:
         side = flow.sides[d]
         array = side.array
         if not kept:
-            return
+            return True
         end = start + len(kept)
 
         # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
@@ -324,7 +344,11 @@ class TopModel:
         other_port = desc["port"] != flow.direction(d)["lane"]
         if other_port or side.drains:
             free = self.cfg["pool_blocks"] - self.held_blocks()
-            if free < -(-len(kept) // 256) + 1:
+            refuse = self.decision == "refuse" or (free <= 0 and self.decision is None)
+            if refuse and free < -(-len(kept) // 256) + 1:
+                self._refuse_in_order(flow, d, start, end, desc, outcome)
+                return False
+            if free < -(-len(kept) // 256) + 1 and self.decision != "grant":
                 raise NotModelled("an in-order store with the pool nearly empty")
             if self.empty_raised["blocks"]:
                 self.empty_raised["blocks"] = False if other_port and len(kept) > 256 else None
@@ -334,12 +358,40 @@ class TopModel:
                 self.segment_cases[NARROW] += 1
             self._deliver(flow, d, start, kept)
             self._advance(flow, d, end)
-            return
+            return True
         plan = array.plan(start, kept, desc["policy"])
         self._raise_differ(flow, d, plan, desc, outcome)
         array.apply(plan)
         self.segment_cases[FILL] += 1
         side.drains += 1
+        return True
+
+    def _refuse_in_order(self, flow, d, start, end, desc, outcome):
+        """In-order bytes that the pool refuses are skipped, and the next delivered byte carries
+        a gap marker. An array keeps the marker and counts its bytes, and skipped bytes that
+        reach its first segment make that segment deliverable. Without an array the record keeps
+        the marker, whose bytes are not counted, and a fin ends the stream where the delivered
+        bytes end."""
+        side = flow.sides[d]
+        direction = flow.direction(d)
+        outcome.reason = L.REASON_NO_BUFFER
+        self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
+        self._advance(flow, d, end)
+        if side.array:
+            if side.array.segments[0].start <= end:
+                side.drains += 1
+            if desc["flags"]["fin"] and side.fin_offset is None:
+                side.fin_offset = end & MASK32
+            return
+        if desc["flags"]["fin"]:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, d, start)
+            side.owed = 0
+            direction["seg_ptr"] = 0
+        else:
+            side.owed += end - start
+            direction["seg_ptr"] = 1
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""
@@ -375,9 +427,12 @@ class TopModel:
                 outcome.reason = L.REASON_OLD_DATA
                 return True
             if start <= point:
+                # stored without its bytes before the point, as in-order bytes
                 kept = kept[point - start:]
                 self._deliver(flow, d, point, kept)
                 self._advance(flow, d, end)
+                if desc["port"] != direction["lane"]:
+                    outcome.reason = L.REASON_OTHER_LANE
                 return True
             plan = array.plan(start, kept, policy)
             if plan.new_blocks > quota:
@@ -390,24 +445,41 @@ class TopModel:
         for case in plan.cases:
             self.segment_cases[case] += 1
         array.apply(plan)
+        if NEW in plan.cases and len(plan.merged.blocks) <= 31:
+            self.pristine[id(plan.merged)] = plan.merged
         direction["seg_valid"] = 1
         return True
 
     def _reserve(self, flow, d, plan, desc, outcome):
         array = flow.sides[d].array
         free = self.cfg["pool_blocks"] - self.held_blocks()
+        new_segment = NEW in plan.cases
+        leaves = -(-plan.new_blocks // 31)
+        low, high = self.node_range()
+        short = []
         if plan.new_blocks > free:
-            outcome.reason = L.REASON_NO_BUFFER
-            self._run_out(outcome, flow, d, "blocks", L.EVENT_POOL_EMPTY, desc["seq"], 0)
-            return False
+            short.append("blocks")
         if not array and self.held_arrays() >= self.cfg["seg_arrays"]:
+            short.append("arrays")
+        if low + (1 + leaves if new_segment else 0) > self.cfg["node_count"]:
+            short.append("nodes")
+        # the leaf packing is free, so a node pool near empty is predicted only as observed
+        exact = new_segment and plan.new_blocks <= 31
+        maybe = high + (1 + leaves if exact else 2 + leaves) > self.cfg["node_count"]
+        maybe = maybe and not short
+
+        # a flush that freed the resource in time lets a store through that the model refuses
+        if (short and self.decision != "grant") or (maybe and self.decision == "refuse"):
+            resource = short[0] if short else "nodes"
             outcome.reason = L.REASON_NO_BUFFER
-            self._run_out(outcome, flow, d, "arrays", L.EVENT_SEG_ARRAYS_EMPTY, desc["seq"],
-                          packet_detail(desc))
+            if resource == "arrays":
+                self._run_out(outcome, flow, d, "arrays", L.EVENT_SEG_ARRAYS_EMPTY,
+                              desc["seq"], packet_detail(desc))
+            else:
+                self._run_out(outcome, flow, d, resource, L.EVENT_POOL_EMPTY, desc["seq"],
+                              int(resource == "nodes"))
             return False
-        # the leaf packing is free, so only a node pool far from empty is predicted
-        nodes = self.node_bound() + 2 + -(-plan.new_blocks // 31)
-        if nodes > self.cfg["node_count"]:
+        if maybe and self.decision is None:
             raise NotModelled("index nodes may run out, their packing is free")
 
         # a granted reservation that takes a resource re-arms its event
@@ -415,6 +487,10 @@ class TopModel:
             self.empty_raised["blocks"] = False
         if not array:
             self.empty_raised["arrays"] = False
+        if new_segment:
+            self.empty_raised["nodes"] = False
+        elif leaves and self.empty_raised["nodes"]:
+            self.empty_raised["nodes"] = None
         return True
 
     def _run_out(self, outcome, flow, d, resource, kind, seq, detail):
@@ -437,7 +513,8 @@ class TopModel:
         before = (stream.delivered_bytes, stream.gap_bytes)
         stream.deliver(offset, bytes(data))
         self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
-        self.counters[f"gap_bytes{stream.lane}"] += stream.gap_bytes - before[1]
+        self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
+            flow.sides[d], stream.gap_bytes - before[1])
 
     def _advance(self, flow, d, end):
         direction = flow.direction(d)
@@ -473,6 +550,24 @@ class TopModel:
 
     def held_arrays(self):
         return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)
+
+    def node_range(self):
+        """Fewest and most index nodes the held segments can take. A root and one leaf per 31
+        blocks at least, and exactly that for a segment one packet made."""
+        low = high = 0
+        held = {}
+        for flow in self.flows.values():
+            for side in flow.sides:
+                for segment in side.array.segments:
+                    exact = 1 + -(-len(segment.blocks) // 31)
+                    low += exact
+                    if self.pristine.get(id(segment)) is segment:
+                        held[id(segment)] = segment
+                        high += exact
+                    else:
+                        high += 2 + 2 * (-(-len(segment.blocks) // 31))
+        self.pristine = held
+        return low, high
 
     def node_bound(self):
         # a root and one leaf per 31 blocks, plus a leaf left part-full by each prepend

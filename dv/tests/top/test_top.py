@@ -11,18 +11,8 @@ import cro_sim
 HERE = Path(__file__).resolve().parent
 FILELIST = "rtl/cro_tre.f"
 SESSION = os.environ.get("PYTEST_XDIST_TESTRUNUID") or uuid.uuid4().hex
-NEEDS = {
-    "fragment_reassembly": "cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is "
-                           "never delivered",
-}
-
-
-def missing(feature):
-    # only a failed check counts as the expected failure, a build that breaks does not
-    return pytest.mark.xfail(reason=NEEDS[feature], strict=True, raises=AssertionError)
-
-
 def known(reason):
+    # only a failed check counts as the expected failure, a build that breaks does not
     return pytest.mark.xfail(reason=reason, strict=True, raises=AssertionError)
 
 
@@ -106,7 +96,7 @@ def run_case(case, seed=None, extra_env=None):
     cro_sim.check_results(simulate(case, [case], seed, extra_env))
 
 
-def run_checked(case, module="top_tb"):
+def run_checked(case, module="top_tb", seed=None):
     """Runs a case and tells a failed check from a case that could not check.
 
     A failed check, or an assertion of the design stopping the simulation, raises
@@ -118,7 +108,8 @@ def run_checked(case, module="top_tb"):
         results.unlink()
     # a design assertion stops the simulator with an exit code, and its results file tells why
     try:
-        results = simulate(case, [case], module=module)
+        extra_env = None if seed is None else {"CRO_SEED": str(seed)}
+        results = simulate(case, [case], seed=seed, extra_env=extra_env, module=module)
     except RuntimeError as failure:
         if not results.exists():
             raise RuntimeError(f"cocotb test {case} left no results: {failure}") from failure
@@ -267,7 +258,6 @@ def test_free_gauges():
     run_case("free_gauges")
 
 
-@missing("fragment_reassembly")
 def test_fragment_delivery():
     run_case("fragment_delivery")
 
@@ -341,9 +331,18 @@ def test_block_fill():
     run_checked("block_fill")
 
 
+# drain-done reports once waited behind deletions in dispatch, which left these directions undrained
+def test_block_fill_seed_2024():
+    run_checked("block_fill_2024", seed=2024)
+
+
 def test_quota_and_pool():
     run_checked("quota_and_pool")
 
 
 def test_recreate_with_buffered_data():
     run_checked("recreate_with_buffered_data")
+
+
+def test_owed_gap():
+    run_checked("owed_gap")

@@ -6,31 +6,26 @@ from test_top import known, run_checked
 
 MODULE = "top_frag_tb"
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
-NOT_DELIVERED = ("cro_seg does not handle SEG_DATAGRAM, so a reassembled datagram is never "
-                 "delivered")
+RECREATE_OLD_ID = ("the payload of a SYN datagram that recreates an expired half-open flow goes out "
+                   "under the old flow ID, and the new flow's stream starts after a gap")
 
 
-@known(NOT_DELIVERED)
 def test_frag_orders():
     run_checked("frag_orders", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_drops():
     run_checked("frag_drops", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_size_limit():
     run_checked("frag_size_limit", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_timeout():
     run_checked("frag_timeout", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_placement():
     run_checked("frag_placement", module=MODULE)
 
@@ -42,16 +37,44 @@ def test_frag_table_full():
 # about 160,000 cycles, so make measure runs it and test_frag_table_full covers the refusal in CI
 @pytest.mark.skipif(not MEASURE, reason="4,096 open datagrams run under make measure "
                                         "(CRO_MEASURE=1)")
-@known(NOT_DELIVERED)
 def test_frag_open_4096():
     run_checked("frag_open_4096", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_full_pool():
     run_checked("frag_full_pool", module=MODULE)
 
 
-@known(NOT_DELIVERED)
 def test_frag_reset_in_traffic():
     run_checked("frag_reset_in_traffic", module=MODULE)
+
+
+# datagrams against buffered bytes, one arrangement per flow
+
+def test_frag_lands_late():
+    run_checked("frag_lands_late", module=MODULE)
+
+
+def test_frag_fills_hole():
+    run_checked("frag_fills_hole", module=MODULE)
+
+
+def test_frag_surrounds_first_wins():
+    run_checked("frag_surrounds_first_wins", module=MODULE)
+
+
+def test_frag_surrounds_last_wins():
+    run_checked("frag_surrounds_last_wins", module=MODULE)
+
+
+@known(RECREATE_OLD_ID)
+def test_frag_recreate_half_open():
+    run_checked("frag_recreate_half_open", module=MODULE)
+
+
+def test_frag_recreate_expired():
+    run_checked("frag_recreate_expired", module=MODULE)
+
+
+def test_frag_syn_unfragmented():
+    run_checked("frag_syn_unfragmented", module=MODULE)

@@ -151,6 +151,7 @@ class Bench:
         for lane in self.lanes:
             lane.on_data = self._on_data
             lane.on_burst = self._on_burst
+            lane.mode_flips = self._mode_flips
         self.sources = [AxiStreamSource(AxiStreamBus.from_prefix(dut, f"s{port}_rx"), dut.clk,
                                          dut.rst_n, reset_active_level=False) for port in (0, 1)]
         self.csr = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_csr"), dut.clk, dut.rst_n,
@@ -714,7 +715,7 @@ class Bench:
             if (outcome.flow is flow and outcome.dir == index
                     and outcome.reason in accepted and outcome.desc is not None
                     and outcome.desc["payload_len"]):
-                offset = flow.offset_of(index, outcome.desc["seq"])
+                offset = flow.offset_of(index, outcome.desc["seq"] + outcome.desc["flags"]["syn"])
                 if offset >= 1 << 31:
                     continue
                 ranges.append((offset, outcome.desc["payload_len"]))
@@ -785,8 +786,9 @@ class Bench:
                 break
         return events
 
-    async def check_events(self):
-        seen = Counter(await self.pop_events())
+    async def check_events(self, popped=None):
+        # a test that inspects events itself pops them first and passes them here
+        seen = Counter(await self.pop_events() if popped is None else popped)
         expected = Counter()
         for event in self.model.events:
             flow_id = 0 if event.flow is None else self.binding.get(event.flow.number, -1)

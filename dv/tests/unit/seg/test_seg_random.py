@@ -1,7 +1,5 @@
 from pathlib import Path
 
-import pytest
-
 import cro_sim
 from cro_model import layout as L
 from cro_model.seg_unit_model import DirectionModel
@@ -15,12 +13,17 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "rtl/seg/seg
 PARAMETERS = {"LINES": 4}
 
 
-@pytest.mark.xfail(strict=True, reason="serial_seed_13: after the deletions at the end, stream "
-                   "ends on both lanes are never finished and their handles stay held")
 def test_seg_random():
     """Seeds 11 and 12 with 16 operations in flight and seed 13 with one. SEG_RANDOM_SEEDS,
     SEG_RANDOM_SERIAL_SEEDS and SEG_RANDOM_OPS select a longer sweep."""
     cro_sim.run("seg_random", "tb_cro_seg", SOURCES, "seg_random_tb", parameters=PARAMETERS,
+                module_dir=HERE)
+
+
+def test_seg_datagram():
+    """SEG_DATAGRAM in order, out of order, into a hole, around differing buffered bytes under
+    both policies, as a ninth hole and past the quota."""
+    cro_sim.run("seg_datagram", "tb_cro_seg", SOURCES, "seg_datagram_tb", parameters=PARAMETERS,
                 module_dir=HERE)
 
 
@@ -54,6 +57,8 @@ def test_model_fill_cases():
     # narrow, then a fill that makes the head deliverable
     outcome, model, labels = store(model, 0, 400)
     assert labels == ["cut"] and outcome.next_offset == 400
+    datagram = model.data(400, payload(400, 10), 0, 0, 0, datagram=True)
+    assert [outcome.label for outcome, _ in datagram] == ["stored", "refused"]
     outcome, model, labels = store(model, 400, 500)
     assert labels == ["cut_fill"] and outcome.count_needed and outcome.next_offset == 1550
     assert [(drain.start, drain.stop, drain.gap) for drain in model.drains] == [(900, 1550, 0)]
@@ -86,10 +91,18 @@ def test_model_ninth_hole_and_quota():
     assert [(segment.start, segment.end) for segment in model.segments.segments] == \
         [(2000, 2600)]
 
-    # a packet across the new point is refused and its in-order part skipped, one wholly
-    # before it is old, and one that alone exceeds the quota is refused after the flush
-    for offset, length, refusal, point in ((3000, 800, "straddle", 3800), (500, 600, "old", 3100),
-                                           (5000, 1100, "quota", 3100)):
+    # a packet across the new point is stored without its bytes before the point
+    model = DirectionModel(quota=3, lane=0)
+    outcome, model, _ = store(model, 2900, 200)
+    outcome, model, _ = store(model, 2700, 100)
+    outcome, model, labels = store(model, 3000, 800)
+    assert labels == ["stored", "refused"] and outcome.action == L.ACTION_STORE
+    assert outcome.events == [(L.EVENT_QUOTA_FLUSH, 0, 2)] and outcome.next_offset == 3800
+    assert [(drain.start, drain.stop) for drain in model.drains] == [(2700, 2800), (2900, 3800)]
+
+    # one wholly before the new point is old, and one that alone exceeds the quota is refused
+    # after the flush
+    for offset, length, refusal, point in ((500, 600, "old", 3100), (5000, 1100, "quota", 3100)):
         model = DirectionModel(quota=3, lane=0)
         outcome, model, _ = store(model, 2900, 200)
         outcome, model, _ = store(model, 2700, 100)

@@ -1,0 +1,83 @@
+from test_top import known
+from test_top_age import expect
+
+MODULE = "top_pool_tb"
+RACE_LEAK = ("a pressure flush that reaches the lookup a few cycles ahead of the direction's own "
+             "in-order packet leaves the second segment's blocks, its array and its index nodes "
+             "held, so pressure never falls")
+REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
+                "direction's first burst reads a context slot that was never written")
+STALE_READ = ("index-node lines written before a reset are read after it before being written "
+              "again")
+RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
+
+
+@known(RACE_LEAK)
+def test_pool_race():
+    expect("pool_race", "pool_race_flush", "pool_race", MODULE)
+
+
+def test_pool_race_flush():
+    expect("pool_race", "pool_race_flush", "pool_race_flush", MODULE)
+
+
+def test_pool_arrays():
+    expect("pool_arrays", "pool_arrays_flush", "pool_arrays", MODULE)
+
+
+def test_pool_arrays_flush():
+    expect("pool_arrays", "pool_arrays_flush", "pool_arrays_flush", MODULE)
+
+
+def test_pool_nodes():
+    expect("pool_nodes", "pool_nodes_flush", "pool_nodes", MODULE)
+
+
+def test_pool_nodes_flush():
+    expect("pool_nodes", "pool_nodes_flush", "pool_nodes_flush", MODULE)
+
+
+def test_pool_stale_key():
+    expect("pool_stale_key", "pool_stale_key_abort", "pool_stale_key", MODULE)
+
+
+def test_pool_stale_key_abort():
+    expect("pool_stale_key", "pool_stale_key_abort", "pool_stale_key_abort", MODULE)
+
+
+def test_pool_context_refused():
+    expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused",
+           MODULE)
+
+
+@known(REFUSED_FLAG)
+def test_pool_context_refused_fresh():
+    expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused_fresh",
+           MODULE)
+
+
+def test_pool_context_datagram():
+    expect("pool_context_datagram", "pool_context_datagram_fresh", "pool_context_datagram",
+           MODULE)
+
+
+def test_pool_context_datagram_fresh():
+    expect("pool_context_datagram", "pool_context_datagram_fresh",
+           "pool_context_datagram_fresh", MODULE)
+
+
+def test_pool_reset():
+    expect("pool_reset", RESET_CHECKS, "pool_reset", MODULE)
+
+
+def test_pool_reset_abort():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_abort", MODULE)
+
+
+def test_pool_reset_gate():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_gate", MODULE)
+
+
+@known(STALE_READ)
+def test_pool_reset_stale():
+    expect("pool_reset", RESET_CHECKS, "pool_reset_stale", MODULE)
