@@ -1,0 +1,102 @@
+module cro_seg_order_chk
+  import cro_pkg::*;
+  import cro_seg_pkg::*;
+  import cro_seg_order_pkg::*;
+#(
+    parameter int SEGMENTS = SEG_ENTRIES,
+    parameter int SEQ_BITS = SEQ_W
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    // plan builder
+    input logic                   build_idle,
+    input logic                   build_ready,
+    input logic [SEG_COUNT_W-1:0] build_count,
+    input logic                   commit_valid,
+    input seg_commit_t            commit,
+    input logic                   root_free_valid,
+    input logic                   root_free_ready,
+    input node_ptr_t              root_free_node,
+    // line writes of the array pipe
+    input logic                   line_write,
+    input seg_array_t             line,
+    input logic                   line_finish,
+    input node_ptr_t              finish_root
+);
+
+  localparam int ENTRIES = SEGMENTS + 1;
+  localparam int FREES = 2 * SEGMENTS;
+
+  logic stored;
+
+  assign stored = commit_valid && commit.outcome == STORE_DONE;
+
+  // nodes a merge returns while the builder holds its operation
+  node_ptr_t [FREES-1:0] freed;
+  logic      [FREES-1:0] freed_valid;
+  logic                  freed_named;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (build_idle && build_ready)) begin
+      freed_valid <= '0;
+    end else if (root_free_valid && root_free_ready) begin
+      freed_valid <= {freed_valid[FREES-2:0], 1'b1};
+      freed       <= {freed[FREES-2:0], root_free_node};
+    end
+  end
+
+  always_comb begin
+    freed_named = 1'b0;
+    for (int f = 0; f < FREES; f++) begin
+      freed_named |= freed_valid[f] && names_node(commit.entries, commit.count, ENTRIES, freed[f]);
+    end
+  end
+
+  // a commit leaves the segments in order, each node and block with one segment
+  a_commit_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored |-> ordered(commit.entries, commit.count, ENTRIES, SEQ_BITS));
+  a_commit_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored |-> owned_once(commit.entries, commit.count, ENTRIES));
+  a_commit_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> !freed_named);
+  a_commit_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored && build_count != '0 |-> commit.count != '0);
+
+  // so does every line the array pipe writes
+  a_line_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_write |-> ordered(line.entries, line.header.count, ENTRIES, SEQ_BITS));
+  a_line_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_write |-> owned_once(line.entries, line.header.count, ENTRIES));
+  a_line_drain_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_write |-> line.header.drain == DRAIN_NONE || line.header.count != '0);
+  a_finish_unnamed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_write && line_finish |-> !names_node(line.entries, line.header.count, ENTRIES, finish_root));
+
+endmodule
+
+bind cro_seg_ctrl cro_seg_order_chk #(
+    .SEGMENTS(SEGMENTS),
+    .SEQ_BITS(SEQ_BITS)
+) u_cro_seg_order_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .build_idle     (u_back.g_idle),
+    .build_ready    (u_back.r_done),
+    .build_count    (u_back.g.header.count),
+    .commit_valid   (commit_valid),
+    .commit         (commit),
+    .root_free_valid(root_free_valid),
+    .root_free_ready(root_free_ready),
+    .root_free_node (root_free_node),
+    .line_write     (u_front.ram_we),
+    .line           (u_front.ram_wdata),
+    .line_finish    (u_front.s2_valid && u_front.finish),
+    .finish_root    (u_front.image.entries[0].root)
+);
