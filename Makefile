@@ -24,6 +24,7 @@ ci:
 	@$(MAKE) lint
 	@$(MAKE) test
 	@$(MAKE) elab
+	@$(MAKE) formal
 	@$(MAKE) mutants
 	@# CI reads the last line, so end on the pytest summary
 	@tail -n 1 $(BUILD)/test.log
@@ -84,9 +85,9 @@ model:
 coverage:
 	@echo "coverage: not yet available: no coverage run, it joins once every unit runs at the top level"; exit 1
 
-# proofs on cro_buf at 16 numbers per kind, outside ci
+# proofs on cro_buf at 16 numbers per kind and cro_seg at four segments, 8-bit sequence numbers
 formal:
-	@CRO_BUILD=$(CURDIR)/$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
+	@CRO_BUILD=$${CRO_BUILD:-$(CURDIR)/$(BUILD)} JOBS=$(JOBS) bash dv/formal/run.sh
 
 pnr:
 	@echo "pnr: not yet available: syn/config.mk has only been run through synthesis"; exit 1

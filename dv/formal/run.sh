@@ -4,7 +4,18 @@ cd "$(dirname "$0")"
 
 out=$(realpath -m "${CRO_BUILD:-../../build}/formal")
 jobs=${JOBS:-3}
-tasks=(counts decide stack_blocks stack_nodes stack_arrays)
+limit=${FORMAL_LIMIT:-480}
+
+# "file:task", longest first so that the slowest ones start at once
+tasks=(
+  cro_seg:build_order
+  cro_seg:update_order
+  cro_buf:stack_blocks
+  cro_buf:stack_nodes
+  cro_buf:stack_arrays
+  cro_buf:counts
+  cro_buf:decide
+)
 
 # abc inside yosys can hang on a long TMPDIR
 export TMPDIR=/tmp
@@ -12,24 +23,28 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 
 run_task() {
-  local task=$1 start
+  local file=${1%%:*} task=${1#*:} start
   start=$(date +%s)
-  rm -rf "$out/cro_buf_$task"
-  timeout 600 sby -f -d "$out/cro_buf_$task" cro_buf.sby "$task" >"$out/$task.log" 2>&1 || true
-  echo $(($(date +%s) - start)) >"$out/$task.seconds"
+  rm -rf "$out/${file}_$task"
+  timeout "$limit" sby -f -d "$out/${file}_$task" "$file.sby" "$task" \
+    >"$out/${file}_$task.log" 2>&1 || true
+  echo $(($(date +%s) - start)) >"$out/${file}_$task.seconds"
 }
 export -f run_task
-export out
+export out limit
 
+start=$(date +%s)
 printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_task {}'
 
 # anything but PASS fails, a missing status file included
 failed=0
-for task in "${tasks[@]}"; do
-  status=$(cut -d ' ' -f 1 "$out/cro_buf_$task/status" 2>/dev/null || echo "NO_STATUS")
-  printf 'formal  %-18s %-8s %4ss  %s\n' "$task" "$status" "$(cat "$out/$task.seconds")" \
-    "$out/$task.log"
+for entry in "${tasks[@]}"; do
+  name=${entry%%:*}_${entry#*:}
+  status=$(cut -d ' ' -f 1 "$out/$name/status" 2>/dev/null || echo "NO_STATUS")
+  printf 'formal  %-8s %-14s %-9s %4ss  %s\n' "${entry%%:*}" "${entry#*:}" "$status" \
+    "$(cat "$out/$name.seconds")" "$out/$name.log"
   [[ $status == PASS ]] || failed=1
 done
+printf 'formal  %d tasks, %ss with %d jobs\n' "${#tasks[@]}" "$(($(date +%s) - start))" "$jobs"
 
 exit "$failed"
