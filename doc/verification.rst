@@ -585,13 +585,19 @@ plan. The models are not part of CI and need the rumur package.
 Formal proofs
 -------------
 
+``make formal`` runs ``dv/formal/run.sh``, which runs the tasks of ``dv/formal/cro_buf.sby`` and
+``dv/formal/cro_seg.sby`` ``JOBS`` at a time, the longest first, each under a time limit of 600
+seconds (``FORMAL_LIMIT``). It prints one line per task with its status and seconds and a last line
+with the total, and fails unless every task ends in PASS. A timeout, an undecided induction and a
+missing status file all fail. Logs are placed under ``$CRO_BUILD/formal``. The target is part of
+``make ci``, after ``make elab``.
+
+cro_buf
+~~~~~~~
+
 cro_buf is checked with SymbiYosys on ``tb_cro_buf`` in the configuration of ``test_buf_small``:
 4-bit numbers (16 blocks, 16 index nodes and 16 segment arrays), caches of 64 entries with marks
-16 and 48, and staging queues of 8, 4 and 2 entries. ``make formal`` runs ``dv/formal/run.sh``,
-which runs the tasks of ``dv/formal/cro_buf.sby`` three at a time (``JOBS``), each under a
-600-second limit, and fails unless every task ends in PASS. A timeout, an undecided induction and
-a missing status file all fail. Logs are placed under ``$CRO_BUILD/formal``. The target is not
-part of ``make ci``.
+16 and 48, and staging queues of 8, 4 and 2 entries.
 
 The harness ``cro_buf_proof`` (``dv/formal``) is bound into cro_buf. It reads the unit's ports,
 the decision of ``cro_buf_reserve``, the staging queues, the free skid buffers and the ports of the
@@ -667,43 +673,7 @@ offer any number in any cycle. A result on the cut model therefore holds for eve
      - ``stack_*``
      - bounded, 13 cycles
 
-The run times below were measured by one ``make formal`` run with ``JOBS=3`` on a shared 8-core
-machine, under two minutes in total.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 22 24 14
-
-   * - Task
-     - Model
-     - Engine
-     - Result
-     - Time
-   * - ``counts``
-     - cut
-     - abc pdr
-     - PASS, proved
-     - 32 s
-   * - ``decide``
-     - cut
-     - smtbmc yices
-     - PASS, 2-induction
-     - 4 s
-   * - ``stack_blocks``
-     - full, blocks only
-     - abc bmc3
-     - PASS, 13 cycles
-     - 100 s
-   * - ``stack_nodes``
-     - full, nodes only
-     - abc bmc3
-     - PASS, 13 cycles
-     - 78 s
-   * - ``stack_arrays``
-     - full, arrays only
-     - abc bmc3
-     - PASS, 13 cycles
-     - 49 s
+The results and run times of every task are listed in `Formal results`_.
 
 Each ``stack_*`` task uses one kind, with requests and frees of the other two kinds held at zero,
 so requests that mix kinds are covered only by the ``counts`` task. The bounded tasks start from
@@ -740,6 +710,200 @@ Every property above except ``a_stack_alloc`` and ``a_counts`` is also written a
 in ``cro_buf_pool_chk``, ``cro_buf_own_chk`` and (``a_pop_staged``) ``cro_buf_stage_chk``, which
 are bound in every simulation of cro_buf. These two and the induction lemmas are in the harness
 only, because they would scan a flag per number in every cycle of the full-size simulation.
+
+cro_seg
+~~~~~~~
+
+cro_seg is checked in its proof configuration, four segments (``SEGMENTS``) and 8-bit sequence
+numbers (``SEQ_BITS``), in which the case decision compares the low eight bits of every sequence
+number relative to the in-order point. The segments of an array change in two places. The plan
+builder (``cro_seg_back``) computes the segments of a store from the array that was handed over
+with the operation, and stage 2 of the array pipe (``cro_seg_apply`` and ``cro_seg_settle``)
+computes every line that stage 3 writes, taking the builder's segments with the commit and
+dropping the head segment when its drain finishes. Each has its own harness in ``dv/formal``.
+The invariant functions are in ``cro_seg_order_pkg`` (``dv/chk``), which the harnesses and the
+checker share.
+
+An array is ordered when its segments, at most ``SEGMENTS`` + 1 of them, each hold at least one
+byte, each start after the stop of the one before, with at least one byte between them, and the
+last stop lies less than 2^(``SEQ_BITS`` - 1) after the first start. The last condition makes the
+serial compare of any two of its sequence numbers agree with their order. An array is owned once
+when no root, leaf or tail block is named by two of its segments and no root is also a leaf of
+its own segment.
+
+``cro_seg_build_proof`` holds ``cro_seg_back`` and ``cro_seg_decide``. The outputs of
+``cro_seg_reserve`` (the operation at the head of its queue, its presence and its outcome) are
+replaced by Yosys ``cutpoint``, so the queue is removed and the operation and its reservation
+outcome are free. The environment is constrained as follows:
+
+* reset is asserted in the first cycle, and the builder takes one operation in the cycle after.
+  The builder sets every register it reads when it takes an operation, and the proof starts the
+  others at any value, so this build stands for every later one,
+* the plan ring, the root-free queue and the commit are always ready, because a stall holds the
+  builder's state,
+* the outcome is any of done, refused and flushed, and a merged root that would list too many
+  leaves is never done.
+
+The two tasks constrain the operation differently:
+
+* ``build_order`` takes an ordered array with its decision from ``cro_seg_decide``, neither a
+  ninth hole nor too long. The packet starts at or after the in-order point, and every start and
+  stop of the array and the packet lies within 64 bytes of it, so the result fits in 128. The
+  in-order point is placed in 256 to 511, which loses nothing, because the builder handles
+  sequence numbers only by differences.
+* ``build_owned`` takes an array that is owned once, and any decision that names a run of present
+  segments (two neighbours for a packed merge) or a free place for a new segment, with fewer than
+  128 new bytes in each run. Pointers are only copied and compared, so the array's pointers are
+  taken below 32 and the pool hands out rising pointers from 32 up, which makes every popped
+  pointer new.
+
+``cro_seg_update_proof`` holds ``cro_seg_apply`` and ``cro_seg_settle``, wired as in
+``cro_seg_front``, with every input free. It assumes that the line read is ordered, owned once
+and drains only with a head segment, and that a commit carries what ``build_order`` and
+``build_owned`` check. The harness has no state, so the one step of ``update_order`` checks every
+input. A line filled from DRAM is one that the pipe wrote before, so these two cuts cover every
+line write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Property
+     - Checks
+     - Task
+   * - a_commit_ordered
+     - A commit of a done store leaves an ordered array
+     - ``build_order``
+   * - a_commit_owned
+     - A commit of a done store leaves an array owned once
+     - ``build_owned``
+   * - a_commit_freed
+     - A root or leaf that a merge returns is not named by the commit
+     - ``build_owned``
+   * - a_commit_head
+     - A direction that had segments keeps at least one
+     - ``build_order``, ``build_owned``
+   * - a_build_bound
+     - The builder is back in its idle state within 48 cycles of taking an operation
+     - ``build_order``, ``build_owned``
+   * - a_line_ordered, a_line_owned
+     - Every line that stage 3 writes is ordered and owned once
+     - ``update_order``
+   * - a_drain_head
+     - A written line with a drain has a head segment
+     - ``update_order``
+   * - a_finish_unnamed
+     - The root returned by a finished drain is not named by the written line
+     - ``update_order``
+
+Every property except ``a_build_bound`` is also written as concurrent SVA in
+``cro_seg_order_chk``, which is bound to ``cro_seg_ctrl`` from ``dv/chk/seg_chk.f`` and so runs in
+the unit simulations of cro_seg and in every top-level simulation, at the full configuration
+there. Builds at full size take longer than 48 cycles, so ``a_build_bound`` stays in the harness.
+
+A bounded task of cro_seg takes its one operation in step 1, and a commit is checked in the step
+after it is offered. The cover task ``build_reach``, which ``make formal`` does not run, reaches a
+commit of a store of no bytes in step 3, a merge in step 18 and the merge of all five segments
+into one in step 39. A complete check of every build in ``build_order`` would therefore need
+about 50 steps (``a_build_bound`` allows 48 cycles).
+
+``build_order`` stops at 11 steps. The first append commits in step 10, and its check in step 11
+was not decided in runs of one to five minutes by smtbmc with yices or bitwuzla or by abc bmc3,
+with the full array or with at most two segments, on a machine loaded with other builds. Within 11 steps the task checks only stores of no
+bytes, so the order of a builder's result is checked in simulation only, by
+``a_commit_ordered`` of ``cro_seg_order_chk`` and ``a_array_ordered`` of ``cro_seg_front_chk``.
+``build_owned`` holds at most two segments in the array it takes (``HELD``), because with three
+or more the check of step 11 was not decided either (yices, bitwuzla and abc pdr, up to five
+minutes each). Within 20 steps it reaches new segments, appends,
+prepends and merges of two segments. cro_seg never returns a payload block (drain slots return
+them after reading), so the nodes that a merge or a finished drain returns are the only pointers
+whose release ``a_commit_freed`` and ``a_finish_unnamed`` have to check.
+
+Formal results
+~~~~~~~~~~~~~~
+
+The times were measured by one ``make formal`` run with ``JOBS=2`` (576 s in all) and one with
+``JOBS=4`` (378 s in all), on the shared 8-core machine while other simulations and a
+synthesis ran, at a load of about 20. They are therefore upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 14 14 12 8 8
+
+   * - Task
+     - Properties
+     - Engine
+     - Result
+     - Depth
+     - ``JOBS=2``
+     - ``JOBS=4``
+   * - ``counts`` (cro_buf)
+     - a_answer, a_take_exact
+     - abc pdr, cut model
+     - PASS, proved
+     - unbounded
+     - 43 s
+     - 56 s
+   * - ``decide`` (cro_buf)
+     - a_decide_held, lemma a_waiting
+     - smtbmc yices, cut model
+     - PASS, proved by 2-induction
+     - unbounded
+     - 6 s
+     - 10 s
+   * - ``stack_blocks`` (cro_buf)
+     - the properties of the cro_buf table on the full model, blocks only
+     - abc bmc3
+     - PASS, bounded
+     - 13 cycles
+     - 308 s
+     - 378 s
+   * - ``stack_nodes`` (cro_buf)
+     - as ``stack_blocks``, nodes only
+     - abc bmc3
+     - PASS, bounded
+     - 13 cycles
+     - 209 s
+     - 354 s
+   * - ``stack_arrays`` (cro_buf)
+     - as ``stack_blocks``, arrays only
+     - abc bmc3
+     - PASS, bounded
+     - 13 cycles
+     - 100 s
+     - 219 s
+   * - ``build_order`` (cro_seg)
+     - a_commit_ordered, a_commit_head, a_build_bound
+     - smtbmc bitwuzla
+     - PASS, bounded
+     - 11 steps, stores of no bytes
+     - 25 s
+     - 40 s
+   * - ``build_owned`` (cro_seg)
+     - a_commit_owned, a_commit_freed, a_commit_head, a_build_bound
+     - smtbmc yices
+     - PASS, bounded
+     - 20 steps, up to two segments
+     - 283 s
+     - 260 s
+   * - ``update_order`` (cro_seg)
+     - a_line_ordered, a_line_owned, a_drain_head, a_finish_unnamed
+     - smtbmc bitwuzla
+     - PASS, proved (no state)
+     - one step, every input
+     - 167 s
+     - 143 s
+
+The following is not proved for cro_seg:
+
+* The order of the plan builder's result beyond stores of no bytes, and its ownership for arrays
+  of more than two segments or builds longer than 19 cycles (see above). ``update_order`` assumes
+  both for every commit, so the line proof holds only as far as the builder tasks reach.
+* Any result by induction on the builder. A build sets its state afresh, so one complete build
+  from reset would stand for every build, but that needs about 50 steps.
+* The window. The tasks assume that every segment and the packet lie within 64 bytes of the
+  in-order point, the 8-bit image of the TCP window that cro_tcpst enforces. Refused in-order
+  bytes that move the in-order point past segments are outside it.
 
 Mutants
 -------
@@ -806,7 +970,7 @@ table holds rows for every unit.
 CI targets
 ----------
 
-``make ci`` runs lint, test, elab and mutants in that order and stops at the first failure.
+``make ci`` runs lint, test, elab, formal and mutants in that order and stops at the first failure.
 ``.ci/run`` installs the Debian packages and a Python environment from ``requirements-dv.txt``
 and then calls ``make ci``.
 
@@ -845,7 +1009,7 @@ and then calls ``make ci``.
      - no
    * - formal
      - See `Formal proofs`_
-     - no
+     - yes
    * - measure
      - The measured targets at full length, see `Top-level testbench`_
      - no
@@ -863,10 +1027,9 @@ The following parts of the verification flow do not exist yet:
 
 * Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
   cover points below are planned unless marked as measured.
-* Formal proofs of cro_seg. The segment-array invariants are to be proved with four segments
-  and 8-bit sequence numbers. That configuration elaborates (``make elab``), but no proof is
-  written. Block ownership in cro_buf is bounded, not
-  proved by induction (see `Formal proofs`_).
+* Complete proofs of cro_seg's plan builder. The segment order of its result is proved only for
+  stores of no bytes, and its ownership only for arrays of up to two segments, both bounded (see
+  `Formal proofs`_). Block ownership in cro_buf is bounded, not proved by induction.
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
 * Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
@@ -1095,14 +1258,18 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        arrays in DRAM at quiescence, free gauges against the model at quiescence). Arrays held
        in the segment-array cache are not walked. ``top/test_top_frag.py`` (lands_late,
        fills_hole, surrounds) fails when the walk reaches no array of its datagram flows.
-       planned: a SymbiYosys proof on cro_seg
+       ``a_commit_owned``, ``a_line_owned`` and ``a_finish_unnamed`` of ``cro_seg_order_chk`` in
+       every simulation that contains cro_seg. formal: ``update_order`` (proved),
+       ``build_owned`` (bounded, two segments, see `Formal proofs`_)
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
      - test: asserted by the model at every store, checked in every top-level test of the full
        design on each segment array written back and through the delivered streams;
        ``a_array_ordered`` of ``cro_seg_front_chk`` on every segment-array write in the
-       cro_seg unit simulations. ``top/test_top_mixed.py`` fails when no array was written back. planned: a SymbiYosys proof with four segments and 8-bit sequence
-       numbers (the configuration elaborates in Yosys)
+       cro_seg unit simulations, and ``a_commit_ordered`` and ``a_line_ordered`` of
+       ``cro_seg_order_chk`` in every simulation that contains cro_seg.
+       ``top/test_top_mixed.py`` fails when no array was written back. formal: ``update_order``
+       (proved), ``build_order`` (bounded, stores of no bytes only, see `Formal proofs`_)
    * - C1
      - A hole straddling the 2^32 wrap at window scale 14
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,

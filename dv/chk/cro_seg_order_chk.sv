@@ -6,22 +6,22 @@ module cro_seg_order_chk
     parameter int SEGMENTS = SEG_ENTRIES,
     parameter int SEQ_BITS = SEQ_W
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                          clk,
+    input logic                          rst_n,
     // plan builder
-    input logic                   build_idle,
-    input logic                   build_ready,
-    input logic [SEG_COUNT_W-1:0] build_count,
-    input logic                   commit_valid,
-    input seg_commit_t            commit,
-    input logic                   root_free_valid,
-    input logic                   root_free_ready,
-    input node_ptr_t              root_free_node,
+    input logic                          build_idle,
+    input logic                          build_ready,
+    input logic        [SEG_COUNT_W-1:0] build_count,
+    input logic                          commit_valid,
+    input seg_commit_t                   commit,
+    input logic                          root_free_valid,
+    input logic                          root_free_ready,
+    input node_ptr_t                     root_free_node,
     // line writes of the array pipe
-    input logic                   line_write,
-    input seg_array_t             line,
-    input logic                   line_finish,
-    input node_ptr_t              finish_root
+    input logic                          line_write,
+    input seg_array_t                    line,
+    input logic                          line_finish,
+    input node_ptr_t                     finish_root
 );
 
   localparam int ENTRIES = SEGMENTS + 1;
@@ -54,11 +54,13 @@ module cro_seg_order_chk
 
   // a commit leaves the segments in order, each node and block with one segment
   a_commit_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stored |-> ordered(commit.entries, commit.count, ENTRIES, SEQ_BITS));
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> ordered(
+      commit.entries, commit.count, ENTRIES, SEQ_BITS
+  ));
   a_commit_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stored |-> owned_once(commit.entries, commit.count, ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> owned_once(
+      commit.entries, commit.count, ENTRIES
+  ));
   a_commit_freed :
   assert property (@(posedge clk) disable iff (!rst_n) stored |-> !freed_named);
   a_commit_head :
@@ -67,17 +69,20 @@ module cro_seg_order_chk
 
   // so does every line the array pipe writes
   a_line_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_write |-> ordered(line.entries, line.header.count, ENTRIES, SEQ_BITS));
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> ordered(
+      line.entries, line.header.count, ENTRIES, SEQ_BITS
+  ));
   a_line_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_write |-> owned_once(line.entries, line.header.count, ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> owned_once(
+      line.entries, line.header.count, ENTRIES
+  ));
   a_line_drain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_write |-> line.header.drain == DRAIN_NONE || line.header.count != '0);
   a_finish_unnamed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_write && line_finish |-> !names_node(line.entries, line.header.count, ENTRIES, finish_root));
+  assert property (@(posedge clk) disable iff (!rst_n) line_write && line_finish |-> !names_node(
+      line.entries, line.header.count, ENTRIES, finish_root
+  ));
 
 endmodule
 

@@ -103,13 +103,13 @@ module cro_seg_build_proof
   decide_t        decision;
 
   assign take            = live && u_back.g_idle && u_back.r_done;
+  assign offered         = u_back.fifo_head;
+  assign offered_outcome = u_back.r_outcome;
 
   // One operation, taken in the first cycle after reset. The builder sets every register it
   // reads at its next take, and the others start free, so this covers any later build.
   m_one_build :
   assume property (@(posedge clk) u_back.r_done == first);
-  assign offered         = u_back.fifo_head;
-  assign offered_outcome = u_back.r_outcome;
 
   cro_seg_decide #(
       .SEGMENTS(SEGMENTS),
@@ -186,10 +186,12 @@ module cro_seg_build_proof
   logic offer_ok;
 
 `ifdef CRO_PROOF_OWNERSHIP
-  assign offer_ok = offered.header.count <= SEG_COUNT_W'(HELD) && shaped && owned_once(offered.entries, offered.header.count, ENTRIES) &&
-      small_pointers(offered) && !(offered_outcome == STORE_DONE && offered.decision.root_full);
+  assign offer_ok = offered.header.count <= SEG_COUNT_W'(HELD) && shaped &&
+      owned_once(offered.entries, offered.header.count, ENTRIES) && small_pointers(offered) &&
+      !(offered_outcome == STORE_DONE && offered.decision.root_full);
 `else
-  assign offer_ok = offered.header.count <= SEG_COUNT_W'(HELD) && decided && !(offered_outcome == STORE_DONE && decision.root_full);
+  assign offer_ok = offered.header.count <= SEG_COUNT_W'(HELD) && decided &&
+      !(offered_outcome == STORE_DONE && decision.root_full);
 `endif
 
   m_offer :

@@ -111,18 +111,19 @@ module cro_seg_update_proof
 
   // the line as every earlier write left it, a drain only behind a head segment
   function automatic logic line_ok(seg_header_t header, seg_entries_t entries);
-    return ordered(entries, header.count, ENTRIES, SEQ_BITS) &&
-        owned_once(entries, header.count, ENTRIES) && (header.drain == DRAIN_NONE || header.count != '0);
+    return ordered(entries, header.count, ENTRIES, SEQ_BITS) && owned_once(
+        entries, header.count, ENTRIES) && (header.drain == DRAIN_NONE || header.count != '0);
   endfunction
 
   // A commit carries what the plan builder proved (build_order), and the builder keeps the
   // head segment of a direction that has one.
   logic commit_ok;
 
-  assign commit_ok = request.kind != REQ_COMMIT || commit.outcome != STORE_DONE ||
-      (ordered(commit.entries, commit.count, ENTRIES, SEQ_BITS) &&
-       owned_once(commit.entries, commit.count, ENTRIES) &&
-       (line_header.count == '0 || commit.count != '0));
+  assign commit_ok = request.kind != REQ_COMMIT || commit.outcome != STORE_DONE || (ordered(
+      commit.entries, commit.count, ENTRIES, SEQ_BITS
+  ) && owned_once(
+      commit.entries, commit.count, ENTRIES
+  ) && (line_header.count == '0 || commit.count != '0));
 
   always_comb begin
     m_line : assume (line_ok(line_header, line_entries));
@@ -141,8 +142,9 @@ module cro_seg_update_proof
     a_drain_head :
     assert (!written || settled_header.drain == DRAIN_NONE || settled_header.count != '0);
     a_finish_unnamed :
-    assert (!written || !finish ||
-            !names_node(settled_entries, settled_header.count, ENTRIES, line_entries[0].root));
+    assert (!written || !finish || !names_node(
+        settled_entries, settled_header.count, ENTRIES, line_entries[0].root
+    ));
   end
 
 endmodule

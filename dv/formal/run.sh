@@ -4,15 +4,16 @@ cd "$(dirname "$0")"
 
 out=$(realpath -m "${CRO_BUILD:-../../build}/formal")
 jobs=${JOBS:-3}
-limit=${FORMAL_LIMIT:-480}
+limit=${FORMAL_LIMIT:-600}
 
 # "file:task", longest first so that the slowest ones start at once
 tasks=(
-  cro_seg:build_order
+  cro_seg:build_owned
   cro_seg:update_order
   cro_buf:stack_blocks
   cro_buf:stack_nodes
   cro_buf:stack_arrays
+  cro_seg:build_order
   cro_buf:counts
   cro_buf:decide
 )

@@ -49,8 +49,8 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 
 ## Running
 
-The test command is `make ci`. It runs `make lint`, `make test`, `make elab` and `make mutants` in
-that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
+The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make formal` and
+`make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
 `make ci`.
 
@@ -62,7 +62,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol and of the segment and drain protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
-| `make formal` | SymbiYosys proofs on cro_buf with 16 numbers per kind (`dv/formal`, outside CI): answers and decisions proved, block ownership bounded to 13 cycles |
+| `make formal` | SymbiYosys tasks on cro_buf with 16 numbers per kind and on cro_seg with four segments and 8-bit sequence numbers (`dv/formal`), one line per task, failing on anything but PASS: cro_buf answers and decisions proved and block ownership bounded to 13 cycles, cro_seg line writes proved and the plan builder bounded (order 11 steps, ownership 20 steps with two segments) |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills), figures in `build/results/` (outside CI) |
 | `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
@@ -186,7 +186,8 @@ their stimulus in the unit and top-level tests named.
 | cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the worst paths, about 126 cells deep, run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags; the RAM reads of the lane FIFO, prefetch, piece and side queues take their address from logic, and a burst's claim is decided in one cycle. A first set of fixes (read addresses from flops, side queues written through a register) reached -1,357.9 ps with 7,284 failing endpoints, but with it `test_top.py::test_block_fill` fails its ownership and delivery checks (a segment array stale in DRAM, a stream cut short, the symptom of the full-length mixed run), so it is not in this release |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
-| Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved; the cro_seg array-order proof is not written | the induction step of the ownership tasks was not decided in 10 minutes, 16 numbers cannot fill the rows a spill needs, and the array layout is private to cro_seg |
+| Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
+| The segment order of cro_seg's plan builder is proved only for stores of no bytes (11 steps), and its block and node ownership only for arrays of up to two segments (20 steps); the line writes of the array pipe are proved for every input, assuming the builder's result | the first append's check was not decided by yices, bitwuzla or abc in runs of up to five minutes; the simulation checker `cro_seg_order_chk` asserts all these properties at full size |
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
