@@ -8,13 +8,14 @@ limit=${FORMAL_LIMIT:-600}
 
 # "file:task", longest first so that the slowest ones start at once
 tasks=(
-  cro_seg:build_owned
-  cro_seg:update_order
   cro_buf:stack_blocks
   cro_buf:stack_nodes
+  cro_seg:build_owned_two
   cro_buf:stack_arrays
-  cro_seg:build_order
+  cro_seg:update_order
+  cro_seg:build_owned
   cro_buf:counts
+  cro_seg:build_order
   cro_buf:decide
 )
 
@@ -42,7 +43,7 @@ failed=0
 for entry in "${tasks[@]}"; do
   name=${entry%%:*}_${entry#*:}
   status=$(cut -d ' ' -f 1 "$out/$name/status" 2>/dev/null || echo "NO_STATUS")
-  printf 'formal  %-8s %-14s %-9s %4ss  %s\n' "${entry%%:*}" "${entry#*:}" "$status" \
+  printf 'formal  %-8s %-16s %-9s %4ss  %s\n' "${entry%%:*}" "${entry#*:}" "$status" \
     "$(cat "$out/$name.seconds")" "$out/$name.log"
   [[ $status == PASS ]] || failed=1
 done
