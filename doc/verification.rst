@@ -746,14 +746,14 @@ outcome are free. The environment is constrained as follows:
 
 The two tasks constrain the operation differently:
 
-* ``build_order`` takes an ordered array with its decision from ``cro_seg_decide``, neither a
-  ninth hole nor too long. The packet starts at or after the in-order point, and every start and
+* ``build_order`` takes an ordered array of at most one segment (``HELD``) with its decision
+  from ``cro_seg_decide``, neither a ninth hole nor too long. The packet starts at or after the in-order point, and every start and
   stop of the array and the packet lies within 64 bytes of it, so the result fits in 128. The
   in-order point is placed in 256 to 511, which loses nothing, because the builder handles
   sequence numbers only by differences.
-* ``build_owned`` takes an array that is owned once, and any decision that names a run of present
-  segments (two neighbours for a packed merge) or a free place for a new segment, with fewer than
-  128 new bytes in each run. Pointers are only copied and compared, so the array's pointers are
+* ``build_owned`` and ``build_owned_two`` take an array of at most one and two segments that is
+  owned once, and any decision that names a run of present segments (two neighbours for a
+  packed merge) or a free place for a new segment, with fewer than 128 new bytes in each run. Pointers are only copied and compared, so the array's pointers are
   taken below 32 and the pool hands out rising pointers from 32 up, which makes every popped
   pointer new.
 
@@ -776,16 +776,17 @@ line write.
      - ``build_order``
    * - a_commit_owned
      - A commit of a done store leaves an array owned once
-     - ``build_owned``
+     - ``build_owned``, ``build_owned_two``
    * - a_commit_freed
      - A root or leaf that a merge returns is not named by the commit
-     - ``build_owned``
+     - ``build_owned_two``
    * - a_commit_head
      - A direction that had segments keeps at least one
-     - ``build_order``, ``build_owned``
+     - ``build_order``, ``build_owned``, ``build_owned_two``
    * - a_build_bound
-     - The builder is back in its idle state within 48 cycles of taking an operation
-     - ``build_order``, ``build_owned``
+     - The builder is back in its idle state within ``BUILD_CYCLES`` cycles of taking an
+       operation (27 on one segment, 48 otherwise)
+     - ``build_order``, ``build_owned``, ``build_owned_two``
    * - a_line_ordered, a_line_owned
      - Every line that stage 3 writes is ordered and owned once
      - ``update_order``
@@ -799,32 +800,35 @@ line write.
 Every property except ``a_build_bound`` is also written as concurrent SVA in
 ``cro_seg_order_chk``, which is bound to ``cro_seg_ctrl`` from ``dv/chk/seg_chk.f`` and so runs in
 the unit simulations of cro_seg and in every top-level simulation, at the full configuration
-there. Builds at full size take longer than 48 cycles, so ``a_build_bound`` stays in the harness.
+there. Builds at full size take longer, so ``a_build_bound`` stays in the harness.
 
 A bounded task of cro_seg takes its one operation in step 1, and a commit is checked in the step
-after it is offered. The cover task ``build_reach``, which ``make formal`` does not run, reaches a
-commit of a store of no bytes in step 3, a merge in step 18 and the merge of all five segments
-into one in step 39. A complete check of every build in ``build_order`` would therefore need
-about 50 steps (``a_build_bound`` allows 48 cycles).
+after it is offered. ``build_order`` and ``build_owned`` also check ``a_build_bound`` with 27
+cycles, so within their 30 steps every build on an array of one segment ends and is checked
+whole: a new segment before or after it, appends, prepends and packets that overlap it.
+``build_owned_two`` stops at 20 steps, which reaches new segments, appends, prepends and merges of
+two segments, but not every build. The cover task ``build_reach``, which ``make formal`` does not
+run, reaches a commit in step 3, a merge in step 18 and the merge of all five segments into one
+in step 39.
 
-``build_order`` stops at 11 steps. The first append commits in step 10, and its check in step 11
-was not decided in runs of one to five minutes by smtbmc with yices or bitwuzla or by abc bmc3,
-with the full array or with at most two segments, on a machine loaded with other builds. Within 11 steps the task checks only stores of no
-bytes, so the order of a builder's result is checked in simulation only, by
-``a_commit_ordered`` of ``cro_seg_order_chk`` and ``a_array_ordered`` of ``cro_seg_front_chk``.
-``build_owned`` holds at most two segments in the array it takes (``HELD``), because with three
-or more the check of step 11 was not decided either (yices, bitwuzla and abc pdr, up to five
-minutes each). Within 20 steps it reaches new segments, appends,
-prepends and merges of two segments. cro_seg never returns a payload block (drain slots return
-them after reading), so the nodes that a merge or a finished drain returns are the only pointers
-whose release ``a_commit_freed`` and ``a_finish_unnamed`` have to check.
+Larger arrays were not decided. With two segments, bitwuzla passed step 12 of the order check and
+had not decided step 13 after three minutes. With the full array of five segments, step 11, in
+which the first append is checked, was not decided in runs of one to five minutes by yices,
+bitwuzla or abc (bmc3 and pdr), for either property, on a machine loaded with other builds. On
+larger arrays the builder's result is therefore checked in simulation only, by
+``cro_seg_order_chk`` and by ``a_array_ordered`` of ``cro_seg_front_chk``. cro_seg never returns
+a payload block (drain slots return them after reading), so the nodes that a merge or a finished
+drain returns are the only pointers whose release ``a_commit_freed`` and ``a_finish_unnamed``
+have to check.
 
 Formal results
 ~~~~~~~~~~~~~~
 
-The times were measured by one ``make formal`` run with ``JOBS=2`` (576 s in all) and one with
-``JOBS=4`` (378 s in all), on the shared 8-core machine while other simulations and a
-synthesis ran, at a load of about 20. They are therefore upper figures.
+The times were measured by one ``make formal`` run with ``JOBS=2`` (276 s in all) and one with
+``JOBS=4`` (251 s in all), on the shared 8-core machine while other simulations and a
+synthesis ran, at a load of 15 to 20. They are therefore upper figures. An earlier run with
+``JOBS=4`` at a load of about 20 took 390 s, its longest task (``stack_blocks``) 332 s, within the
+limit of 600 s.
 
 .. list-table::
    :header-rows: 1
@@ -842,65 +846,72 @@ synthesis ran, at a load of about 20. They are therefore upper figures.
      - abc pdr, cut model
      - PASS, proved
      - unbounded
-     - 43 s
-     - 56 s
+     - 23 s
+     - 32 s
    * - ``decide`` (cro_buf)
      - a_decide_held, lemma a_waiting
      - smtbmc yices, cut model
      - PASS, proved by 2-induction
      - unbounded
-     - 6 s
-     - 10 s
+     - 4 s
+     - 7 s
    * - ``stack_blocks`` (cro_buf)
      - the properties of the cro_buf table on the full model, blocks only
      - abc bmc3
      - PASS, bounded
      - 13 cycles
-     - 308 s
-     - 378 s
+     - 84 s
+     - 206 s
    * - ``stack_nodes`` (cro_buf)
      - as ``stack_blocks``, nodes only
      - abc bmc3
      - PASS, bounded
      - 13 cycles
-     - 209 s
-     - 354 s
+     - 71 s
+     - 166 s
    * - ``stack_arrays`` (cro_buf)
      - as ``stack_blocks``, arrays only
      - abc bmc3
      - PASS, bounded
      - 13 cycles
-     - 100 s
-     - 219 s
+     - 55 s
+     - 94 s
    * - ``build_order`` (cro_seg)
      - a_commit_ordered, a_commit_head, a_build_bound
      - smtbmc bitwuzla
      - PASS, bounded
-     - 11 steps, stores of no bytes
-     - 25 s
-     - 40 s
+     - 30 steps, every build on one segment
+     - 50 s
+     - 64 s
    * - ``build_owned`` (cro_seg)
+     - a_commit_owned, a_commit_head, a_build_bound
+     - smtbmc yices
+     - PASS, bounded
+     - 30 steps, every build on one segment
+     - 128 s
+     - 122 s
+   * - ``build_owned_two`` (cro_seg)
      - a_commit_owned, a_commit_freed, a_commit_head, a_build_bound
      - smtbmc yices
      - PASS, bounded
      - 20 steps, up to two segments
-     - 283 s
-     - 260 s
+     - 75 s
+     - 129 s
    * - ``update_order`` (cro_seg)
      - a_line_ordered, a_line_owned, a_drain_head, a_finish_unnamed
      - smtbmc bitwuzla
      - PASS, proved (no state)
      - one step, every input
-     - 167 s
-     - 143 s
+     - 60 s
+     - 73 s
 
 The following is not proved for cro_seg:
 
-* The order of the plan builder's result beyond stores of no bytes, and its ownership for arrays
-  of more than two segments or builds longer than 19 cycles (see above). ``update_order`` assumes
-  both for every commit, so the line proof holds only as far as the builder tasks reach.
+* The plan builder's result on arrays of more than one segment, apart from the ownership of
+  builds of up to 19 cycles on two segments (see above). ``update_order`` assumes the builder's
+  properties for every commit, so the line proof holds only as far as the builder tasks reach.
 * Any result by induction on the builder. A build sets its state afresh, so one complete build
-  from reset would stand for every build, but that needs about 50 steps.
+  from reset stands for every build, but on the full array that needs about 50 steps.
 * The window. The tasks assume that every segment and the packet lie within 64 bytes of the
   in-order point, the 8-bit image of the TCP window that cro_tcpst enforces. Refused in-order
   bytes that move the in-order point past segments are outside it.
@@ -1027,8 +1038,8 @@ The following parts of the verification flow do not exist yet:
 
 * Coverage. No line, branch or functional coverage is collected, and ``make coverage`` fails. The
   cover points below are planned unless marked as measured.
-* Complete proofs of cro_seg's plan builder. The segment order of its result is proved only for
-  stores of no bytes, and its ownership only for arrays of up to two segments, both bounded (see
+* Complete proofs of cro_seg's plan builder. Its result is checked for every build on an array of
+  one segment, and its ownership to 20 steps on two segments. Larger arrays were not decided (see
   `Formal proofs`_). Block ownership in cro_buf is bounded, not proved by induction.
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
@@ -1260,7 +1271,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        fills_hole, surrounds) fails when the walk reaches no array of its datagram flows.
        ``a_commit_owned``, ``a_line_owned`` and ``a_finish_unnamed`` of ``cro_seg_order_chk`` in
        every simulation that contains cro_seg. formal: ``update_order`` (proved),
-       ``build_owned`` (bounded, two segments, see `Formal proofs`_)
+       ``build_owned`` (every build on one segment), ``build_owned_two`` (bounded, two
+       segments), see `Formal proofs`_
    * - I3
      - Each segment array stays sorted, disjoint and non-adjacent
      - test: asserted by the model at every store, checked in every top-level test of the full
@@ -1269,7 +1281,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        cro_seg unit simulations, and ``a_commit_ordered`` and ``a_line_ordered`` of
        ``cro_seg_order_chk`` in every simulation that contains cro_seg.
        ``top/test_top_mixed.py`` fails when no array was written back. formal: ``update_order``
-       (proved), ``build_order`` (bounded, stores of no bytes only, see `Formal proofs`_)
+       (proved), ``build_order`` (every build on one segment), see `Formal proofs`_
    * - C1
      - A hole straddling the 2^32 wrap at window scale 14
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: wrap_at_scale_14,

@@ -62,7 +62,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
 | `make model` | the Murphi models of the flow-record protocol and of the segment and drain protocol (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
-| `make formal` | SymbiYosys tasks on cro_buf with 16 numbers per kind and on cro_seg with four segments and 8-bit sequence numbers (`dv/formal`), one line per task, failing on anything but PASS: cro_buf answers and decisions proved and block ownership bounded to 13 cycles, cro_seg line writes proved and the plan builder bounded (order 11 steps, ownership 20 steps with two segments) |
+| `make formal` | SymbiYosys tasks on cro_buf with 16 numbers per kind and on cro_seg with four segments and 8-bit sequence numbers (`dv/formal`), one line per task, failing on anything but PASS: cro_buf answers and decisions proved and block ownership bounded to 13 cycles, cro_seg line writes proved, the plan builder checked on arrays of one segment and its ownership bounded to 20 steps on two |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills), figures in `build/results/` (outside CI) |
 | `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
@@ -187,7 +187,7 @@ their stimulus in the unit and top-level tests named.
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
-| The segment order of cro_seg's plan builder is proved only for stores of no bytes (11 steps), and its block and node ownership only for arrays of up to two segments (20 steps); the line writes of the array pipe are proved for every input, assuming the builder's result | the first append's check was not decided by yices, bitwuzla or abc in runs of up to five minutes; the simulation checker `cro_seg_order_chk` asserts all these properties at full size |
+| cro_seg's plan builder is checked by `make formal` on arrays of one segment (every build) and, for ownership, to 20 steps on two; the line writes of the array pipe are proved for every input, assuming the builder's result | larger arrays were not decided by yices, bitwuzla or abc in runs of up to five minutes; the simulation checker `cro_seg_order_chk` asserts all these properties at full size |
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
@@ -197,4 +197,4 @@ their stimulus in the unit and top-level tests named.
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
 | With Verilator seed 99 of the random initial state (`CRO_SEED=99`), a request of cro_frag's second tag table with an address beyond its depth in the first cycle of reset stops the run on the RAM checker; seeds 1, 2024, 12345 and 31337 do not | the request of that RAM is not held off while `rst_n` is low, or the checker is not disabled in reset; not analysed |
 | `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
-| `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes) | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
+| `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes); `make formal`, added to `make ci` since, took 251 s on its own with `JOBS=4` and has not been timed inside `.ci/run` | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
