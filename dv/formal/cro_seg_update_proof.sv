@@ -115,7 +115,7 @@ module cro_seg_update_proof
         entries, header.count, ENTRIES) && (header.drain == DRAIN_NONE || header.count != '0);
   endfunction
 
-  // A commit carries what the plan builder proved (build_order), and the builder keeps the
+  // A commit carries what build_order and build_owned check, and the builder keeps the
   // head segment of a direction that has one.
   logic commit_ok;
 
