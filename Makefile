@@ -25,6 +25,7 @@ ci:
 	@$(MAKE) test
 	@$(MAKE) elab
 	@$(MAKE) coverage
+	@$(MAKE) formal
 	@$(MAKE) mutants
 	@# CI reads the last line, so end on the pytest summary
 	@tail -n 1 $(BUILD)/test.log
@@ -88,9 +89,9 @@ model:
 coverage:
 	@$(PYTHON) dv/coverage/report.py --build $(BUILD) --jobs $(JOBS)
 
-# proofs on cro_buf at 16 numbers per kind, outside ci
+# proofs on cro_buf at 16 numbers per kind and cro_seg at four segments, 8-bit sequence numbers
 formal:
-	@CRO_BUILD=$(CURDIR)/$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
+	@CRO_BUILD=$${CRO_BUILD:-$(CURDIR)/$(BUILD)} JOBS=$(JOBS) bash dv/formal/run.sh
 
 pnr:
 	@echo "pnr: not yet available: syn/config.mk has only been run through synthesis"; exit 1
