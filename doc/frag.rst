@@ -393,7 +393,9 @@ Reset
 
 Reset clears the state machines, the stash, the free list pointers and every valid, and the tag
 rows are cleared after it. Fragments and datagrams in flight are lost and nothing in the fragment
-region is read before it has been written again.
+region is read before it has been written again. While ``rst_n`` is low the tag tables and the
+free list are not accessed and no request leaves the unit, because the state registers hold
+random values until the first clock edge in reset.
 
 Limits
 ------

@@ -277,6 +277,7 @@ module cro_frag
 
   // dram, pool and lookup requests
   cro_frag_requests u_requests (
+      .rst_n          (rst_n),
       .state          (state),
       .base_frag      (cfg.cfg.base_frag),
       .base_link_table(cfg.cfg.base_link_table),

@@ -2,6 +2,7 @@ module cro_frag_requests
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
+    input  logic                       rst_n,
     input  frag_state_e                state,
     input  mem_addr_t                  base_frag,
     input  mem_addr_t                  base_link_table,
@@ -74,6 +75,12 @@ module cro_frag_requests
       wr.req_data  = leaf_beat;
       wr.req_strb  = '1;
     end
+
+    // nothing leaves in reset, where the state is not yet defined
+    if (!rst_n) begin
+      rd.req_valid = 1'b0;
+      wr.req_valid = 1'b0;
+    end
   end
 
   // pool requests
@@ -103,6 +110,13 @@ module cro_frag_requests
       frag_free.kind  = FREE_NODE;
       frag_free.ptr   = block_ptr_t'(chain_leaf);
     end
+
+    if (!rst_n) begin
+      frag_buf.reserve_valid = 1'b0;
+      frag_buf.block_pop = 1'b0;
+      frag_buf.node_pop = 1'b0;
+      frag_free.valid = 1'b0;
+    end
   end
 
   // reassembled datagram
@@ -113,7 +127,7 @@ module cro_frag_requests
     detail.chain_valid = stream_bytes != '0;
     detail.leaf = nodes[0];
 
-    req.valid = state == S_OFFER;
+    req.valid = rst_n && state == S_OFFER;
     req.req = '0;
     req.req.source = SOURCE_FRAG;
     req.req.key = datagram.head.flow_key;

@@ -410,6 +410,13 @@ module cro_frag_tags
       stack_addr  = desc_index_t'(stack_count);
       stack_wdata = cmd_desc;
     end
+
+    // no access in reset, where the state and the victim index are not yet defined
+    if (!rst_n) begin
+      ram_a_req = 1'b0;
+      ram_b_req = 1'b0;
+      stack_req = 1'b0;
+    end
   end
 
   assign new_tag_a = '{
@@ -432,6 +439,7 @@ module cro_frag_tags
     if (!rst_n) begin
       state <= T_CLEAR;
       clear_row <= '0;
+      victim <= '0;
       bump <= '0;
       stack_count <= '0;
       sweep_pos <= '0;
