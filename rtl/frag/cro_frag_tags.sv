@@ -92,7 +92,8 @@ module cro_frag_tags
   logic [DESC_INDEX_W:0] stack_count;
   logic stack_req;
   logic stack_we;
-  desc_index_t stack_addr;
+  desc_index_t stack_waddr;
+  desc_index_t stack_raddr;
   desc_index_t stack_wdata;
   desc_index_t stack_rdata;
 
@@ -103,14 +104,28 @@ module cro_frag_tags
   ) u_free_list (
       .clk  (clk),
       .we   (stack_req && stack_we),
-      .waddr(stack_addr),
+      .waddr(stack_waddr),
       .wdata(stack_wdata),
       .re   (stack_req && !stack_we),
-      .raddr(stack_addr),
+      .raddr(stack_raddr),
       .rdata(stack_rdata)
   );
 
   assign open_count = bump - stack_count;
+
+  // A push always writes at the count and a pop reads below it. The written index comes from the
+  // state alone, so the lane mask and data pins of the folded macros are not reached from the
+  // tag rows read in the same cycle.
+  assign stack_waddr = desc_index_t'(stack_count);
+  assign stack_raddr = desc_index_t'(stack_count - 1'b1);
+
+  always_comb begin
+    case (state)
+      T_IDLE:   stack_wdata = cmd_desc;
+      T_REMOVE: stack_wdata = old_desc;
+      default:  stack_wdata = new_desc;
+    endcase
+  end
 
   // command registers
   tag_hash_t hash;
@@ -268,8 +283,6 @@ module cro_frag_tags
     ram_b_wdata = row_b;
     stack_req = 1'b0;
     stack_we = 1'b0;
-    stack_addr = desc_index_t'(stack_count - 1'b1);
-    stack_wdata = old_desc;
 
     case (state)
       T_CLEAR: begin
@@ -359,8 +372,6 @@ module cro_frag_tags
             ) == WAYS)) begin
           stack_req = 1'b1;
           stack_we = 1'b1;
-          stack_addr = desc_index_t'(stack_count);
-          stack_wdata = new_desc;
         end
       end
       T_DISP_WRITE: begin
@@ -399,16 +410,13 @@ module cro_frag_tags
         ram_b_wdata[loc.way].valid = 1'b0;
         stack_req = 1'b1;
         stack_we = 1'b1;
-        stack_addr = desc_index_t'(stack_count);
       end
       default: ;
     endcase
 
     if (state == T_IDLE && cmd_valid && cmd_op == TAG_REMOVE && cmd_loc.in_stash) begin
-      stack_req   = 1'b1;
-      stack_we    = 1'b1;
-      stack_addr  = desc_index_t'(stack_count);
-      stack_wdata = cmd_desc;
+      stack_req = 1'b1;
+      stack_we  = 1'b1;
     end
 
     // no access in reset, where the state and the victim index are not yet defined
