@@ -521,7 +521,9 @@ Flow IDs
 Flow IDs come from a ``cro_free_stack`` whose numbers are whole flow IDs {generation, handle}. The
 bump pointer hands out {0, h} for h below ``handle_count``, and a deleted flow pushes {generation + 1,
 handle}. The dispatch stage has priority over the table engine. A recreated flow whose stack is
-empty takes the next generation of its own handle. A flow created again in its cache line takes
+empty takes the next generation of its own handle. So does a recreated flow whose reassembled
+datagram is stored (``SEG_DATAGRAM``), because the store goes to cro_seg under the new flow ID
+before the item completes. A flow created again in its cache line takes
 a handle at dispatch, so cro_fcache does this only while ``handle_room`` is set, and otherwise
 refuses the packet. Within three handles of exhaustion such a packet is refused although a handle
 is still free.

@@ -342,6 +342,11 @@ pass-through frame belongs to a datagram. It is counted once in the ``STAT_REASO
 under the reason of its lookup or the one cro_seg returns for it, and never under
 ``REASON_OTHER_LANE``, because it is stored whatever port it completed on.
 
+A datagram whose lookup recreates an expired or closed flow that held no segment and no open
+stream, typically a SYN with data on a half-open flow, is stored for the new flow, which takes the
+next generation of the old flow's handle (:doc:`flow`, Flow IDs). Its payload starts at stream
+offset 0.
+
 Timeouts
 --------
 
@@ -411,6 +416,9 @@ Limits
 * cro_seg stores a datagram by reading its chain into the store engine and writing the bytes to
   blocks of its own plan, then frees the chain (:doc:`seg`, Reassembled datagrams). The chain is
   not linked into the segment array as described above.
+* A datagram whose lookup deletes an old flow that holds segments or an open stream, before it
+  recreates the flow, is not stored. The request has one segment operation, which is the
+  deletion, so the chain is returned and the sender has to send the bytes again.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
   ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit

@@ -1065,9 +1065,9 @@ Limitations
 * The chain is read one block at a time, so a datagram costs about one DRAM round trip per
   block, and the port's store stream is held from the first block read until the last beat is in
   the payload buffer. The time has not been measured.
-* A datagram whose lookup deletes the old flow (expiry with a recreate) is not stored. cro_tcpst
-  gives it the deletion as its one segment operation, so its chain is returned and its bytes are
-  skipped.
+* A datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a
+  closed flow, with a recreate) is not stored. cro_tcpst gives it the deletion as its one segment
+  operation, so its chain is returned and its bytes are skipped.
 * A FIN carried by a reassembled datagram without TCP payload is not passed to ``cro_seg``,
   because dispatch could only cut it through and no frame carries it. The direction does not end
   at it. A datagram with payload carries its FIN as a packet does.

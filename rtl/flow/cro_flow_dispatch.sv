@@ -323,7 +323,8 @@ module cro_flow_dispatch
     assign fresh_line = wait_item[w].fresh &&
         wait_item[w].lookup inside {LOOKUP_FOUND, LOOKUP_CREATED};
     assign wait_handle[w] = !alloc_valid && (recreate || fresh_line) &&
-        !(recreate && alloc_empty && !wait_res[w].hold_handle);
+        !(recreate && alloc_empty && !wait_res[w].hold_handle) &&
+        !(recreate && wait_item[w].out.seg_op == SEG_DATAGRAM);
     assign wait_ready[w] = wait_used[w] && wait_done[w] && !wait_handle[w];
   end
 
@@ -355,7 +356,8 @@ module cro_flow_dispatch
   // a recreated flow takes the next generation of its own handle when the stack is empty,
   // unless the old flow's arrays still hold it
   assign hold = cur_has_res && cur_res.hold_handle;
-  assign reuse = cur.out.recreate && !alloc_valid && alloc_empty && !hold;
+  assign reuse = cur.out.recreate && ((!alloc_valid && alloc_empty && !hold) ||
+      cur.out.seg_op == SEG_DATAGRAM);
   assign need_alloc = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
   assign need_free = cur.out.delete_flow && !reuse && !hold;
   assign record_dir = cur.out.dir;
@@ -496,6 +498,11 @@ module cro_flow_dispatch
     seg_op.tag = seg_tag_t'(op_index);
     seg_op.flow_id        = op_out.req.source == SOURCE_DRAIN ? op_out.req.ctl.flow_id :
         op_out.record.fields.flow_id;
+    // A recreated flow whose datagram is stored takes the next generation of its own handle,
+    // because the store leaves before a new flow ID could be taken from the stack.
+    if (op_out.recreate && op_out.seg_op == SEG_DATAGRAM) begin
+      seg_op.flow_id.gen = op_out.record.fields.flow_id.gen + gen_t'(1'b1);
+    end
     seg_op.dir = op_out.dir;
     seg_op.port = op_out.req.port;
     seg_op.slot = op_out.req.slot;

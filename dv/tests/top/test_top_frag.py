@@ -2,12 +2,10 @@ import os
 
 import pytest
 
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_frag_tb"
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
-RECREATE_OLD_ID = ("the payload of a SYN datagram that recreates an expired half-open flow goes out "
-                   "under the old flow ID, and the new flow's stream starts after a gap")
 
 
 def test_frag_orders():
@@ -67,7 +65,6 @@ def test_frag_surrounds_last_wins():
     run_checked("frag_surrounds_last_wins", module=MODULE)
 
 
-@known(RECREATE_OLD_ID)
 def test_frag_recreate_half_open():
     run_checked("frag_recreate_half_open", module=MODULE)
 
