@@ -345,7 +345,9 @@ under the reason of its lookup or the one cro_seg returns for it, and never unde
 A datagram whose lookup recreates an expired or closed flow that held no segment and no open
 stream, typically a SYN with data on a half-open flow, is stored for the new flow, which takes the
 next generation of the old flow's handle (:doc:`flow`, Flow IDs). Its payload starts at stream
-offset 0.
+offset 0. A FIN carried by a datagram ends its direction as a FIN in a frame does, also when all
+of the datagram's bytes are old. When no frame could carry it, cro_seg ends the stream without
+one (:doc:`seg`, Reassembled datagrams).
 
 Timeouts
 --------

@@ -252,7 +252,10 @@ through, because its payload is already in the pool and no frame carries it, so 
 datagram is stored and drained like an in-order packet on the other port. Its result never carries
 ``REASON_OTHER_LANE``. Narrow, fill and the other cases, the ninth hole, the quota flush, old data
 and the overlap items under either policy are those of ``SEG_DATA``. A refused datagram leaves its
-chain to dispatch, which returns it to cro_frag.
+chain to dispatch, which returns it to cro_frag. A datagram whose FIN has no kept bytes before it
+and reaches the in-order point with nothing left to drain, where a packet would be cut through
+with ``end_of_stream``, ends its stream with a stream end instead (`Flushes and deletion`_), with
+end_of_stream in place of abort, and its result has action none.
 
 The plan head of a datagram names its port and its chain (``datagram``, ``port``, ``chain``,
 ``chain_blocks``), and the plan table hands each such head, with ``length`` and ``after``, to the
@@ -350,9 +353,10 @@ ends of every deletion or valid RST in flight.
 
 A ``SEG_DATA`` whose refused in-order bytes carry n past its own FIN, while the direction has no
 segment and no drain left, ends the stream in the same way, with end_of_stream in place of abort and
-no deletion bit. The answer to such a packet is the only place where this stream end is made, so
-every ``SEG_DATA`` with ``fin`` set counts one stream end from its admission to its answer, and is
-admitted only while the queues have room for it as well.
+no deletion bit, and so does a ``SEG_DATAGRAM`` whose FIN ends its stream (`Reassembled
+datagrams`_). The answer to such a packet is the only place where this stream end is made, so
+every ``SEG_DATA`` and ``SEG_DATAGRAM`` with ``fin`` set counts one stream end from its admission
+to its answer, and is admitted only while the queues have room for it as well.
 
 The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
 keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
@@ -1068,9 +1072,6 @@ Limitations
 * A datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a
   closed flow, with a recreate) is not stored. cro_tcpst gives it the deletion as its one segment
   operation, so its chain is returned and its bytes are skipped.
-* A FIN carried by a reassembled datagram without TCP payload is not passed to ``cro_seg``,
-  because dispatch could only cut it through and no frame carries it. The direction does not end
-  at it. A datagram with payload carries its FIN as a packet does.
 * An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it
   stays until the next packet or pressure flush of its direction, because only such a result can
   hand the marker to the record.

@@ -204,7 +204,9 @@ A reassembled datagram (``SOURCE_FRAG``) is never cut through, because its paylo
 pool blocks. Its in-order, partly old or future payload is stored with ``SEG_DATAGRAM`` in place
 of ``SEG_DATA``, and ``d.next_seq`` is left for cro_seg. A datagram whose lookup deletes a flow
 with ``seg_valid`` or an open stream gets action none and ``SEG_DELETE``, because a request has
-one segment operation, and its chain is returned to cro_frag.
+one segment operation, and its chain is returned to cro_frag. A datagram whose bytes are all old
+but whose FIN is new is stored with length 0, and cro_seg ends its stream with a stream end,
+because no frame carries the FIN.
 
 A FIN that is cut through reaches its direction's in-order point. The direction enters
 ``TCP_CLOSED`` and ``end_of_stream`` is set. A FIN without payload at s = n is in order, so it is

@@ -520,10 +520,8 @@ module cro_flow_dispatch
                                               op_out.record.fields.dir1.seg_valid;
     seg_op.seq = op_out.seq;
     seg_op.length = op_out.length;
-    // A datagram's fin goes with its payload only, because an empty datagram has no frame that
-    // could carry a cut fin.
     seg_op.fin = op_out.req.desc.flags.fin && (is_port(op_out.req.source) ||
-        (op_out.req.source == SOURCE_FRAG && op_out.length != '0));
+        op_out.req.source == SOURCE_FRAG);
     seg_op.policy = op_out.req.desc.policy;
     seg_op.ctx_valid      = (op_out.dir ? op_out.record.fields.dir1.ctx_valid :
                                                op_out.record.fields.dir0.ctx_valid) &&

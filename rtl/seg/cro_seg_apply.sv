@@ -264,9 +264,14 @@ module cro_seg_apply
             end else if ((!request.op.seg_valid || stale) && request.op.length == '0 &&
                          request.op.seq == request.op.next_seq) begin
               // a fin without payload at the record's in-order point needs no array
-              fin_only                 = 1'b1;
-              answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
-              answer_res.end_of_stream = request.op.fin;
+              fin_only = 1'b1;
+              // no frame carries a datagram's fin, so its stream ends without a leaf
+              if (request.op.op == SEG_DATAGRAM) begin
+                stream_end = request.op.fin;
+              end else begin
+                answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
+                answer_res.end_of_stream = request.op.fin;
+              end
             end else if (!request.op.seg_valid || (stale && !cut)) begin
               hand_over = 1'b1;
               answer    = 1'b0;
@@ -282,9 +287,13 @@ module cro_seg_apply
                 head.fin_valid = 1'b1;
                 head.fin_seq   = request.op.seq;
                 if (in_order && head.drain == DRAIN_NONE && head.count == '0) begin
-                  head.ended               = 1'b1;
-                  answer_res.end_of_stream = 1'b1;
-                  answer_res.action        = ACTION_CUT;
+                  head.ended = 1'b1;
+                  if (request.op.op == SEG_DATAGRAM) begin
+                    stream_end = 1'b1;
+                  end else begin
+                    answer_res.end_of_stream = 1'b1;
+                    answer_res.action        = ACTION_CUT;
+                  end
                 end
               end
               settle_allow_free = 1'b1;

@@ -643,8 +643,9 @@ module cro_seg_front
     end_next               = '0;
     end_next.flow_id       = s2_req.op.flow_id;
     end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
-    end_next.abort         = !settle_fin_end;
-    end_next.end_of_stream = settle_fin_end;
+    end_next.end_of_stream = settle_fin_end ||
+        (s2_req.kind == REQ_OP && s2_req.op.op == SEG_DATAGRAM);
+    end_next.abort         = !end_next.end_of_stream;
     end_next.dying         = s2_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
       end_lane_next      = head.lane;

@@ -75,3 +75,7 @@ def test_frag_recreate_expired():
 
 def test_frag_syn_unfragmented():
     run_checked("frag_syn_unfragmented", module=MODULE)
+
+
+def test_frag_fin_old_payload():
+    run_checked("frag_fin_old_payload", module=MODULE)

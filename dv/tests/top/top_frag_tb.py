@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, Reassembly, row_sharing_keys, segment_blocks
+from cro_model.streams import END_OF_STREAM
 from cro_model.top_model import Features
 
 import cro_sim
@@ -1090,3 +1091,43 @@ async def frag_syn_unfragmented(dut):
     for conversation in conversations:
         check_body(bench, conversation, conversation.sent[0])
     await finish(bench, (), conversations)
+
+
+# a fin in a datagram whose bytes were all delivered before
+
+@cocotb.test()
+async def frag_fin_old_payload(dut):
+    bench = await setup(dut, SEED + 56, "frag_fin_old_payload", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"fin_old{index}", index) for index in range(6)]
+    opening = [conversation.handshake() + [conversation.data(0, rng.randint(300, 1200)),
+                                           conversation.data(1, 300)]
+               for conversation in conversations]
+    await phases(bench, opening)
+
+    # the datagram repeats the end of the client's bytes and adds the fin, so none is kept
+    datagrams = []
+    grams = []
+    for index, conversation in enumerate(conversations):
+        sent = len(conversation.sent[0])
+        length = rng.randint(100, min(sent, 600))
+        datagram = Datagram(conversation, 0, sent - length, conversation.sent[0][-length:],
+                            rng.getrandbits(16), flags="FA")
+        items = datagram.pieces(8 * rng.randint(5, 12), ("in order", "shuffled")[index % 2], rng)
+        if index >= 4:
+            for position, item in enumerate(items):
+                item.port = position & 1
+        conversation.next[0] = (conversation.next[0] + 1) & MASK32
+        datagrams.append(datagram)
+        grams.append(items)
+    closing = [[conversation.fin(1), conversation.ack(0)] for conversation in conversations]
+    await phases(bench, grams, closing)
+    ended = [stream for flow, index, stream in bench.model.streams()
+             if index == 0 and stream.end == END_OF_STREAM]
+    if len(ended) != len(conversations):
+        bench.error(f"the model ends {len(ended)} client streams at a fin, the stimulus "
+                    f"closes {len(conversations)}")
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.sent[0])
+    await finish(bench, datagrams, conversations)
