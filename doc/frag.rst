@@ -181,8 +181,10 @@ each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signat
      - Valid, both rows, signature, descriptor index and tick, in flops
    * - Free list
      - 4,096 x 12 bits
-     - Freed descriptor indices, in a ``cro_ram_1r1w``, behind a bump pointer that hands out
-       0 to 4,095 first
+     - Freed descriptor indices, behind a bump pointer that hands out 0 to 4,095 first. The
+       stack is kept in a ``cro_ram_1r1w`` of 1,024 words of four indices, and its partial top
+       word in flops. A push that completes the top word writes it, and a pop that finds no
+       partial word reads the word below.
 
 The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
 less occupied of its two rows, table A on a tie. When both rows are full, each of the eight

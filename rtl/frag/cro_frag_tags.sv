@@ -87,45 +87,61 @@ module cro_frag_tags
   assign ram_a_rdata = tag_row_entries_t'(ram_a_bits);
   assign ram_b_rdata = tag_row_entries_t'(ram_b_bits);
 
-  // descriptor free list: a bump pointer, then a stack of freed indices
+  // Descriptor free list: a bump pointer, then a stack of freed indices. The stack is kept in
+  // words of four indices and the partial word at its top in flops, so the RAM is written a whole
+  // word at a time. A folded narrow RAM would decode the lane mask of every macro from the write
+  // address, and that one gate cannot drive the mask pins within the cycle.
+  localparam int LIST_WORD = 4;
+  localparam int LIST_WORDS = DESCRIPTORS / LIST_WORD;
+  localparam int LIST_PART_W = $clog2(LIST_WORD);
+  localparam int LIST_INDEX_W = DESC_INDEX_W - LIST_PART_W;
+  localparam logic [LIST_PART_W-1:0] PART_LAST = LIST_PART_W'(unsigned'(LIST_WORD - 1));
+
+  typedef desc_index_t [LIST_WORD-1:0] list_word_t;
+
   logic [DESC_INDEX_W:0] bump;
   logic [DESC_INDEX_W:0] stack_count;
   logic stack_req;
   logic stack_we;
-  desc_index_t stack_waddr;
-  desc_index_t stack_raddr;
-  desc_index_t stack_wdata;
-  desc_index_t stack_rdata;
+  desc_index_t push_desc;
+  logic [LIST_PART_W-1:0] part;
+  logic [LIST_INDEX_W-1:0] top_word;
+  list_word_t top_entries;
+  list_word_t list_wdata;
+  list_word_t list_rdata;
+  logic [LIST_WORD*DESC_INDEX_W-1:0] list_bits;
+  logic word_write;
+  logic word_read;
+  logic from_word;
 
-  // two ports so that the narrow entries fold four to a register-file row
-  cro_ram_1r1w #(
-      .WIDTH(DESC_INDEX_W),
-      .DEPTH(DESCRIPTORS)
-  ) u_free_list (
-      .clk  (clk),
-      .we   (stack_req && stack_we),
-      .waddr(stack_waddr),
-      .wdata(stack_wdata),
-      .re   (stack_req && !stack_we),
-      .raddr(stack_raddr),
-      .rdata(stack_rdata)
-  );
+  assign part = stack_count[LIST_PART_W-1:0];
+  assign top_word = stack_count[DESC_INDEX_W-1:LIST_PART_W];
 
-  assign open_count = bump - stack_count;
-
-  // A push always writes at the count and a pop reads below it. The written index comes from the
-  // state alone, so the lane mask and data pins of the folded macros are not reached from the
-  // tag rows read in the same cycle.
-  assign stack_waddr = desc_index_t'(stack_count);
-  assign stack_raddr = desc_index_t'(stack_count - 1'b1);
+  // a push that completes the top word writes it, a pop that finds no partial word reads below
+  assign word_write = stack_req && stack_we && part == PART_LAST;
+  assign word_read = stack_req && !stack_we && part == '0;
 
   always_comb begin
-    case (state)
-      T_IDLE:   stack_wdata = cmd_desc;
-      T_REMOVE: stack_wdata = old_desc;
-      default:  stack_wdata = new_desc;
-    endcase
+    list_wdata = top_entries;
+    list_wdata[LIST_WORD-1] = push_desc;
   end
+
+  cro_ram_1r1w #(
+      .WIDTH(LIST_WORD * DESC_INDEX_W),
+      .DEPTH(LIST_WORDS)
+  ) u_free_list (
+      .clk  (clk),
+      .we   (word_write),
+      .waddr(top_word),
+      .wdata((LIST_WORD * DESC_INDEX_W)'(list_wdata)),
+      .re   (word_read),
+      .raddr(top_word - 1'b1),
+      .rdata(list_bits)
+  );
+
+  assign list_rdata = list_word_t'(list_bits);
+
+  assign open_count = bump - stack_count;
 
   // command registers
   tag_hash_t hash;
@@ -136,13 +152,22 @@ module cro_frag_tags
   tag_row_t clear_row;
   logic [SWEEP_W-1:0] sweep_pos;
   logic [VICTIM_W-1:0] victim;
-  logic from_stack;
   desc_index_t new_desc;
   desc_index_t old_desc;
   tag_t new_tag_a;
   tag_t new_tag_b;
 
   assign cmd_ready = state == T_IDLE;
+
+  // the pushed index comes from the state alone
+  always_comb begin
+    push_desc = new_desc;
+    if (state == T_IDLE) begin
+      push_desc = cmd_desc;
+    end else if (state == T_REMOVE) begin
+      push_desc = old_desc;
+    end
+  end
 
 
   // row helpers
@@ -371,7 +396,7 @@ module cro_frag_tags
                 ram_b_rdata
             ) == WAYS)) begin
           stack_req = 1'b1;
-          stack_we = 1'b1;
+          stack_we  = 1'b1;
         end
       end
       T_DISP_WRITE: begin
@@ -572,11 +597,24 @@ module cro_frag_tags
       old_desc <= cmd_desc;
     end
     if (state == T_IDLE && cmd_valid && cmd_op == TAG_INSERT) begin
-      from_stack <= bump == LIST_SIZE;
-      new_desc   <= desc_index_t'(bump);
+      from_word <= bump == LIST_SIZE && part == '0;
+      new_desc  <= desc_index_t'(bump);
+      if (bump == LIST_SIZE) begin
+        new_desc <= top_entries[part-1'b1];
+      end
     end
-    if (state == T_ALLOC && from_stack) begin
-      new_desc <= stack_rdata;
+    if (state == T_ALLOC && from_word) begin
+      new_desc <= list_rdata[LIST_WORD-1];
+    end
+  end
+
+  // partial top word of the stack
+  always_ff @(posedge clk) begin
+    if (stack_req && stack_we) begin
+      top_entries[part] <= push_desc;
+    end
+    if (state == T_ALLOC && from_word) begin
+      top_entries <= list_rdata;
     end
   end
 
