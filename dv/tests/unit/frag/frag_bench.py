@@ -555,7 +555,9 @@ class FragBench:
     async def start(self, reset_cycles=5):
         global CLOCK_TASK
         if CLOCK_TASK is None or CLOCK_TASK.done():
-            CLOCK_TASK = Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
+            # the first edge comes half a period in, once rst_n low has been applied, because an
+            # edge at time 0 would find the random initial rst_n and state
+            CLOCK_TASK = Clock(self.dut.clk, CLOCK_PS, unit="ps").start(start_high=False)
         await self.reset(reset_cycles)
 
     # rst_n is applied at the next edge, and the last reset cycle is followed by the first
