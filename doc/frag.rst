@@ -423,6 +423,10 @@ Limits
 * A datagram whose lookup deletes an old flow that holds segments or an open stream, before it
   recreates the flow, is not stored. The request has one segment operation, which is the
   deletion, so the chain is returned and the sender has to send the bytes again.
+* A datagram that creates its flow again in the cache line of a deleted record (:doc:`fcache`)
+  is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
+  the handle stack only when dispatch completes the item, after the store. This was found by
+  reading the RTL, and no test sends a SYN datagram in that case.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
   ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
@@ -430,7 +434,7 @@ Limits
   entries of 72 bits in flops. The first-fragment tick takes 24 bits of every way, because
   ``FRAG_TIMEOUT`` spans 23 bits and the timeout must hold to one tick and one sweep pass. A
   coarser tick would let a datagram outlive the timeout by up to one coarse step, so it was
-  kept. Nothing has been synthesized.
+  kept.
 
 Verification
 ------------
@@ -509,5 +513,9 @@ m038``).
 
 At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
 ``test_fragment_delivery`` and the tests of ``test_top_frag.py`` pass with the delivered bytes
-checked against scapy's ``defragment`` and tshark.
-No formal proof, coverage run or synthesis of cro_frag has been made.
+checked against scapy's ``defragment`` and tshark (``test_frag_open_4096`` runs only under
+``make measure``). ``test_frag_recreate_half_open`` sends a SYN with data as a datagram to an
+expired half-open flow, and ``test_frag_fin_old_payload`` sends datagrams whose bytes were all
+delivered before and whose FIN ends the client stream.
+No formal proof or coverage run of cro_frag has been made. Its synthesis is in :doc:`synthesis`
+(Units synthesized alone).

@@ -269,8 +269,10 @@ unit and between its ports and the ports of ``cro_tre`` are timed with the const
 and paths to and from the units left out are not. The cro_flow run is ``make synth
 BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep
 cro_age_track cro_seg cro_buf cro_frag"``, and the cro_fcache runs are the same command with
-``cro_flow`` in place of ``cro_fcache``. The time is that of the two Yosys steps of the flow,
-read from their logs, on a machine shared with other runs.
+``cro_flow`` in place of ``cro_fcache``. The cro_frag runs are ``make synth BLACKBOX="cro_parse
+cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track
+cro_seg cro_buf"``. The time is that of the two Yosys steps of the flow, read from their logs, on
+a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -301,6 +303,16 @@ read from their logs, on a machine shared with other runs.
      - 497,160
      - -75,369.6
      - 2,774 of 89,991
+   * - cro_frag
+     - 5 min
+     - 121,394
+     - -2,260.6
+     - 768 of 14,927
+   * - cro_frag, free list in words of four
+     - 11 min
+     - 122,141
+     - 259.5
+     - 0 of 14,589
 
 cro_fcache
 ~~~~~~~~~~
@@ -370,6 +382,27 @@ The two failing endpoints are bits of the read pointer of the dispatch queue
 endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
 keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
 The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+
+cro_frag
+~~~~~~~~
+
+In the first run every failing endpoint was a write mask or write data pin of the eight
+``fakeregfile_128x64`` macros of the descriptor free list (``u_tags.u_free_list``, 96 pins each).
+The worst path, 36 cells, started at the row select of the table B read (``read_row_q[0]`` of
+``u_tags.u_table_b``) and went through the tag rows read in the displacement check, the choice
+between a push and a pop of the free list and its address into the lane decode of the folded
+12-bit words. That last gate drove the 96 mask pins of one lane (480 fF) and took 3,059 ps by
+itself, so taking the address from a register would not have been enough. The free list is now
+a stack of words of four indices with its partial top word in flops (:doc:`frag`). Its RAM is
+written a whole word at a time, so the mask pins are constant, and the written word depends on
+the state alone. Yosys peaked at 2.2 GB in both runs.
+
+In the second run every endpoint meets the clock. The worst paths run from the fragment
+descriptor under work (``fd``) through 63 cells to the state register (259.5 ps) and to
+``write_start`` (264.5 ps), followed by the write data of the table B and table A macros from
+their own row select (478.2 ps and 547.7 ps) and the stash from the table B row select
+(667.8 ps). The longer Yosys time of the second run is that of a busier machine, not of the
+design.
 
 SRAM
 ----

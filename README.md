@@ -118,7 +118,8 @@ release, before cro_frag was added and before the slot table of cro_parse was ha
 cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made before the last
 merge, which changed cro_tcpst, cro_age_track and dispatch but not cro_emit, cro_mem or cro_csr, and
 the cro_flow and cro_fcache runs before the dispatch changes of that merge (`doc/synthesis.rst`,
-Units synthesized alone). cro_seg and cro_frag have not been synthesized, and paths from and to
+Units synthesized alone). The cro_frag run was made on the tree of its last timing change (the
+free list in words of four). cro_seg has not been synthesized, and paths from and to
 the units left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack
 is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
 period of 2,604 ps. Macros and SRAM bits come from `make sram` on this tree, which counts the
@@ -133,7 +134,7 @@ macros of the elaborated design as `make synth` does.
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | not synthesized | 252 | 693,504 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
-| cro_frag | not synthesized | 28 | 393,216 | not timed | |
+| cro_frag | 122,141 | 28 | 393,216 | 259.5 | 0 of 14,589 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
 | cro_tcpst | 15,023 | 0 | 0 | 1,943.0 | 0 of 6,794 |
 | cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
@@ -157,15 +158,14 @@ their stimulus in the unit and top-level tests named.
 |---|---|
 | A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built; until then a stored datagram needs its blocks twice and can be refused where a link would need none |
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
-| A reassembled datagram whose lookup deletes the old flow (expiry with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
-| A FIN carried by a reassembled datagram without TCP payload does not end its direction, and no top-level test sends a datagram with a FIN | dispatch could only cut such a FIN through, and no frame carries it, so `seg_op_t.fin` is passed for datagrams with payload only |
+| A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a closed flow, with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
+| A reassembled datagram that creates its flow again in the cache line of a deleted record is stored with flow ID 0 in its segment operation (found by reading the RTL, no test sends it) | such a flow takes its flow ID from the handle stack only when dispatch completes the item, after the store; a recreated flow's datagram instead takes the next generation of the old handle (`doc/flow.rst`, Flow IDs) |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
 | On-chip SRAM is 7,231,936 bits in macros, 1,231,936 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: freed segment arrays are written back with their live bit set, so arrays in DRAM hold segments the model has delivered, and near the end a FIN is cut through where the model stores it, one direction has beats on the wrong lane and two streams never end; the short run in `make test` passes | not analysed or reduced |
-| The payload of a SYN datagram that recreates an expired half-open flow goes out under the old flow ID, and the new flow's stream starts after a gap (`test_top_frag.py::test_frag_recreate_half_open`) | not analysed |
 | Synthesized alone, cro_fcache fails setup at 2,774 of 89,991 endpoints, the write masks of the home and set-state RAM macros (-75,369.6 ps), the admitted operation (-1,072.0 ps) and the read address of those macros (-798.0 ps), and cro_flow at 2 endpoints of its dispatch queue (-57.4 ps) (`make synth`, `doc/synthesis.rst`) | the masks are driven from one register by the fold of `cro_ram_1r1w_macro` without a buffer, which a layout adds; admission chooses an install among the 64 miss entries, compares its set and selects the operation and the tag RAM read address in one cycle; the dispatch path lies in `cro_flow_dispatch` |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
@@ -182,7 +182,7 @@ their stimulus in the unit and top-level tests named.
 | Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | not analysed; the delivered data is right, so the stale words look unused |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit, cro_fcache and cro_flow fail (see below and above), and cro_seg and cro_frag have not been timed on this release | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
+| cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit, cro_fcache and cro_flow fail (see below and above), and cro_seg has not been timed on this release | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
 | cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the worst paths, about 126 cells deep, run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags; the RAM reads of the lane FIFO, prefetch, piece and side queues take their address from logic, and a burst's claim is decided in one cycle. A first set of fixes (read addresses from flops, side queues written through a register) reached -1,357.9 ps with 7,284 failing endpoints, but with it `test_top.py::test_block_fill` fails its ownership and delivery checks (a segment array stale in DRAM, a stream cut short, the symptom of the full-length mixed run), so it is not in this release |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
@@ -194,6 +194,5 @@ their stimulus in the unit and top-level tests named.
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
-| With Verilator seed 99 of the random initial state (`CRO_SEED=99`), a request of cro_frag's second tag table with an address beyond its depth in the first cycle of reset stops the run on the RAM checker; seeds 1, 2024, 12345 and 31337 do not | the request of that RAM is not held off while `rst_n` is low, or the checker is not disabled in reset; not analysed |
 | `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
 | `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes) | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
