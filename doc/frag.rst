@@ -181,8 +181,10 @@ each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signat
      - Valid, both rows, signature, descriptor index and tick, in flops
    * - Free list
      - 4,096 x 12 bits
-     - Freed descriptor indices, in a ``cro_ram_1r1w``, behind a bump pointer that hands out
-       0 to 4,095 first
+     - Freed descriptor indices, behind a bump pointer that hands out 0 to 4,095 first. The
+       stack is kept in a ``cro_ram_1r1w`` of 1,024 words of four indices, and its partial top
+       word in flops. A push that completes the top word writes it, and a pop that finds no
+       partial word reads the word below.
 
 The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
 less occupied of its two rows, table A on a tie. When both rows are full, each of the eight
@@ -342,6 +344,13 @@ pass-through frame belongs to a datagram. It is counted once in the ``STAT_REASO
 under the reason of its lookup or the one cro_seg returns for it, and never under
 ``REASON_OTHER_LANE``, because it is stored whatever port it completed on.
 
+A datagram whose lookup recreates an expired or closed flow that held no segment and no open
+stream, typically a SYN with data on a half-open flow, is stored for the new flow, which takes the
+next generation of the old flow's handle (:doc:`flow`, Flow IDs). Its payload starts at stream
+offset 0. A FIN carried by a datagram ends its direction as a FIN in a frame does, also when all
+of the datagram's bytes are old. When no frame could carry it, cro_seg ends the stream without
+one (:doc:`seg`, Reassembled datagrams).
+
 Timeouts
 --------
 
@@ -393,7 +402,9 @@ Reset
 
 Reset clears the state machines, the stash, the free list pointers and every valid, and the tag
 rows are cleared after it. Fragments and datagrams in flight are lost and nothing in the fragment
-region is read before it has been written again.
+region is read before it has been written again. While ``rst_n`` is low the tag tables and the
+free list are not accessed and no request leaves the unit, because the state registers hold
+random values until the first clock edge in reset.
 
 Limits
 ------
@@ -409,6 +420,13 @@ Limits
 * cro_seg stores a datagram by reading its chain into the store engine and writing the bytes to
   blocks of its own plan, then frees the chain (:doc:`seg`, Reassembled datagrams). The chain is
   not linked into the segment array as described above.
+* A datagram whose lookup deletes an old flow that holds segments or an open stream, before it
+  recreates the flow, is not stored. The request has one segment operation, which is the
+  deletion, so the chain is returned and the sender has to send the bytes again.
+* A datagram that creates its flow again in the cache line of a deleted record (:doc:`fcache`)
+  is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
+  the handle stack only when dispatch completes the item, after the store. This was found by
+  reading the RTL, and no test sends a SYN datagram in that case.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
   ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
@@ -416,7 +434,7 @@ Limits
   entries of 72 bits in flops. The first-fragment tick takes 24 bits of every way, because
   ``FRAG_TIMEOUT`` spans 23 bits and the timeout must hold to one tick and one sweep pass. A
   coarser tick would let a datagram outlive the timeout by up to one coarse step, so it was
-  kept. Nothing has been synthesized.
+  kept.
 
 Verification
 ------------
@@ -495,5 +513,9 @@ m038``).
 
 At the top level, ``test_bypass_reasons`` passes with its two fragments taken by cro_frag, and
 ``test_fragment_delivery`` and the tests of ``test_top_frag.py`` pass with the delivered bytes
-checked against scapy's ``defragment`` and tshark.
-No formal proof, coverage run or synthesis of cro_frag has been made.
+checked against scapy's ``defragment`` and tshark (``test_frag_open_4096`` runs only under
+``make measure``). ``test_frag_recreate_half_open`` sends a SYN with data as a datagram to an
+expired half-open flow, and ``test_frag_fin_old_payload`` sends datagrams whose bytes were all
+delivered before and whose FIN ends the client stream.
+No formal proof or coverage run of cro_frag has been made. Its synthesis is in :doc:`synthesis`
+(Units synthesized alone).

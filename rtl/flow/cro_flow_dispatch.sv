@@ -353,7 +353,8 @@ module cro_flow_dispatch
     assign fresh_line = wait_item[w].fresh &&
         wait_item[w].lookup inside {LOOKUP_FOUND, LOOKUP_CREATED};
     assign wait_handle[w] = !alloc_valid && (recreate || fresh_line) &&
-        !(recreate && alloc_empty && !wait_res[w].hold_handle);
+        !(recreate && alloc_empty && !wait_res[w].hold_handle) &&
+        !(recreate && wait_item[w].out.seg_op == SEG_DATAGRAM);
     assign wait_ready[w] = wait_used[w] && wait_done[w] && !wait_handle[w];
   end
 
@@ -386,7 +387,8 @@ module cro_flow_dispatch
   // a recreated flow takes the next generation of its own handle when the stack is empty,
   // unless the old flow's arrays still hold it
   assign hold = cur_has_res && cur_res.hold_handle;
-  assign reuse = cur.out.recreate && !alloc_valid && alloc_empty && !hold;
+  assign reuse = cur.out.recreate && ((!alloc_valid && alloc_empty && !hold) ||
+      cur.out.seg_op == SEG_DATAGRAM);
   assign need_alloc = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
   assign need_free = cur.out.delete_flow && !reuse && !hold;
   assign record_dir = cur.out.dir;
@@ -527,6 +529,11 @@ module cro_flow_dispatch
     seg_op.tag = seg_tag_t'(op_index);
     seg_op.flow_id        = op_out.req.source == SOURCE_DRAIN ? op_out.req.ctl.flow_id :
         op_out.record.fields.flow_id;
+    // A recreated flow whose datagram is stored takes the next generation of its own handle,
+    // because the store leaves before a new flow ID could be taken from the stack.
+    if (op_out.recreate && op_out.seg_op == SEG_DATAGRAM) begin
+      seg_op.flow_id.gen = op_out.record.fields.flow_id.gen + gen_t'(1'b1);
+    end
     seg_op.dir = op_out.dir;
     seg_op.port = op_out.req.port;
     seg_op.slot = op_out.req.slot;
@@ -544,10 +551,8 @@ module cro_flow_dispatch
                                               op_out.record.fields.dir1.seg_valid;
     seg_op.seq = op_out.seq;
     seg_op.length = op_out.length;
-    // A datagram's fin goes with its payload only, because an empty datagram has no frame that
-    // could carry a cut fin.
     seg_op.fin = op_out.req.desc.flags.fin && (is_port(op_out.req.source) ||
-        (op_out.req.source == SOURCE_FRAG && op_out.length != '0));
+        op_out.req.source == SOURCE_FRAG);
     seg_op.policy = op_out.req.desc.policy;
     seg_op.ctx_valid      = (op_out.dir ? op_out.record.fields.dir1.ctx_valid :
                                                op_out.record.fields.dir0.ctx_valid) &&

@@ -267,9 +267,11 @@ module cro_seg_apply
                          request.op.seq == request.op.next_seq) begin
               // A fin without payload at the record's in-order point needs no array. On the
               // other port it must not pass the lane's packets, so a stream end on the lane
-              // carries it.
+              // carries it, as it does a datagram's fin, which no frame carries.
               fin_only = 1'b1;
-              if (request.op.port == request.op.lane) begin
+              if (request.op.op == SEG_DATAGRAM) begin
+                stream_end = request.op.fin;
+              end else if (request.op.port == request.op.lane) begin
                 answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
                 answer_res.end_of_stream = request.op.fin;
               end else begin
@@ -291,13 +293,18 @@ module cro_seg_apply
                 head.fin_valid = 1'b1;
                 head.fin_seq   = request.op.seq;
                 if (in_order && head.drain == DRAIN_NONE && head.count == '0 &&
-                    request.op.port == request.op.lane) begin
-                  head.ended               = 1'b1;
-                  answer_res.end_of_stream = 1'b1;
-                  answer_res.action        = ACTION_CUT;
+                    (request.op.op == SEG_DATAGRAM || request.op.port == request.op.lane)) begin
+                  head.ended = 1'b1;
+                  if (request.op.op == SEG_DATAGRAM) begin
+                    stream_end = 1'b1;
+                  end else begin
+                    answer_res.end_of_stream = 1'b1;
+                    answer_res.action        = ACTION_CUT;
+                  end
                 end
               end
-              if (in_order && request.op.port != request.op.lane) begin
+              if (in_order && request.op.port != request.op.lane &&
+                  request.op.op != SEG_DATAGRAM) begin
                 answer_res.reason = REASON_OTHER_LANE;
               end
               settle_allow_free = 1'b1;
