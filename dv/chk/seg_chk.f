@@ -1,3 +1,4 @@
 dv/chk/cro_seg_front_chk.sv
+dv/chk/cro_seg_miss_chk.sv
 dv/chk/cro_seg_back_chk.sv
 dv/chk/cro_seg_plan_chk.sv

@@ -74,6 +74,9 @@ module cro_seg_ctrl
   logic       [LINES-1:0]   pipe_lines;
   seg_ptr_t                 evicted_array;
   logic                     evicted_dirty;
+  logic                     evicted_direct;
+  logic                     writeback_free;
+  logic                     writeback_claim;
   seg_ptr_t                 fill_select;
   logic                     build_valid;
   seg_build_t               build;
@@ -216,7 +219,10 @@ module cro_seg_ctrl
       .evicted_valid       (evicted_valid),
       .evicted_array       (evicted_array),
       .evicted_dirty       (evicted_dirty),
+      .evicted_direct      (evicted_direct),
       .evicted_image       (evicted_image),
+      .writeback_free      (writeback_free),
+      .writeback_claim     (writeback_claim),
       .fill_select         (fill_select),
       .build_valid         (build_valid),
       .build               (build),
@@ -298,7 +304,10 @@ module cro_seg_ctrl
       .evicted_valid(evicted_valid),
       .evicted_array(evicted_array),
       .evicted_dirty(evicted_dirty),
+      .evicted_direct(evicted_direct),
       .evicted_image(evicted_image),
+      .writeback_free(writeback_free),
+      .writeback_claim(writeback_claim),
       .fill_valid   (fill_valid),
       .fill_array   (fill_array),
       .fill_select  (fill_select),

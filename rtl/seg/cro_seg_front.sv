@@ -54,7 +54,10 @@ module cro_seg_front
     output logic                       evicted_valid,
     output seg_ptr_t                   evicted_array,
     output logic                       evicted_dirty,
+    output logic                       evicted_direct,
     output seg_array_t                 evicted_image,
+    input  logic                       writeback_free,
+    output logic                       writeback_claim,
     output seg_ptr_t                   fill_select,
     // plan builder
     output logic                       build_valid,
@@ -122,9 +125,12 @@ module cro_seg_front
   seg_req_t                s2_req;
   logic       [LINE_W-1:0] s2_line;
   logic                    s2_install;
+  logic                    s2_replace;
   logic       [LINE_W-1:0] s1_line;
   logic                    s1_hit;
   logic                    s1_install;
+  logic                    s1_new;
+  logic                    s1_replace;
   logic                    s1_conflict;
   logic                    s1_park;
   logic                    s1_go;
@@ -279,14 +285,19 @@ module cro_seg_front
   // stage 1: tags, conflicts with the lines in flight, park on a miss
   assign s1_line = s1_req.array[LINE_W-1:0];
   assign s1_hit = line_valid[s1_line] && line_array[s1_line] == s1_req.array;
+  // A new array replaces a dirty line in place while the write-back buffer is free, so the
+  // commit that holds the plan builder never waits for a fetch slot.
+  assign s1_new = s1_req.kind == REQ_COMMIT && commit.new_array && commit.outcome == STORE_DONE &&
+      !line_busy[s1_line];
+  assign s1_replace = s1_new && line_valid[s1_line] && line_dirty[s1_line] && writeback_free;
   assign s1_install = s1_req.kind == REQ_FILL ||
-      (s1_req.kind == REQ_COMMIT && commit.new_array && commit.outcome == STORE_DONE &&
-       (!line_valid[s1_line] || !line_dirty[s1_line]) && !line_busy[s1_line]);
+      (s1_new && (!line_valid[s1_line] || !line_dirty[s1_line] || writeback_free));
   assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line);
   assign s1_park = s1_valid && needs_line(s1_req, commit) && !s1_hit && !s1_install;
   assign s1_go = s1_valid && !s1_conflict && !s1_park;
 
   assign park_valid = s1_park;
+  assign writeback_claim = s1_go && s1_replace;
 
   // lines that a request in stages 1 and 2 may still install or change
   always_comb begin
@@ -322,6 +333,7 @@ module cro_seg_front
       s2_req     <= s1_req;
       s2_line    <= s1_line;
       s2_install <= s1_install;
+      s2_replace <= s1_replace;
     end
   end
 
@@ -788,7 +800,7 @@ module cro_seg_front
       // a store's report goes out with its answer, while dispatch still holds the key
       track_keyed      <= s2_valid && s2_req.kind == REQ_COMMIT && answer;
       event_valid      <= s2_valid && raise;
-      evicted_valid    <= s2_valid && array_gone;
+      evicted_valid    <= s2_valid && (array_gone || s2_replace);
     end
   end
 
@@ -877,9 +889,10 @@ module cro_seg_front
     track_tag     <= s2_req.op.tag;
 
     event_data    <= raise_event;
-    evicted_image <= image;
-    evicted_array <= s2_req.array;
-    evicted_dirty <= line_dirty[s2_line];
+    evicted_image  <= s2_replace ? ram_rdata : image;
+    evicted_array  <= s2_replace ? line_array[s2_line] : s2_req.array;
+    evicted_dirty  <= line_dirty[s2_line];
+    evicted_direct <= s2_replace;
   end
 
 endmodule

@@ -28,7 +28,10 @@ module cro_seg_miss
     input  logic                     evicted_valid,
     input  seg_ptr_t                 evicted_array,
     input  logic                     evicted_dirty,
+    input  logic                     evicted_direct,
     input  seg_array_t               evicted_image,
+    output logic                     writeback_free,
+    input  logic                     writeback_claim,
     output logic                     fill_valid,
     output seg_ptr_t                 fill_array,
     input  seg_ptr_t                 fill_select,
@@ -111,6 +114,12 @@ module cro_seg_miss
   logic       [1:0]                    write_beat;
   logic       [FETCHES-1:0]              idle;
 
+  // a dirty line replaced by a new array in the pipe, written back from the buffer without a slot
+  logic                                direct_held;
+  logic                                direct_write;
+  seg_ptr_t                            direct_array;
+  seg_ptr_t                            write_array;
+
   // one slot a cycle on each shared port, the lowest first
   logic       [FETCHES-1:0]              want_evict;
   logic       [FETCHES-1:0]              want_write;
@@ -137,7 +146,7 @@ module cro_seg_miss
   always_comb begin
     line_busy      = '0;
     head_line_busy = 1'b0;
-    evict_lock     = 1'b0;
+    evict_lock     = direct_held;
     for (int s = 0; s < FETCHES; s++) begin
       idle[s] = state[s] == M_IDLE;
       if (!idle[s]) begin
@@ -167,6 +176,9 @@ module cro_seg_miss
   end
 
   assign assign_slot = head_valid && free_any && !head_line_busy;
+
+  // the pipe may replace a dirty line only while no eviction holds or is about to take the buffer
+  assign writeback_free = !evict_lock && !(|want_evict);
 
   // requests parked or in a slot, any of which may still go to the plan builder
   always_comb begin
@@ -211,7 +223,7 @@ module cro_seg_miss
             end
           end
           M_EVICT_WAIT: begin
-            if (evicted_valid && evicted_array == victim[s]) begin
+            if (evicted_valid && !evicted_direct && evicted_array == victim[s]) begin
               state[s] <= evicted_dirty ? M_WRITE : (install[s] ? M_RETRY : M_READ);
             end
           end
@@ -267,9 +279,36 @@ module cro_seg_miss
     end
   end
 
-  // write-back of a dirty victim, four beats from the buffer; only one slot can be writing
-  assign writer_busy = |want_write;
+  // write-back of a dirty victim, four beats from the buffer; only one slot or the pipe's own
+  // replacement can be writing
+  assign writer_busy = |want_write || direct_write;
   assign writer      = pick_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_held  <= 1'b0;
+      direct_write <= 1'b0;
+    end else begin
+      if (writeback_claim) begin
+        direct_held <= 1'b1;
+      end else if (direct_write && mem_wr.req_ready &&
+                   write_beat == 2'(unsigned'(ARRAY_BEATS - 1))) begin
+        direct_held <= 1'b0;
+      end
+      if (evicted_valid && evicted_direct) begin
+        direct_write <= 1'b1;
+      end else if (direct_write && mem_wr.req_ready &&
+                   write_beat == 2'(unsigned'(ARRAY_BEATS - 1))) begin
+        direct_write <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evicted_valid && evicted_direct) begin
+      direct_array <= evicted_array;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!writer_busy) begin
@@ -292,7 +331,8 @@ module cro_seg_miss
   assign evict_array = victim[pick_evict];
 
   assign mem_wr.req_valid = writer_busy;
-  assign mem_wr.req_addr  = base + (mem_addr_t'(victim[writer]) << 8) +
+  assign write_array      = direct_write ? direct_array : victim[writer];
+  assign mem_wr.req_addr  = base + (mem_addr_t'(write_array) << 8) +
       (mem_addr_t'(write_beat) << 6);
   assign mem_wr.req_data  = image_beats[write_beat];
   assign mem_wr.req_strb  = '1;

@@ -7,6 +7,7 @@ from cro_model import layout as L
 from cro_model.top_model import FULL_DESIGN, Features
 
 import top_bench as B
+import top_probe
 from top_bench import Bench, results_file
 from top_traffic import Conversation, bypass_frames, reordered
 
@@ -473,6 +474,10 @@ async def line_rate_run(bench, rate, per_port, results, test, target_missed):
     before = [await bench.read_counter(f"backpressure{port}") for port in (0, 1)]
     beats = list(bench.accepted_beats)
     start = bench.cycle
+    probe = None
+    if top_probe.ENABLED:
+        probe = top_probe.Probe(bench.dut)
+        cocotb.start_soon(probe.run(bench))
     bench.measuring = True
 
     # frames arrive at 100 Gb/s wire rate, preamble and inter-frame gap included
@@ -508,6 +513,11 @@ async def line_rate_run(bench, rate, per_port, results, test, target_missed):
         + ("met" if not any(bench.backpressure) else "MISSED"),
         B.rerun_command(test),
     ]
+    if probe:
+        probe.stop()
+        lines += probe.report()
+        probe.write_series(results_file(results.replace(".txt", "_series.tsv")))
+        probe.write_trace(results_file(results.replace(".txt", "_trace.tsv")))
     results_file(results).write_text("\n".join(lines) + "\n")
     for line in lines:
         cocotb.log.info(line)
