@@ -408,13 +408,22 @@ port in front of the drain-done reports that make the room.
 
 The cache is direct-mapped by the array number. A request whose array is not in its line parks
 in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
-eight fetch slots, one slot per line at a time, so a request whose line is being fetched waits at
-the head of the queue. A slot first evicts the line's array through the array pipe, which
+eight fetch slots. A slot taken for a line that an earlier slot is working on waits until every
+such slot is free, so the slots of one line work in the order they were taken while the queue
+behind them moves on. A slot first evicts the line's array through the array pipe, which
 invalidates the line in pipe order, and writes it back (four beats on ``CLIENT_SEG``) if it was
 dirty, then reads the wanted array (one four-beat read, tagged with the slot), fills the line and
 sends the request again. One eviction at a time holds the write-back buffer. A slot judges its
 line only once no request in stages 1 and 2 holds that line, so an install or write already in the
-pipe is never overtaken by the fill. A new array is installed in its line without a read.
+pipe is never overtaken by the fill.
+
+A new array is installed in its line by its commit without a read. If the line holds another
+dirty array, the commit hands the old image to the write-back buffer in the same pass and the
+miss engine writes it back without a slot. This is done only while no slot is working on the line
+and no eviction holds the buffer or is waiting for it, otherwise the commit parks and a slot
+evicts the line first. A slot that wants the buffer waits for that write-back as for another
+eviction, so the old array is never read from DRAM before it has been written. The plan builder
+waits for each commit, so a commit that parked would hold every store behind it for a fetch.
 
 Plan builder
 ~~~~~~~~~~~~
@@ -1056,7 +1065,6 @@ Limitations
 
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
-* A parked request whose line is being fetched holds back the parked requests behind it.
 * A stored datagram's bytes are copied from its chain into blocks that its plan reserves, and the
   chain is then freed. Internal rule 6 of :doc:`interface` and :doc:`frag` ask for the chain to be
   linked into the segment array without a copy, with buffered bytes copied into the datagram's

@@ -50,6 +50,7 @@ module cro_seg_miss
 
   typedef enum logic [3:0] {
     M_IDLE,
+    M_QUEUE,
     M_START,
     M_EVICT,
     M_EVICT_WAIT,
@@ -63,14 +64,14 @@ module cro_seg_miss
 
   typedef logic [ARRAY_BEATS-1:0][DATA_W-1:0] beats_t;
 
-  // parked requests wait in order for a slot; one slot works on a line at a time
+  // parked requests take slots in order; slots of one line work in the order they were taken
   logic                            head_valid;
   seg_req_t                        head;
   logic [$clog2(PARK_DEPTH+1)-1:0] park_count;
   logic                            assign_slot;
   logic [FETCH_W-1:0]               free_slot;
   logic                            free_any;
-  logic                            head_line_busy;
+  logic [FETCHES-1:0]              head_ahead;
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -100,6 +101,7 @@ module cro_seg_miss
   m_state_e   [FETCHES-1:0]              state;
   seg_req_t   [FETCHES-1:0]              request;
   seg_ptr_t   [FETCHES-1:0]              victim;
+  logic       [FETCHES-1:0][FETCHES-1:0] ahead;
   logic       [FETCHES-1:0][1:0]         beat;
   beats_t     [FETCHES-1:0]              beats;
   logic       [FETCHES-1:0][LINE_W-1:0]  slot_line;
@@ -113,6 +115,12 @@ module cro_seg_miss
   beats_t                              image_beats;
   logic       [1:0]                    write_beat;
   logic       [FETCHES-1:0]              idle;
+  logic       [FETCHES-1:0]              queued;
+  logic       [FETCHES-1:0]              active_line;
+  logic       [FETCHES-1:0]              present;
+  logic       [FETCHES-1:0]              hit_queued;
+  logic       [FETCHES-1:0]              hit_waits;
+  logic       [FETCHES-1:0]              leave;
 
   // a dirty line replaced by a new array in the pipe, written back from the buffer without a slot
   logic                                direct_held;
@@ -144,16 +152,18 @@ module cro_seg_miss
   endfunction
 
   always_comb begin
-    line_busy      = '0;
-    head_line_busy = 1'b0;
-    evict_lock     = direct_held;
+    line_busy  = '0;
+    head_ahead = '0;
+    evict_lock = direct_held;
     for (int s = 0; s < FETCHES; s++) begin
-      idle[s] = state[s] == M_IDLE;
-      if (!idle[s]) begin
+      idle[s]   = state[s] == M_IDLE;
+      queued[s] = state[s] == M_QUEUE;
+      // a queued slot judges its line only later, so it keeps no install out
+      if (!idle[s] && !queued[s]) begin
         line_busy[slot_line[s]] = 1'b1;
-        if (slot_line[s] == head.array[LINE_W-1:0]) begin
-          head_line_busy = 1'b1;
-        end
+      end
+      if (!idle[s] && slot_line[s] == head.array[LINE_W-1:0]) begin
+        head_ahead[s] = 1'b1;
       end
       if (state[s] == M_EVICT_WAIT || state[s] == M_WRITE) begin
         evict_lock = 1'b1;
@@ -175,7 +185,34 @@ module cro_seg_miss
     pick_retry = lowest(want_retry);
   end
 
-  assign assign_slot = head_valid && free_any && !head_line_busy;
+  assign assign_slot = head_valid && free_any;
+
+  // A queued slot leaves once the slots ahead of it are done, or early when its array is in the
+  // line and no slot works on the line, so two arrays of one line do not evict each other for
+  // every request. One slot of a line leaves at a time, the oldest hit first.
+  always_comb begin
+    for (int s = 0; s < FETCHES; s++) begin
+      active_line[s] = 1'b0;
+      for (int t = 0; t < FETCHES; t++) begin
+        if (!idle[t] && !queued[t] && slot_line[t] == slot_line[s]) begin
+          active_line[s] = 1'b1;
+        end
+      end
+      hit_queued[s] = queued[s] && line_valid[slot_line[s]] &&
+          line_array[slot_line[s]] == request[s].array;
+      present[s] = queued[s] && !active_line[s] && ((ahead[s] & ~idle) == '0 || hit_queued[s]);
+    end
+    for (int s = 0; s < FETCHES; s++) begin
+      hit_waits[s] = 1'b0;
+      for (int t = 0; t < FETCHES; t++) begin
+        if (present[t] && hit_queued[t] && slot_line[t] == slot_line[s]) begin
+          hit_waits[s] = 1'b1;
+        end
+      end
+      leave[s] = present[s] && (hit_queued[s] ? (ahead[s] & present & hit_queued) == '0 :
+                                (ahead[s] & present) == '0 && !hit_waits[s]);
+    end
+  end
 
   // the pipe may replace a dirty line only while no eviction holds or is about to take the buffer
   assign writeback_free = !evict_lock && !(|want_evict);
@@ -200,6 +237,11 @@ module cro_seg_miss
         case (state[s])
           M_IDLE: begin
             if (assign_slot && free_slot == FETCH_W'(unsigned'(s))) begin
+              state[s] <= head_ahead != '0 ? M_QUEUE : M_START;
+            end
+          end
+          M_QUEUE: begin
+            if (leave[s]) begin
               state[s] <= M_START;
             end
           end
@@ -266,6 +308,9 @@ module cro_seg_miss
     always_ff @(posedge clk) begin
       if (state[s] == M_IDLE && assign_slot && free_slot == FETCH_W'(unsigned'(s))) begin
         request[s] <= head;
+        ahead[s]   <= head_ahead;
+      end else begin
+        ahead[s] <= ahead[s] & ~idle;
       end
       if (state[s] == M_START && !pipe_lines[slot_line[s]]) begin
         victim[s] <= line_array[slot_line[s]];

@@ -73,8 +73,8 @@ SIGNALS += [
      None, 1),
     ("seg parked requests", f"{MISS}.park_count", None, 8),
     ("seg fetch slots busy", f"{MISS}.state", fetch_slots, FETCHES),
-    ("seg park head waits for its line", ("and", f"{MISS}.head_valid",
-                                          f"{MISS}.head_line_busy"), None, 1),
+    ("seg park head's line busy", ("and", f"{MISS}.head_valid", f"{MISS}.head_ahead"), None, 1),
+    ("seg slots queued behind their line", f"{MISS}.queued", ones, FETCHES),
     ("seg park head waits for a slot", ("and_not", f"{MISS}.head_valid", f"{MISS}.free_any"),
      None, 1),
     ("seg eviction lock", f"{MISS}.evict_lock", None, 1),
@@ -135,7 +135,7 @@ class Probe:
             return lambda: int(not int(first.value))
         second = resolve(dut, path[2])
         if kind == "and":
-            return lambda: int(int(first.value) and int(second.value))
+            return lambda: int(bool(int(first.value)) and bool(int(second.value)))
         if kind == "and_not":
             return lambda: int(int(first.value) and not int(second.value))
         if kind == "bit_and_not":

@@ -87,7 +87,11 @@ async def murphi_dying_room(dut):
     for item in done:
         result = await bench.wait(item, timeout=100000)
         bench.check(result["hold_handle"], f"a deletion returned its handle at once: {result}")
-    await bench.quiet(timeout=200000)
+    # refills of the spilled list are internal, so the bench may look quiet between them
+    for _ in range(200):
+        await bench.quiet(timeout=200000)
+        if len(bench.drains) >= len(pairs) and len(bench.handles) >= len(pairs):
+            break
     returned = sorted(handle["handle"] for handle in bench.handles)
     bench.check(returned == [0x300 + index for index in range(18)],
                 f"handles returned {[hex(h) for h in returned]}")
