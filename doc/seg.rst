@@ -410,7 +410,9 @@ The cache is direct-mapped by the array number. A request whose array is not in 
 in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
 eight fetch slots. A slot taken for a line that an earlier slot is working on waits until every
 such slot is free, so the slots of one line work in the order they were taken while the queue
-behind them moves on. A slot first evicts the line's array through the array pipe, which
+behind them moves on. A waiting slot whose array is already in the line goes first once no slot
+works on the line, because otherwise two live arrays of one line would evict each other for every
+request. Only one slot of a line starts at a time. A slot first evicts the line's array through the array pipe, which
 invalidates the line in pipe order, and writes it back (four beats on ``CLIENT_SEG``) if it was
 dirty, then reads the wanted array (one four-beat read, tagged with the slot), fills the line and
 sends the request again. One eviction at a time holds the write-back buffer. A slot judges its
@@ -424,6 +426,17 @@ and no eviction holds the buffer or is waiting for it, otherwise the commit park
 evicts the line first. A slot that wants the buffer waits for that write-back as for another
 eviction, so the old array is never read from DRAM before it has been written. The plan builder
 waits for each commit, so a commit that parked would hold every store behind it for a fetch.
+
+Nearly every operation on an existing array misses at line rate, because the next frame of a
+direction comes thousands of cycles after its last one, and a fetch takes about 145 cycles with
+the 120-cycle DRAM model. The verdict of a packet waits for its operation, and the packet ring of
+a port is reclaimed in arrival order, so the time an operation spends in the unit is what the
+ring has to cover (512 beats, about 1,000 cycles at line rate). In the full-length run of
+``dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`` (``CRO_MEASURE=1``) the 757
+operations took a median of 28 cycles and at most 673, and all eight fetch slots were busy for
+162 of 29,455 cycles.
+``CRO_PROBE=1`` adds the occupancy of the queues from the ingress ring to DRAM to the results of
+the line-rate runs (``dv/tests/top/top_probe.py``).
 
 Plan builder
 ~~~~~~~~~~~~
@@ -1065,6 +1078,13 @@ Limitations
 
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
+* Line rate at 5% and 10% out of order is not met. The full-length runs of
+  ``test_line_rate_out_of_order`` stop ingress for 0 and 103 cycles of 29,766 at 5%, and for 0
+  and 318 cycles of 29,455 at 10%. At 10% the stalls begin when the operations in the unit hold
+  all seven data wait slots of dispatch, which then holds every packet behind its head. At 5% two
+  live arrays of one line evict each other, so one direction's operation and then its commit each
+  wait for a fetch (the array is evicted while its plan is built), and one frame holds the ring of
+  its port for about 1,100 cycles.
 * A stored datagram's bytes are copied from its chain into blocks that its plan reserves, and the
   chain is then freed. Internal rule 6 of :doc:`interface` and :doc:`frag` ask for the chain to be
   linked into the segment array without a copy, with buffered bytes copied into the datagram's
