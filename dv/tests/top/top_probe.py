@@ -1,14 +1,8 @@
-"""Occupancy of the queues between ingress and DRAM during a line-rate run.
-
-The probe reads internal signals once a cycle, so it only runs when CRO_PROBE=1. It writes one
-table per run: for each signal its mean, its maximum and the share of cycles it spent at a
-chosen level, and for each run of ingress backpressure the cycles since each signal last left
-that level."""
-
 import os
 
 from cocotb.triggers import ReadOnly, RisingEdge
 
+# the probe reads internal signals every cycle, so it runs only when asked for
 ENABLED = os.environ.get("CRO_PROBE", "0") == "1"
 
 PARSE = "g_port[{p}].u_parse"
