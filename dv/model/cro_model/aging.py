@@ -33,7 +33,7 @@ def pressure_flush(model, flow, index):
     if side.array:
         model._event(None, L.EVENT_PRESSURE_FLUSH, flow, index, direction["next_seq"],
                      side.array.blocks & 0xFFFFFF)
-    model._account_flush(flow, index)
+    model._account_flush(flow, index, "pool pressure")
     side.drains += 1
     model._drain(flow, index)
 

@@ -1,6 +1,6 @@
 import hashlib
 import random
-from collections import deque
+from collections import Counter, deque
 
 from . import layout as L
 
@@ -143,6 +143,9 @@ class ScannerLane:
         self.data_bytes = 0
         self.stall_cycles = 0
         self.returns = 0
+        # beat kinds seen, and the replay length r they are judged against
+        self.kinds = Counter()
+        self.replay_bytes = 64
         self.reset_state()
         self._drive_idle()
 
@@ -255,6 +258,7 @@ class ScannerLane:
             if beat.last:
                 self.error(f"flow {key[0]:#x} dir {key[1]}: burst without a data beat")
             if kind == L.BEAT_CONTEXT:
+                self.kinds["fresh context" if user["fresh"] else "context"] += 1
                 if stream.owed:
                     self.error(f"flow {key[0]:#x} dir {key[1]}: burst started before the "
                                f"context of its previous burst was returned")
@@ -312,6 +316,8 @@ class ScannerLane:
         if self.replay_length is not None and count > min(self.replay_length, 64):
             self.error(f"flow {key[0]:#x}: replay of {count} bytes, length is "
                        f"{self.replay_length}")
+        self.kinds["replay of r bytes" if count >= self.replay_bytes
+                   else "replay of fewer than r bytes"] += 1
         held = beat.data.to_bytes(BEAT_BYTES, "little")[:count]
         if stream.end is None or beat.user["offset"] + count != stream.end:
             self.error(f"flow {key[0]:#x} dir {key[1]}: replay offset {beat.user['offset']} + "
@@ -345,6 +351,16 @@ class ScannerLane:
                 burst.header.user["offset"] != offset:
             self.error(f"flow {key[0]:#x}: context beat offset {burst.header.user['offset']}, "
                        f"first data at {offset}")
+        if user["gap"]:
+            self.kinds["data with gap"] += 1
+        elif count:
+            self.kinds["data"] += 1
+        else:
+            self.kinds["empty end beat"] += 1
+        if user["end_of_stream"]:
+            self.kinds["end_of_stream"] += 1
+        if user["abort"]:
+            self.kinds["abort"] += 1
         data = beat.data.to_bytes(BEAT_BYTES, "little")[:count]
         burst.beats.append(beat)
         stream.append(offset, data, user["gap"])

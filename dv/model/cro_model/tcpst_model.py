@@ -77,6 +77,7 @@ class Expected:
         self.write_back = None
         self.ambiguous = ""
         self.event_fields = False
+        self.classed = False
 
     def set(self, **values):
         self.out.update(values)
@@ -381,6 +382,7 @@ def packet_request(tcpst_in, cfg):
             d["ts_recent"] = desc["ts_value"]
 
     expected.set(pkt_class=pkt_class, reason=L.REASON_NONE)
+    expected.classed = True
     if pkt_class == L.CLASS_OLD:
         expected.set(reason=L.REASON_OLD_DATA)
     elif pkt_class == L.CLASS_OUTSIDE:

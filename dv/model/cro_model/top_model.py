@@ -10,6 +10,26 @@ from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE, L.REASON_SEGMENTS_LEFT}
 
+# cover bins counted from the outcomes, named as in the verification plan
+CLASS_BINS = {
+    L.CLASS_CONTROL: "control", L.CLASS_IN_ORDER: "in order", L.CLASS_PARTLY_OLD: "partly old",
+    L.CLASS_OLD: "old", L.CLASS_FUTURE: "out of order", L.CLASS_OUTSIDE: "outside the window",
+    L.CLASS_DROPPED: "PAWS failure",
+}
+CROSSING = ", crossing 2^32"
+
+
+def scale_bin(reverse, start, span):
+    if reverse["state"] == L.TCP_NONE or reverse["wscale"] == L.WSCALE_UNKNOWN:
+        name = "unknown"
+    elif reverse["wscale"] == 0:
+        name = "scale 0"
+    elif reverse["wscale"] < L.WSCALE_MAX:
+        name = "scale 1 to 13"
+    else:
+        name = "scale 14"
+    return name + CROSSING if start + span > 1 << 32 else name
+
 
 @dataclass(frozen=True)
 class Features:
@@ -101,6 +121,8 @@ class TopModel:
         self.features = features
         self.cfg = default_config()
         self.cfg.update(config)
+        # cover counts live as long as the model, a reset of the block does not clear them
+        self.cover = Counter()
         self.reset()
 
     def reset(self):
@@ -149,12 +171,14 @@ class TopModel:
             self._lookup(result, port, now, outcome)
 
         self.counters[f"reason{outcome.reason}"] += 1
+        self.cover["Reason code", str(outcome.reason)] += 1
         return outcome
 
     def _event(self, outcome, kind, flow, direction, seq, detail):
         event = Event(kind, flow, direction if flow is not None else 0, seq & MASK32,
                       detail & ((1 << L.EVENT_DETAIL_W) - 1))
         self.events.append(event)
+        self.cover["Event kind", str(kind)] += 1
         if outcome is not None:
             outcome.events.append(event)
 
@@ -172,7 +196,7 @@ class TopModel:
 
     def _delete(self, flow, cause="delete"):
         for index in (0, 1):
-            self._account_flush(flow, index)
+            self._account_flush(flow, index, "deletion")
         end_streams(flow, ABORT, cause)
         flow.alive = False
         if self.flows.get(flow.key) is flow:
@@ -213,6 +237,8 @@ class TopModel:
         out = expected.out
         outcome.reason = out["reason"]
         outcome.pkt_class = out["pkt_class"]
+        if expected.classed:
+            self._cover_class(desc, out)
 
         if lookup == L.LOOKUP_REFUSED:
             # the model refuses only for want of a handle, the stash never fills here, and the
@@ -254,7 +280,7 @@ class TopModel:
 
         if out["abort"]:
             for index in (0, 1):
-                self._account_flush(flow, index)
+                self._account_flush(flow, index, "valid RST")
             end_streams(flow, ABORT, "rst")
             return
 
@@ -264,10 +290,22 @@ class TopModel:
         elif out["action"] == L.ACTION_STORE:
             self._store(flow, d, out, kept, desc, port, outcome)
 
-    def _account_flush(self, flow, index):
+    def _cover_class(self, desc, out):
+        self.cover["TCP packet class", CLASS_BINS[out["pkt_class"]]] += 1
+        span = desc["payload_len"] + desc["flags"]["fin"]
+        if not span:
+            return
+        fields = out["record"]["fields"]
+        reverse = fields[f"dir{desc['dir'] ^ fields['initiator'] ^ 1}"]
+        start = (desc["seq"] + desc["flags"]["syn"]) & MASK32
+        self.cover["Sequence wrap and window scale", scale_bin(reverse, start, span)] += 1
+
+    def _account_flush(self, flow, index, cause=None):
         stream = flow.sides[index].stream
         before = (stream.delivered_bytes, stream.gap_bytes) if stream else (0, 0)
         if flush_side(flow, index):
+            if cause is not None:
+                self.cover["Flush cause", cause] += 1
             stream = flow.sides[index].stream
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
             self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
@@ -415,7 +453,7 @@ class TopModel:
         if over_quota:
             self._event(outcome, L.EVENT_QUOTA_FLUSH, flow, d, direction["next_seq"],
                         array.blocks & 0xFFFFFF)
-            self._account_flush(flow, d)
+            self._account_flush(flow, d, "quota")
             side.drains += 1
             point = flow.offset_of(d, direction["next_seq"])
             end = start + len(kept)

@@ -22,6 +22,7 @@ from cro_model.streams import compare_runs
 from cro_model.top_model import FIRST_INTEGRATION, PARSER_REASONS, TopModel, key_tuple
 
 import cro_sim
+import top_cover
 
 CLOCK_PS = 2604
 
@@ -171,6 +172,7 @@ class Bench:
         self.accepted_beats = [0, 0]
         self.walked = 0
         self._reset_tracking()
+        top_cover.register(self)
 
         dut.rst_n.value = 0
         for port in (0, 1):
@@ -487,6 +489,8 @@ class Bench:
         before = self.scan_mode
         await self.write(SCAN, (replay & 1) | (replay_length << 8))
         self.scan_mode = (replay, replay_length)
+        for lane in self.lanes:
+            lane.replay_bytes = min(replay_length, 64)
         if before != self.scan_mode:
             self.mode_changes.append((self.cycle, before))
 

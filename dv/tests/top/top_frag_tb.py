@@ -22,7 +22,8 @@ from scapy.layers.l2 import Ether  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
 from scapy.utils import wrpcap  # noqa: E402
 
-SEED = int(os.environ.get("CRO_SEED", "12345"))
+# CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
+SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 FRAGMENTS = Features(out_of_order_buffer=True, fragment_reassembly=True)
 FRAG_TIMEOUT = 0x0210
 

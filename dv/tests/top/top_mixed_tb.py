@@ -11,7 +11,8 @@ from top_bench import Bench
 from top_frag_tb import Datagram, check_fragment_counters, check_reference, check_tshark
 from top_traffic import MASK32, Conversation
 
-SEED = int(os.environ.get("CRO_SEED", "12345"))
+# CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
+SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 SCALE = float(os.environ.get("CRO_TOP_SCALE", "1"))
 SEGMENTS = 8
