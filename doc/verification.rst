@@ -127,6 +127,10 @@ with, for example:
 
     CRO_SEED=7 CRO_BUILD=$PWD/build/seed7 python3 -m pytest dv/tests/top -q
 
+``CRO_STIMULUS_SEED`` (default ``CRO_SEED``) takes the place of ``CRO_SEED`` as the stimulus seed of
+``top_mixed_tb.py``, ``top_frag_tb.py`` and ``top_cover_tb.py``, so their traffic can be changed
+while the initial state is kept, and the initial state while the traffic is kept.
+
 ``CRO_TOP_SCALE`` (default 1) scales the number of connections and frames in the larger top-level
 tests.
 
@@ -1302,8 +1306,9 @@ Cover points
 ------------
 
 The cover points below show that the tests reach the situations the plan depends on. Where a
-point is marked measured, a test fails when the point is not reached. The other points are planned
-and will be counted either by the top-level bench from the model's outcomes or by cover properties
+point is marked measured, a test fails when the point is not reached. Where it is marked counted,
+the top-level bench counts it in every test (see `Bench counts`_) and no test fails on a missing
+bin. The other points are planned and will be counted either by the bench or by cover properties
 in the bound checkers.
 
 .. list-table::
@@ -1314,21 +1319,23 @@ in the bound checkers.
      - Bins
      - Where measured
    * - Reason code
-     - 0 to 17 at pass-through
+     - 0 to 18, per received frame (12 is the dropped oversize frame, every other code is seen
+       at pass-through)
      - measured: ``top/test_top.py::test_bypass_reasons`` fails unless its stimulus yields every
        code, each compared with the design frame by frame. Per-code counters are compared with
-       the model in all top-level tests.
+       the model in all top-level tests. counted: the model's reason of each frame.
    * - Event kind
      - 0 to 17
-     - planned: counted from the model's events over the top-level suite. The events of each
-       test are compared with the model, but no test requires every kind.
+     - counted: the model's events. The events of each test are compared with the design, but
+       no test requires every kind.
    * - TCP packet class
      - control, in order, partly old, old, out of order, outside the window, PAWS failure
-     - planned: counted from the model's classes in the top-level bench. The unit scenarios
-       assert each class on directed packets.
+     - counted: the model's class of each packet that reaches the sequence class. The unit
+       scenarios assert each class on directed packets.
    * - Sequence wrap and window scale
      - scale 0, 1 to 13, 14 and unknown, each with and without a packet crossing 2^32
-     - planned: counted in the top-level bench
+     - counted: each classed packet with payload or FIN, by the scale of the window it is
+       checked against
    * - Hole-filling case
      - narrow, fill, prepend, append, merge, merge during the head segment's drain
      - planned: cover properties in the cro_seg checker, and a classification in the model from
@@ -1341,11 +1348,13 @@ in the bound checkers.
      - planned: cro_seg checker and model
    * - Flush cause
      - valid RST, deletion, quota, root node full, pool pressure
-     - planned: counted from the model's events
+     - counted: each direction whose buffered segments the model flushes, by cause. The model
+       does not predict a full root node, which only ``top/test_top_cover.py::test_root_node_full``
+       counts.
    * - Scanner beat kind
      - context, fresh context, replay of fewer than r bytes, replay of r bytes, data, data with
        gap, empty end beat, end_of_stream, abort
-     - planned: counted in the scanner model, which checks each kind but does not count them
+     - counted: the scanner model's beats
    * - Side-queue use
      - a packet of another direction passes a direction waiting for its context
      - measured: ``unit/emit/test_emit.py::test_emit`` (side_queue) fails when no packet passes.
@@ -1403,3 +1412,28 @@ in the bound checkers.
    * - Lane
      - lane 0, lane 1, payload on the other port
      - planned: counted in the top-level bench. ``test_lanes_and_other_port`` reaches each bin.
+
+Bench counts
+~~~~~~~~~~~~
+
+Every top-level cocotb test writes ``$CRO_BUILD/coverage/bench/<test>.json`` when cocotb scores it,
+so a failed test writes one too. The file maps each counted point to its bins, and every bin is
+present with its count, zero included (``{"Flush cause": {"valid RST": 1, "deletion": 0, ...},
+...}``). Points and bins are named as in the table above. Reason and event codes are written as
+decimal numbers, and the wrap bins are ``scale 0``, ``scale 1 to 13``, ``scale 14`` and
+``unknown``, each also with ``, crossing 2^32`` appended. ``make coverage`` adds the files of a
+run.
+
+The counts are taken from the models of every bench the test builds, including the models that a
+block reset set aside, and from the scanner model of each lane. No design signal is read for them.
+The bins are decided as follows:
+
+* A packet crosses 2^32 when the sequence number of its first payload byte plus its payload
+  length and FIN exceeds 2^32. Its scale is that of the other direction, whose window bounds it,
+  and it is unknown while that direction has no state or was picked up in mid-stream.
+* Deletion covers deletion on access, expiry and the aging sweep. A flush is counted only when the
+  direction held segments.
+* A replay header is of r bytes when it holds at least r = min(``SCAN.REPLAY_LENGTH``, 64) bytes,
+  r taken from the last write of ``SCAN``. A data beat with ``gap`` counts as data with gap, any
+  other data beat with bytes as data and one without bytes as an empty end beat.
+  ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.

@@ -1,0 +1,133 @@
+import os
+
+import cocotb
+
+from cro_model import layout as L
+from cro_model.top_model import FULL_DESIGN
+
+from top_bench import Bench
+from top_traffic import MASK32, Conversation
+
+SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
+BLOCK = 256
+# bits 25:24 of EVENT_QUOTA_FLUSH, 1 for a full segment index
+ROOT_FULL_CAUSE = 1 << 24
+
+
+async def setup(dut, seed, name, **options):
+    bench = Bench(dut, seed=seed, features=FULL_DESIGN, name=name, **options)
+    await bench.start()
+    await bench.bring_up()
+    return bench
+
+
+def with_body(conversation, lengths):
+    conversation.body = [conversation.payload(length) for length in lengths]
+    return conversation
+
+
+def spans(conversation, side, ranges, note="range"):
+    return [conversation.at(side, start, bytes(conversation.body[side][start:end]), note)
+            for start, end in ranges]
+
+
+def finish_body(conversation, side):
+    length = len(conversation.body[side])
+    conversation.sent[side] = bytearray(conversation.body[side])
+    conversation.next[side] = (conversation.isn[side] + 1 + length) & MASK32
+
+
+def wrap_offset(conversation, side):
+    return ((1 << 32) - conversation.isn[side] - 1) & MASK32
+
+
+@cocotb.test()
+async def wrap_each_scale(dut):
+    bench = await setup(dut, SEED + 70, "wrap_scales", scan_ready=0.85)
+    rng = bench.rng
+    conversations = []
+    scripts = []
+
+    # in order, stored and filling packets across 2^32 under each scale
+    for index, wscale in enumerate(((0, 0), (None, None), (3, 9), (13, 1))):
+        conversation = Conversation(rng, f"wrap{index}", client_port=index & 1,
+                                    server_port=(index >> 1) & 1, wscale=wscale,
+                                    client_isn=(1 << 32) - 1500 - 200 * index,
+                                    server_isn=(1 << 32) - 900 + 100 * index)
+        with_body(conversation, (6000, 3000))
+        edges = [wrap_offset(conversation, side) for side in (0, 1)]
+        script = conversation.handshake()
+        script += spans(conversation, 0, [(0, 800), (edges[0] - 300, 2700), (800, edges[0] - 300),
+                                          (3000, 4400), (2700, 3000), (4400, 6000)])
+        script += spans(conversation, 1, [(0, 300), (edges[1] - 200, 1800), (300, edges[1] - 200),
+                                          (1800, 3000)])
+        finish_body(conversation, 0)
+        finish_body(conversation, 1)
+        script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        conversations.append(conversation)
+        scripts.append(script)
+    await bench.run(scripts)
+    await bench.settle()
+
+    # picked up in mid-stream, so neither direction knows its scale
+    await bench.set_midstream(True)
+    picked = Conversation(rng, "wrap_picked", client_port=0, server_port=1,
+                          client_isn=(1 << 32) - 2000, server_isn=(1 << 32) - 600)
+    picked.clean = False
+    with_body(picked, (5000, 2000))
+    edges = [wrap_offset(picked, side) for side in (0, 1)]
+    script = spans(picked, 0, [(0, 500)]) + spans(picked, 1, [(0, 200)])
+    script += spans(picked, 0, [(edges[0] - 100, 3000), (500, edges[0] - 100), (3000, 5000)])
+    script += spans(picked, 1, [(edges[1] - 50, 1500), (200, edges[1] - 50), (1500, 2000)])
+    await bench.run([script])
+    await bench.set_midstream(False)
+    finish_body(picked, 0)
+    finish_body(picked, 1)
+    await bench.run([[picked.fin(0), picked.fin(1), picked.ack(0)]])
+
+    bins = bench.model.cover
+    for name in ("scale 0", "scale 1 to 13", "unknown"):
+        if not bins["Sequence wrap and window scale", name + ", crossing 2^32"]:
+            bench.error(f"the stimulus never crosses 2^32 under {name} in the model")
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def root_node_full(dut):
+    bench = await setup(dut, SEED + 71, "root_full", scan_ready=0.9)
+    await bench.set_quota(961)
+    rng = bench.rng
+    conversation = Conversation(rng, "root", client_port=0, server_port=0)
+    conversation.clean = False
+    hole = 100
+    packets = 62
+    top = hole + BLOCK * packets
+    with_body(conversation, (top + 2000, 0))
+    await bench.run([conversation.handshake() + spans(conversation, 0, [(0, hole // 2)])])
+
+    # one block each, descending, so every prepend past the first leaf takes a leaf of its own
+    ranges = [(top - BLOCK * count, top - BLOCK * (count - 1)) for count in range(1, packets)]
+    await bench.run([spans(conversation, 0, ranges, "prepend")])
+    await bench.settle()
+
+    # 61 blocks fill the root, and a full root is flushed as a direction at its quota is, so
+    # the model takes the next prepend with a quota of 61 and the event gets cause 1
+    bench.model.configure(dir_quota_blocks=packets - 1)
+    outcome = bench.send(spans(conversation, 0, [(hole, hole + BLOCK)], "root full")[0])
+    bench.model.configure(dir_quota_blocks=961)
+    if [event.kind for event in outcome.events] != [L.EVENT_QUOTA_FLUSH]:
+        bench.error(f"the model does not flush at a full root: events {outcome.events}")
+    else:
+        events = bench.model.events
+        position = events.index(outcome.events[0])
+        events[position] = events[position]._replace(
+            detail=events[position].detail | ROOT_FULL_CAUSE)
+        bench.model.cover["Flush cause", "quota"] -= 1
+        bench.model.cover["Flush cause", "root node full"] += 1
+    await bench.settle()
+
+    script = spans(conversation, 0, [(top, top + 2000)])
+    finish_body(conversation, 0)
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    await bench.finish()
