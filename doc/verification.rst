@@ -1033,7 +1033,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - F30
      - cro_buf: per-flow and global quotas
      - test: ``model/test_model_segments.py`` (test_quota_flush, test_pool_empty_refusal,
-       test_seg_arrays_empty, model only). planned: the same sequences at the top level
+       test_seg_arrays_empty, model only); ``top/test_top.py::test_quota_and_pool``;
+       ``top/test_top_cover.py::test_root_node_full`` (61 descending one-block prepends fill a
+       segment's root, and the 62nd flushes the direction with cause 1 in
+       ``EVENT_QUOTA_FLUSH``)
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,
@@ -1115,7 +1118,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``top/test_top_mixed.py::test_wrap_edge_scale_14`` (a hole across the wrap, a segment that
        ends exactly at the right edge of the scaled window and one byte beyond it refused, the
        segment flushed by a valid RST behind a gap of about 1 GiB, ``STAT_GAP_BYTES`` read once
-       the gap is paid out)
+       the gap is paid out); ``top/test_top_cover.py::test_wrap_each_scale`` (in-order, stored
+       and filling packets across the wrap under scale 0, 1 to 13 and unknown)
    * - C2
      - A merge racing the head segment's drain
      - test: ``top/test_top.py::test_merge_racing_drain`` (a 28,000-byte head segment made
