@@ -1279,6 +1279,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - X2
      - A register access and a frame in the first cycle after the block reset
      - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``;
+       ``top/test_top_cover.py::test_reset_idle`` (a reset of a running block with nothing in
+       flight, register reset values, counters and event queue cleared);
        ``top/test_top_pool.py::test_pool_reset`` (the cycle of acceptance checked)
    * - X3
      - No port accepts a transfer while in reset

@@ -9,3 +9,7 @@ def test_wrap_each_scale():
 
 def test_root_node_full():
     run_checked("root_node_full", module=MODULE)
+
+
+def test_reset_idle():
+    run_checked("reset_idle", module=MODULE)

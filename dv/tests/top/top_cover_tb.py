@@ -5,6 +5,7 @@ import cocotb
 from cro_model import layout as L
 from cro_model.top_model import FULL_DESIGN
 
+import top_bench as B
 from top_bench import Bench
 from top_traffic import MASK32, Conversation
 
@@ -131,3 +132,52 @@ async def root_node_full(dut):
     script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
     await bench.run([script])
     await bench.finish()
+
+
+def talk(conversation, rng):
+    script = conversation.handshake()
+    for _ in range(3):
+        for side in (0, 1):
+            script.append(conversation.data(side, rng.randint(1, 1400)))
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    return script
+
+
+@cocotb.test()
+async def reset_idle(dut):
+    bench = await setup(dut, SEED + 72, "reset_idle", scan_ready=0.9)
+    rng = bench.rng
+    before = [Conversation(rng, f"before{index}", client_port=index, server_port=index ^ 1)
+              for index in (0, 1)]
+    await bench.run([talk(conversation, rng) for conversation in before])
+    await bench.quiesce()
+
+    # a reset with nothing in flight, then a register access and a frame in its first cycle
+    await bench.reset(cycles=3)
+    started = bench.cycle
+    first = Conversation(rng, "first", client_port=1, server_port=0)
+    bench.send(first.syn())
+    identity = await bench.read(B.ID)
+    took = bench.cycle - started
+    if identity != 0x43520100 or took > 12:
+        bench.error(f"first access after reset: ID {identity:#x} after {took} cycles")
+    resets = {B.CTRL: 0, B.STATUS: 0, B.SCAN: 0x4000, B.INT_STATUS: 0, B.INT_MASK: 0xF,
+              B.TABLE_SIZE: 10, B.SEG_ARRAYS: 10, B.POOL_BLOCKS: 0x1000, B.HANDLE_COUNT: 0x1000,
+              B.NODE_COUNT: 0x1000, B.TICK_CYCLES: 384000, B.EMIT_QUANTUM: 1024}
+    for address, value in resets.items():
+        seen = await bench.read(address)
+        if seen != value:
+            bench.error(f"register {address:#06x} is {seen:#x} after reset, expected {value:#x}")
+    if int(dut.s0_rx_tready.value) or int(dut.s1_rx_tready.value):
+        bench.error("ingress ready after reset before enable")
+    if await bench.read(B.EVENT_COUNT):
+        bench.error("events left in the queue after reset")
+
+    # counters start again from zero, which finish() compares with the new model
+    await bench.bring_up()
+    script = [first.syn_ack(), first.ack(0)]
+    for side in (0, 1, 0):
+        script.append(first.data(side, rng.randint(1, 1400)))
+    script += [first.fin(0), first.fin(1), first.ack(0)]
+    await bench.run([script])
+    await bench.finish([first])
