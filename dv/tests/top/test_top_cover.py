@@ -13,3 +13,7 @@ def test_root_node_full():
 
 def test_reset_idle():
     run_checked("reset_idle", module=MODULE)
+
+
+def test_segments_left():
+    run_checked("segments_left", module=MODULE)

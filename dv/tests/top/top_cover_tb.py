@@ -1,13 +1,16 @@
 import os
 
 import cocotb
+from scapy.layers.inet import TCP
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrRouting
+from scapy.packet import Raw
 
 from cro_model import layout as L
 from cro_model.top_model import FULL_DESIGN
 
 import top_bench as B
 from top_bench import Bench
-from top_traffic import MASK32, Conversation
+from top_traffic import MASK32, Conversation, Item, ethernet
 
 SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 BLOCK = 256
@@ -181,3 +184,24 @@ async def reset_idle(dut):
     script += [first.fin(0), first.fin(1), first.ack(0)]
     await bench.run([script])
     await bench.finish([first])
+
+
+@cocotb.test()
+async def segments_left(dut):
+    bench = await setup(dut, SEED + 73, "segments_left")
+    rng = bench.rng
+    items = []
+    for port in (0, 1):
+        for kind, left in ((3, 1), (2, 1), (3, 0), (0, 1)):
+            # type 0 and a header with no segments left have a known destination
+            packet = (ethernet(()) / IPv6(src="2001:db8::1", dst="2001:db8::2")
+                      / IPv6ExtHdrRouting(type=kind, segleft=left, addresses=["2001:db8::3"])
+                      / TCP(sport=rng.randrange(1024, 65536), dport=80, flags="PA",
+                            seq=rng.getrandbits(32), ack=rng.getrandbits(32))
+                      / Raw(rng.randbytes(rng.randint(1, 300))))
+            items.append(Item(port, bytes(packet), note=f"routing type {kind} left {left}"))
+    await bench.run([[item] for item in items])
+    seen = [item.outcome.reason for item in items]
+    if seen.count(L.REASON_SEGMENTS_LEFT) != 4:
+        bench.error(f"the model gives reasons {seen}, four frames should have segments left")
+    await bench.finish()
