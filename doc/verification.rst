@@ -1443,3 +1443,9 @@ The bins are decided as follows:
   r taken from the last write of ``SCAN``. A data beat with ``gap`` counts as data with gap, any
   other data beat with bytes as data and one without bytes as an empty end beat.
   ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.
+
+In one run of the top-level suite (``python -m pytest -n 3 dv/tests/top``, ``CRO_SEED`` 12345)
+every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``), which needs a
+full stash that ``TopModel`` does not predict. Reason 18, the crossing bins of scale 0, 1 to 13
+and unknown, and a full root node are reached only by the directed cases of
+``top/test_top_cover.py``.
