@@ -866,8 +866,8 @@ Not yet in place
 The following parts of the verification flow do not exist yet:
 
 * Coverage. No line or branch coverage is collected, functional coverage only as the
-  `Bench counts`_, and ``make coverage`` fails. The
-  cover points below are planned unless marked as measured or counted.
+  `Bench counts`_, and ``make coverage`` fails. The cover points below are planned unless
+  marked as measured or counted.
 * Formal proofs of cro_seg. The segment-array invariants are to be proved with four segments
   and 8-bit sequence numbers. That configuration elaborates (``make elab``), but no proof is
   written. Block ownership in cro_buf is bounded, not
