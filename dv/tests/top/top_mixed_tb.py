@@ -401,6 +401,12 @@ async def mixed_plain(dut):
                 6 if MEASURE else 3)
 
 
+# traffic of stimulus seed 90210 that once cut a FIN through on the wrong lane
+@cocotb.test()
+async def mixed_plain_90210(dut):
+    await mixed(dut, 90210 + 60, "mixed_plain_90210", False, scaled(16), 3)
+
+
 @cocotb.test()
 async def mixed_fragments(dut):
     await mixed(dut, SEED + 61, "mixed_fragments", True, scaled(64 if MEASURE else 12),
