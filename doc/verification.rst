@@ -342,7 +342,8 @@ The scanner is ready on 70% of the cycles and pauses, and the DRAM model accepts
 on 50%, write data on 60% and returns write responses on 70% of the cycles. Each phase is split
 by a quiescent point with the segment walk. The last phase ends each connection by FINs, by a
 valid RST while the other direction holds segments behind a hole, by FINs and a new connection
-on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments. In
+on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments, and
+``test_mixed_plain_90210`` repeats it with stimulus seed 90210 on initial state 31337. In
 ``test_mixed_fragments`` a fifth of the pieces are 1,500 to 5,000 bytes long, and in most
 parts of a phase one piece of 200 bytes or more of the connection is sent as a datagram of at
 least two IP fragments in order, reversed or shuffled, some spread over both ports, and some
