@@ -127,6 +127,10 @@ with, for example:
 
     CRO_SEED=7 CRO_BUILD=$PWD/build/seed7 python3 -m pytest dv/tests/top -q
 
+``CRO_STIMULUS_SEED`` (default ``CRO_SEED``) takes the place of ``CRO_SEED`` as the stimulus seed of
+``top_mixed_tb.py``, ``top_frag_tb.py`` and ``top_cover_tb.py``, so their traffic can be changed
+while the initial state is kept, and the initial state while the traffic is kept.
+
 ``CRO_TOP_SCALE`` (default 1) scales the number of connections and frames in the larger top-level
 tests.
 
@@ -338,7 +342,8 @@ The scanner is ready on 70% of the cycles and pauses, and the DRAM model accepts
 on 50%, write data on 60% and returns write responses on 70% of the cycles. Each phase is split
 by a quiescent point with the segment walk. The last phase ends each connection by FINs, by a
 valid RST while the other direction holds segments behind a hole, by FINs and a new connection
-on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments. In
+on the same 5-tuple, or not at all. ``test_mixed_plain`` sends no fragments, and
+``test_mixed_plain_90210`` repeats it with stimulus seed 90210 on initial state 31337. In
 ``test_mixed_fragments`` a fifth of the pieces are 1,500 to 5,000 bytes long, and in most
 parts of a phase one piece of 200 bytes or more of the connection is sent as a datagram of at
 least two IP fragments in order, reversed or shuffled, some spread over both ports, and some
@@ -1304,7 +1309,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - F30
      - cro_buf: per-flow and global quotas
      - test: ``model/test_model_segments.py`` (test_quota_flush, test_pool_empty_refusal,
-       test_seg_arrays_empty, model only). planned: the same sequences at the top level
+       test_seg_arrays_empty, model only); ``top/test_top.py::test_quota_and_pool``;
+       ``top/test_top_cover.py::test_root_node_full`` (61 descending one-block prepends fill a
+       segment's root, and the 62nd flushes the direction with cause 1 in
+       ``EVENT_QUOTA_FLUSH``)
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,
@@ -1391,7 +1399,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``top/test_top_mixed.py::test_wrap_edge_scale_14`` (a hole across the wrap, a segment that
        ends exactly at the right edge of the scaled window and one byte beyond it refused, the
        segment flushed by a valid RST behind a gap of about 1 GiB, ``STAT_GAP_BYTES`` read once
-       the gap is paid out)
+       the gap is paid out); ``top/test_top_cover.py::test_wrap_each_scale`` (in-order, stored
+       and filling packets across the wrap under scale 0, 1 to 13 and unknown)
    * - C2
      - A merge racing the head segment's drain
      - test: ``top/test_top.py::test_merge_racing_drain`` (a 28,000-byte head segment made
@@ -1551,6 +1560,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - X2
      - A register access and a frame in the first cycle after the block reset
      - test: ``top/test_top.py::test_reset_in_traffic``, ``::test_registers_and_bring_up``;
+       ``top/test_top_cover.py::test_reset_idle`` (a reset of a running block with nothing in
+       flight, register reset values, counters and event queue cleared);
        ``top/test_top_pool.py::test_pool_reset`` (the cycle of acceptance checked)
    * - X3
      - No port accepts a transfer while in reset
@@ -1584,8 +1595,10 @@ Cover points
 The cover points below show that the tests reach the situations the plan depends on. Where a
 point is marked measured, a test or ``make coverage`` fails when the point is not reached, unless
 ``dv/coverage/expected_shortfall.txt`` declares it (see `Coverage`_). Cover properties are named
-as in the report, ``<checker>.<label>``, and count over every simulation of ``make test``. The
-points marked planned are not counted yet.
+as in the report, ``<checker>.<label>``, and count over every simulation of ``make test``. Where a
+point is marked counted, the top-level bench counts it from the model in every test (see `Bench
+counts`_), and ``make coverage`` sums the counts over the suite under the same rule. The points
+marked planned are not counted yet.
 
 .. list-table::
    :header-rows: 1
@@ -1595,21 +1608,23 @@ points marked planned are not counted yet.
      - Bins
      - Where measured
    * - Reason code
-     - 0 to 17 at pass-through
+     - 0 to 18, per received frame (12 is the dropped oversize frame, every other code is seen
+       at pass-through)
      - measured: ``top/test_top.py::test_bypass_reasons`` fails unless its stimulus yields every
        code, each compared with the design frame by frame. Per-code counters are compared with
-       the model in all top-level tests.
+       the model in all top-level tests. counted: the model's reason of each frame.
    * - Event kind
      - 0 to 17
-     - planned: counted from the model's events over the top-level suite. The events of each
-       test are compared with the model, but no test requires every kind.
+     - counted: the model's events. The events of each test are compared with the design, but
+       no test requires every kind.
    * - TCP packet class
      - control, in order, partly old, old, out of order, outside the window, PAWS failure
-     - planned: counted from the model's classes in the top-level bench. The unit scenarios
-       assert each class on directed packets.
+     - counted: the model's class of each packet that reaches the sequence class. The unit
+       scenarios assert each class on directed packets.
    * - Sequence wrap and window scale
      - scale 0, 1 to 13, 14 and unknown, each with and without a packet crossing 2^32
-     - planned: counted in the top-level bench
+     - counted: each classed packet with payload or FIN, by the scale of the window it is
+       checked against
    * - Hole-filling case
      - narrow, fill, prepend, append, merge, merge during the head segment's drain, new segment
      - measured: ``cro_seg_cover_chk`` (bound to cro_seg_front) ``c_narrow``, ``c_fill``,
@@ -1629,11 +1644,13 @@ points marked planned are not counted yet.
        planned: equal bytes, which the store engine does not flag
    * - Flush cause
      - valid RST, deletion, quota, root node full, pool pressure
-     - planned: counted from the model's events
+     - counted: each direction whose buffered segments the model flushes, by cause. The model
+       does not predict a full root node, which only ``top/test_top_cover.py::test_root_node_full``
+       counts.
    * - Scanner beat kind
      - context, fresh context, replay of fewer than r bytes, replay of r bytes, data, data with
        gap, empty end beat, end_of_stream, abort
-     - planned: counted in the scanner model, which checks each kind but does not count them
+     - counted: the scanner model's beats
    * - Side-queue use
      - a packet of another direction passes a direction waiting for its context
      - measured: ``unit/emit/test_emit.py::test_emit`` (side_queue) fails when no packet passes.
@@ -1702,3 +1719,34 @@ points marked planned are not counted yet.
    * - Lane
      - lane 0, lane 1, payload on the other port
      - planned: counted in the top-level bench. ``test_lanes_and_other_port`` reaches each bin.
+
+Bench counts
+~~~~~~~~~~~~
+
+Every top-level cocotb test writes ``$CRO_BUILD/coverage/bench/<test>.json`` when cocotb scores it,
+so a failed test writes one too. The file maps each counted point to its bins, and every bin is
+present with its count, zero included (``{"Flush cause": {"valid RST": 1, "deletion": 0, ...},
+...}``). Points and bins are named as in the table above. Reason and event codes are written as
+decimal numbers, and the wrap bins are ``scale 0``, ``scale 1 to 13``, ``scale 14`` and
+``unknown``, each also with ``, crossing 2^32`` appended. ``make coverage`` adds the files of a
+run.
+
+The counts are taken from the models of every bench the test builds, including the models that a
+block reset set aside, and from the scanner model of each lane. No design signal is read for them.
+The bins are decided as follows:
+
+* A packet crosses 2^32 when the sequence number of its first payload byte plus its payload
+  length and FIN exceeds 2^32. Its scale is that of the other direction, whose window bounds it,
+  and it is unknown while that direction has no state or was picked up in mid-stream.
+* Deletion covers deletion on access, expiry and the aging sweep. A flush is counted only when the
+  direction held segments.
+* A replay header is of r bytes when it holds at least r = min(``SCAN.REPLAY_LENGTH``, 64) bytes,
+  r taken from the last write of ``SCAN``. A data beat with ``gap`` counts as data with gap, any
+  other data beat with bytes as data and one without bytes as an empty end beat.
+  ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.
+
+In one run of the top-level suite (``python -m pytest -n 3 dv/tests/top``, ``CRO_SEED`` 12345)
+every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``), which needs a
+full stash that ``TopModel`` does not predict. Reason 18, the crossing bins of scale 0, 1 to 13
+and unknown, and a full root node are reached only by the directed cases of
+``top/test_top_cover.py``.
