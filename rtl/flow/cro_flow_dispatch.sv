@@ -113,7 +113,8 @@ module cro_flow_dispatch
   logic         [        WAITS-1:0]       wait_ready;
   logic         [        WAITS-1:0]       wait_handle;
   logic         [        WAITS-1:0]       deletes_out;
-  logic         [         WAIT_W:0]       free_count;
+  logic                                   free_one;
+  logic                                   free_two;
   logic         [       WAIT_W-1:0]       free_index;
   logic                                   enter;
   logic                                   enter_drain;
@@ -134,38 +135,39 @@ module cro_flow_dispatch
   logic                                   cur_valid;
   logic                                   cur_has_res;
   logic         [        LANES-1:0][31:0] lane_notices;
-  logic                             packet;
-  logic                             port_packet;
-  logic                             holds_line;
-  logic                             need_seg;
-  logic                             need_alloc;
-  logic                             need_free;
-  logic                             need_chain;
-  logic                             no_handle;
-  logic                             handles_out;
-  logic                             raise_event;
-  logic                             reuse;
-  logic                             hold;
-  logic                             ready_verdict;
-  logic                             ready_free;
-  logic                             ready_chain;
-  logic                             pre;
-  logic                             fire;
-  logic                             record_dir;
-  flow_id_t                         new_flow_id;
-  flow_record_t                     record;
-  dir_state_t                       dir_state;
-  logic                             gap_owed;
-  logic                             cut_gap;
-  action_e                          action;
-  reason_e                          reason;
-  logic         [        PORTS-1:0] verdict_hold;
-  logic         [        PORTS-1:0] verdict_load;
-  verdict_t                         next_verdict;
-  logic                             free_fifo_ready;
-  logic                             chain_fifo_ready;
-  flow_id_t                         old_flow_id;
-  flow_id_t                         next_flow_id;
+  logic                                   packet;
+  logic                                   port_packet;
+  logic                                   holds_line;
+  logic                                   need_seg;
+  logic                                   need_alloc;
+  logic                                   need_free;
+  logic                                   need_chain;
+  logic                                   no_handle;
+  logic                                   handles_out;
+  logic                                   raise_event;
+  logic                                   reuse;
+  logic                                   hold;
+  logic                                   ready_verdict;
+  logic                                   ready_free;
+  logic                                   ready_chain;
+  logic                                   pre;
+  logic                                   fire;
+  logic                                   fire_head;
+  logic                                   record_dir;
+  flow_id_t                               new_flow_id;
+  flow_record_t                           record;
+  dir_state_t                             dir_state;
+  logic                                   gap_owed;
+  logic                                   cut_gap;
+  action_e                                action;
+  reason_e                                reason;
+  logic         [        PORTS-1:0]       verdict_hold;
+  logic         [        PORTS-1:0]       verdict_load;
+  verdict_t                               next_verdict;
+  logic                                   free_fifo_ready;
+  logic                                   chain_fifo_ready;
+  flow_id_t                               old_flow_id;
+  flow_id_t                               next_flow_id;
 
   // side information delayed by the tcpst latency
   always_ff @(posedge clk) begin
@@ -244,19 +246,31 @@ module cro_flow_dispatch
   // waits for the result. The last free slot is kept for a drain-done report.
   assign need_seg = head.out.seg_op != SEG_NONE;
 
+  // one free slot and two free slots found by a tree of pairs, not by a count, because they
+  // drive the pop of the dispatch queue
   always_comb begin
-    free_count = '0;
+    logic [WAITS-1:0] one_free;
+    logic [WAITS-1:0] two_free;
+    one_free   = ~wait_used;
+    two_free   = '0;
     free_index = '0;
     for (int w = WAITS - 1; w >= 0; w--) begin
-      free_count = free_count + (WAIT_W + 1)'(!wait_used[w]);
       if (!wait_used[w]) begin
         free_index = WAIT_W'(unsigned'(w));
       end
     end
+    for (int span = 1; span < WAITS; span = span * 2) begin
+      for (int w = 0; w < WAITS; w += 2 * span) begin
+        two_free[w] = two_free[w] || two_free[w+span] || (one_free[w] && one_free[w+span]);
+        one_free[w] = one_free[w] || one_free[w+span];
+      end
+    end
+    free_one = one_free[0];
+    free_two = two_free[0];
   end
 
-  assign enter_drain = drain_valid && free_count != '0;
-  assign enter = enter_drain || (head_valid && need_seg && free_count > (WAIT_W + 1)'(1'b1));
+  assign enter_drain = drain_valid && free_one;
+  assign enter = enter_drain || (head_valid && need_seg && free_two);
   assign enter_item = enter_drain ? drain_head : head;
   assign pop_drain = enter_drain;
 
@@ -339,29 +353,29 @@ module cro_flow_dispatch
   end
 
   // the item completed this cycle: a waiting one with its result, else the head
-  assign from_wait   = wait_any;
-  assign cur         = from_wait ? wait_item[wait_index] : head;
-  assign cur_res     = wait_res[wait_index];
-  assign cur_has_res = from_wait;
-  assign cur_valid   = from_wait || (head_valid && !need_seg);
+  assign from_wait    = wait_any;
+  assign cur          = from_wait ? wait_item[wait_index] : head;
+  assign cur_res      = wait_res[wait_index];
+  assign cur_has_res  = from_wait;
+  assign cur_valid    = from_wait || (head_valid && !need_seg);
 
   // what the item needs
-  assign packet = is_port(cur.out.req.source) || cur.out.req.source == SOURCE_FRAG;
-  assign port_packet = is_port(cur.out.req.source);
-  assign holds_line = cur.lookup == LOOKUP_FOUND || cur.lookup == LOOKUP_CREATED;
+  assign packet       = is_port(cur.out.req.source) || cur.out.req.source == SOURCE_FRAG;
+  assign port_packet  = is_port(cur.out.req.source);
+  assign holds_line   = cur.lookup == LOOKUP_FOUND || cur.lookup == LOOKUP_CREATED;
   // a fresh refusal was made for want of a handle
-  assign no_handle = cur.fresh && cur.lookup == LOOKUP_REFUSED;
+  assign no_handle    = cur.fresh && cur.lookup == LOOKUP_REFUSED;
 
   // a recreated flow takes the next generation of its own handle when the stack is empty,
   // unless the old flow's arrays still hold it
-  assign hold = cur_has_res && cur_res.hold_handle;
-  assign reuse = cur.out.recreate && !alloc_valid && alloc_empty && !hold;
-  assign need_alloc = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
-  assign need_free = cur.out.delete_flow && !reuse && !hold;
-  assign record_dir = cur.out.dir;
-  assign old_flow_id = cur.out.record.fields.flow_id;
+  assign hold         = cur_has_res && cur_res.hold_handle;
+  assign reuse        = cur.out.recreate && !alloc_valid && alloc_empty && !hold;
+  assign need_alloc   = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
+  assign need_free    = cur.out.delete_flow && !reuse && !hold;
+  assign record_dir   = cur.out.dir;
+  assign old_flow_id  = cur.out.record.fields.flow_id;
   assign next_flow_id = '{gen: old_flow_id.gen + gen_t'(1'b1), handle: old_flow_id.handle};
-  assign new_flow_id = reuse ? next_flow_id : flow_id_t'(alloc_id);
+  assign new_flow_id  = reuse ? next_flow_id : flow_id_t'(alloc_id);
 
   // A direction without a segment array keeps an owed gap marker in bit 0 of its array pointer,
   // because the record has a single spare bit and the pointer means nothing there.
@@ -439,7 +453,24 @@ module cro_flow_dispatch
   assign ready_chain = !need_chain || chain_fifo_ready;
   assign pre = cur_valid && (!need_alloc || alloc_valid);
   assign fire = pre && ready_verdict && ready_free && ready_chain && release_ready;
-  assign pop_head = (fire && !from_wait) || (enter && !enter_drain);
+  assign pop_head = (fire_head && !from_wait) || (enter && !enter_drain);
+
+  // The head fires only when no waiting item does, so its pop is decided from the head alone
+  // rather than through the choice of item. The terms match those of fire with cur at the head.
+  logic head_reuse;
+  logic head_alloc;
+  logic head_free;
+  logic head_chain;
+  logic head_verdict;
+
+  assign head_reuse = head.out.recreate && !alloc_valid && alloc_empty;
+  assign head_alloc = (head.out.recreate || (head.fresh &&
+      head.lookup inside {LOOKUP_FOUND, LOOKUP_CREATED})) && !head_reuse;
+  assign head_free = head.out.delete_flow && !head_reuse;
+  assign head_chain = head.out.req.source == SOURCE_FRAG && head.out.req.ctl.detail[NODE_PTR_W];
+  assign head_verdict = !is_port(head.out.req.source) || !verdict_hold[head.out.req.port];
+  assign fire_head = head_valid && !need_seg && (!head_alloc || alloc_valid) && head_verdict &&
+      (!head_free || free_fifo_ready) && (!head_chain || chain_fifo_ready) && release_ready;
 
   assign release_valid = fire;
   assign release_key = cur.out.req.key;
@@ -515,8 +546,8 @@ module cro_flow_dispatch
     seg_op.length = op_out.length;
     // A datagram's fin goes with its payload only, because an empty datagram has no frame that
     // could carry a cut fin.
-    seg_op.fin = op_out.req.desc.flags.fin && (is_port(op_out.req.source) ||
-        (op_out.req.source == SOURCE_FRAG && op_out.length != '0));
+    seg_op.fin = op_out.req.desc.flags.fin &&
+        (is_port(op_out.req.source) || (op_out.req.source == SOURCE_FRAG && op_out.length != '0));
     seg_op.policy = op_out.req.desc.policy;
     seg_op.ctx_valid      = (op_out.dir ? op_out.record.fields.dir1.ctx_valid :
                                                op_out.record.fields.dir0.ctx_valid) &&
@@ -725,8 +756,7 @@ module cro_flow_dispatch
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      event_data <= (cur.out.event_valid || !cur_has_res) ? cur.out.event_data :
-          cur_res.event_data;
+      event_data <= (cur.out.event_valid || !cur_has_res) ? cur.out.event_data : cur_res.event_data;
       if (no_handle) begin
         event_data.kind <= EVENT_HANDLES_EMPTY;
       end
