@@ -463,8 +463,10 @@ counts. Every request is released, whether or not it had a record.
      - Rule
    * - Record
      - The record of cro_tcpst, with the flow ID and segment result applied. When the packet
-       carried payload that was cut through or had to be stored and it has a record, the
-       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``.
+       has a record and its payload was cut through, or stored at the in-order point, the
+       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``. The
+       action read here is the segment result's, so a store that cro_seg refused leaves both
+       fields as they were.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

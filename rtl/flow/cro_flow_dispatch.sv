@@ -433,9 +433,10 @@ module cro_flow_dispatch
 
     // The lane saves a context or replay bytes once the direction has had a burst. A cut or an
     // in-order store has its burst ahead of any later payload of the direction, but a store
-    // beyond the in-order point waits for the packet that fills the hole.
-    if (holds_line && record.fields.valid && (cur.out.action == ACTION_CUT ||
-        (cur.out.action == ACTION_STORE && cur.out.pkt_class != CLASS_FUTURE))) begin
+    // beyond the in-order point waits for the packet that fills the hole. The action is the
+    // segment result's, so a store that cro_seg refused leaves the flag as it was.
+    if (holds_line && record.fields.valid && (action == ACTION_CUT ||
+        (action == ACTION_STORE && cur.out.pkt_class != CLASS_FUTURE))) begin
       dir_state.ctx_valid  = 1'b1;
       dir_state.ctx_replay = replay_mode;
     end

@@ -5,8 +5,6 @@ MODULE = "top_pool_tb"
 RACE_LEAK = ("a pressure flush that reaches the lookup a few cycles ahead of the direction's own "
              "in-order packet leaves the second segment's blocks, its array and its index nodes "
              "held, so pressure never falls")
-REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
-                "direction's first burst reads a context slot that was never written")
 STALE_READ = ("index-node lines written before a reset are read after it before being written "
               "again")
 RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
@@ -50,7 +48,6 @@ def test_pool_context_refused():
            MODULE)
 
 
-@known(REFUSED_FLAG)
 def test_pool_context_refused_fresh():
     expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused_fresh",
            MODULE)
