@@ -187,7 +187,10 @@ Pipeline
    * - Stage
      - Work
    * - Admission
-     - Takes one operation: a held rehome, then an install, then a lookup. Reads the home RAMs.
+     - Takes one operation: a held rehome, then an install, then a lookup
+   * - A
+     - Holds the admitted operation, whose set is the read address of the home and set-state
+       RAMs
    * - T
      - Receives valid, dirty and the replacement pointer with the homes, and searches the
        pin list, the miss entries and the lines in use. Chooses the
@@ -221,13 +224,16 @@ The stages are split over these modules:
    * - ``cro_fcache``
      - Stage registers and the connections between the above
 
-The homes and set state decided at D are written to their RAMs from registers in the following
-cycle (E), because the write address and enables drive every macro of those arrays. An operation
-is admitted only when no operation of the same set is in stages T, C or D and no write of the set
-is waiting at E, so changes to one set never overlap. The set state read at admission is therefore
-still current when the operation writes it back. After reset the valid bits and replacement
-pointers are cleared one set a cycle, and no operation is admitted for the 2,048 cycles this takes
-and one more for its last write. An operation also needs more free write-back entries than
+The address, enables and data of the home and set-state RAMs drive every macro of those arrays,
+so both ends of these RAMs work from registers. An operation reads them from stage A, a cycle
+after its admission. The homes and set state decided at D are written in the following cycle
+(E). The RAMs take that write's address and data a cycle ahead of the enable (``WRITE_AHEAD`` of
+``cro_ram_1r1w``) and register them, and each macro decodes the write lane of the folded words
+into its own register. An operation is admitted only when no operation of the same set is in
+stages A, T, C or D. A write at E then lands before the read of the new operation, so changes to
+one set never overlap, and the set state read at A is still current when the operation writes it
+back. After reset the valid bits and replacement pointers are cleared one set a cycle, and no
+operation is admitted for the 2,048 cycles this takes and one more for its last write. An operation also needs more free write-back entries than
 operations in the pipeline plus one, no write queue at two or more entries, and, for a lookup,
 room in the dispatch queue for every lookup in the pipeline.
 
@@ -303,6 +309,10 @@ it is replayed. A control request keeps its ``ctl_req_t``.
 Install and write-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
+The miss entries offer the next install from registers. The entry is chosen a cycle ahead,
+together with the choice that leaves the offered entry out, which is kept when admission takes the
+offer. An install is therefore offered no earlier than the second cycle after its fill.
+
 Each set fills and replaces its ways in turn. It keeps a 2-bit pointer past its last installed
 way, which starts at bits 2:1 of the set number so that the sets spread over the RAMs. An install
 takes the first way from the pointer on that is empty, or that is not pinned, not in use and not
@@ -367,7 +377,8 @@ Checks
 
 ``cro_fcache_chk`` asserts that no lookup is taken in reset, that replays, misses and stash
 write-backs hold until taken, that a replay with a record finds its line, that every record sent
-to cro_tcpst as found is valid, that an install never picks a pinned victim or a line in use, and
-that a pin is never added to a full pin list. ``cro_fcache_inflight_chk`` asserts that a line is
+to cro_tcpst as found is valid, that an install never picks a pinned victim or a line in use,
+that a pin is never added to a full pin list, that the operations in stages A to D name different
+sets, and that the offered install still needs its install. ``cro_fcache_inflight_chk`` asserts that a line is
 never in use by two requests, that every write-back finds a line in use, and that the list of
 lines in use never overflows.

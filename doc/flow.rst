@@ -140,8 +140,8 @@ Pipeline
      - 1
      - Compares the key with the hazard table, passes the request to cro_fcache or parks it
    * - cro_fcache
-     - 4
-     - Tag read, data read, decision, request to cro_tcpst (:doc:`fcache`)
+     - 5
+     - Admitted operation, tag read, data read, decision, request to cro_tcpst (:doc:`fcache`)
    * - cro_tcpst
      - 5
      - :doc:`tcpst`
@@ -149,7 +149,8 @@ Pipeline
      - 2 or more
      - Queue, then write-back, hazard release, verdict register, notice and event
 
-A hit with the verdict port ready takes 17 cycles from the descriptor handshake to the verdict.
+A hit with the verdict port ready takes 18 cycles from the descriptor handshake to the verdict
+(``hit_passes_miss`` in ``dv/tests/unit/lookup/test_lookup.py::test_lookup``).
 Every stage takes a new request every cycle. A request that misses leaves the pipeline at the
 decision stage of cro_fcache, and requests of other flows pass it.
 

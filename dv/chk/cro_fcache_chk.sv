@@ -2,38 +2,47 @@ module cro_fcache_chk
   import cro_pkg::*;
   import cro_fcache_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    lookup_ready,
-    input logic                    replay_valid,
-    input logic                    replay_ready,
-    input pipe_req_t               replay_req,
-    input logic                    miss_valid,
-    input logic                    miss_ready,
-    input logic      [ MISS_W-1:0] miss_entry,
-    input logic                    stash_wb_valid,
-    input logic                    stash_wb_ready,
-    input logic      [STASH_W-1:0] stash_wb_slot,
-    input logic                    tcpst_in_valid,
-    input tcpst_in_t               tcpst_in_data,
-    input logic                    d_valid,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         lookup_ready,
+    input logic                         replay_valid,
+    input logic                         replay_ready,
+    input pipe_req_t                    replay_req,
+    input logic                         miss_valid,
+    input logic                         miss_ready,
+    input logic      [      MISS_W-1:0] miss_entry,
+    input logic                         stash_wb_valid,
+    input logic                         stash_wb_ready,
+    input logic      [     STASH_W-1:0] stash_wb_slot,
+    input logic                         tcpst_in_valid,
+    input tcpst_in_t                    tcpst_in_data,
+    input logic                         d_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the checks read the kind, replay bit and set of the operation
-    input op_t                     d_op,
+    input op_t                          d_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    d_hit,
-    input logic                    t_valid,
+    input logic                         d_hit,
+    input logic                         a_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input op_t                     t_op,
+    input op_t                          a_op,
+    input logic                         c_valid,
+    input op_t                          c_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                    t_victim_found,
-    input way_t                    t_victim,
-    input way_mask_t               tag_valid,
-    input way_mask_t               tag_pin,
-    input logic                    launch_line,
-    input way_mask_t               busy,
-    input logic                    pin_add,
-    input logic      [   PINS-1:0] pin_used
+    input logic                         install_valid,
+    input logic      [      MISS_W-1:0] install_index,
+    input logic      [MISS_ENTRIES-1:0] need_install,
+    input logic                         t_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t                          t_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         t_victim_found,
+    input way_t                         t_victim,
+    input way_mask_t                    tag_valid,
+    input way_mask_t                    tag_pin,
+    input logic                         launch_line,
+    input way_mask_t                    busy,
+    input logic                         pin_add,
+    input logic      [        PINS-1:0] pin_used
 );
 
   logic [1:0] history = 2'b00;
@@ -86,6 +95,23 @@ module cro_fcache_chk
       t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
       |-> !busy[t_victim]);
 
+
+  // Operations from admission to the decision stage name different sets, because each reads the
+  // line state that the one before it writes back.
+  a_one_op_per_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(a_valid && t_valid && a_op.set == t_op.set) &&
+      !(a_valid && c_valid && a_op.set == c_op.set) &&
+      !(a_valid && d_valid && a_op.set == d_op.set) &&
+      !(t_valid && c_valid && t_op.set == c_op.set) &&
+      !(t_valid && d_valid && t_op.set == d_op.set) &&
+      !(c_valid && d_valid && c_op.set == d_op.set));
+
+  // the install offered from registers still needs its install
+  a_install_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_valid |-> need_install[install_index]);
+
 endmodule
 
 bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
@@ -106,6 +132,13 @@ bind cro_fcache cro_fcache_chk u_cro_fcache_chk (
     .d_valid       (d_valid),
     .d_op          (d_op),
     .d_hit         (d_hit),
+    .a_valid       (a_valid),
+    .a_op          (a_op),
+    .c_valid       (c_valid),
+    .c_op          (c_op),
+    .install_valid (install_valid),
+    .install_index (install_index),
+    .need_install  (u_miss.need_install),
     .t_valid       (t_valid),
     .t_op          (t_op),
     .t_victim_found(t_victim_found),

@@ -1,7 +1,9 @@
 module cro_ram_1r1w_macro #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 256,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH       = 32,
+    parameter  int DEPTH       = 256,
+    // write address and data arrive a cycle ahead of the write enable
+    parameter  bit WRITE_AHEAD = 1'b0,
+    localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              we,
@@ -68,37 +70,59 @@ module cro_ram_1r1w_macro #(
   localparam int LINE_W = COLUMNS * TILE_WIDTH;
   localparam logic [SPAN_W-1:0] LANE_MASK = SPAN_W'(unsigned'(FOLD - 1));
 
+  logic [ADDR_W-1:0] write_addr;
+  logic [ WIDTH-1:0] write_data;
   logic [WORD_W-1:0] write_word;
   logic [WORD_W-1:0] read_word;
-  logic [LANE_W-1:0] write_lane;
   logic [LANE_W-1:0] read_lane;
   logic [LANE_W-1:0] read_lane_q;
   logic [ ROW_W-1:0] write_row;
   logic [ ROW_W-1:0] read_row;
   logic [ ROW_W-1:0] read_row_q;
   logic [LINE_W-1:0] write_line;
-  logic [LINE_W-1:0] write_mask;
   logic [LINE_W-1:0] row_data   [ROWS];
   logic [LINE_W-1:0] read_line;
 
+  function automatic logic [FOLD-1:0] lane_decode(logic [ADDR_W-1:0] addr);
+    logic [FOLD-1:0] hot;
+    hot = '0;
+    for (int lane = 0; lane < FOLD; lane++) begin
+      hot[lane] = LANE_W'(SPAN_W'(addr) & LANE_MASK) == LANE_W'(unsigned'(lane));
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] lane_mask(logic [FOLD-1:0] hot);
+    logic [LINE_W-1:0] mask;
+    mask = '0;
+    for (int lane = 0; lane < FOLD; lane++) begin
+      mask[lane*WIDTH+:WIDTH] = {WIDTH{hot[lane]}};
+    end
+    return mask;
+  endfunction
+
+  // write port
+  if (WRITE_AHEAD) begin : g_ahead
+    always_ff @(posedge clk) begin
+      write_addr <= waddr;
+      write_data <= wdata;
+    end
+  end else begin : g_direct
+    assign write_addr = waddr;
+    assign write_data = wdata;
+  end
+
   // address split
-  assign write_word = WORD_W'(SPAN_W'(waddr) >> LANE_SHIFT);
+  assign write_word = WORD_W'(SPAN_W'(write_addr) >> LANE_SHIFT);
   assign read_word  = WORD_W'(SPAN_W'(raddr) >> LANE_SHIFT);
-  assign write_lane = LANE_W'(SPAN_W'(waddr) & LANE_MASK);
   assign read_lane  = LANE_W'(SPAN_W'(raddr) & LANE_MASK);
   assign write_row  = write_word[TILE_ADDR_W+:ROW_W];
   assign read_row   = read_word[TILE_ADDR_W+:ROW_W];
 
-  // write data and lane mask
+  // write data
   always_comb begin
     write_line = '0;
-    write_line[FOLD*WIDTH-1:0] = {FOLD{wdata}};
-    write_mask = '0;
-    for (int lane = 0; lane < FOLD; lane++) begin
-      if (write_lane == LANE_W'(unsigned'(lane))) begin
-        write_mask[lane*WIDTH+:WIDTH] = '1;
-      end
-    end
+    write_line[FOLD*WIDTH-1:0] = {FOLD{write_data}};
   end
 
   // tiles
@@ -110,6 +134,23 @@ module cro_ram_1r1w_macro #(
     assign row_re = re && (read_row == ROW_W'(unsigned'(row)));
 
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      logic [  FOLD-1:0] tile_hot;
+      logic [LINE_W-1:0] tile_mask;
+
+      // A macro of a folded array with the write ahead takes its lane mask from a decode register
+      // of its own. Synthesis would otherwise merge the copies into one register that drives the
+      // mask pins of every macro of the array unbuffered, and keep stops that.
+      if (WRITE_AHEAD && FOLD > 1) begin : g_lane
+        (* keep *)
+        always_ff @(posedge clk) begin
+          tile_hot <= lane_decode(waddr);
+        end
+      end else begin : g_shared
+        assign tile_hot = lane_decode(write_addr);
+      end
+
+      assign tile_mask = lane_mask(tile_hot);
+
       if (SHAPE == 0) begin : g_128x64
         fakeregfile_128x64 u_tile (
             .rclk     (clk),
@@ -120,7 +161,7 @@ module cro_ram_1r1w_macro #(
             .wen_in   (row_we),
             .waddr_in (write_word[TILE_ADDR_W-1:0]),
             .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+            .wmask_in (tile_mask[column*TILE_WIDTH+:TILE_WIDTH])
         );
       end else if (SHAPE == 1) begin : g_64x64
         fakeregfile_64x64 u_tile (
@@ -132,7 +173,7 @@ module cro_ram_1r1w_macro #(
             .wen_in   (row_we),
             .waddr_in (write_word[TILE_ADDR_W-1:0]),
             .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+            .wmask_in (tile_mask[column*TILE_WIDTH+:TILE_WIDTH])
         );
       end else begin : g_32x46
         fakeregfile_32x46 u_tile (
@@ -144,7 +185,7 @@ module cro_ram_1r1w_macro #(
             .wen_in   (row_we),
             .waddr_in (write_word[TILE_ADDR_W-1:0]),
             .wdata_in (write_line[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+            .wmask_in (tile_mask[column*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end

@@ -47,7 +47,10 @@ module cro_fcache
 
 
 
-  // stage registers: tag read, data read, decision, tcpst
+  // stage registers: admitted, tag read, data read, decision, tcpst
+  logic                       a_valid;
+  op_t                        a_op;
+  pipe_req_t                  a_req;
   logic                       t_valid;
   op_t                        t_op;
   pipe_req_t                  t_req;
@@ -100,8 +103,6 @@ module cro_fcache
   logic                       line_valid_new;
   logic                       line_dirty_new;
   way_mask_t                  tag_pin;
-  logic                       tags_writing;
-  fcache_set_t                tags_writing_set;
 
   // data
   way_mask_t                  read_mask;
@@ -180,6 +181,8 @@ module cro_fcache
       .wb_free       (wb_free),
       .wb_offering   (wb_offering),
       .dispatch_space(dispatch_space),
+      .a_valid       (a_valid),
+      .a_op          (a_op),
       .t_valid       (t_valid),
       .t_op          (t_op),
       .c_valid       (c_valid),
@@ -187,8 +190,6 @@ module cro_fcache
       .d_valid       (d_valid),
       .d_op          (d_op),
       .e_valid       (e_valid),
-      .writing       (tags_writing),
-      .writing_set   (tags_writing_set),
       .rehome_valid  (table_port.rehome_valid),
       .rehome_ready  (table_port.rehome_ready),
       .rehome_key    (table_port.rehome_key),
@@ -212,30 +213,36 @@ module cro_fcache
       .misses_in_pipe(misses_in_pipe)
   );
 
-  // tag stage
+  // The admitted operation is registered before the tag read, because the read address drives
+  // every macro of the tag arrays.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      a_valid <= 1'b0;
       t_valid <= 1'b0;
       c_valid <= 1'b0;
       d_valid <= 1'b0;
     end else begin
-      t_valid <= admit;
+      a_valid <= admit;
+      t_valid <= a_valid;
       c_valid <= t_valid;
       d_valid <= c_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    t_op  <= op_in;
-    t_req <= req_in;
+    a_op  <= op_in;
+    a_req <= req_in;
+    t_op  <= a_op;
+    t_req <= a_req;
   end
 
+  // tag stage
   cro_fcache_tags u_tags (
       .clk         (clk),
       .rst_n       (rst_n),
       .ready       (tags_ready),
-      .read        (admit),
-      .read_set    (op_in.set),
+      .read        (a_valid),
+      .read_set    (a_op.set),
       .home        (tag_home),
       .valid       (tag_valid),
       .dirty       (tag_dirty),
@@ -255,8 +262,6 @@ module cro_fcache
       .line_valid  (line_valid_new),
       .line_dirty  (line_dirty_new),
       .line_used   (launch && launch_line),
-      .writing     (tags_writing),
-      .writing_set (tags_writing_set),
       .pin         (tag_pin)
   );
 
@@ -504,8 +509,8 @@ module cro_fcache
       CREDIT_OUT_W'(credit_raw - (QUEUE_W + 2)'(misses_in_pipe)) : '0;
 
   // write-back buffer, searched at the decision stage
-  assign wb_hold = (t_valid && t_op.kind == OP_REHOME) || (c_valid && c_op.kind == OP_REHOME) ||
-      (d_valid && d_op.kind == OP_REHOME);
+  assign wb_hold = (a_valid && a_op.kind == OP_REHOME) || (t_valid && t_op.kind == OP_REHOME) ||
+      (c_valid && c_op.kind == OP_REHOME) || (d_valid && d_op.kind == OP_REHOME);
 
   cro_fcache_wb u_wb (
       .clk            (clk),

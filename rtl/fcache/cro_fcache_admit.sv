@@ -13,6 +13,8 @@ module cro_fcache_admit
     input  logic        [SPACE_W-1:0] dispatch_space,
     // operations in the stages behind, of which kind, set and replay are read
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      a_valid,
+    input  op_t                       a_op,
     input  logic                      t_valid,
     input  op_t                       t_op,
     input  logic                      c_valid,
@@ -21,9 +23,6 @@ module cro_fcache_admit
     input  op_t                       d_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      e_valid,
-    // set whose line state is being written
-    input  logic                      writing,
-    input  fcache_set_t               writing_set,
     // rehomes from the table engine
     input  logic                      rehome_valid,
     output logic                      rehome_ready,
@@ -61,31 +60,37 @@ module cro_fcache_admit
   home_t                  rehome_to_q;
   fcache_set_t            rehome_set_q;
 
-  function automatic logic same_set(fcache_set_t set, logic tv, fcache_set_t ts, logic cv,
-                                    fcache_set_t cs, logic dv, fcache_set_t ds, logic wv,
-                                    fcache_set_t ws);
-    return (tv && ts == set) || (cv && cs == set) || (dv && ds == set) || (wv && ws == set);
+  // An operation reads the tags a cycle after admission, when the update of any operation that
+  // left the decision stage before that cycle is written. Only the stages A to D can hold an
+  // update of the set that the read would miss.
+  function automatic logic same_set(fcache_set_t set, logic av, fcache_set_t as, logic tv,
+                                    fcache_set_t ts, logic cv, fcache_set_t cs, logic dv,
+                                    fcache_set_t ds);
+    return (av && as == set) || (tv && ts == set) || (cv && cs == set) || (dv && ds == set);
   endfunction
 
   // admission: rehome, then install, then lookups
-  assign ops_in_pipe = (PIPE_W + 1)'(t_valid) + (PIPE_W + 1)'(c_valid) + (PIPE_W + 1)'(d_valid);
-  assign lookups_to_tcpst = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP) +
+  assign ops_in_pipe = (PIPE_W + 1)'(a_valid) + (PIPE_W + 1)'(t_valid) +
+      (PIPE_W + 1)'(c_valid) + (PIPE_W + 1)'(d_valid);
+  assign lookups_to_tcpst = (PIPE_W + 1)'(a_valid && a_op.kind == OP_LOOKUP) +
+      (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP) +
       (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP) +
       (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP) + (PIPE_W + 1)'(e_valid);
-  assign misses_in_pipe = (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP && !t_op.replay) +
+  assign misses_in_pipe = (PIPE_W + 1)'(a_valid && a_op.kind == OP_LOOKUP && !a_op.replay) +
+      (PIPE_W + 1)'(t_valid && t_op.kind == OP_LOOKUP && !t_op.replay) +
       (PIPE_W + 1)'(c_valid && c_op.kind == OP_LOOKUP && !c_op.replay) +
       (PIPE_W + 1)'(d_valid && d_op.kind == OP_LOOKUP && !d_op.replay);
   assign common_ok = rst_n && ready && !pressure && (wb_free > ops_in_pipe + (WB_W + 1)'(1'b1));
 
   assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
-      rehome_set_q, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
+      rehome_set_q, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
   assign take_maint = common_ok && !take_rehome && install_valid && !same_set(
-      info_set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
+      info_set, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
   assign take_lookup = common_ok && !take_rehome && !take_maint && lookup_valid &&
       ({1'b0, lookups_to_tcpst} + 1'b1 < dispatch_space) && !same_set(
-      lookup_req.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set, writing, writing_set
+      lookup_req.set, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
   assign admit = take_rehome || take_maint || take_lookup;
 

@@ -123,19 +123,25 @@ module cro_fcache_miss
   logic                           miss_held;
   logic        [      MISS_W-1:0] miss_held_entry;
   logic                           install_found;
+  logic        [      MISS_W-1:0] install_pick;
+  logic                           other_found;
+  logic        [      MISS_W-1:0] other_pick;
+  logic                           install_held;
 
   // searches
   always_comb begin
-    find_hit          = 1'b0;
-    find_index        = '0;
-    held              = '0;
-    alloc_index       = '0;
-    send_found        = 1'b0;
-    send_pick         = '0;
-    miss_found        = 1'b0;
-    miss_pick         = '0;
-    install_found     = 1'b0;
-    install_index_out = '0;
+    find_hit      = 1'b0;
+    find_index    = '0;
+    held          = '0;
+    alloc_index   = '0;
+    send_found    = 1'b0;
+    send_pick     = '0;
+    miss_found    = 1'b0;
+    miss_pick     = '0;
+    install_found = 1'b0;
+    install_pick  = '0;
+    other_found   = 1'b0;
+    other_pick    = '0;
     for (int e = MISS_ENTRIES - 1; e >= 0; e--) begin
       if (state[e] != M_FREE && key[e] == find_key) begin
         find_hit   = 1'b1;
@@ -156,8 +162,12 @@ module cro_fcache_miss
         miss_pick  = MISS_W'(unsigned'(e));
       end
       if (need_install[e]) begin
-        install_found     = 1'b1;
-        install_index_out = MISS_W'(unsigned'(e));
+        install_found = 1'b1;
+        install_pick  = MISS_W'(unsigned'(e));
+      end
+      if (need_install[e] && install_index_out != MISS_W'(unsigned'(e))) begin
+        other_found = 1'b1;
+        other_pick  = MISS_W'(unsigned'(e));
       end
     end
     new_slot = '0;
@@ -193,11 +203,23 @@ module cro_fcache_miss
     miss_held_entry <= miss_entry;
   end
 
-  assign miss_key        = key[miss_entry];
-  assign miss_bucket1    = bucket1[miss_entry];
-  assign miss_bucket2    = bucket2[miss_entry];
-  assign miss_create     = create[miss_entry];
-  assign install_valid   = rst_n && install_found && backoff == '0;
+  assign miss_key      = key[miss_entry];
+  assign miss_bucket1  = bucket1[miss_entry];
+  assign miss_bucket2  = bucket2[miss_entry];
+  assign miss_create   = create[miss_entry];
+  assign install_valid = rst_n && install_held && backoff == '0;
+
+  // The next install is chosen a cycle ahead and offered from registers, so admission reads the
+  // set of a registered entry. The choice without the offered entry is made alongside and taken
+  // when admission takes the offer, to keep the take off the priority search.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_held <= 1'b0;
+    end else begin
+      install_held <= install_taken ? other_found : install_found;
+    end
+    install_index_out <= install_taken ? other_pick : install_pick;
+  end
 
   // queue slots
   assign take_slot       = alloc || join_valid;

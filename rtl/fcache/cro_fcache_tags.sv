@@ -33,9 +33,6 @@ module cro_fcache_tags
     input  logic        line_valid,
     input  logic        line_dirty,
     input  logic        line_used,
-    // set whose update is written a cycle after the decision
-    output logic        writing,
-    output fcache_set_t writing_set,
     // pinned ways of the registered set
     input  way_mask_t   pin
 );
@@ -61,15 +58,14 @@ module cro_fcache_tags
   way_mask_t   dirty_c;
   way_mask_t   dirty_d;
 
-  // write port registers
+  // write enables
   way_mask_t   home_we;
-  home_t       home_value;
   logic        state_we;
-  set_state_t  state_value;
-  fcache_set_t write_set_q;
+  fcache_set_t write_set_ahead;
 
-  // the write address and enables drive every macro of the arrays, so the update decided at D
-  // is registered and written a cycle later, and admission holds back its set meanwhile
+  // The write address, data and enables drive every macro of the arrays, so the update decided
+  // at D is written a cycle later. The RAMs take the address and data a cycle ahead of the
+  // enable and register them, with a lane decode per macro.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       home_we  <= '0;
@@ -82,25 +78,18 @@ module cro_fcache_tags
     end
   end
 
-  // admission compares its own copy of the set, which leaves the address copy to the macros
-  always_ff @(posedge clk) begin
-    home_value  <= write_home;
-    state_value <= state_new;
-    write_set_q <= clearing ? clear_set : write_set;
-    writing_set <= write_set;
-  end
-
-  assign writing = home_we != '0 || state_we;
+  assign write_set_ahead = clearing ? clear_set : write_set;
 
   for (genvar w = 0; w < FCACHE_WAYS; w++) begin : g_way
     cro_ram_1r1w #(
-        .WIDTH(HOME_W),
-        .DEPTH(FCACHE_SETS)
+        .WIDTH      (HOME_W),
+        .DEPTH      (FCACHE_SETS),
+        .WRITE_AHEAD(1'b1)
     ) u_home (
         .clk  (clk),
         .we   (home_we[w]),
-        .waddr(write_set_q),
-        .wdata(home_value),
+        .waddr(write_set_ahead),
+        .wdata(write_home),
         .re   (read),
         .raddr(read_set),
         .rdata(home[w])
@@ -154,13 +143,14 @@ module cro_fcache_tags
   end
 
   cro_ram_1r1w #(
-      .WIDTH($bits(set_state_t)),
-      .DEPTH(FCACHE_SETS)
+      .WIDTH      ($bits(set_state_t)),
+      .DEPTH      (FCACHE_SETS),
+      .WRITE_AHEAD(1'b1)
   ) u_state (
       .clk  (clk),
       .we   (state_we),
-      .waddr(write_set_q),
-      .wdata(state_value),
+      .waddr(write_set_ahead),
+      .wdata(state_new),
       .re   (read),
       .raddr(read_set),
       .rdata(state_word)
