@@ -234,7 +234,7 @@ stages A, T, C or D. A write at E then lands before the read of the new operatio
 one set never overlap, and the set state read at A is still current when the operation writes it
 back. After reset the valid bits and replacement pointers are cleared one set a cycle, and no
 operation is admitted for the 2,048 cycles this takes and one more for its last write. An operation also needs more free write-back entries than
-operations in the pipeline plus one, no write queue at two or more entries, and, for a lookup,
+operations in the pipeline plus one, no write queue at three or more entries, and, for a lookup,
 room in the dispatch queue for every lookup in the pipeline.
 
 Lookups
@@ -330,11 +330,17 @@ Data RAM conflicts
 A data RAM is single-ported. Writes (record write-backs and installs, up to two a cycle) wait in
 the RAM's queue and are written in cycles in which the RAM is not read. A read returns the newest
 queued write of its line instead of the RAM contents. That entry is chosen in the read cycle,
-counting the writes queued in the same cycle, and registered, so that only one mux follows the
-RAM output. When a queue reaches two entries no
-operation is admitted, which frees the RAM within two cycles. Splitting each way by set parity
-makes a read and a write meet in one RAM in about one cycle in eight, and hits are then served at
-one per cycle.
+counting the writes queued in the same cycle, and registered, so that only one mux follows the RAM
+output. When a queue reaches three entries no operation is admitted and the operation at A waits
+there, reading the tags again every cycle, which frees the RAM within two cycles. The operations
+already past A can then add at most five writes to the queue before it drains, so a queue of eight
+never overflows. Without the wait the reads would go on a cycle longer and the bound would be seven
+writes. With a threshold of two entries, stage A lowered ``sustained_hits``
+(``dv/tests/unit/lookup/test_lookup.py::test_lookup``) to 0.941 requests a cycle from both ports,
+below its 0.95, with or without the wait, because cycles with a queue at two entries became about
+four times as frequent in that test. The cause of that change has not been found. Splitting each
+way by set parity makes a read and a write meet in one RAM in about one cycle in eight, and hits
+are then served at one per cycle.
 
 Rehome and pins
 ~~~~~~~~~~~~~~~
@@ -379,6 +385,7 @@ Checks
 write-backs hold until taken, that a replay with a record finds its line, that every record sent
 to cro_tcpst as found is valid, that an install never picks a pinned victim or a line in use,
 that a pin is never added to a full pin list, that the operations in stages A to D name different
-sets, and that the offered install still needs its install. ``cro_fcache_inflight_chk`` asserts that a line is
+sets, and that the offered install still needs its install. ``cro_fcache_data_chk`` asserts that
+no write queue holds more than its eight entries. ``cro_fcache_inflight_chk`` asserts that a line is
 never in use by two requests, that every write-back finds a line in use, and that the list of
 lines in use never overflows.

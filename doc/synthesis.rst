@@ -79,7 +79,10 @@ memory of more than 4,096 bits.
      - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - As above with a separate read and write row. An array of at most half the macro width packs
        two or more words into one macro row (the fold), writes one of them through ``wmask_in`` and
-       selects one on the read side by the registered low address bits.
+       selects one on the read side by the registered low address bits. With ``WRITE_AHEAD`` set
+       the write address and data arrive a cycle before the write enable and are registered in
+       the wrapper, and every macro of a folded array decodes its lane mask into a register of its
+       own.
 
 The shape is chosen at elaboration from the list of each wrapper. The shape with the fewest macro
 bits wins, and of two with equal bits the one with fewer macros. The fakeram macros have no write
@@ -286,6 +289,11 @@ read from their logs, on a machine shared with other runs.
      - 335,239
      - -57.4
      - 2 of 46,664
+   * - cro_flow, pop of the dispatch queue decided from its head
+     - 29 min
+     - 362,206
+     - 100.1
+     - 0 of 51,302
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408
@@ -365,11 +373,47 @@ timing by 219.1 ps.
 cro_flow
 ~~~~~~~~
 
-The two failing endpoints are bits of the read pointer of the dispatch queue
-(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The next four
-endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
-keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
-The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+In the first run the two failing endpoints were bits of the read pointer of the dispatch queue
+(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The pop of the
+queue went through the choice between a waiting item and the head, the 8-to-1 read of the waiting
+item and the readiness of its verdict, handle and chain. The head fires only when no waiting item
+does, so the pop is now decided from the head's own fields, and the free wait slots are found by a
+tree of pairs instead of a count. The second run was made on the tree of that change alone. The
+change of the saved-context flag that followed it (:doc:`flow`, dispatch record) adds the
+segment result's action to the record written back and has not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group (second run)
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Occupancy of the dispatch queue's RAM (``u_queue.g_ram.ram_count``)
+     - 100.1
+     - 29
+     - ``u_handles.out_valid``
+   * - Read pointer of the dispatch queue (``u_queue.g_ram.rd_ptr``)
+     - 214.8
+     - 24
+     - ``u_handles.out_valid``
+   * - Used count of the stash (``u_table.u_stash.used_count``)
+     - 241.7
+     - 43
+     - ``u_table.sweep_state[0]``
+   * - Keys of the stash (``u_table.u_stash.key``)
+     - 320.2
+     - 39
+     - ``u_table.sweep_state[0]``
+   * - Used bits of the stash (``u_table.u_stash.used``)
+     - 353.3
+     - 39
+     - ``u_table.sweep_state[0]``
+
+The dispatch paths now start at the valid bit of the handle stack, which decides whether the head
+needs a handle it cannot get. The re-read answer of cro_parse into cro_flow is not timed, because
+no run has kept both units.
 
 SRAM
 ----

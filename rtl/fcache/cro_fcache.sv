@@ -215,6 +215,12 @@ module cro_fcache
 
   // The admitted operation is registered before the tag read, because the read address drives
   // every macro of the tag arrays.
+  // While a write queue is long, the operation at A waits there and reads the tags again, so the
+  // data RAMs stop being read one cycle after the queue grew, as they would without stage A.
+  logic a_hold;
+
+  assign a_hold = a_valid && pressure;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
@@ -222,16 +228,18 @@ module cro_fcache
       c_valid <= 1'b0;
       d_valid <= 1'b0;
     end else begin
-      a_valid <= admit;
-      t_valid <= a_valid;
+      a_valid <= admit || a_hold;
+      t_valid <= a_valid && !pressure;
       c_valid <= t_valid;
       d_valid <= c_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    a_op  <= op_in;
-    a_req <= req_in;
+    if (!a_hold) begin
+      a_op  <= op_in;
+      a_req <= req_in;
+    end
     t_op  <= a_op;
     t_req <= a_req;
   end

@@ -8,7 +8,9 @@ package cro_fcache_pkg;
   localparam int WB_ENTRIES = 8;
   localparam int WB_W = $clog2(WB_ENTRIES);
   localparam int WRITE_QUEUE = 8;
-  localparam int WRITE_QUEUE_HIGH = 2;
+  // Admission stops at this many queued writes. The operations still in flight can add five
+  // more to a queue of eight, because stage A then waits and the reads stop a cycle later.
+  localparam int WRITE_QUEUE_HIGH = 3;
   localparam int INFLIGHT = 32;
   localparam int INFLIGHT_W = $clog2(INFLIGHT);
   // a displacement chain may pin the mover and every victim at once
