@@ -309,6 +309,12 @@ read from their logs, on a machine shared with other runs.
      - 497,160
      - -75,369.6
      - 2,774 of 89,991
+   * - cro_fcache, install offered from registers, tags read from stage A, write masks
+       decoded per macro
+     - 50 min
+     - 492,655
+     - 172.6
+     - 0 of 91,267
 
 cro_fcache
 ~~~~~~~~~~
@@ -331,13 +337,13 @@ the same bit. The homes and set state are now written from registers a cycle aft
 the admission paths still failed through it, and in the third run admission compares a register
 of its own.
 
-The paths below still fail in the last run.
+In the third run these paths still failed.
 
 .. list-table::
    :header-rows: 1
    :widths: 44 14 12 30
 
-   * - Endpoint group
+   * - Endpoint group (third run)
      - Worst slack ps
      - Depth
      - Start
@@ -358,17 +364,55 @@ The paths below still fail in the last run.
      - 54
      - ``u_miss.need_install[63]``
 
-The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
+The write masks were driven by the fold of ``cro_ram_1r1w_macro``, which decoded the lane from
 bit 0 of the registered write address into the mask pins of every macro of the array, so one
-register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
-and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
-entries, reads its set, compares it with the sets in the pipeline and selects the admitted
-operation in the same cycle, and the read address of the tag RAMs is that selection driving the
-address pins of all their macros. Both need the install candidate registered a cycle ahead and
-the read address taken from a register, which has not been done. The report of ``make synth``
-names one group per macro, so it shows the write masks of these macros and not their read
-addresses. The next group, the read address of the merged-request RAM of the miss entries, meets
-timing by 219.1 ps.
+register drove about 930 pins without a buffer. The path to ``t_op`` chose the next install among
+the 64 miss entries, read its set, compared it with the sets in the pipeline and selected the
+admitted operation in one cycle, and the read address of the tag RAMs was that selection.
+
+Three changes followed (:doc:`fcache`). The home and set-state RAMs take their write address and
+data a cycle ahead of the enable (``WRITE_AHEAD``), and the wrapper decodes the lane into a
+register per macro. A ``keep`` attribute on those registers stops Yosys from merging them, and the
+netlist of the fourth run holds all 128 of them (2 per home macro, 4 per set-state macro). The miss
+entries choose the next install a cycle ahead and offer it from registers. The admitted operation
+is registered in a new stage A, which drives the read address of the tag RAMs. The fourth run was
+made on the tree of these changes. The wait of stage A while a data write queue is long and the
+threshold of three queued writes (:doc:`fcache`) came after it and have not been synthesized.
+
+Every endpoint of the fourth run meets timing. The worst five endpoint groups are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group (fourth run)
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Read address of the merged-request RAM macro (``u_miss.u_queue``)
+     - 172.6
+     - 47
+     - ``u_miss.unsent[10]``
+   * - Links of the merged-request queue (``u_miss.next_slot``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Send pointers of the miss entries (``u_miss.send``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Tail pointers of the miss entries (``u_miss.tail``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Address of data RAM bank 4 (``u_data.g_bank[4].u_bank``)
+     - 710.4
+     - 31
+     - ``t_op[271]``
+
+The run took 50 minutes of Yosys time with abc sharing the machine with another synthesis, and
+Yosys peaked at 6.8 GB. The timing is that of the netlist without placement, so the address nets
+of the tag RAMs, which still reach 8 or 16 macros each, are not yet buffered.
 
 cro_flow
 ~~~~~~~~
