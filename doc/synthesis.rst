@@ -294,6 +294,11 @@ read from their logs, on a machine shared with other runs.
      - 362,206
      - 100.1
      - 0 of 51,302
+   * - cro_flow, saved-context flag from the segment result
+     - 21 min
+     - 362,247
+     - 187.6
+     - 0 of 51,302
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408
@@ -422,41 +427,44 @@ In the first run the two failing endpoints were bits of the read pointer of the 
 queue went through the choice between a waiting item and the head, the 8-to-1 read of the waiting
 item and the readiness of its verdict, handle and chain. The head fires only when no waiting item
 does, so the pop is now decided from the head's own fields, and the free wait slots are found by a
-tree of pairs instead of a count. The second run was made on the tree of that change alone. The
-change of the saved-context flag that followed it (:doc:`flow`, dispatch record) adds the
-segment result's action to the record written back and has not been synthesized.
+tree of pairs instead of a count. The second run was made on the tree of that change alone, and
+the third on the tree with the change of the saved-context flag that followed it (:doc:`flow`,
+dispatch record) and the changes of cro_fcache described above. In the third run every endpoint
+meets timing, and the worst five endpoint groups are:
 
 .. list-table::
    :header-rows: 1
    :widths: 44 14 12 30
 
-   * - Endpoint group (second run)
+   * - Endpoint group (third run)
      - Worst slack ps
      - Depth
      - Start
-   * - Occupancy of the dispatch queue's RAM (``u_queue.g_ram.ram_count``)
-     - 100.1
-     - 29
-     - ``u_handles.out_valid``
-   * - Read pointer of the dispatch queue (``u_queue.g_ram.rd_ptr``)
-     - 214.8
-     - 24
-     - ``u_handles.out_valid``
+   * - Read pointer of the dispatch queue (``u_dispatch.u_queue.g_ram.rd_ptr``)
+     - 187.6
+     - 25
+     - ``u_handles.empty``
    * - Used count of the stash (``u_table.u_stash.used_count``)
-     - 241.7
-     - 43
-     - ``u_table.sweep_state[0]``
+     - 246.9
+     - 46
+     - ``u_handles.empty``
    * - Keys of the stash (``u_table.u_stash.key``)
-     - 320.2
-     - 39
-     - ``u_table.sweep_state[0]``
+     - 332.1
+     - 42
+     - ``u_handles.empty``
    * - Used bits of the stash (``u_table.u_stash.used``)
-     - 353.3
-     - 39
-     - ``u_table.sweep_state[0]``
+     - 367.2
+     - 42
+     - ``u_handles.empty``
+   * - Replay-ready array of the hazard table (``u_hazard.u_replay_ready``)
+     - 448.0
+     - 56
+     - ``u_handles.empty``
 
-The dispatch paths now start at the valid bit of the handle stack, which decides whether the head
-needs a handle it cannot get. The re-read answer of cro_parse into cro_flow is not timed, because
+In the second run the worst group was the occupancy of the dispatch queue's RAM
+(``u_queue.g_ram.ram_count``, 100.1 ps, 29 cells from ``u_handles.out_valid``). The dispatch
+paths now start at the handle stack, which decides whether the head needs a handle it cannot get.
+The re-read answer of cro_parse into cro_flow is not timed, because
 no run has kept both units.
 
 SRAM
