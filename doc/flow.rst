@@ -141,8 +141,8 @@ Pipeline
      - 1
      - Compares the key with the hazard table, passes the request to cro_fcache or parks it
    * - cro_fcache
-     - 4
-     - Tag read, data read, decision, request to cro_tcpst (:doc:`fcache`)
+     - 5
+     - Admitted operation, tag read, data read, decision, request to cro_tcpst (:doc:`fcache`)
    * - cro_tcpst
      - 5
      - :doc:`tcpst`
@@ -150,7 +150,8 @@ Pipeline
      - 2 or more
      - Queue, then write-back, hazard release, verdict register, notice and event
 
-A hit with the verdict port ready takes 17 cycles from the descriptor handshake to the verdict.
+A hit with the verdict port ready takes 18 cycles from the descriptor handshake to the verdict
+(``hit_passes_miss`` in ``dv/tests/unit/lookup/test_lookup.py::test_lookup``).
 Every stage takes a new request every cycle. A request that misses leaves the pipeline at the
 decision stage of cro_fcache, and requests of other flows pass it.
 
@@ -469,8 +470,10 @@ counts. Every request is released, whether or not it had a record.
      - Rule
    * - Record
      - The record of cro_tcpst, with the flow ID and segment result applied. When the packet
-       carried payload that was cut through or had to be stored and it has a record, the
-       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``.
+       has a record and its payload was cut through, or stored at the in-order point, the
+       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``. The
+       action read here is the segment result's, so a store that cro_seg refused leaves both
+       fields as they were.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

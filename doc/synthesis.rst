@@ -79,7 +79,10 @@ memory of more than 4,096 bits.
      - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``
      - As above with a separate read and write row. An array of at most half the macro width packs
        two or more words into one macro row (the fold), writes one of them through ``wmask_in`` and
-       selects one on the read side by the registered low address bits.
+       selects one on the read side by the registered low address bits. With ``WRITE_AHEAD`` set
+       the write address and data arrive a cycle before the write enable and are registered in
+       the wrapper, and every macro of a folded array decodes its lane mask into a register of its
+       own.
 
 The shape is chosen at elaboration from the list of each wrapper. The shape with the fewest macro
 bits wins, and of two with equal bits the one with fewer macros. The fakeram macros have no write
@@ -294,6 +297,16 @@ a machine shared with other runs.
      - 335,239
      - -57.4
      - 2 of 46,664
+   * - cro_flow, pop of the dispatch queue decided from its head
+     - 29 min
+     - 362,206
+     - 100.1
+     - 0 of 51,302
+   * - cro_flow, saved-context flag from the segment result
+     - 21 min
+     - 362,247
+     - 187.6
+     - 0 of 51,302
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408
@@ -319,6 +332,12 @@ a machine shared with other runs.
      - 122,141
      - 259.5
      - 0 of 14,589
+   * - cro_fcache, install offered from registers, tags read from stage A, write masks
+       decoded per macro
+     - 50 min
+     - 492,655
+     - 172.6
+     - 0 of 91,267
 
 cro_fcache
 ~~~~~~~~~~
@@ -341,13 +360,13 @@ the same bit. The homes and set state are now written from registers a cycle aft
 the admission paths still failed through it, and in the third run admission compares a register
 of its own.
 
-The paths below still fail in the last run.
+In the third run these paths still failed.
 
 .. list-table::
    :header-rows: 1
    :widths: 44 14 12 30
 
-   * - Endpoint group
+   * - Endpoint group (third run)
      - Worst slack ps
      - Depth
      - Start
@@ -368,26 +387,103 @@ The paths below still fail in the last run.
      - 54
      - ``u_miss.need_install[63]``
 
-The write masks are driven by the fold of ``cro_ram_1r1w_macro``, which decodes the lane from
+The write masks were driven by the fold of ``cro_ram_1r1w_macro``, which decoded the lane from
 bit 0 of the registered write address into the mask pins of every macro of the array, so one
-register drives them all without a buffer. The RTL of the unit cannot shorten this path further,
-and a layout buffers the net. The path to ``t_op`` chooses the next install among the 64 miss
-entries, reads its set, compares it with the sets in the pipeline and selects the admitted
-operation in the same cycle, and the read address of the tag RAMs is that selection driving the
-address pins of all their macros. Both need the install candidate registered a cycle ahead and
-the read address taken from a register, which has not been done. The report of ``make synth``
-names one group per macro, so it shows the write masks of these macros and not their read
-addresses. The next group, the read address of the merged-request RAM of the miss entries, meets
-timing by 219.1 ps.
+register drove about 930 pins without a buffer. The path to ``t_op`` chose the next install among
+the 64 miss entries, read its set, compared it with the sets in the pipeline and selected the
+admitted operation in one cycle, and the read address of the tag RAMs was that selection.
+
+Three changes followed (:doc:`fcache`). The home and set-state RAMs take their write address and
+data a cycle ahead of the enable (``WRITE_AHEAD``), and the wrapper decodes the lane into a
+register per macro. A ``keep`` attribute on those registers stops Yosys from merging them, and the
+netlist of the fourth run holds all 128 of them (2 per home macro, 4 per set-state macro). The miss
+entries choose the next install a cycle ahead and offer it from registers. The admitted operation
+is registered in a new stage A, which drives the read address of the tag RAMs. The fourth run was
+made on the tree of these changes. The wait of stage A while a data write queue is long and the
+threshold of three queued writes (:doc:`fcache`) came after it and have not been synthesized.
+
+Every endpoint of the fourth run meets timing. The worst five endpoint groups are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group (fourth run)
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Read address of the merged-request RAM macro (``u_miss.u_queue``)
+     - 172.6
+     - 47
+     - ``u_miss.unsent[10]``
+   * - Links of the merged-request queue (``u_miss.next_slot``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Send pointers of the miss entries (``u_miss.send``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Tail pointers of the miss entries (``u_miss.tail``)
+     - 570.8
+     - 50
+     - ``u_miss.slot_used[125]``
+   * - Address of data RAM bank 4 (``u_data.g_bank[4].u_bank``)
+     - 710.4
+     - 31
+     - ``t_op[271]``
+
+The run took 50 minutes of Yosys time with abc sharing the machine with another synthesis, and
+Yosys peaked at 6.8 GB. The timing is that of the netlist without placement, so the address nets
+of the tag RAMs, which still reach 8 or 16 macros each, are not yet buffered.
 
 cro_flow
 ~~~~~~~~
 
-The two failing endpoints are bits of the read pointer of the dispatch queue
-(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The next four
-endpoint groups in the report (the read enable of the dispatch queue macro, and the used count,
-keys and used bits of the stash) start at the same register and meet timing by 336 ps or more.
-The re-read answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+In the first run the two failing endpoints were bits of the read pointer of the dispatch queue
+(``u_dispatch.u_queue``), reached from ``u_dispatch.wait_used`` through 34 cells. The pop of the
+queue went through the choice between a waiting item and the head, the 8-to-1 read of the waiting
+item and the readiness of its verdict, handle and chain. The head fires only when no waiting item
+does, so the pop is now decided from the head's own fields, and the free wait slots are found by a
+tree of pairs instead of a count. The second run was made on the tree of that change alone, and
+the third on the tree with the change of the saved-context flag that followed it (:doc:`flow`,
+dispatch record) and the changes of cro_fcache described above. In the third run every endpoint
+meets timing, and the worst five endpoint groups are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 12 30
+
+   * - Endpoint group (third run)
+     - Worst slack ps
+     - Depth
+     - Start
+   * - Read pointer of the dispatch queue (``u_dispatch.u_queue.g_ram.rd_ptr``)
+     - 187.6
+     - 25
+     - ``u_handles.empty``
+   * - Used count of the stash (``u_table.u_stash.used_count``)
+     - 246.9
+     - 46
+     - ``u_handles.empty``
+   * - Keys of the stash (``u_table.u_stash.key``)
+     - 332.1
+     - 42
+     - ``u_handles.empty``
+   * - Used bits of the stash (``u_table.u_stash.used``)
+     - 367.2
+     - 42
+     - ``u_handles.empty``
+   * - Replay-ready array of the hazard table (``u_hazard.u_replay_ready``)
+     - 448.0
+     - 56
+     - ``u_handles.empty``
+
+In the second run the worst group was the occupancy of the dispatch queue's RAM
+(``u_queue.g_ram.ram_count``, 100.1 ps, 29 cells from ``u_handles.out_valid``). The dispatch
+paths now start at the handle stack, which decides whether the head needs a handle it cannot get.
+The re-read answer of cro_parse into cro_flow is not timed, because
+no run has kept both units.
 
 cro_frag
 ~~~~~~~~

@@ -2,8 +2,6 @@ from test_top import known
 from test_top_age import expect
 
 MODULE = "top_pool_tb"
-REFUSED_FLAG = ("an in-order store that is refused sets the record's saved-context flag, so the "
-                "direction's first burst reads a context slot that was never written")
 STALE_READ = ("index-node lines written before a reset are read after it before being written "
               "again")
 RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
@@ -46,7 +44,6 @@ def test_pool_context_refused():
            MODULE)
 
 
-@known(REFUSED_FLAG)
 def test_pool_context_refused_fresh():
     expect("pool_context_refused", "pool_context_refused_fresh", "pool_context_refused_fresh",
            MODULE)
