@@ -232,10 +232,10 @@ cro_emit
 
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
 cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
-before the timing changes below it gave 524,455 cells and a worst slack of -2,040.4 ps, with
-16,234 of 61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone
-about 45, and Yosys peaked at 7.5 GB. The failing paths, grouped by endpoint with ``sta`` on the
-same netlist, were of three kinds:
+of this release it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
+61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
+and Yosys peaked at 7.5 GB. The failing paths, grouped
+by endpoint with ``sta`` on the same netlist, were of three kinds:
 
 * the claim path: a lane picks the head, a side queue or a drain for a burst, the cache looks the
   direction up in its tags, and the grant drives the tag state, the data RAM read, the lane's burst
@@ -245,21 +245,15 @@ same netlist, were of three kinds:
 * RAMs whose read enable or address followed the lane's pop: the lane FIFO, the side-queue RAM, the
   prefetch queues, the piece queue and the drain ring (-100 to -900 ps).
 
-The second and third kinds were then removed, and these changes are in this release: a claim that
-finds no entry asks for its allocation in the next cycle, the allocation no longer looks at the
-claims of its cycle, the RAM FIFOs read ahead into three staged entries (``cro_fifo`` parameter
-``AHEAD``), the side queues write through a register and choose their read from flops, and the
-drain ring keeps three output entries. The same command on the tree with all but the last of
-these (the drain ring and a one-cycle-late count of delivered packets came after the run) gave
-584,408 cells and a worst slack of -1,357.9 ps, with 7,284 of 68,527 endpoints failing, in 68
-minutes with Yosys at 9.7 GB. Its worst paths run through the claim. The tree of this release
-has not been synthesized.
-
-A further change that let each claim carry a tag lookup made from flops for every source of the
-lane (head, the packet behind it, the drain beat and the four side queues) was tried next. Its
-run was stopped after 84 minutes when abc was killed for want of memory at 13.1 GB, so it gave no
-timing, and it is not in this release. A registered claim that spends a cycle per burst is the
-remaining fix for the claim path.
+Changes against the second and third kinds were tried on a separate tree: a claim that finds no
+entry asks for its allocation in the next cycle, the allocation no longer looks at the claims of
+its cycle, the RAM FIFOs read ahead into three staged entries, and the side queues write through a
+register and choose their read from flops. The same command on that tree gave 584,408 cells and a
+worst slack of -1,357.9 ps, with 7,284 of 68,527 endpoints failing, in 68 minutes with Yosys at
+9.7 GB. Its worst paths run through the claim, which takes a registered claim and a cycle per
+burst to fix. The changes are not in this release, because with them
+``test_top.py::test_block_fill`` fails its ownership and delivery checks, a fault of the
+out-of-order path that their changed timing exposes and that has not been found.
 
 Control half of cro_seg
 ~~~~~~~~~~~~~~~~~~~~~~~
