@@ -39,16 +39,13 @@ stat               ``cro_stat_if.source``       Counter increments, see `Statist
 Lane data path
 --------------
 
-A lane is built from the lane FIFO, a head register and a notice queue (``cro_emit_head``), the
-side queues (``cro_emit_side``), the drain unit, the burst former (``cro_emit_lane``) and the
-header and output registers (``cro_emit_frame``).
+A lane is built from the lane FIFO, a head register, a notice queue, the side queues, the drain
+unit, the burst former and the output register.
 
 The lane FIFO holds 128 beats of payload with their metadata (``cro_fifo`` over a
 ``cro_ram_1r1w``). A beat is queued without its keep, which is rebuilt from the packet length at
-the FIFO output because cut-through payload is packed from byte 0. The RAM reads ahead into three
-staged beats whatever the lane decides in the cycle, so its read enable comes from flops alone.
-The FIFO output feeds a one-beat head register, so the beat after the head is visible at the FIFO
-output. The burst former uses that beat to decide whether a burst continues
+the FIFO output because cut-through payload is packed from byte 0. Its output feeds a one-beat head register, so the beat after the head is
+visible at the FIFO output. The burst former uses that beat to decide whether a burst continues
 and to claim the next packet's burst early.
 
 Every notice is queued in order (256 entries, the size of a port's slot table) and popped when the
@@ -190,11 +187,8 @@ Side queues
 -----------
 
 Each lane has four side queues of 16 beats. They share one ``cro_ram_1r1w`` of 64 beats, each in its
-own region, with three beats of each queue staged in front of it. A beat is written into the RAM
-one cycle after it leaves the head register, or straight into its queue's stage when none of the
-queue's beats is in the RAM and the stage has room. The RAM gives one read a cycle, first to the
-queue a burst is reading, so a burst from a side queue takes a beat every cycle. Reads are chosen
-from registered state only, so neither RAM address depends on the lane's decisions. A side
+own region, with two beats of each queue staged in front of it. The RAM gives one read a cycle,
+first to the queue a burst is reading, so a burst from a side queue takes a beat every cycle. A side
 queue is bound to one direction while it holds beats, while a burst reads from it, or while a packet
 is being moved into it. Only packets whose direction waits for a context return step aside. A full
 side queue stops the head register, so the lane FIFO and then ``cut.ready`` take up the
@@ -262,8 +256,8 @@ waits. Leaf reads are tagged with the top eighth of the tag space and the buffer
 the leaf store. Leaf reads go ahead of block reads at the read port.
 
 The ring is read in piece order. Each DRAM beat becomes one scanner data beat, shifted to byte 0,
-so a drain beat carries 1 to 64 bytes. Three output entries after the ring hold the beats the lane
-takes next, so the ring is read without looking at the lane's pop in the same cycle.
+so a drain beat carries 1 to 64 bytes. Two output entries after the ring hold the beats the lane
+takes next.
 
 Frees
 ~~~~~
@@ -333,12 +327,10 @@ gen             10     Generation of the last claim or allocation
 Each entry also counts the notices that hold it, up to 512.
 
 Allocations come from the notices, through one queue per lane as deep as the notice queue, and
-from claims that found no entry in the cycle before. One is handled per cycle, and the sources
-take turns. An allocation
+from claims that find no entry. One is handled per cycle, and the sources take turns. An allocation
 that finds the direction present takes a hold on it. Otherwise it takes a free way, else the way
 named by the set's victim pointer, else another way, and only an entry that is neither busy, nor
-filling, nor held is evicted. The allocation does not look at the claims of its cycle, and a claim
-of the entry it evicts is refused. A notice whose set has no such way is parked, one per lane, and the
+filling, nor held is evicted. A notice whose set has no such way is parked, one per lane, and the
 notices behind it go on. A second notice that finds no way waits at the head of its queue, and the
 lane head waits for a parked notice. A claim that finds no way is dropped and the lane claims again
 later. A new entry with the slot flag set is marked filling and its slot is read. One with the
@@ -440,7 +432,7 @@ Frames              Mode         Offered cycles  Taken cycles  Stalls on cut   C
 65 to 1,518 B       context      17,765          17,908        0 and 0         directions_1024
 65 to 200 B         context      2,440           2,584         0 and 0         directions_1024
                                                                                _short_frames
-65 B                context      2,190           2,446         0 and 0         directions_1024
+65 B                context      2,190           2,367         0 and 0         directions_1024
                                                                                _65_byte_frames
 65 B                replay       2,026           2,155         0 and 0         directions_1024
                                                                                _65_byte_frames
@@ -454,18 +446,18 @@ Trains of 300 frames of one direction (``single_direction_trains``) pass without
 =====================================================  ======================  ===============
 Drain figure                                           Measured                Case
 =====================================================  ======================  ===============
-One direction, 64 KiB, consecutive blocks              0.976 of lane rate      drain_single
-One direction, 64 KiB, scattered blocks                0.976 of lane rate      drain_single
-The same, DRAM returning due reads in any order        0.901 of lane rate      drain_single
+One direction, 64 KiB, consecutive blocks              0.975 of lane rate      drain_single
+One direction, 64 KiB, scattered blocks                0.975 of lane rate      drain_single
+The same, DRAM returning due reads in any order        0.900 of lane rate      drain_single
 One direction, 1 MiB, scattered blocks                 0.969 of lane rate      drain_single
-One-block drains of 11 bytes, 200 per lane, queued     19.6 and 19.8 million   drain_start_rate
-together, new directions                               a second (lanes 0, 1)
+One-block drains of 11 bytes, 200 per lane, queued     19.7 million a second   drain_start_rate
+together, new directions                               per lane
 Largest contested drain burst, four 32 KiB drains      1,024 bytes (quantum    drain_quantum
 of one lane                                            1,024), 3,072 bytes     _rotation
                                                        (quantum 3,000)
-Worst in-order latency during a 1 MiB drain, 16        45 cycles (mean 10.5)   drain_rotation
+Worst in-order latency during a 1 MiB drain, 16        45 cycles (mean 10.3)   drain_rotation
 directions at a quarter of line rate
-First beat of a short drain popped during a 1 MiB      323 to 403 cycles       drain_rotation
+First beat of a short drain popped during a 1 MiB      321 to 402 cycles       drain_rotation
 drain, after its pop
 =====================================================  ======================  ===============
 

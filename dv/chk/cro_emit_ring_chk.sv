@@ -27,12 +27,12 @@ module cro_emit_ring_chk
   a_piece_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(piece_count) <= DRAIN_PIECES);
 
-  // the three output entries never overflow
+  // the two output entries never overflow
   a_out_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> (out_count < 2'd3) || beat_pop);
+      stage_valid |-> (out_count < 2'd2) || beat_pop);
 
 endmodule
 

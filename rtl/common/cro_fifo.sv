@@ -1,7 +1,6 @@
 module cro_fifo #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 4,
-    parameter  bit AHEAD   = 1'b0,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -75,11 +74,8 @@ module cro_fifo #(
 
   end else begin : g_ram
 
-    // Two staged entries behind the ram keep one pop per cycle. With AHEAD the ram reads
-    // ahead into three entries without looking at the pop, so its read enable comes from
-    // flops alone, for a ram whose consumer decides late in the cycle.
-    localparam int STAGE = AHEAD ? 3 : 2;
-    localparam int STAGE_W = $clog2(STAGE);
+    // two-entry prefetch stage behind the ram keeps one pop per cycle
+    localparam int STAGE = 2;
 
     logic [COUNT_W-1:0] ram_count;
     logic [PTR_W-1:0] rd_ptr;
@@ -87,12 +83,12 @@ module cro_fifo #(
     logic read_pending;
     logic [WIDTH-1:0] ram_rdata;
     logic [WIDTH-1:0] stage_data[STAGE];
-    logic [STAGE_W-1:0] stage_head;
-    logic [STAGE_W-1:0] stage_tail;
+    logic stage_head;
+    logic stage_tail;
     logic [1:0] stage_count;
     logic [1:0] stage_claimed;
 
-    assign stage_claimed = stage_count + {1'b0, read_pending} - {1'b0, pop && !AHEAD};
+    assign stage_claimed = stage_count + {1'b0, read_pending} - {1'b0, pop};
     assign ram_read = (ram_count != '0) && (stage_claimed < 2'(unsigned'(STAGE)));
 
     cro_ram_1r1w #(
@@ -113,8 +109,8 @@ module cro_fifo #(
         ram_count    <= '0;
         rd_ptr       <= '0;
         read_pending <= 1'b0;
-        stage_head   <= '0;
-        stage_tail   <= '0;
+        stage_head   <= 1'b0;
+        stage_tail   <= 1'b0;
         stage_count  <= '0;
       end else begin
         ram_count    <= ram_count + COUNT_W'(push) - COUNT_W'(ram_read);
@@ -123,10 +119,10 @@ module cro_fifo #(
           rd_ptr <= (rd_ptr == PTR_W'(unsigned'(DEPTH - 1))) ? '0 : rd_ptr + PTR_W'(unsigned'(1));
         end
         if (read_pending) begin
-          stage_tail <= (stage_tail == STAGE_W'(unsigned'(STAGE - 1))) ? '0 : stage_tail + STAGE_W'(unsigned'(1));
+          stage_tail <= !stage_tail;
         end
         if (pop) begin
-          stage_head <= (stage_head == STAGE_W'(unsigned'(STAGE - 1))) ? '0 : stage_head + STAGE_W'(unsigned'(1));
+          stage_head <= !stage_head;
         end
         stage_count <= stage_count + {1'b0, read_pending} - {1'b0, pop};
       end

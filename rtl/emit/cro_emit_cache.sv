@@ -184,18 +184,13 @@ module cro_emit_cache
     assign claim_index[l]   = {claim_set[l], claim_way[l]};
   end
 
-  // an allocation is decided without looking at the claims, so a claim of the entry it
-  // replaces in the same cycle is refused instead
-  logic [LANES-1:0] claim_evicted;
-
   // read ports: one claim per bank, lanes alternating where both want the same bank
   always_comb begin
     claim_grant = '0;
-    if (claim_ok[claim_priority] && !claim_evicted[claim_priority]) begin
+    if (claim_ok[claim_priority]) begin
       claim_grant[claim_priority] = 1'b1;
     end
-    if (claim_ok[!claim_priority] && !claim_evicted[!claim_priority]
-        && !(claim_grant[claim_priority]
+    if (claim_ok[!claim_priority] && !(claim_grant[claim_priority]
         && (claim_way[claim_priority][0] == claim_way[!claim_priority][0]))) begin
       claim_grant[!claim_priority] = 1'b1;
     end
@@ -220,8 +215,7 @@ module cro_emit_cache
 
     cro_fifo #(
         .WIDTH($bits(alloc_req_t)),
-        .DEPTH(PREFETCH_DEPTH),
-        .AHEAD(1'b1)
+        .DEPTH(PREFETCH_DEPTH)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -265,29 +259,7 @@ module cro_emit_cache
   logic alloc_advance;
   alloc_req_t alloc;
 
-  // claims that found no entry ask for one in the next cycle
-  logic [LANES-1:0] absent_valid;
-  alloc_req_t [LANES-1:0] absent_req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      absent_valid <= '0;
-    end else begin
-      absent_valid <= claim_absent;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      absent_req[l] <= '{
-          flow_id: claim_flow_id[l],
-          dir: claim_dir[l],
-          ctx_valid: claim_ctx_valid[l]
-      };
-    end
-  end
-
-  assign alloc_request = {offer_valid, absent_valid};
+  assign alloc_request = {offer_valid, claim_absent};
 
   cro_arb_rr #(
       .N(ALLOC_SOURCES)
@@ -302,7 +274,11 @@ module cro_emit_cache
 
   always_comb begin
     if (alloc_index < $clog2(ALLOC_SOURCES)'(unsigned'(LANES))) begin
-      alloc = absent_req[alloc_index[0]];
+      alloc = '{
+          flow_id: claim_flow_id[alloc_index[0]],
+          dir: claim_dir[alloc_index[0]],
+          ctx_valid: claim_ctx_valid[alloc_index[0]]
+      };
     end else begin
       alloc = offer[alloc_index[0]];
     end
@@ -328,8 +304,15 @@ module cro_emit_cache
     alloc_hit_way = '0;
     for (int w = 0; w < CACHE_WAYS; w++) begin
       way_free[w] = !tags[alloc_set][w].valid;
+      // an entry claimed in this cycle is about to turn busy
       way_evictable[w] = tags[alloc_set][w].valid && !tags[alloc_set][w].busy
           && !tags[alloc_set][w].filling && (refs[alloc_set][w] == '0);
+      for (int l = 0; l < LANES; l++) begin
+        if (claim_grant[l] && (claim_set[l] == alloc_set)
+            && (claim_way[l] == CACHE_WAY_W'(unsigned'(w)))) begin
+          way_evictable[w] = 1'b0;
+        end
+      end
       if (tags[alloc_set][w].valid && (tags[alloc_set][w].key == alloc_key)) begin
         alloc_hit = 1'b1;
         alloc_hit_way = CACHE_WAY_W'(unsigned'(w));
@@ -359,10 +342,6 @@ module cro_emit_cache
 
   // every write reaches DRAM when it is made, so an eviction needs no write-back
   assign alloc_do = alloc_valid && !alloc_hit && alloc_found && !(alloc.ctx_valid && !read_space);
-
-  for (genvar l = 0; l < LANES; l++) begin : g_claim_evicted
-    assign claim_evicted[l] = alloc_do && (claim_set[l] == alloc_set) && (claim_way[l] == alloc_way);
-  end
 
   // a claim that finds every way held is dropped and the lane claims again later, while a
   // notice waits for a way, and the arbiter moves on meanwhile so the other lane is not held up

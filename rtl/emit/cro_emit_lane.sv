@@ -109,48 +109,82 @@ module cro_emit_lane
     BURST_STREAM = 2'd3
   } burst_e;
 
-  // lane fifo, head register and notices
+  // lane fifo and head register
   logic fifo_valid;
-  pay_meta_t fifo_meta;
+  logic fifo_pop;
+  stored_t fifo_stored;
+  beat_t fifo_beat;
   logic [$clog2(LANE_FIFO_BEATS+1)-1:0] fifo_count;
+  logic fifo_mid;
+
   beat_t head_beat;
   logic head_valid;
   logic head_first;
   logic head_take;
+
+  cro_fifo #(
+      .WIDTH(STORED_W),
+      .DEPTH(LANE_FIFO_BEATS)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cut_valid),
+      .in_ready (cut_ready),
+      .in_data  ({cut_data, cut_last, cut_meta}),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_stored),
+      .count    (fifo_count)
+  );
+
+  assign fifo_beat = beat_of(fifo_stored);
+  assign fifo_pop  = fifo_valid && (!head_valid || head_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      head_first <= 1'b1;
+      fifo_mid   <= 1'b0;
+    end else begin
+      if (!head_valid || head_take) begin
+        head_valid <= fifo_valid;
+      end
+      if (fifo_pop) begin
+        head_first <= !fifo_mid;
+        fifo_mid   <= !fifo_beat.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      head_beat <= fifo_beat;
+    end
+  end
+
+  // notices, one per packet in payload order
   logic notice_head_valid;
   logic notice_pop;
   logic notice_head_ctx_valid;
   logic notice_in_ready;
-  logic notice_taken;
-  notice_seq_t head_seq;
   logic [$clog2(NOTICE_DEPTH+1)-1:0] notice_count;
 
-  cro_emit_head u_head (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cut_valid            (cut_valid),
-      .cut_ready            (cut_ready),
-      .cut_data             (cut_data),
-      .cut_last             (cut_last),
-      .cut_meta             (cut_meta),
-      .notice_valid         (notice_valid),
-      .notice_ctx_valid     (notice_ctx_valid),
-      .notice_in_ready      (notice_in_ready),
-      .notice_done          (prefetch_done),
-      .fifo_valid           (fifo_valid),
-      .fifo_meta            (fifo_meta),
-      .fifo_count           (fifo_count),
-      .head_valid           (head_valid),
-      .head_first           (head_first),
-      .head_beat            (head_beat),
-      .head_take            (head_take),
-      .notice_head_valid    (notice_head_valid),
-      .notice_head_ctx_valid(notice_head_ctx_valid),
-      .notice_pop           (notice_pop),
-      .notice_taken         (notice_taken),
-      .head_seq             (head_seq),
-      .notice_count         (notice_count)
+  cro_fifo #(
+      .WIDTH(1),
+      .DEPTH(NOTICE_DEPTH)
+  ) u_notice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (notice_valid),
+      .in_ready (notice_in_ready),
+      .in_data  (notice_ctx_valid),
+      .out_valid(notice_head_valid),
+      .out_ready(notice_pop),
+      .out_data (notice_head_ctx_valid),
+      .count    (notice_count)
   );
+
+  assign notice_pop         = head_take && head_first;
 
   assign prefetch_valid     = notice_valid;
   assign prefetch_flow_id   = notice_flow_id;
@@ -178,8 +212,6 @@ module cro_emit_lane
   logic [SIDE_W-1:0] side_pick;
   logic side_pass;
   logic claim_refused;
-  logic side_reading;
-  logic [SIDE_W-1:0] burst_queue;
 
   cro_emit_side u_side (
       .clk            (clk),
@@ -195,8 +227,8 @@ module cro_emit_lane
       .bind_dir       (head_beat.meta.dir),
       .bind_present   (look_present),
       .bind_index     (look_index),
-      .ahead_flow_id  (fifo_meta.flow_id),
-      .ahead_dir      (fifo_meta.dir),
+      .ahead_flow_id  (fifo_beat.meta.flow_id),
+      .ahead_dir      (fifo_beat.meta.dir),
       .head_match     (side_matched),
       .match_queue    (match_queue),
       .any_free       (side_any_free),
@@ -210,8 +242,6 @@ module cro_emit_lane
       .pick_valid     (side_pick_valid),
       .pick           (side_pick),
       .hold           (side_hold),
-      .reading_valid  (side_reading),
-      .reading_queue  (burst_queue),
       .bound          (side_bound),
       .bound_flow_id  (side_flow_id),
       .bound_dir      (side_dir),
@@ -229,6 +259,8 @@ module cro_emit_lane
   logic head_step_aside;
   logic head_candidate;
   logic head_waited;
+  logic [$clog2(NOTICE_DEPTH+1)-1:0] notices_taken;
+  notice_seq_t head_seq;
 
   assign look_flow_id = head_beat.meta.flow_id;
   assign look_dir = head_beat.meta.dir;
@@ -236,15 +268,25 @@ module cro_emit_lane
   // a new packet at the head joins its side queue, steps aside while its direction waits for a
   // context return, or waits in lane order for its slot read and then for a claim
   assign head_decide = head_valid && head_first && (route == ROUTE_NONE) && notice_head_valid
-      && notice_taken && !(parked_valid && (parked_seq == head_seq));
+      && (notices_taken != '0) && !(parked_valid && (parked_seq == head_seq));
   assign head_step_aside = head_decide && !side_matched && look_busy && side_any_free;
   assign head_candidate = head_decide && !side_matched && look_ready;
 
-  // packets that waited at the head for their slot read
+  // notices the cache has taken, each holding its entry until the packet leaves the head
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_waited <= 1'b0;
+      notices_taken <= '0;
+      head_seq      <= '0;
+      head_waited   <= 1'b0;
     end else begin
+      if (notice_pop) begin
+        head_seq <= head_seq + notice_seq_t'(1);
+      end
+      notices_taken <= notices_taken + $bits(
+          notices_taken
+      )'(prefetch_done) - $bits(
+          notices_taken
+      )'(notice_pop);
       if (notice_pop) begin
         head_waited <= 1'b0;
       end else if (head_valid && head_first && (route == ROUTE_NONE) && notice_head_valid
@@ -279,13 +321,20 @@ module cro_emit_lane
   burst_e state;
   logic burst_side;
   logic burst_drain;
+  logic [SIDE_W-1:0] burst_queue;
   flow_id_t burst_flow_id;
   logic burst_dir;
   logic burst_mode;
   cache_index_t burst_index;
   seq_t burst_offset;
   logic burst_gap;
+  frame_len_t packet_position;
   logic [16:0] quantum_used;
+  data_t history;
+  count_t history_count;
+  data_t header_data;
+  keep_t header_keep;
+  scan_user_t header_user;
 
   logic [1:0] prefer;
   logic pick_main;
@@ -306,14 +355,14 @@ module cro_emit_lane
   // different directions leave no idle cycle; only while no side queue or drain is waiting
   logic burst_closing;
 
-  assign ahead_flow_id = fifo_meta.flow_id;
-  assign ahead_dir = fifo_meta.dir;
+  assign ahead_flow_id = fifo_beat.meta.flow_id;
+  assign ahead_dir = fifo_beat.meta.dir;
 
   assign pick_ahead = burst_closing && !burst_side && !burst_drain && fifo_valid && ahead_ready
-      && !ahead_side && notice_head_valid && notice_taken && outstanding_in_ready
+      && !ahead_side && notice_head_valid && (notices_taken != '0) && outstanding_in_ready
       && !(parked_valid && (parked_seq == head_seq))
       && !side_pick_valid && !drain_candidate
-      && ((fifo_meta.flow_id != burst_flow_id) || (fifo_meta.dir != burst_dir));
+      && ((fifo_beat.meta.flow_id != burst_flow_id) || (fifo_beat.meta.dir != burst_dir));
 
   // the head, the side queues and the drains take turns at the claim
   assign drain_candidate = drain_valid && (!drain_known || entry_ready[drain_index]);
@@ -368,8 +417,8 @@ module cro_emit_lane
     claim_dir       = head_beat.meta.dir;
     claim_ctx_valid = notice_head_ctx_valid;
     if (pick_ahead) begin
-      claim_flow_id = fifo_meta.flow_id;
-      claim_dir     = fifo_meta.dir;
+      claim_flow_id = fifo_beat.meta.flow_id;
+      claim_dir     = fifo_beat.meta.dir;
     end
     if (pick_drain) begin
       claim_flow_id   = drain_beat.meta.flow_id;
@@ -413,6 +462,13 @@ module cro_emit_lane
     end
   end
 
+  logic o_valid;
+  data_t o_data;
+  keep_t o_keep;
+  logic o_last;
+  scan_user_t o_user;
+
+  assign load_ok = !o_valid || scan_tready;
   // a replay-mode burst ends only once the write-back of the one before has left
   assign data_load     = (state == BURST_STREAM) && source_valid && load_ok
       && !(update_replay_valid && burst_mode && end_of_packet && !continue_burst);
@@ -432,8 +488,8 @@ module cro_emit_lane
   end
 
   // the next packet must already be queued behind this one, and of the same direction
-  assign continue_main = fifo_valid && (fifo_meta.flow_id == burst_flow_id)
-      && (fifo_meta.dir == burst_dir) && !side_matched_next;
+  assign continue_main = fifo_valid && (fifo_beat.meta.flow_id == burst_flow_id)
+      && (fifo_beat.meta.dir == burst_dir) && !side_matched_next;
   // the quantum only ends a burst while another source of the lane waits for it
   assign cut_waiting = head_candidate || side_pick_valid;
   assign contested = burst_drain ? cut_waiting : other_source_waiting;
@@ -443,39 +499,65 @@ module cro_emit_lane
   assign continue_burst = !stream_end && quantum_left && continue_source;
   assign burst_closing = data_load && end_of_packet && !continue_burst;
 
-  // header and data beats into the scanner output register
-  logic header_needed;
+  // replay history, reset by a gap
+  always_comb begin
+    if (source_beat.meta.gap && (packet_position == '0)) begin
+      history_next       = history_shift('0, source_beat.data, beat_bytes);
+      history_count_next = beat_bytes;
+    end else begin
+      history_next       = history_shift(history, source_beat.data, beat_bytes);
+      history_count_next = history_grow(history_count, beat_bytes);
+    end
+  end
 
-  cro_emit_frame u_frame (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .replay_length     (replay_length),
-      .header_wait       (state == BURST_WAIT),
-      .header_held       (state == BURST_HEADER),
-      .data_load         (data_load),
-      .burst_end         (end_of_packet && !continue_burst),
-      .burst_flow_id     (burst_flow_id),
-      .burst_dir         (burst_dir),
-      .burst_offset      (burst_offset),
-      .burst_gap         (burst_gap),
-      .rsp_data          (rsp_data),
-      .rsp_fresh         (rsp_fresh),
-      .rsp_mode          (rsp_mode),
-      .rsp_count_known   (rsp_count_known),
-      .rsp_count         (rsp_count),
-      .source_beat       (source_beat),
-      .beat_bytes        (beat_bytes),
-      .load_ok           (load_ok),
-      .header_needed     (header_needed),
-      .history_next      (history_next),
-      .history_count_next(history_count_next),
-      .scan_tvalid       (scan_tvalid),
-      .scan_tready       (scan_tready),
-      .scan_tdata        (scan_tdata),
-      .scan_tkeep        (scan_tkeep),
-      .scan_tlast        (scan_tlast),
-      .scan_tuser        (scan_tuser)
-  );
+  // header beat from the claimed slot
+  count_t replay_limit;
+  count_t replay_known;
+  count_t replay_bytes;
+
+  assign replay_limit = (replay_length > 7'(unsigned'(BEAT_BYTES))) ? count_t'(BEAT_BYTES) :
+      count_t'(replay_length);
+
+  always_comb begin
+    if (rsp_fresh || burst_gap) begin
+      replay_known = '0;
+    end else if (rsp_count_known) begin
+      replay_known = rsp_count;
+    end else begin
+      replay_known = (burst_offset < seq_t'(BEAT_BYTES)) ? count_t'(burst_offset) :
+          count_t'(BEAT_BYTES);
+    end
+    replay_bytes = (replay_known < replay_limit) ? replay_known : replay_limit;
+  end
+
+  logic header_needed;
+  logic header_direct;
+  data_t header_next_data;
+  keep_t header_next_keep;
+  scan_user_t header_next_user;
+
+  assign header_needed = !rsp_mode || (replay_bytes != '0);
+  assign header_direct = (state == BURST_WAIT) && header_needed && load_ok;
+
+  always_comb begin
+    header_next_user = '{
+        flow_id: burst_flow_id,
+        dir: burst_dir,
+        offset: rsp_mode ? burst_offset - seq_t'(replay_bytes) : burst_offset,
+        gap: 1'b0,
+        kind: rsp_mode ? BEAT_REPLAY : BEAT_CONTEXT,
+        fresh: !rsp_mode && rsp_fresh,
+        end_of_stream: 1'b0,
+        abort: 1'b0
+    };
+    if (rsp_mode) begin
+      header_next_data = history_tail(rsp_data, replay_bytes);
+      header_next_keep = keep_of(replay_bytes);
+    end else begin
+      header_next_data = rsp_fresh ? '0 : rsp_data;
+      header_next_keep = '1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -524,21 +606,38 @@ module cro_emit_lane
       burst_dir <= claim_dir;
       burst_offset  <= pick_drain ? drain_beat.meta.offset :
           pick_side ? side_beat[side_pick].meta.offset :
-          pick_ahead ? fifo_meta.offset : head_beat.meta.offset;
+          pick_ahead ? fifo_beat.meta.offset : head_beat.meta.offset;
       burst_gap     <= pick_drain ? drain_beat.meta.gap :
           pick_side ? side_beat[side_pick].meta.gap :
-          pick_ahead ? fifo_meta.gap : head_beat.meta.gap;
+          pick_ahead ? fifo_beat.meta.gap : head_beat.meta.gap;
     end
     if (state == BURST_WAIT) begin
-      burst_mode  <= rsp_mode;
+      burst_mode <= rsp_mode;
       burst_index <= rsp_index;
+      history <= rsp_data;
+      history_count <= replay_known;
+      header_user <= header_next_user;
+      header_data <= header_next_data;
+      header_keep <= header_next_keep;
+    end
+    if (data_load) begin
+      history       <= history_next;
+      history_count <= history_count_next;
     end
 
     // saturate past any quantum, because an uncontested burst has no length limit
-    if (state == BURST_WAIT) begin
+    if (claim_grant) begin
       quantum_used <= '0;
     end else if (data_load && !quantum_used[16]) begin
       quantum_used <= quantum_used + 17'(beat_bytes);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_position <= '0;
+    end else if (data_load) begin
+      packet_position <= end_of_packet ? '0 : packet_position + frame_len_t'(beat_bytes);
     end
   end
 
@@ -568,8 +667,6 @@ module cro_emit_lane
     side_pop[burst_queue] = data_load && burst_side;
   end
 
-  assign side_reading = (state != BURST_IDLE) && burst_side;
-
   always_comb begin
     side_hold = '0;
     if (route == ROUTE_SIDE) begin
@@ -579,6 +676,53 @@ module cro_emit_lane
       side_hold[burst_queue] = 1'b1;
     end
   end
+
+  // scanner output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_valid <= 1'b0;
+    end else if (header_direct || ((state == BURST_HEADER) && load_ok)) begin
+      o_valid <= 1'b1;
+    end else if (data_load) begin
+      o_valid <= 1'b1;
+    end else if (scan_tready) begin
+      o_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_direct) begin
+      o_data <= header_next_data;
+      o_keep <= header_next_keep;
+      o_last <= 1'b0;
+      o_user <= header_next_user;
+    end else if ((state == BURST_HEADER) && load_ok) begin
+      o_data <= header_data;
+      o_keep <= header_keep;
+      o_last <= 1'b0;
+      o_user <= header_user;
+    end else if (data_load) begin
+      o_data <= source_beat.data;
+      o_keep <= source_beat.keep;
+      o_last <= end_of_packet && !continue_burst;
+      o_user <= '{
+          flow_id: source_beat.meta.flow_id,
+          dir: source_beat.meta.dir,
+          offset: source_beat.meta.offset + seq_t'(packet_position),
+          gap: source_beat.meta.gap && (packet_position == '0),
+          kind: BEAT_DATA,
+          fresh: 1'b0,
+          end_of_stream: end_of_packet && source_beat.meta.end_of_stream,
+          abort: end_of_packet && source_beat.meta.abort
+      };
+    end
+  end
+
+  assign scan_tvalid = rst_n && o_valid;
+  assign scan_tdata  = o_data;
+  assign scan_tkeep  = o_keep;
+  assign scan_tlast  = o_last;
+  assign scan_tuser  = o_user;
 
   // replay write-back and context returns
   logic outstanding_valid;
@@ -612,12 +756,9 @@ module cro_emit_lane
       .update_count        (update_count)
   );
 
-  // counts, the delivered packets a cycle late so that their adder starts from a flop
-  logic packet_done;
-
+  // counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      packet_done       <= 1'b0;
       delivered_packets <= '0;
       stat_bytes_inc    <= 1'b0;
       stat_cut          <= 1'b0;
@@ -626,8 +767,7 @@ module cro_emit_lane
       stat_miss_inc     <= 1'b0;
       stat_gap_inc      <= 1'b0;
     end else begin
-      packet_done <= data_load && end_of_packet && !burst_drain;
-      if (packet_done) begin
+      if (data_load && end_of_packet && !burst_drain) begin
         delivered_packets <= delivered_packets + 32'd1;
       end
       stat_bytes_inc <= data_load && (beat_bytes != '0);
@@ -646,11 +786,10 @@ module cro_emit_lane
 
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy counts, the return handshake and the cut keep are read by the checker, and only
-  // the direction, offset and gap of the packet behind the head are looked at
+  // occupancy counts, the return handshake and the cut keep are read by the checker
   logic unused;
   assign unused = notice_in_ready ^ (^fifo_count) ^ (^notice_count) ^ (^outstanding_count)
-      ^ outstanding_valid ^ return_pop ^ (^cut_keep) ^ (^fifo_meta);
+      ^ outstanding_valid ^ return_pop ^ (^cut_keep);
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 

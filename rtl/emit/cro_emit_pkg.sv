@@ -40,8 +40,8 @@ package cro_emit_pkg;
   localparam int DRAIN_RING_W = $clog2(DRAIN_RING_BEATS);
   localparam int DRAIN_PIECES = 128;
 
-  // stop pieces of one slot in flight: the piece queue, the ring's stage and its three outputs
-  localparam int PENDING_MAX = DRAIN_PIECES + 4;
+  // stop pieces of one slot in flight: the piece queue, the ring's stage and its two outputs
+  localparam int PENDING_MAX = DRAIN_PIECES + 3;
   localparam int PENDING_W = $clog2(PENDING_MAX + 1);
 
   typedef logic [PENDING_W-1:0] pending_t;

@@ -33,7 +33,7 @@ module cro_emit_ring
     output block_ptr_t free_ptr
 );
 
-  localparam int OUT_DEPTH = 3;
+  localparam int OUT_DEPTH = 2;
 
   typedef struct packed {
     drain_slot_t slot;
@@ -61,8 +61,7 @@ module cro_emit_ring
 
   cro_fifo #(
       .WIDTH($bits(piece_t)),
-      .DEPTH(DRAIN_PIECES),
-      .AHEAD(1'b1)
+      .DEPTH(DRAIN_PIECES)
   ) u_pieces (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -124,8 +123,7 @@ module cro_emit_ring
   logic take_free;
   logic free_room;
 
-  // three output entries leave room for a beat every cycle without looking at the lane's pop
-  assign room = ({1'b0, out_count} + {2'b0, stage_valid}) < 3'(unsigned'(OUT_DEPTH));
+  assign room = ({1'b0, out_count} + {2'b0, stage_valid} - {2'b0, beat_pop}) < 3'(unsigned'(OUT_DEPTH));
   assign free_room = !free_valid || free_ready;
 
   assign beat_offset = (piece_beat == '0) ? head.offset : piece_offset;
@@ -230,24 +228,21 @@ module cro_emit_ring
   end
 
   out_t out_entry[OUT_DEPTH];
-  logic [1:0] out_rd;
-  logic [1:0] out_wr;
-  logic [1:0] out_next;
-
-  assign out_next = (out_rd == 2'(unsigned'(OUT_DEPTH - 1))) ? '0 : out_rd + 2'd1;
+  logic out_rd;
+  logic out_wr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_count <= '0;
-      out_rd    <= '0;
-      out_wr    <= '0;
+      out_rd    <= 1'b0;
+      out_wr    <= 1'b0;
     end else begin
       out_count <= out_count + 2'(stage_valid) - 2'(beat_pop);
       if (stage_valid) begin
-        out_wr <= (out_wr == 2'(unsigned'(OUT_DEPTH - 1))) ? '0 : out_wr + 2'd1;
+        out_wr <= !out_wr;
       end
       if (beat_pop) begin
-        out_rd <= out_next;
+        out_rd <= !out_rd;
       end
     end
   end
@@ -262,7 +257,7 @@ module cro_emit_ring
   drain_slot_t next_slot;
 
   assign out_head = out_entry[out_rd];
-  assign next_slot = out_entry[out_next].slot;
+  assign next_slot = out_entry[!out_rd].slot;
 
   assign beat_valid = out_count != '0;
   assign beat = out_head.beat;

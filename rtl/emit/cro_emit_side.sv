@@ -35,8 +35,6 @@ module cro_emit_side
     output logic         [       SIDE_W-1:0] pick,
 
     input logic [SIDE_QUEUES-1:0] hold,
-    input logic                   reading_valid,
-    input logic [     SIDE_W-1:0] reading_queue,
 
     output logic     [SIDE_QUEUES-1:0] bound,
     output flow_id_t [SIDE_QUEUES-1:0] bound_flow_id,
@@ -52,16 +50,13 @@ module cro_emit_side
   localparam int ENTRY_W = STORED_W + 1;
   localparam int SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
   localparam int SIDE_PTR_W = $clog2(SIDE_DEPTH);
-  localparam int STAGE = 3;
-  localparam int STAGE_W = $clog2(STAGE);
+  localparam int STAGE = 2;
 
   typedef logic [SIDE_PTR_W-1:0] side_ptr_t;
 
-  // The queues share one ram, each in its own region, with three staged entries per queue in
-  // front of it. Writes are registered and reads look only at flops, so the ram address never
-  // comes from the lane's decisions, and a write to a queue whose entries are all staged skips
-  // the ram. The ram gives one read a cycle, first to the queue a burst
-  // reads, which then still takes a beat every cycle.
+  // The queues share one ram, each in its own region, with two staged entries per queue in front
+  // of it. The ram gives one read a cycle, first to the queue being read out, so a burst from a
+  // side queue still takes a beat every cycle.
   logic [SIDE_QUEUES-1:0] in_ready;
   logic [SIDE_QUEUES-1:0] push;
   logic [SIDE_QUEUES-1:0] pop;
@@ -70,8 +65,8 @@ module cro_emit_side
   side_ptr_t [SIDE_QUEUES-1:0] wr_ptr;
   side_ptr_t [SIDE_QUEUES-1:0] rd_ptr;
   logic [SIDE_QUEUES-1:0][1:0] stage_count;
-  logic [SIDE_QUEUES-1:0][STAGE_W-1:0] stage_head;
-  logic [SIDE_QUEUES-1:0][STAGE_W-1:0] stage_tail;
+  logic [SIDE_QUEUES-1:0] stage_head;
+  logic [SIDE_QUEUES-1:0] stage_tail;
   logic [ENTRY_W-1:0] stage_data[SIDE_QUEUES][STAGE];
   logic [SIDE_QUEUES-1:0] needs;
   logic read_valid;
@@ -79,13 +74,6 @@ module cro_emit_side
   logic read_pending;
   logic [SIDE_W-1:0] pending_queue;
   logic [ENTRY_W-1:0] ram_rdata;
-  logic write_valid;
-  logic [SIDE_W-1:0] write_queue;
-  side_ptr_t write_ptr;
-  logic [ENTRY_W-1:0] write_data;
-  logic bypass;
-  logic [SIDE_QUEUES-1:0] bypass_to;
-  logic [SIDE_QUEUES-1:0] staged;
 
   assign push_ready = in_ready[push_queue];
 
@@ -95,7 +83,8 @@ module cro_emit_side
       push[q] = push_valid && (push_queue == SIDE_W'(unsigned'(q))) && in_ready[q];
       pop[q] = out_valid[q] && out_ready[q];
       needs[q] = (ram_count[q] != '0) && ((stage_count[q]
-          + 2'(read_pending && (pending_queue == SIDE_W'(unsigned'(q))))) < 2'(unsigned'(STAGE)));
+          + 2'(read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) - 2'(pop[q]))
+          < 2'(unsigned'(STAGE)));
     end
     read_valid = 1'b0;
     read_queue = '0;
@@ -105,36 +94,11 @@ module cro_emit_side
         read_queue = SIDE_W'(unsigned'(q));
       end
     end
-    if (reading_valid && needs[reading_queue]) begin
-      read_queue = reading_queue;
+    for (int q = SIDE_QUEUES - 1; q >= 0; q--) begin
+      if (needs[q] && out_ready[q]) begin
+        read_queue = SIDE_W'(unsigned'(q));
+      end
     end
-  end
-
-  // a write to a queue with nothing in the ram goes straight into its stage
-  assign bypass = write_valid && (ram_count[write_queue] == '0)
-      && !(read_pending && (pending_queue == write_queue))
-      && (stage_count[write_queue] < 2'(unsigned'(STAGE)));
-
-  always_comb begin
-    for (int q = 0; q < SIDE_QUEUES; q++) begin
-      bypass_to[q] = bypass && (write_queue == SIDE_W'(unsigned'(q)));
-      staged[q] = (read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) || bypass_to[q];
-    end
-  end
-
-  // write stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_valid <= 1'b0;
-    end else begin
-      write_valid <= push != '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    write_queue <= push_queue;
-    write_ptr   <= wr_ptr[push_queue];
-    write_data  <= {push_beat.data, push_beat.last, push_beat.meta, push_ctx_valid};
   end
 
   cro_ram_1r1w #(
@@ -142,9 +106,9 @@ module cro_emit_side
       .DEPTH(SIDE_QUEUES * SIDE_DEPTH)
   ) u_store (
       .clk  (clk),
-      .we   (write_valid && !bypass),
-      .waddr({write_queue, write_ptr}),
-      .wdata(write_data),
+      .we   (push != '0),
+      .waddr({push_queue, wr_ptr[push_queue]}),
+      .wdata({push_beat.data, push_beat.last, push_beat.meta, push_ctx_valid}),
       .re   (read_valid),
       .raddr({read_queue, rd_ptr[read_queue]}),
       .rdata(ram_rdata)
@@ -159,30 +123,28 @@ module cro_emit_side
         wr_ptr[q]      <= '0;
         rd_ptr[q]      <= '0;
         stage_count[q] <= '0;
-        stage_head[q]  <= '0;
-        stage_tail[q]  <= '0;
+        stage_head[q]  <= 1'b0;
+        stage_tail[q]  <= 1'b0;
       end
     end else begin
       read_pending <= read_valid;
       for (int q = 0; q < SIDE_QUEUES; q++) begin
         count[q] <= count[q] + SIDE_COUNT_W'(push[q]) - SIDE_COUNT_W'(pop[q]);
-        ram_count[q] <= ram_count[q]
-            + SIDE_COUNT_W'(write_valid && !bypass && (write_queue == SIDE_W'(unsigned'(q))))
+        ram_count[q] <= ram_count[q] + SIDE_COUNT_W'(push[q])
             - SIDE_COUNT_W'(read_valid && (read_queue == SIDE_W'(unsigned'(q))));
-        stage_count[q] <= stage_count[q] + 2'(staged[q]) - 2'(pop[q]);
+        stage_count[q] <= stage_count[q]
+            + 2'(read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) - 2'(pop[q]);
         if (push[q]) begin
           wr_ptr[q] <= wr_ptr[q] + side_ptr_t'(1);
         end
-        if ((read_valid && (read_queue == SIDE_W'(unsigned'(q)))) || bypass_to[q]) begin
+        if (read_valid && (read_queue == SIDE_W'(unsigned'(q)))) begin
           rd_ptr[q] <= rd_ptr[q] + side_ptr_t'(1);
         end
-        if (staged[q]) begin
-          stage_tail[q] <= (stage_tail[q] == STAGE_W'(unsigned'(STAGE - 1))) ? '0 :
-              stage_tail[q] + STAGE_W'(unsigned'(1));
+        if (read_pending && (pending_queue == SIDE_W'(unsigned'(q)))) begin
+          stage_tail[q] <= !stage_tail[q];
         end
         if (pop[q]) begin
-          stage_head[q] <= (stage_head[q] == STAGE_W'(unsigned'(STAGE - 1))) ? '0 :
-              stage_head[q] + STAGE_W'(unsigned'(1));
+          stage_head[q] <= !stage_head[q];
         end
       end
     end
@@ -192,9 +154,6 @@ module cro_emit_side
     pending_queue <= read_queue;
     if (read_pending) begin
       stage_data[pending_queue][stage_tail[pending_queue]] <= ram_rdata;
-    end
-    if (bypass) begin
-      stage_data[write_queue][stage_tail[write_queue]] <= write_data;
     end
   end
 

@@ -1,8 +1,6 @@
 rtl/emit/cro_emit_pkg.sv
 rtl/emit/cro_emit_side.sv
-rtl/emit/cro_emit_head.sv
 rtl/emit/cro_emit_return.sv
-rtl/emit/cro_emit_frame.sv
 rtl/emit/cro_emit_lane.sv
 rtl/emit/cro_emit_cache.sv
 rtl/emit/cro_emit_slot.sv
