@@ -1,4 +1,4 @@
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_mixed_tb"
 
@@ -17,7 +17,5 @@ def test_wrap_edge_scale_14():
 
 
 # initial state 31337, stimulus seed 90210
-@known("a FIN on the other port is cut through instead of stored, and lane 1 stops in a "
-       "burst (LOOKUP-1)")
 def test_mixed_plain_90210():
     run_checked("mixed_plain_90210", module=MODULE, seed=31337)
