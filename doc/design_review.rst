@@ -252,7 +252,10 @@ Findings
      - Throughput, target missed
      - None within the present budgets. The cache must be sized to the live arrays, or each
        request must move less (a header line fetched alone).
-     - ``make measure`` (``test_line_rate_out_of_order``); not yet fixed
+     - ``make measure`` (``test_line_rate_out_of_order``); not yet fixed. A queue probe of
+       the 10% run found fetch slots and DRAM reads below their limits and the plan builder
+       waiting for commits that miss the cache, which was changed (:doc:`seg`, Array
+       pipe); the target is still missed
    * - R27
      - The drain fetch engine reads one leaf per DRAM round trip and starts the next drain's leaf
        read only when the current turn's leaf is ready, so a lane starts about 3 million drains a

@@ -210,7 +210,12 @@ async def bypass_reasons(dut):
         fillers.append([filler.syn()])
     await bench.run(fillers[:-2])
     await bench.quiesce()
-    await bench.run(fillers[-2:])
+    # The two syns that find the handles gone are sent one after the other, because two
+    # lookups of new flows that both miss may complete in either order, and only the first
+    # raises EVENT_HANDLES_EMPTY.
+    await bench.run(fillers[-2:-1])
+    await bench.quiesce()
+    await bench.run(fillers[-1:])
     await bench.finish()
 
     seen = {outcome.reason for outcome in (item.outcome for item in bench.items)}

@@ -50,7 +50,7 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 ## Running
 
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
-`make formal` and`make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
+`make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
 `make ci`.
 
@@ -73,21 +73,21 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 ## Measured results
 
 The top-level figures of `make test` below (latency, line rate at 0%, the 48-flow block fill,
-the scattered-pool drain and the latency during drains) were read from `build/results/` of the
-`.ci/run` of this tree, seed 12345. The unit figures were read from the unit test runs, with the
-same seed, of the branch that last changed each unit before it was merged into this release. The
-two `make measure` rows of the out-of-order line rate were read from full-length runs
-(`CRO_MEASURE=1`) on the branch that halved the slot table of cro_parse, before the merge, and the
-256-flow block fill from a full-length run on an earlier release with the same cro_buf and
-cro_emit. The rest of `make measure` was not run on this release.
+the scattered-pool drain and the latency during drains) and the coverage figures were read from
+`build/results/` of the `.ci/run` of this tree, seed 12345. The unit figures were read from the
+unit test runs, with the same seed, of the branch that last changed each unit before it was merged
+into this release. The two `make measure` rows of the out-of-order line rate were read from
+full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a full-length run
+on an earlier release with the same cro_buf and cro_emit. The rest of `make measure` was not run on
+this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 44 cycles | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing | reported only | 161 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.498 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| The same with 5% of the data frames sent late (120 of 2,400, 164 classed out of order) | none | none (0.516 and 0.501 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 325 classed out of order) | none | not met: 1,454 and 250 backpressure cycles in 30,281 (0.498 and 0.497 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| The same with 5% of the data frames sent late (120 of 2,400, 157 classed out of order) | none | none (0.515 and 0.486 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 840 and 329 backpressure cycles in 29,971 (0.508 and 0.502 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
 | One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.761 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 103 cycles (median 54 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
@@ -99,7 +99,7 @@ cro_emit. The rest of `make measure` was not run on this release.
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,231,936 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
-| Lookup requests accepted per cycle on record-cache hits, both ports | 1 | 1.000 | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
+| Lookup requests accepted per cycle on record-cache hits, both ports and port 0 alone | 1 | 0.970 (both ports), 1.000 (port 0 alone) | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
 | Flow-table load reached with no refusal, 2^10 and 2^12 buckets, SYNs paced to the stash | 95.4% | 95.4% at both sizes, no refusal, every flow found again | `make measure` (`dv/tests/unit/lookup/test_lookup.py::test_table_fill`; `make test` runs the 2^10 table only) |
 | Flow-table load at the first refusal, 2^10 and 2^12 buckets, same pacing | reported only | 98.4% (2^10), 96.5% (2^12) | `make measure` (`dv/tests/unit/lookup/test_lookup.py::test_table_fill`) |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
@@ -116,9 +116,10 @@ a group of small units, and leaves every other unit of `cro_parse cro_flow cro_f
 cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag` out as a
 black box. No run was made on the final tree. The cro_parse and cro_buf runs were made on an earlier
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
-cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made before the last
-merge, which changed cro_tcpst, cro_age_track and dispatch but not cro_emit, cro_mem or cro_csr, and
-the cro_flow and cro_fcache runs before the dispatch changes of that merge (`doc/synthesis.rst`,
+cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
+tree with the same cro_emit, cro_mem and cro_csr as this release; cro_tcpst and cro_age_track have
+changed since. The cro_flow run was made on the final RTL of cro_flow, and the
+cro_fcache run on the tree before its last change (see Known issues) (`doc/synthesis.rst`,
 Units synthesized alone). The cro_frag run was made on the tree of its last timing change (the
 free list in words of four). cro_seg has not been synthesized, and paths from and to
 the units left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack
@@ -130,8 +131,8 @@ macros of the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 335,239 | 121 | 220,096 | -57.4 | 2 of 46,664 (the dispatch queue's read pointer, from `cro_flow_dispatch`) |
-| cro_fcache | 497,160 | 144 | 4,548,096 | -75,369.6 | 2,774 of 89,991 (the write masks of the home and set-state RAM macros, all driven from one register by the fold of the RAM wrapper, and the admitted operation at -1,072.0 and the tag RAM read address at -798.0, both reached from the install choice among the miss entries) |
+| cro_flow | 362,247 | 121 | 220,096 | 187.6 | 0 of 51,302 |
+| cro_fcache | 492,655 | 144 | 4,548,096 | 172.6 | 0 of 91,267 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | not synthesized | 252 | 693,504 | not timed | |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
@@ -164,14 +165,15 @@ their stimulus in the unit and top-level tests named.
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
-| Line rate is not met at 10% out of order: 1,454 and 250 backpressure cycles in 30,281 (`make measure`, `test_line_rate_out_of_order[10]`) | the segment-array cache (32 lines, 8 fetch slots) is too small for the live arrays (R26) |
+| Line rate is not met at 10% out of order: 840 and 329 backpressure cycles in 29,971 (0.508 and 0.502 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), against 1,454 and 250 on the previous release | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The cache's size and fetch slots were not the limit, as R26 assumed. A new array now replaces a modified line in the pipe and requests for a line being fetched queue in their fetch slot (`doc/seg.rst`, Array pipe). Next steps not tried: keeping a line whose array is in the plan builder, and set associativity. Drain-done reports reach dispatch slowly through the lookup (see below); with them taken straight into dispatch on a separate tree the same run met the target (0 and 0), but that change is not in this release |
 | On-chip SRAM is 7,231,936 bits in macros, 1,231,936 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
-| The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: freed segment arrays are written back with their live bit set, so arrays in DRAM hold segments the model has delivered, and near the end a FIN is cut through where the model stores it, one direction has beats on the wrong lane and two streams never end; the short run in `make test` passes | not analysed or reduced |
-| Synthesized alone, cro_fcache fails setup at 2,774 of 89,991 endpoints, the write masks of the home and set-state RAM macros (-75,369.6 ps), the admitted operation (-1,072.0 ps) and the read address of those macros (-798.0 ps), and cro_flow at 2 endpoints of its dispatch queue (-57.4 ps) (`make synth`, `doc/synthesis.rst`) | the masks are driven from one register by the fold of `cro_ram_1r1w_macro` without a buffer, which a layout adds; admission chooses an install among the 64 miss entries, compares its set and selects the operation and the tag RAM read address in one cycle; the dispatch path lies in `cro_flow_dispatch` |
+| The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: at the first two quiescent points 22 arrays current in DRAM still hold a segment the model has delivered, with ownership errors for their blocks; the later walks are clean, and the short run in `make test` passes | the drain-done reports of those arrays have not reached cro_seg when the bench finds the design quiet (see the next row). The earlier symptoms of this run were a FIN on the other port cut through on the wrong lane (fixed), a next drain waiting for the other lane's notice count (fixed) and write-backs of freed arrays split into two bursts, which the bench's ownership shadow took as uses (bench fixed) |
+| Drain-done reports enter the lookup under key 0, so the hazard table lets one of them at a time past cro_fcache and each reads the bucket of key 0 from DRAM; under load a report takes up to 17 us from cro_emit to dispatch, the drain slots of a lane fill with drains waiting for their finish, and a test that stops at quiescence can find arrays still live | found while tracing `test_block_fill` with the cro_emit timing changes (below). A change that hands the two drain-done request slots straight to dispatch's drain-done queue fixes that test and met the 10% line rate, but with it `test_top.py::test_block_fill_seed_2024` stops with 165 frames owed on pass-through; that hang was not analysed, so the change is not in this release |
+| cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last change, which stops admission at three queued writes of a data bank instead of two and makes stage A wait while a queue is long; that change has not been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
+| Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
-| An in-order store that is refused sets the record's saved-context flag, so the first burst of a direction that never had one carries a context slot that was never written (`test_top_pool.py::test_pool_context_refused_fresh`; the same case for a reassembled datagram, `::test_pool_context_datagram_fresh`, passes) | the flag is set at the store's verdict and kept when the store is refused |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.761 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
@@ -179,12 +181,11 @@ their stimulus in the unit and top-level tests named.
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
-| A pressure flush that reaches the lookup a few cycles ahead of the direction's own in-order packet delivers only the first of the direction's two segments; the second segment's blocks, array and index nodes stay held and pressure never falls (`test_top_pool.py::test_pool_race`) | not analysed; still seen with one pressure flush at a time and one event per flush |
-| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | not analysed; the delivered data is right, so the stale words look unused |
+| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | every reader of an index node reads the whole node (the store engine's root, leaf and root-copy reads, the datagram leaf read and cro_emit's leaf read) while writers write only the words in use; the delivered data is right because the stale words are not used. Writing the whole node at allocation or reading only the words that can hold entries would fix it; neither is done |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit, cro_fcache and cro_flow fail (see below and above), and cro_seg has not been timed on this release | a whole-design run started on the previous release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines, cro_flow's dispatch queue) are likely to fail as cro_parse's slot table did |
-| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the worst paths, about 126 cells deep, run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags; the RAM reads of the lane FIFO, prefetch, piece and side queues take their address from logic, and a burst's claim is decided in one cycle. A first set of fixes (read addresses from flops, side queues written through a register) reached -1,357.9 ps with 7,284 failing endpoints, but with it `test_top.py::test_block_fill` fails its ownership and delivery checks (a segment array stale in DRAM, a stream cut short, the symptom of the full-length mixed run), so it is not in this release |
+| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit fails (below), and cro_seg has not been timed. No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines) are likely to fail as cro_parse's slot table did |
+| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps, but with it `test_top.py::test_block_fill` fails, because drains end earlier and their drain-done reports wait in the lookup (above), so it is not in this release. A second change that made every claim carry a tag lookup from flops for each source ran abc out of memory at 13.1 GB and gave no timing. A registered claim taking a cycle per burst is the remaining fix |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
@@ -195,6 +196,11 @@ their stimulus in the unit and top-level tests named.
 | Mutants m006 and m008 are waived, m004 and m016 are proved equivalent with eqy, and m019 was removed because its line is gone | m016 changes outputs of `cro_flow_slots` only while no read is found, which `cro_flow_table` then ignores; its proof inside the harness `dv/mutants/harness/cro_flow_slots_used.sv` (`make mutants-prove ID=m016 HARNESS=... NOMATCH="..." DEPTH=20`, the full command in the row's waiver) proves all 4,393 partitions |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
-| No layout or coverage runs; timing after placement and the coverage targets are unmeasured | `make pnr` and `make coverage` are not set up |
+| No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
+| The plan builder of cro_seg takes its copy of the array before the hand-over step adjusts it, and the commit writes its entries back from that copy, so a head segment's `draining` flag could be stale in a commit | found by reasoning while writing the cro_seg proofs; it is argued not to happen, and nothing checks it |
+| The write-ahead mode of `cro_ram_1r1w` (`WRITE_AHEAD`, used by the tag RAMs of cro_fcache) has no case in the RAM wrapper's unit test, and `cro_ram_1r1w_chk` checks the write address in the enable cycle, which is a cycle late in that mode | the mode was simulated on the macro models only once, by the lookup unit tests with `CRO_RAM_MACROS`, outside `make test`; the address check cannot fire for the tag RAMs, whose depth is 2,048 |
+| slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
+| The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
+| The model does not predict a full root node, so `test_top_cover.py::test_root_node_full` sets the model's quota to the 61 blocks of a full root for its last packet and sets the flush cause itself | a full root depends on how the design packs leaves (R30) |
 | `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
 | `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes); `make formal`, added to `make ci` since, took 251 s on its own with `JOBS=4` and has not been timed inside `.ci/run` | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
