@@ -252,8 +252,12 @@ register and choose their read from flops. The same command on that tree gave 58
 worst slack of -1,357.9 ps, with 7,284 of 68,527 endpoints failing, in 68 minutes with Yosys at
 9.7 GB. Its worst paths run through the claim, which takes a registered claim and a cycle per
 burst to fix. The changes are not in this release, because with them
-``test_top.py::test_block_fill`` fails its ownership and delivery checks, a fault of the
-out-of-order path that their changed timing exposes and that has not been found.
+``test_top.py::test_block_fill`` fails its ownership and delivery checks. Traced, the drains end
+earlier, and their drain-done reports wait in the lookup pipeline, where all of them carry key 0
+and pass cro_fcache one at a time, so the bench finds the design quiet while arrays are still
+live. A second change on that tree, which let every claim carry a tag lookup made from flops for
+each source of the lane, was stopped after 84 minutes when abc was killed for want of memory at
+13.1 GB, so it gave no timing.
 
 Control half of cro_seg
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1121,19 +1121,17 @@ that reason.
      - Continuous assignments between the flat AXI ports and the interfaces only, which line
        coverage does not instrument.
 
-No full ``make test`` with coverage has been run on this release, so the 90% targets are not yet
-measured over the whole suite. The unit tests of ``unit/csr``, ``unit/mem``, ``unit/lookup``,
-``unit/seg``, ``unit/emit`` and ``unit/seg_store`` and seven top-level tests
-(``test_fill_cases``, ``test_merge_racing_drain``, ``test_retransmission_differs``,
-``test_rst_with_eight_segments``, ``test_quota_and_pool`` and both cases of ``test_reorder``),
-collected as ``make test`` collects and reported by ``make coverage``, reached 91.8% of the lines
-(8,171 of 8,899) and 90.6% of the branches (21,472 of 23,701). cro_frag reached 43.0% of its lines,
-because neither its unit tests nor the fragment tests were part of that run. 62 of the 65 cover
-properties were hit. The three that were not are declared in ``expected_shortfall.txt``:
-``cro_fcache_chk.c_miss_entries_busy``, ``cro_fcache_chk.c_miss_in_write_back`` and
-``cro_flow_hazard_chk.c_park_slots_full``, which no test aims at. Building with coverage did not
-slow the simulations measurably: ``unit/emit`` and five top-level tests (``-n 2``) took 544 s
-without coverage and 525 s with it, both under the same load from other runs on the machine.
+``make coverage`` over the 117 simulations of a ``make test`` of this release, run by ``.ci/run``
+before the last change of a stimulus (the handle exhaustion of ``test_bypass_reasons``, which
+failed in that run), reached 98.3% of the lines (8,853 of 9,002) and 94.1% of the branches (30,447
+of 32,343). By unit, lines range from 96.0% (cro_fcache) to 100%, and branches from 88.4%
+(cro_flow) to 100%; the per-unit table is part of the report. 62 of the 65 cover properties were
+hit. The three that were not, ``cro_fcache_chk.c_miss_entries_busy``,
+``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, and the
+bench bin of event kind 3 (``EVENT_TABLE_FULL``) are declared in ``expected_shortfall.txt``, because
+no test aims at them. Building with coverage did not slow the simulations measurably: ``unit/emit``
+and five top-level tests (``-n 2``) took 544 s without coverage and 525 s with it, both under the
+same load from other runs on the machine.
 
 Not yet in place
 ~~~~~~~~~~~~~~~~

@@ -74,7 +74,8 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 
 The top-level figures of `make test` below (latency, line rate at 0%, the 48-flow block fill,
 the scattered-pool drain and the latency during drains) and the coverage figures were read from
-`build/results/` of the `.ci/run` of this tree, seed 12345. The unit figures were read from the
+`build/results/` of a `.ci/run` of this release, seed 12345, made before the last change of a
+stimulus (the handle exhaustion of `test_bypass_reasons`, which failed in that run). The unit figures were read from the
 unit test runs, with the same seed, of the branch that last changed each unit before it was merged
 into this release. The two `make measure` rows of the out-of-order line rate were read from
 full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a full-length run
@@ -83,19 +84,21 @@ this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 44 cycles | `dv/tests/top/test_top.py::test_latency` |
-| The same with the context slot missing | reported only | 161 cycles | `dv/tests/top/test_top.py::test_latency` |
-| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.498 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
+| First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 45 cycles | `dv/tests/top/test_top.py::test_latency` |
+| The same with the context slot missing | reported only | 162 cycles | `dv/tests/top/test_top.py::test_latency` |
+| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.506 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | The same with 5% of the data frames sent late (120 of 2,400, 157 classed out of order) | none | none (0.515 and 0.486 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
 | The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 840 and 329 backpressure cycles in 29,971 (0.508 and 0.502 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.761 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
-| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 103 cycles (median 54 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.747 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 118 cycles (median 56 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 19.7 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
+| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.3% of lines (8,853 of 9,002), 94.1% of branches (30,447 of 32,343) | `make coverage` |
+| Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 62 of 65 cover properties and every bench bin but event kind 3, the four misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,231,936 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
@@ -175,7 +178,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.761 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.747 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 393,216 bits of macros (367,744 bits of array with the stash), against about 200 kbit planned | the 24-bit first-fragment tick is kept in every tag way, because `FRAG_TIMEOUT` spans 23 bits and must hold to one tick and one sweep pass (`doc/frag.rst`, Limits) |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
@@ -197,10 +200,11 @@ their stimulus in the unit and top-level tests named.
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
+| Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) and the bench bin of event kind 3 (`EVENT_TABLE_FULL`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, every park slot taken, or a full flow table at the top level, whose fill the model does not predict |
 | The plan builder of cro_seg takes its copy of the array before the hand-over step adjusts it, and the commit writes its entries back from that copy, so a head segment's `draining` flag could be stale in a commit | found by reasoning while writing the cro_seg proofs; it is argued not to happen, and nothing checks it |
 | The write-ahead mode of `cro_ram_1r1w` (`WRITE_AHEAD`, used by the tag RAMs of cro_fcache) has no case in the RAM wrapper's unit test, and `cro_ram_1r1w_chk` checks the write address in the enable cycle, which is a cycle late in that mode | the mode was simulated on the macro models only once, by the lookup unit tests with `CRO_RAM_MACROS`, outside `make test`; the address check cannot fire for the tag RAMs, whose depth is 2,048 |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
 | The model does not predict a full root node, so `test_top_cover.py::test_root_node_full` sets the model's quota to the 61 blocks of a full root for its last packet and sets the flush cause itself | a full root depends on how the design packs leaves (R30) |
 | `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
-| `.ci/run` took 1,414 s (about 24 minutes) on 8 cores, above the ten-minute aim (`make test` 846 s, `make mutants` about 6 minutes); `make formal`, added to `make ci` since, took 251 s on its own with `JOBS=4` and has not been timed inside `.ci/run` | the top-level cases, the fragment, aging, pool and mixed benches, the out-of-order unit benches and the mutants dominate |
+| `.ci/run` takes about half an hour on 8 cores: `make test` took 701 s with every simulation built for coverage in a `.ci/run` of this release, `make formal` about 4 to 6 minutes alone with `JOBS=4`, and the mutants about 6 minutes on the previous tree | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
