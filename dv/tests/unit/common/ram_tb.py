@@ -40,20 +40,34 @@ async def two_port_against_dict(dut):
     start_clock(dut)
     width = int(dut.WIDTH.value)
     depth = int(dut.DEPTH.value)
+    # with the write ahead, address and data are driven a cycle before their enable
+    ahead = int(dut.WRITE_AHEAD.value)
     rng = rng_for(dut, "two_port_against_dict")
     model = {}
     expected = None
     collisions = 0
     checked = 0
+    next_write = (rng.randrange(depth), rng.getrandbits(width))
+    dut.we.value = 0
+    dut.re.value = 0
+    dut.waddr.value = next_write[0]
+    dut.wdata.value = next_write[1]
+    await RisingEdge(dut.clk)
     for cycle in range(4000):
         we = int(rng.random() < 0.6)
         re = int(rng.random() < 0.6)
-        waddr = rng.randrange(depth)
+        if ahead:
+            waddr, data = next_write
+            next_write = (rng.randrange(depth), rng.getrandbits(width))
+            dut.waddr.value = next_write[0]
+            dut.wdata.value = next_write[1]
+        else:
+            waddr = rng.randrange(depth)
+            data = rng.getrandbits(width)
+            dut.waddr.value = waddr
+            dut.wdata.value = data
         raddr = waddr if rng.random() < 0.2 else rng.randrange(depth)
-        data = rng.getrandbits(width)
         dut.we.value = we
-        dut.waddr.value = waddr
-        dut.wdata.value = data
         dut.re.value = re
         dut.raddr.value = raddr
         await ReadOnly()

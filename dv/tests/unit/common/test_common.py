@@ -43,10 +43,10 @@ def test_ram_1rw(width, depth):
         {"WIDTH": width, "DEPTH": depth}, ["one_port_against_dict"])
 
 
-@pytest.mark.parametrize("width,depth", [(72, 100)])
-def test_ram_1r1w(width, depth):
-    run(f"common_ram_1r1w_w{width}_d{depth}", "cro_ram_1r1w", "ram_tb",
-        {"WIDTH": width, "DEPTH": depth}, ["two_port_against_dict"])
+@pytest.mark.parametrize("width,depth,ahead", [(72, 100, 0), (72, 100, 1)])
+def test_ram_1r1w(width, depth, ahead):
+    run(f"common_ram_1r1w_w{width}_d{depth}_a{ahead}", "cro_ram_1r1w", "ram_tb",
+        {"WIDTH": width, "DEPTH": depth, "WRITE_AHEAD": ahead}, ["two_port_against_dict"])
 
 
 # the synthesis mapping onto the PDK macros, run on the macro simulation models
@@ -60,11 +60,14 @@ def test_ram_1rw_macro(width, depth):
                 testcase=["one_port_against_dict"], module_dir=HERE)
 
 
-# 72 x 100 splits across columns, 40 x 300 across rows and 29 x 2048 folds two words into a row
-@pytest.mark.parametrize("width,depth", [(72, 100), (40, 300), (29, 2048)])
-def test_ram_1r1w_macro(width, depth):
-    cro_sim.run(f"common_ram_1r1w_macro_w{width}_d{depth}", "cro_ram_1r1w", MACRO_SOURCES,
-                "ram_tb", parameters={"WIDTH": width, "DEPTH": depth},
+# 72 x 100 splits across columns, 40 x 300 across rows and 29 x 2048 folds two words into a
+# row, which with the write ahead gives each macro its own lane decode
+@pytest.mark.parametrize("width,depth,ahead", [(72, 100, 0), (40, 300, 0), (29, 2048, 0),
+                                               (29, 2048, 1)])
+def test_ram_1r1w_macro(width, depth, ahead):
+    cro_sim.run(f"common_ram_1r1w_macro_w{width}_d{depth}_a{ahead}", "cro_ram_1r1w",
+                MACRO_SOURCES, "ram_tb",
+                parameters={"WIDTH": width, "DEPTH": depth, "WRITE_AHEAD": ahead},
                 defines={"CRO_RAM_MACROS": 1}, testcase=["two_port_against_dict"], module_dir=HERE)
 
 
