@@ -39,12 +39,26 @@ UNIT_INSTANCES = \
 	cro_seg$$cro_tre.u_seg \
 	cro_buf$$cro_tre.u_buf \
 	cro_frag$$cro_tre.u_frag
+# cro_seg is mapped in parts, because abc on the whole unit exceeds the memory of the machine
+SEG_PARTS = \
+	cro_seg_ctrl$$cro_tre.u_seg.u_ctrl \
+	cro_seg_front$$cro_tre.u_seg.u_ctrl.u_front \
+	cro_seg_decide$$cro_tre.u_seg.u_ctrl.u_front.u_decide \
+	cro_seg_apply$$cro_tre.u_seg.u_ctrl.u_front.u_apply \
+	cro_seg_miss$$cro_tre.u_seg.u_ctrl.u_miss \
+	cro_seg_back$$cro_tre.u_seg.u_ctrl.u_back \
+	cro_seg_plan$$cro_tre.u_seg.u_ctrl.u_plan \
+	cro_seg_ready$$cro_tre.u_seg.u_ctrl.u_ready \
+	cro_seg_store$$cro_tre.u_seg.u_store \
+	cro_seg_store_port$$cro_tre.u_seg.u_store.g_port[0].u_port \
+	cro_seg_store_port$$cro_tre.u_seg.u_store.g_port[1].u_port
 export SYNTH_HIERARCHICAL = 1
 ifneq ($(strip $(CRO_BLACKBOX)),)
 export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl
 endif
 export SYNTH_KEEP_MODULES = $(foreach unit,$(UNIT_INSTANCES),\
-	$(if $(filter $(word 1,$(subst $$, ,$(unit))),$(CRO_BLACKBOX)),,$(unit)))
+	$(if $(filter $(word 1,$(subst $$, ,$(unit))),$(CRO_BLACKBOX)),,$(unit))) \
+	$(if $(filter cro_seg,$(CRO_BLACKBOX)),,$(SEG_PARTS))
 
 # macros
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
