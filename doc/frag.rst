@@ -9,9 +9,12 @@ into 256-byte pool blocks taken from cro_buf, and a complete datagram is handed 
 leaf index nodes that lists its blocks in stream order, so cro_seg can drain it or link it into a
 segment array without copying it.
 
-The unit handles one fragment at a time. A fragment of an open datagram costs one descriptor read
-(two 4-beat reads, one DRAM round trip), the payload writes and an 8-beat descriptor write. A
-fragment that opens a datagram needs no read.
+The unit handles one fragment at a time. The descriptors of the four datagrams most recently
+changed are kept in a write-back cache on chip, so a fragment of one of them needs no DRAM access
+for its descriptor. A fragment of another open datagram reads its descriptor (two 4-beat reads,
+one DRAM round trip), and a fragment that opens a datagram needs no read. A descriptor is written
+to DRAM (8 beats) only when it leaves the cache to make room for another, and a datagram that
+completes or is discarded while cached is never written.
 
 .. list-table:: Sources (``rtl/frag/frag.f``)
    :header-rows: 1
@@ -20,7 +23,7 @@ fragment that opens a datagram needs no read.
    * - Module
      - Contents
    * - ``cro_frag``
-     - State machine and the descriptor under work
+     - State machine, the descriptor under work and the descriptor cache
    * - ``cro_frag_requests``
      - DRAM reads and writes, pool reservations, pops and frees, and the request of a complete
        datagram, decoded from the state
@@ -229,8 +232,21 @@ bit n mod 512 of beat n / 512. Fields are in ``frag_desc_t`` of ``cro_frag_pkg``
      - 36 entries of 32 bits (valid and block number). Entry b holds IP payload bytes 256b to
        256b + 255.
 
-A new datagram's descriptor starts from zero in the unit and is written to DRAM only after its
-first fragment, so a reused index is never read before it has been written.
+A new datagram's descriptor starts from zero in the unit and reaches DRAM only when it is evicted
+from the cache. A descriptor is read from DRAM only when its tag is found and the cache does not
+hold it, which means it was evicted before, so a reused index is never read before it has been
+written.
+
+Descriptor cache
+~~~~~~~~~~~~~~~~
+
+The cache has four entries, each a whole descriptor (4,096 bits) with its index, held in flops.
+It is searched by descriptor index once a tag has been found, for a fragment and for the timeout
+sweep alike. A hit copies the entry into the descriptor under work. After an accepted fragment
+that does not complete its datagram, the descriptor is stored back into the entry it came from,
+or else into a free entry, or else into the entry named by a round-robin pointer, whose
+descriptor is first written to DRAM. A dropped fragment leaves the entry as it was. When a
+datagram is released (offered, discarded or expired) its entry is invalidated without a write.
 
 Fragment handling
 -----------------
@@ -358,8 +374,8 @@ cro_frag sweeps its own table one position at a time: the 640 rows of table A, t
 table B and the 16 stash entries, then from the start again. The sweep takes one position after
 every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off. A tag
 whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
-disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
-released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
+disables the timeout) has its descriptor taken from the cache or read back, its blocks freed and
+its tag and descriptor released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
 is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
 inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and
 each expired datagram adds its descriptor read and its block frees, so an idle table is swept in
@@ -409,12 +425,13 @@ random values until the first clock edge in reset.
 Limits
 ------
 
-* The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
-  trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
-  is far below line rate. In datagram_9216_in_8_byte_fragments (1,148 fragments, 40-cycle DRAM
-  latency, 80% ready) the whole test, reset included, takes 240,566 ns, about 92,400 cycles or 80
-  cycles a fragment, of which four go to the timeout sweep. A port whose read-out reaches a
-  fragment waits until cro_frag takes its payload.
+* The unit handles one fragment at a time, so the fragment rate is far below line rate even when
+  every descriptor is cached (see `Fragment rate`_). Fragments of different datagrams are not
+  handled in parallel. A port whose read-out reaches a fragment waits until cro_frag takes its
+  payload.
+* A fragment whose descriptor is not cached waits one DRAM round trip for it, and a store into
+  a full cache first writes the evicted descriptor (8 beats). Traffic that interleaves more than
+  four open datagrams misses the cache.
 * At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
   the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
 * cro_seg stores a datagram by reading its chain into the store engine and writing the bytes to
@@ -427,7 +444,8 @@ Limits
   is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
   the handle stack only when dispatch completes the item, after the store. This was found by
   reading the RTL, and no test sends a SYN datagram in that case.
-* The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
+* The descriptor under work (4,096 bits), the four cache entries (16,384 bits and their
+  indices) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
   ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
   planned. They hold 367,744 bits: 2 x 640 x 4 ways of 62 bits, 4,096 x 12 bits and 16 stash
@@ -497,12 +515,47 @@ also bound in the top-level build.
        differ in signature, 8 in the rows and 16 in the stash, the last two refused with
        ``EVENT_FRAG_TABLE_FULL``, the 24 then completed
      - pass
+   * - small_fragments_latency_40, small_fragments_latency_120
+     - 300 two-fragment datagrams of 40 payload bytes, alternating over both ports, at a 40- and a
+       120-cycle DRAM latency with the DRAM and the request slot always ready, every datagram
+       checked
+     - pass
    * - open_4096
      - 4,096 datagrams open at once, a 4,097th refused with ``EVENT_FRAG_TABLE_FULL``, then all
        completed
      - pass
 
-``test_frag`` runs the first ten and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs all but the last and ``test_frag_open_4096`` the last, both with seed 12345.
+
+Fragment rate
+~~~~~~~~~~~~~
+
+The rate tests count the cycles from the first fragment offered to the last fragment taken, and
+``test_frag`` writes the figure to ``results/frag.txt`` under the build folder. Both ports offer
+their fragments back to back (frames of 74 bytes for IPv4 and 102 bytes for IPv6), and the two
+fragments of a datagram follow each other on one port. No target is set for the fragment rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Design
+     - 40-cycle DRAM
+     - 120-cycle DRAM
+     - Test
+   * - One fragment at a time, descriptor read and written for every fragment
+     - 0.0161 fragments a cycle (600 in 37,172 cycles)
+     - 0.0098 fragments a cycle (600 in 61,078 cycles)
+     - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
+   * - One fragment at a time, four-entry descriptor cache
+     - 0.0294 fragments a cycle (600 in 20,421 cycles)
+     - 0.0294 fragments a cycle (600 in 20,407 cycles)
+     - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
+
+The first row was measured with the same tests on the tree before the cache was added. Every
+descriptor of the test is found in the cache, so the figure does not depend on the DRAM
+latency. About 34 cycles a fragment remain for the hash, the tag lookup, the checks, the pool
+reservation, the payload writes, the completion of every second fragment and one sweep position.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 

@@ -159,7 +159,7 @@ bind cro_frag cro_frag_chk u_cro_frag_chk (
     .rd_valid       (rd.req_valid),
     .rd_ready       (rd.req_ready),
     .rd_addr        (rd.req_addr),
-    .commit         (state == S_DESC_WRITE && beat == '0 && wr.req_ready),
+    .commit         (store_now),
     .commit_index   (dindex),
     .commit_coverage(d.coverage),
     .commit_units   (d.head.unit_count),

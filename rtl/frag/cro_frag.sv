@@ -160,6 +160,36 @@ module cro_frag
 
   assign d_bits = d;
 
+  // descriptor cache
+  frag_desc_t [DESC_CACHE-1:0] cached;
+  desc_index_t [DESC_CACHE-1:0] cached_index;
+  logic [DESC_CACHE-1:0] cached_valid;
+  logic [DESC_CACHE_W-1:0] cache_slot;
+  logic [DESC_CACHE_W-1:0] cache_victim;
+  logic cache_hit;
+  logic lookup_hit;
+  logic [DESC_CACHE_W-1:0] lookup_slot;
+  logic [DESC_CACHE_W-1:0] store_slot;
+  logic store_now;
+
+  always_comb begin
+    lookup_hit  = 1'b0;
+    lookup_slot = '0;
+    store_slot  = cache_victim;
+    for (int e = DESC_CACHE - 1; e >= 0; e--) begin
+      if (cached_valid[e] && cached_index[e] == dindex) begin
+        lookup_hit  = 1'b1;
+        lookup_slot = DESC_CACHE_W'(unsigned'(e));
+      end
+      if (!cached_valid[e]) begin
+        store_slot = DESC_CACHE_W'(unsigned'(e));
+      end
+    end
+    if (cache_hit) begin
+      store_slot = cache_slot;
+    end
+  end
+
   // checks and completion
   logic malformed;
   logic tiny;
@@ -255,6 +285,10 @@ module cro_frag
 
   data_t leaf_beat;
 
+  // a full cache writes its victim back before it takes the descriptor
+  assign store_now = (state == S_STORE && (cache_hit || !cached_valid[store_slot]))
+      || (state == S_EVICT && wr.req_ready && beat == DESC_LAST_BEAT);
+
   cro_frag_leaf u_leaf (
       .blocks     (d.blocks),
       .total      (d.head.total),
@@ -283,6 +317,8 @@ module cro_frag
       .base_link_table(cfg.cfg.base_link_table),
       .datagram       (d),
       .dindex         (dindex),
+      .evict_desc     (cached[cache_slot]),
+      .evict_index    (cached_index[cache_slot]),
       .second_half    (issued[0]),
       .beat           (beat),
       .k              (k),
@@ -328,6 +364,13 @@ module cro_frag
       && |port_ready && tag_cmd_ready;
 
   // events and counters
+  logic fetched;
+  logic [31:0] fetched_ident;
+
+  assign fetched = (state == S_READ_WAIT && returned[0] == 3'd4 && returned[1] == 3'd4)
+      || (state == S_FETCH && lookup_hit);
+  assign fetched_ident = state == S_FETCH ? cached[lookup_slot].head.key.ident : d.head.key.ident;
+
   cro_frag_report u_report (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -335,7 +378,7 @@ module cro_frag
       .take_desc     (take_desc),
       .sweeping      (sweeping),
       .key_differs   (d.head.key != key),
-      .read_done     (returned[0] == 3'd4 && returned[1] == 3'd4),
+      .fetched       (fetched),
       .malformed     (malformed),
       .tiny          (tiny),
       .oversize      (oversize),
@@ -348,7 +391,7 @@ module cro_frag
       .sum_ok        (check_sum == 16'hFFFF),
       .offered       (req.ready),
       .ident         (fd.frag.ident),
-      .datagram_ident(d.head.key.ident),
+      .datagram_ident(fetched_ident),
       .frag_detail   (frag_detail),
       .event_out     (event_out),
       .stat          (stat)
@@ -367,6 +410,9 @@ module cro_frag
       hash_start <= 1'b0;
       issued <= '0;
       returned <= '0;
+      cached_valid <= '0;
+      cache_victim <= '0;
+      cache_hit <= 1'b0;
     end else begin
       write_start <= 1'b0;
       hash_start  <= take_desc;
@@ -404,13 +450,25 @@ module cro_frag
         S_LOOKUP: begin
           if (tag_rsp_valid) begin
             is_new <= !tag_rsp_found;
-            state  <= tag_rsp_found ? S_READ : S_MASK;
+            cache_hit <= 1'b0;
+            state <= tag_rsp_found ? S_FETCH : S_MASK;
           end
         end
         S_SWEEP: begin
           if (tag_rsp_valid) begin
             sweeping <= tag_rsp_found;
-            state <= tag_rsp_found ? S_READ : S_IDLE;
+            cache_hit <= 1'b0;
+            state <= tag_rsp_found ? S_FETCH : S_IDLE;
+          end
+        end
+        S_FETCH: begin
+          k <= '0;
+          if (lookup_hit) begin
+            cache_hit <= 1'b1;
+            cache_slot <= lookup_slot;
+            state <= sweeping ? S_RELEASE : S_VERIFY;
+          end else begin
+            state <= S_READ;
           end
         end
         S_READ: begin
@@ -490,9 +548,13 @@ module cro_frag
         end
         S_UPDATE: begin
           beat  <= '0;
-          state <= complete ? S_SUM : S_DESC_WRITE;
+          state <= complete ? S_SUM : S_STORE;
         end
-        S_DESC_WRITE: begin
+        S_STORE: begin
+          cache_slot <= store_slot;
+          state <= store_now ? S_IDLE : S_EVICT;
+        end
+        S_EVICT: begin
           if (wr.req_ready) begin
             beat <= beat + 3'd1;
             if (beat == DESC_LAST_BEAT) begin
@@ -576,6 +638,9 @@ module cro_frag
           end
         end
         S_REMOVE: begin
+          if (cache_hit) begin
+            cached_valid[cache_slot] <= 1'b0;
+          end
           if (tag_rsp_valid) begin
             sweeping <= 1'b0;
             if (pay_pending) begin
@@ -593,6 +658,13 @@ module cro_frag
         end
         default: state <= S_IDLE;
       endcase
+
+      if (store_now) begin
+        cached_valid[store_slot] <= 1'b1;
+        if (!cache_hit) begin
+          cache_victim <= cache_victim + 1'b1;
+        end
+      end
 
       if (rd.rsp_valid) begin
         returned[rd.rsp_tag[0]] <= returned[rd.rsp_tag[0]] + 3'd1;
@@ -622,6 +694,9 @@ module cro_frag
     if ((state == S_SWEEP || state == S_INSERT) && tag_rsp_valid) begin
       dindex <= tag_rsp_desc;
       loc <= tag_rsp_loc;
+    end
+    if (state == S_FETCH && lookup_hit) begin
+      d <= cached[lookup_slot];
     end
     if (rd.rsp_valid) begin
       d_bits_next = d;
@@ -666,6 +741,13 @@ module cro_frag
         d.head.ts_present <= fd.ts_present;
         d.head.ts_value <= fd.ts_value;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_now) begin
+      cached[store_slot] <= d;
+      cached_index[store_slot] <= dindex;
     end
   end
 

@@ -11,6 +11,8 @@ package cro_frag_pkg;
   localparam int FRAG_STASH = 16;
   localparam int FRAG_STASH_W = $clog2(FRAG_STASH);
   localparam int VICTIMS = 2 * TAG_WAYS;
+  localparam int DESC_CACHE = 4;
+  localparam int DESC_CACHE_W = $clog2(DESC_CACHE);
 
   typedef logic [DESC_INDEX_W-1:0] desc_index_t;
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
@@ -157,6 +159,7 @@ package cro_frag_pkg;
     S_IDLE,
     S_HASH,
     S_LOOKUP,
+    S_FETCH,
     S_READ,
     S_READ_WAIT,
     S_VERIFY,
@@ -168,7 +171,8 @@ package cro_frag_pkg;
     S_POP,
     S_WRITE,
     S_UPDATE,
-    S_DESC_WRITE,
+    S_STORE,
+    S_EVICT,
     S_SUM,
     S_NODE_RESERVE,
     S_NODE_GRANT,

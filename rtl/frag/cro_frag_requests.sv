@@ -8,6 +8,8 @@ module cro_frag_requests
     input  mem_addr_t                  base_link_table,
     input  frag_desc_t                 datagram,
     input  desc_index_t                dindex,
+    input  frag_desc_t                 evict_desc,
+    input  desc_index_t                evict_index,
     input  logic                       second_half,
     input  logic                [ 2:0] beat,
     input  logic                [ 5:0] k,
@@ -39,9 +41,17 @@ module cro_frag_requests
 
   localparam logic [5:0] BLOCKS_END = 6'(unsigned'(FRAG_BLOCKS));
 
-  logic [DESC_BEATS*DATA_W-1:0] desc_bits;
+  logic [DESC_BEATS*DATA_W-1:0] evict_bits;
 
-  assign desc_bits = datagram;
+  assign evict_bits = evict_desc;
+
+  // slang lint_off unused-but-set-variable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_datagram;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // slang lint_on unused-but-set-variable
+
+  assign unused_datagram = ^{datagram.block_spare, datagram.coverage_spare, datagram.coverage};
 
   // dram requests
   always_comb begin
@@ -64,10 +74,10 @@ module cro_frag_requests
     if (state == S_WRITE) begin
       wr.req_valid = write_valid;
       write_ready  = wr.req_ready;
-    end else if (state == S_DESC_WRITE) begin
+    end else if (state == S_EVICT) begin
       wr.req_valid = 1'b1;
-      wr.req_addr  = base_frag + {19'b0, dindex, 9'b0} + {31'b0, beat, 6'b0};
-      wr.req_data  = desc_bits[{beat, 9'b0}+:DATA_W];
+      wr.req_addr  = base_frag + {19'b0, evict_index, 9'b0} + {31'b0, beat, 6'b0};
+      wr.req_data  = evict_bits[{beat, 9'b0}+:DATA_W];
       wr.req_strb  = '1;
     end else if (state == S_LEAF_WRITE) begin
       wr.req_valid = 1'b1;

@@ -1,4 +1,5 @@
 import logging
+import os
 
 import cocotb
 
@@ -11,6 +12,7 @@ from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment, fragment6  # noqa: E402
 from scapy.layers.l2 import Ether  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
 
+RESULTS = os.environ.get("FRAG_RESULTS")
 ETHER = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 V4 = ["10.0.0.1", "10.0.0.2", "192.168.7.9", "172.16.3.4"]
 V6 = ["2001:db8::1", "2001:db8::2", "2001:db8:77::9", "fd00::1234"]
@@ -46,6 +48,13 @@ def datagram(rng, ident, size, units):
     if rng.random() < 0.5:
         return datagram_v4(rng, ident & 0xFFFF, size, units)
     return datagram_v6(rng, ident, size, units)
+
+
+def report(line):
+    cocotb.log.info(line)
+    if RESULTS:
+        with open(RESULTS, "a") as out:
+            out.write(line + "\n")
 
 
 def finish(bench, fragments):
@@ -362,6 +371,39 @@ async def reset_mid_traffic(dut):
     finish(bench, fragments)
     assert len(bench.completed) == 10
 
+
+# both ports send two-fragment datagrams of 40 payload bytes back to back (frames of 74 bytes
+# for ipv4 and 102 for ipv6), with the dram and the request slot always ready
+async def small_fragment_rate(dut, latency):
+    bench = FragBench(dut, f"rate_{latency}", latency=latency, mem_ready=1.0, req_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    fragments = []
+    for ident in range(300):
+        port = ident & 1
+        fragments += [bench.send(frame, port) for frame in datagram(rng, 0x2000 + ident, 40, 5)]
+    assert len(fragments) == 600
+    begin = bench.cycle
+    while bench.taken < len(fragments):
+        await bench.step()
+        if bench.cycle - begin > 200000:
+            raise AssertionError(f"{bench.taken} of {len(fragments)} fragments taken")
+    cycles = bench.cycle - begin
+    report(f"small fragments, {latency}-cycle dram: {len(fragments)} fragments in {cycles} "
+           f"cycles, {len(fragments) / cycles:.4f} fragments per cycle")
+    await bench.drain()
+    finish(bench, fragments)
+    assert len(bench.completed) == 300
+
+
+@cocotb.test()
+async def small_fragments_latency_40(dut):
+    await small_fragment_rate(dut, 40)
+
+
+@cocotb.test()
+async def small_fragments_latency_120(dut):
+    await small_fragment_rate(dut, 120)
 
 
 # ipv4 keys whose hashes agree in bits 63:32, found through the kernel of the linear hash over
