@@ -164,8 +164,8 @@ A datagram is identified by its exact key: the address family, the source and de
 addresses (128 bits each, IPv4 zero-extended) and the 32-bit identification. Every fragment that
 reaches cro_frag is TCP, so the protocol needs no field. The key (289 bits, taken from its most
 significant bit) is hashed with ``DIGEST_KEY`` into a 64-bit Toeplitz hash, with the same bit
-rule as the flow key hashes. Bits 63:48 select a row of table A and bits 47:32 a row of table B,
-each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signature.
+rule as the flow key hashes. Bits 63:55 select a row of table A, bits 47:39 a row of table B, and
+bits 14:0 are the tag signature.
 
 .. list-table::
    :header-rows: 1
@@ -175,24 +175,23 @@ each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signat
      - Size
      - Contents
    * - Tables A and B
-     - 2 x 640 x 4 ways
-     - Valid, signature (15 bits), row in the other table (10 bits), descriptor index (12 bits)
-       and tick of the first fragment (24 bits), 62 bits a way and 248 bits a row, in two
-       ``cro_ram_1rw``
+     - 2 x 512 x 5 ways
+     - Valid, signature (15 bits), row in the other table (9 bits), descriptor index (12 bits)
+       and opening stamp (14 bits), 51 bits a way and 255 bits a row, in two ``cro_ram_1rw``
    * - Stash
      - 16 entries
-     - Valid, both rows, signature, descriptor index and tick, in flops
+     - Valid, both rows, signature, descriptor index and opening stamp, in flops
    * - Free list
      - 4,096 x 12 bits
      - Freed descriptor indices, behind a bump pointer that hands out 0 to 4,095 first. The
-       stack is kept in a ``cro_ram_1r1w`` of 1,024 words of four indices, and its partial top
+       stack is kept in a ``cro_ram_1r1w`` of 820 words of five indices, and its partial top
        word in flops. A push that completes the top word writes it, and a pop that finds no
        partial word reads the word below.
 
 The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
-less occupied of its two rows, table A on a tie. When both rows are full, each of the eight
+less occupied of its two rows, table A on a tie. When both rows are full, each of the ten
 occupants is tried in turn and the first whose other row has a free way is moved there, freeing
-its way for the new tag. When all eight fail the tag goes to the stash. A datagram is refused
+its way for the new tag. When all ten fail the tag goes to the stash. A datagram is refused
 (``EVENT_FRAG_TABLE_FULL``) when 4,096 are open or when the stash is full as well.
 
 A lookup reads both rows. A way matches when it is valid, its signature equals the key's and
@@ -200,10 +199,10 @@ its row in the other table equals the key's row in that table, and a stash entry
 both rows and the signature are equal. A hit is confirmed against the exact key in the
 descriptor once it has been read. If the key differs, the fragment belongs to a datagram that
 collides with an open one in signature and both rows, and it is refused as if the table were
-full. A way matches a foreign key with a probability of 2^-15 x 1/640, so at full occupancy
-(eight ways read) this happens to about one new datagram in 2.6 million.
+full. A way matches a foreign key with a probability of 2^-15 x 1/512, so at full occupancy
+(ten ways read) this happens to about one new datagram in 1.7 million.
 
-The tag rows are cleared in the 640 cycles after reset. Descriptors taken in that time wait.
+The tag rows are cleared in the 512 cycles after reset. Descriptors taken in that time wait.
 
 Descriptor
 ----------
@@ -223,7 +222,8 @@ bit n mod 512 of beat n / 512. Fields are in ``frag_desc_t`` of ``cro_frag_pkg``
      - Exact key, flow key and direction of the first fragment, policy, TCP sequence and
        acknowledgement numbers, flags, window, window-scale and timestamp options, TCP header
        length, first-fragment and end-known flags, datagram length (end of the last fragment),
-       highest end received, units received and the ones-complement sum of the L4 bytes
+       highest end received, units received, the ones-complement sum of the L4 bytes and the
+       opening tick
    * - 2 to 4
      - ``coverage``
      - 1,152 bits, bit u set when bytes 8u to 8u + 7 of the IP payload have been received
@@ -370,17 +370,34 @@ one (:doc:`seg`, Reassembled datagrams).
 Timeouts
 --------
 
-cro_frag sweeps its own table one position at a time: the 640 rows of table A, the 640 rows of
-table B and the 16 stash entries, then from the start again. The sweep takes one position after
-every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off. A tag
-whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
-disables the timeout) has its descriptor taken from the cache or read back, its blocks freed and
-its tag and descriptor released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
-is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
-inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and
-each expired datagram adds its descriptor read and its block frees, so an idle table is swept in
-about 5,200 cycles. Under fragment traffic a pass also includes the handling of up to 1,296
-fragments. The cro_age sweep does not visit fragments.
+A datagram is opened at the tick ``now`` of the cycle in which the fragment that opens it is
+judged, a few cycles after cro_frag has taken its descriptor. The descriptor keeps this opening
+tick whole (24 bits), and the tag keeps bits 23:10 of it as the opening stamp. A tag is due when
+bits 23:10 of ``now`` are at least ``FRAG_TIMEOUT`` bits 23:10 ahead of its stamp, modulo 2^14.
+A datagram has expired when ``now`` is more than ``FRAG_TIMEOUT`` ticks past its opening tick,
+modulo 2^24. A ``FRAG_TIMEOUT`` of 0 disables the timeout.
+
+cro_frag sweeps its own table one way at a time: the ways of the 512 rows of table A, those of the
+512 rows of table B and the 16 stash entries, then from the start again. The sweep takes one step
+after every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off.
+A step reads one row and looks at its ways from the first one not yet visited. The first due way
+found has its descriptor taken from the cache or read back, and the next step starts at the way
+after it. When no way is due, the next step reads the next row. A datagram that has expired has
+its blocks freed and its tag and descriptor released, with ``EVENT_FRAG_TIMEOUT`` and
+``STAT_FRAG_TIMEOUTS``. A due datagram that has not expired is left as it is.
+
+The timeout holds to one tick and one sweep pass. A datagram is discarded no earlier than
+``FRAG_TIMEOUT`` ticks after its opening tick and no later than one tick and one pass of the sweep
+after that, provided it is less than 2^24 - 1,024 ticks old. This holds because the stamps of two
+ticks differ by at least the whole multiples of 1,024 ticks between them, so an expired datagram
+is always due. A datagram is also due, and costs a descriptor fetch on each pass, in about the
+last 2,048 ticks before it expires. With ``FRAG_TIMEOUT`` below 1,024 every open datagram is due
+on every pass.
+
+A step takes four cycles, and each due datagram adds its descriptor fetch and, when it has
+expired, its block frees, so an idle table with no due datagram is swept in about 4,200 cycles.
+Under fragment traffic one fragment can be handled between any two steps. The cro_age sweep does
+not visit fragments.
 
 Events and counters
 -------------------
@@ -446,13 +463,13 @@ Limits
   reading the RTL, and no test sends a SYN datagram in that case.
 * The descriptor under work (4,096 bits), the four cache entries (16,384 bits and their
   indices) and the range mask (1,152 bits) are held in flops.
-* The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
-  ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
-  planned. They hold 367,744 bits: 2 x 640 x 4 ways of 62 bits, 4,096 x 12 bits and 16 stash
-  entries of 72 bits in flops. The first-fragment tick takes 24 bits of every way, because
-  ``FRAG_TIMEOUT`` spans 23 bits and the timeout must hold to one tick and one sweep pass. A
-  coarser tick would let a datagram outlive the timeout by up to one coarse step, so it was
-  kept.
+* The tags and the free list take 315,392 bits of macros by ``make sram`` (two tables of two
+  ``fakeram7_256x256`` and a free list of thirteen ``fakeregfile_64x64``), against about 200 kbit
+  planned. They hold 310,320 bits (2 x 512 x 5 ways of 51 bits and 820 words of 60 bits), and
+  the 16 stash entries of 60 bits are in flops. Before the opening tick was cut to a 14-bit stamp and the free
+  list packed five indices to a word, they took 393,216 bits. The macros are filled by rows of
+  256 bits, so the plan would need ways of about 30 bits, which leaves no room for the
+  descriptor index, the other row and a signature of useful width.
 
 Verification
 ------------
@@ -511,9 +528,9 @@ also bound in the top-level build.
      - Reset under traffic on both ports, then new datagrams from the first cycle
      - pass
    * - stash_and_full_rows
-     - 26 IPv4 datagrams whose keys share both rows (built from the kernel of the hash) and
-       differ in signature, 8 in the rows and 16 in the stash, the last two refused with
-       ``EVENT_FRAG_TABLE_FULL``, the 24 then completed
+     - 28 IPv4 datagrams whose keys share both rows (built from the kernel of the hash) and
+       differ in signature, 10 in the rows and 16 in the stash, the last two refused with
+       ``EVENT_FRAG_TABLE_FULL``, the 26 then completed
      - pass
    * - small_fragments_latency_40, small_fragments_latency_120
      - 300 two-fragment datagrams of 40 payload bytes, alternating over both ports, at a 40- and a

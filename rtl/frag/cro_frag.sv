@@ -117,6 +117,7 @@ module cro_frag
   tag_loc_t tag_rsp_loc;
   desc_index_t dindex;
   tag_loc_t loc;
+  time_t opened;
 
   cro_frag_tags u_tags (
       .clk       (clk),
@@ -127,6 +128,7 @@ module cro_frag
       .cmd_hash  (hash_held),
       .cmd_loc   (loc),
       .cmd_desc  (dindex),
+      .cmd_time  (opened),
       .now       (now),
       .timeout   (cfg.cfg.frag_timeout),
       .rsp_valid (tag_rsp_valid),
@@ -364,12 +366,11 @@ module cro_frag
       && |port_ready && tag_cmd_ready;
 
   // events and counters
-  logic fetched;
-  logic [31:0] fetched_ident;
+  logic  overdue;
+  time_t age;
 
-  assign fetched = (state == S_READ_WAIT && returned[0] == 3'd4 && returned[1] == 3'd4)
-      || (state == S_FETCH && lookup_hit);
-  assign fetched_ident = state == S_FETCH ? cached[lookup_slot].head.key.ident : d.head.key.ident;
+  assign age = now - d.head.opened;
+  assign overdue = cfg.cfg.frag_timeout != '0 && age > cfg.cfg.frag_timeout;
 
   cro_frag_report u_report (
       .clk           (clk),
@@ -378,7 +379,7 @@ module cro_frag
       .take_desc     (take_desc),
       .sweeping      (sweeping),
       .key_differs   (d.head.key != key),
-      .fetched       (fetched),
+      .overdue       (overdue),
       .malformed     (malformed),
       .tiny          (tiny),
       .oversize      (oversize),
@@ -391,7 +392,7 @@ module cro_frag
       .sum_ok        (check_sum == 16'hFFFF),
       .offered       (req.ready),
       .ident         (fd.frag.ident),
-      .datagram_ident(fetched_ident),
+      .datagram_ident(d.head.key.ident),
       .frag_detail   (frag_detail),
       .event_out     (event_out),
       .stat          (stat)
@@ -466,7 +467,7 @@ module cro_frag
           if (lookup_hit) begin
             cache_hit <= 1'b1;
             cache_slot <= lookup_slot;
-            state <= sweeping ? S_RELEASE : S_VERIFY;
+            state <= S_VERIFY;
           end else begin
             state <= S_READ;
           end
@@ -484,13 +485,16 @@ module cro_frag
             issued <= '0;
             returned <= '0;
             k <= '0;
-            state <= sweeping ? S_RELEASE : S_VERIFY;
+            state <= S_VERIFY;
           end
         end
         S_VERIFY: begin
-          state <= d.head.key != key ? S_SKIP : S_MASK;
-          if (d.head.key != key) begin
-            write_start <= 1'b1;
+          if (sweeping) begin
+            sweeping <= overdue;
+            state <= overdue ? S_RELEASE : S_IDLE;
+          end else begin
+            state <= d.head.key != key ? S_SKIP : S_MASK;
+            write_start <= d.head.key != key;
           end
         end
         S_MASK:  state <= S_JUDGE;
@@ -703,6 +707,9 @@ module cro_frag
       d_bits_next[{rd.rsp_tag[0], returned[rd.rsp_tag[0]][1:0], 9'b0}+:DATA_W] = rd.rsp_data;
       d <= d_bits_next;
     end
+    if (state == S_JUDGE) begin
+      opened <= now;
+    end
     if (state == S_MASK) begin
       for (int u = 0; u < UNITS; u++) begin
         mask[u] <= (UNIT_W + 2)'(unsigned'(u)) >= start_units
@@ -723,6 +730,9 @@ module cro_frag
       d.head.unit_count <= units_after;
       d.head.total <= total_after;
       d.head.end_known <= end_after;
+      if (is_new) begin
+        d.head.opened <= opened;
+      end
       if (end_bytes > 17'(d.head.max_end)) begin
         d.head.max_end <= frame_len_t'(end_bytes);
       end

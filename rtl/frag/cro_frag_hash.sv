@@ -29,12 +29,9 @@ module cro_frag_hash
     return result;
   endfunction
 
-  // row = hash half x 640 / 2^16
-  function automatic tag_row_t row_of(logic [15:0] half);
-    logic [18:0] scaled;
-    scaled = {3'b0, half} + {1'b0, half, 2'b00};
-    return tag_row_t'(scaled >> 9);
-  endfunction
+  if (TAG_ROWS != 2 ** TAG_ROW_W) begin : g_rows
+    $error("tag rows are taken from the top hash bits, %0d is not a power of two", TAG_ROWS);
+  end
 
   frag_hash_t part[PARTS];
   frag_hash_t sum;
@@ -54,8 +51,8 @@ module cro_frag_hash
   end
 
   always_ff @(posedge clk) begin
-    out_hash.row_a <= row_of(sum[63:48]);
-    out_hash.row_b <= row_of(sum[47:32]);
+    out_hash.row_a <= sum[63-:TAG_ROW_W];
+    out_hash.row_b <= sum[47-:TAG_ROW_W];
     out_hash.sig   <= sum[TAG_SIG_W-1:0];
   end
 

@@ -4,10 +4,13 @@ package cro_frag_pkg;
   // datagram table
   localparam int DESCRIPTORS = 4096;
   localparam int DESC_INDEX_W = $clog2(DESCRIPTORS);
-  localparam int TAG_ROWS = 640;
+  localparam int TAG_ROWS = 512;
   localparam int TAG_ROW_W = $clog2(TAG_ROWS);
-  localparam int TAG_WAYS = 4;
+  localparam int TAG_WAYS = 5;
+  localparam int TAG_WAY_W = $clog2(TAG_WAYS);
   localparam int TAG_SIG_W = 15;
+  localparam int TAG_STAMP_W = 14;
+  localparam int TAG_STAMP_SHIFT = TIME_W - TAG_STAMP_W;
   localparam int FRAG_STASH = 16;
   localparam int FRAG_STASH_W = $clog2(FRAG_STASH);
   localparam int VICTIMS = 2 * TAG_WAYS;
@@ -17,6 +20,11 @@ package cro_frag_pkg;
   typedef logic [DESC_INDEX_W-1:0] desc_index_t;
   typedef logic [TAG_ROW_W-1:0] tag_row_t;
   typedef logic [TAG_SIG_W-1:0] tag_sig_t;
+  typedef logic [TAG_STAMP_W-1:0] tag_stamp_t;
+
+  function automatic tag_stamp_t stamp_of(time_t tick);
+    return tag_stamp_t'(tick >> TAG_STAMP_SHIFT);
+  endfunction
 
   // one way of a tag row, alt being the row the entry would take in the other table.
   // a lookup matches alt as well as sig, so alt adds about 9.3 bits to the signature
@@ -25,7 +33,7 @@ package cro_frag_pkg;
     tag_sig_t    sig;
     tag_row_t    alt;
     desc_index_t desc;
-    time_t       first_seen;
+    tag_stamp_t  stamp;
   } tag_t;
 
   typedef tag_t [TAG_WAYS-1:0] tag_row_entries_t;
@@ -38,7 +46,7 @@ package cro_frag_pkg;
     tag_row_t    row_b;
     tag_sig_t    sig;
     desc_index_t desc;
-    time_t       first_seen;
+    tag_stamp_t  stamp;
   } stash_t;
 
   // where a datagram's tag sits
@@ -46,7 +54,7 @@ package cro_frag_pkg;
     logic                    in_stash;
     logic                    table_b;
     tag_row_t                row;
-    logic [1:0]              way;
+    logic [TAG_WAY_W-1:0]    way;
     logic [FRAG_STASH_W-1:0] stash;
   } tag_loc_t;
 
@@ -92,7 +100,8 @@ package cro_frag_pkg;
 
   // beats 0 and 1 of a descriptor
   typedef struct packed {
-    logic [380:0]      spare;
+    logic [356:0]      spare;
+    time_t             opened;
     logic [15:0]       l4_sum;
     logic [UNIT_W-1:0] unit_count;
     frame_len_t        max_end;

@@ -8,7 +8,7 @@ module cro_frag_report
     input logic                                    take_desc,
     input logic                                    sweeping,
     input logic                                    key_differs,
-    input logic                                    fetched,
+    input logic                                    overdue,
     input logic                                    malformed,
     input logic                                    tiny,
     input logic                                    oversize,
@@ -47,8 +47,7 @@ module cro_frag_report
         event_kind = EVENT_FRAG_TABLE_FULL;
         stat_next[FRAG_STAT_TABLE_FULL] = 1'b1;
       end
-    end else if (state == S_READ_WAIT || state == S_FETCH) begin
-      if (sweeping && fetched) begin
+      if (sweeping && overdue) begin
         event_next = 1'b1;
         event_kind = EVENT_FRAG_TIMEOUT;
         event_seq = datagram_ident;

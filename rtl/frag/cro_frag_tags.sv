@@ -10,6 +10,7 @@ module cro_frag_tags
     input  tag_hash_t                    cmd_hash,
     input  tag_loc_t                     cmd_loc,
     input  desc_index_t                  cmd_desc,
+    input  time_t                        cmd_time,
     input  time_t                        now,
     input  time_t                        timeout,
     output logic                         rsp_valid,
@@ -22,7 +23,8 @@ module cro_frag_tags
   localparam int SWEEP_POSITIONS = 2 * TAG_ROWS + FRAG_STASH;
   localparam int SWEEP_W = $clog2(SWEEP_POSITIONS);
   localparam int VICTIM_W = $clog2(VICTIMS + 1);
-  localparam logic [2:0] WAYS = 3'(unsigned'(TAG_WAYS));
+  localparam logic [TAG_WAY_W:0] WAYS = (TAG_WAY_W + 1)'(unsigned'(TAG_WAYS));
+  localparam logic [TAG_WAY_W-1:0] WAY_LAST = TAG_WAY_W'(unsigned'(TAG_WAYS - 1));
   localparam logic [SWEEP_W-1:0] SWEEP_B = SWEEP_W'(unsigned'(TAG_ROWS));
   localparam logic [SWEEP_W-1:0] SWEEP_STASH = SWEEP_W'(unsigned'(2 * TAG_ROWS));
   localparam logic [SWEEP_W-1:0] SWEEP_LAST = SWEEP_W'(unsigned'(SWEEP_POSITIONS - 1));
@@ -88,13 +90,13 @@ module cro_frag_tags
   assign ram_b_rdata = tag_row_entries_t'(ram_b_bits);
 
   // Descriptor free list: a bump pointer, then a stack of freed indices. The stack is kept in
-  // words of four indices and the partial word at its top in flops, so the RAM is written a whole
+  // words of five indices and the partial word at its top in flops, so the RAM is written a whole
   // word at a time. A folded narrow RAM would decode the lane mask of every macro from the write
   // address, and that one gate cannot drive the mask pins within the cycle.
-  localparam int LIST_WORD = 4;
-  localparam int LIST_WORDS = DESCRIPTORS / LIST_WORD;
+  localparam int LIST_WORD = 5;
+  localparam int LIST_WORDS = (DESCRIPTORS + LIST_WORD - 1) / LIST_WORD;
   localparam int LIST_PART_W = $clog2(LIST_WORD);
-  localparam int LIST_INDEX_W = DESC_INDEX_W - LIST_PART_W;
+  localparam int LIST_INDEX_W = $clog2(LIST_WORDS);
   localparam logic [LIST_PART_W-1:0] PART_LAST = LIST_PART_W'(unsigned'(LIST_WORD - 1));
 
   typedef desc_index_t [LIST_WORD-1:0] list_word_t;
@@ -114,12 +116,9 @@ module cro_frag_tags
   logic word_read;
   logic from_word;
 
-  assign part = stack_count[LIST_PART_W-1:0];
-  assign top_word = stack_count[DESC_INDEX_W-1:LIST_PART_W];
-
   // a push that completes the top word writes it, a pop that finds no partial word reads below
   assign word_write = stack_req && stack_we && part == PART_LAST;
-  assign word_read = stack_req && !stack_we && part == '0;
+  assign word_read  = stack_req && !stack_we && part == '0;
 
   always_comb begin
     list_wdata = top_entries;
@@ -141,6 +140,23 @@ module cro_frag_tags
 
   assign list_rdata = list_word_t'(list_bits);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part <= '0;
+      top_word <= '0;
+    end else if (stack_req && stack_we) begin
+      part <= part == PART_LAST ? '0 : part + 1'b1;
+      if (part == PART_LAST) begin
+        top_word <= top_word + 1'b1;
+      end
+    end else if (stack_req) begin
+      part <= part == '0 ? PART_LAST : part - 1'b1;
+      if (part == '0) begin
+        top_word <= top_word - 1'b1;
+      end
+    end
+  end
+
   assign open_count = bump - stack_count;
 
   // command registers
@@ -156,6 +172,7 @@ module cro_frag_tags
   desc_index_t old_desc;
   tag_t new_tag_a;
   tag_t new_tag_b;
+  tag_stamp_t stamp;
 
   assign cmd_ready = state == T_IDLE;
 
@@ -171,30 +188,33 @@ module cro_frag_tags
 
 
   // row helpers
-  function automatic logic [2:0] used(tag_row_entries_t row);
-    logic [2:0] count;
+  function automatic logic [TAG_WAY_W:0] used(tag_row_entries_t row);
+    logic [TAG_WAY_W:0] count;
     count = '0;
     for (int w = 0; w < TAG_WAYS; w++) begin
-      count = count + {2'b0, row[w].valid};
+      count = count + (TAG_WAY_W + 1)'(row[w].valid);
     end
     return count;
   endfunction
 
-  function automatic logic [1:0] free_way(tag_row_entries_t row);
-    logic [1:0] way;
+  function automatic logic [TAG_WAY_W-1:0] free_way(tag_row_entries_t row);
+    logic [TAG_WAY_W-1:0] way;
     way = '0;
     for (int w = TAG_WAYS - 1; w >= 0; w--) begin
       if (!row[w].valid) begin
-        way = 2'(unsigned'(w));
+        way = TAG_WAY_W'(unsigned'(w));
       end
     end
     return way;
   endfunction
 
-  function automatic logic expired(time_t first_seen, time_t now_time, time_t limit);
-    time_t age;
-    age = now_time - first_seen;
-    return limit != '0 && age > limit;
+  // A tag keeps the first-fragment tick in steps of 2^TAG_STAMP_SHIFT ticks. A datagram older
+  // than the timeout always looks due, and one that is due but younger is kept after its exact
+  // tick in the descriptor has been checked.
+  function automatic logic due(tag_stamp_t first_stamp, time_t now_time, time_t limit);
+    tag_stamp_t age;
+    age = stamp_of(now_time) - first_stamp;
+    return limit != '0 && age >= stamp_of(limit);
   endfunction
 
   // lookup compare
@@ -223,7 +243,7 @@ module cro_frag_tags
         found_loc = '0;
         found_loc.table_b = 1'b1;
         found_loc.row = hash.row_b;
-        found_loc.way = 2'(unsigned'(w));
+        found_loc.way = TAG_WAY_W'(unsigned'(w));
         found_desc = ram_b_rdata[w].desc;
       end
     end
@@ -233,20 +253,21 @@ module cro_frag_tags
         found = 1'b1;
         found_loc = '0;
         found_loc.row = hash.row_a;
-        found_loc.way = 2'(unsigned'(w));
+        found_loc.way = TAG_WAY_W'(unsigned'(w));
         found_desc = ram_a_rdata[w].desc;
       end
     end
   end
 
   // placement of a new tag
-  logic [2:0] used_a;
-  logic [2:0] used_b;
+  logic [TAG_WAY_W:0] used_a;
+  logic [TAG_WAY_W:0] used_b;
   logic stash_room;
   logic [FRAG_STASH_W-1:0] stash_free;
   tag_t victim_now;
   tag_row_t victim_home;
   logic victim_in_b;
+  logic [TAG_WAY_W-1:0] victim_way;
 
   always_comb begin
     used_a = used(row_a);
@@ -260,7 +281,8 @@ module cro_frag_tags
       end
     end
     victim_in_b = victim >= VICTIM_B;
-    victim_now  = victim_in_b ? row_b[victim[1:0]] : row_a[victim[1:0]];
+    victim_way  = TAG_WAY_W'(victim_in_b ? victim - VICTIM_B : victim);
+    victim_now  = victim_in_b ? row_b[victim_way] : row_a[victim_way];
     victim_home = victim_in_b ? hash.row_b : hash.row_a;
   end
 
@@ -274,7 +296,8 @@ module cro_frag_tags
 
   // sweep compare
   logic sweep_hit;
-  logic [1:0] sweep_way;
+  logic [TAG_WAY_W-1:0] sweep_way;
+  logic [TAG_WAY_W-1:0] sweep_from;
   tag_row_entries_t sweep_row;
 
   always_comb begin
@@ -282,9 +305,11 @@ module cro_frag_tags
     sweep_hit = 1'b0;
     sweep_way = '0;
     for (int w = TAG_WAYS - 1; w >= 0; w--) begin
-      if (sweep_row[w].valid && expired(sweep_row[w].first_seen, now, timeout)) begin
+      if (sweep_row[w].valid && TAG_WAY_W'(unsigned'(w)) >= sweep_from && due(
+              sweep_row[w].stamp, now, timeout
+          )) begin
         sweep_hit = 1'b1;
-        sweep_way = 2'(unsigned'(w));
+        sweep_way = TAG_WAY_W'(unsigned'(w));
       end
     end
   end
@@ -369,7 +394,7 @@ module cro_frag_tags
               sig: victim_now.sig,
               alt: victim_home,
               desc: victim_now.desc,
-              first_seen: victim_now.first_seen
+              stamp: victim_now.stamp
           };
         end
         if (victim_in_b && used(ram_a_rdata) < WAYS) begin
@@ -385,7 +410,7 @@ module cro_frag_tags
               sig: victim_now.sig,
               alt: victim_home,
               desc: victim_now.desc,
-              first_seen: victim_now.first_seen
+              stamp: victim_now.stamp
           };
         end
 
@@ -403,11 +428,11 @@ module cro_frag_tags
         ram_a_req = !victim_in_b;
         ram_a_we = 1'b1;
         ram_a_wdata = row_a;
-        ram_a_wdata[victim[1:0]] = new_tag_a;
+        ram_a_wdata[victim_way] = new_tag_a;
         ram_b_req = victim_in_b;
         ram_b_we = 1'b1;
         ram_b_wdata = row_b;
-        ram_b_wdata[victim[1:0]] = new_tag_b;
+        ram_b_wdata[victim_way] = new_tag_b;
       end
       T_LOOKUP, T_ALLOC, T_SWEEP: begin
       end
@@ -452,20 +477,8 @@ module cro_frag_tags
     end
   end
 
-  assign new_tag_a = '{
-          valid: 1'b1,
-          sig: hash.sig,
-          alt: hash.row_b,
-          desc: new_desc,
-          first_seen: now
-      };
-  assign new_tag_b = '{
-          valid: 1'b1,
-          sig: hash.sig,
-          alt: hash.row_a,
-          desc: new_desc,
-          first_seen: now
-      };
+  assign new_tag_a = '{valid: 1'b1, sig: hash.sig, alt: hash.row_b, desc: new_desc, stamp: stamp};
+  assign new_tag_b = '{valid: 1'b1, sig: hash.sig, alt: hash.row_a, desc: new_desc, stamp: stamp};
 
   // state
   always_ff @(posedge clk) begin
@@ -476,6 +489,7 @@ module cro_frag_tags
       bump <= '0;
       stack_count <= '0;
       sweep_pos <= '0;
+      sweep_from <= '0;
       rsp_valid <= 1'b0;
       for (int s = 0; s < FRAG_STASH; s++) begin
         stash[s].valid <= 1'b0;
@@ -518,11 +532,7 @@ module cro_frag_tags
                   state <= T_SWEEP;
                 end else begin
                   rsp_valid <= 1'b1;
-                  if (!(stash[sweep_stash].valid && expired(
-                          stash[sweep_stash].first_seen, now, timeout
-                      ))) begin
-                    sweep_pos <= sweep_pos == SWEEP_LAST ? '0 : sweep_pos + 1'b1;
-                  end
+                  sweep_pos <= sweep_pos == SWEEP_LAST ? '0 : sweep_pos + 1'b1;
                 end
               end
               default: ;
@@ -557,7 +567,7 @@ module cro_frag_tags
                   row_b: hash.row_b,
                   sig: hash.sig,
                   desc: new_desc,
-                  first_seen: now
+                  stamp: stamp
               };
             end else begin
               stack_count <= stack_count + 1'b1;
@@ -580,8 +590,11 @@ module cro_frag_tags
         end
         T_SWEEP: begin
           rsp_valid <= 1'b1;
-          if (!sweep_hit) begin
-            sweep_pos <= sweep_pos + 1'b1;
+          if (sweep_hit && sweep_way != WAY_LAST) begin
+            sweep_from <= sweep_way + 1'b1;
+          end else begin
+            sweep_from <= '0;
+            sweep_pos  <= sweep_pos + 1'b1;
           end
           state <= T_IDLE;
         end
@@ -595,6 +608,7 @@ module cro_frag_tags
       hash <= cmd_hash;
       loc <= cmd_loc;
       old_desc <= cmd_desc;
+      stamp <= stamp_of(cmd_time);
     end
     if (state == T_IDLE && cmd_valid && cmd_op == TAG_INSERT) begin
       from_word <= bump == LIST_SIZE && part == '0;
@@ -626,9 +640,7 @@ module cro_frag_tags
         rsp_desc  <= cmd_desc;
         rsp_loc   <= cmd_loc;
         if (cmd_op == TAG_SWEEP) begin
-          rsp_found <= stash[sweep_stash].valid && expired(
-              stash[sweep_stash].first_seen, now, timeout
-          );
+          rsp_found <= stash[sweep_stash].valid && due(stash[sweep_stash].stamp, now, timeout);
           rsp_desc <= stash[sweep_stash].desc;
           rsp_loc <= '0;
           rsp_loc.in_stash <= 1'b1;
@@ -666,7 +678,7 @@ module cro_frag_tags
         rsp_loc <= '0;
         rsp_loc.table_b <= victim_in_b;
         rsp_loc.row <= victim_home;
-        rsp_loc.way <= victim[1:0];
+        rsp_loc.way <= victim_way;
       end
       T_CLEAR, T_ALLOC, T_DISP_READ, T_REMOVE: begin
       end

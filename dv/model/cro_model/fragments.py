@@ -278,7 +278,7 @@ def frag_rows(digest_key, key):
     """Tag rows in tables A and B and the signature of a datagram key."""
     from .toeplitz import toeplitz
     value = toeplitz(digest_key, 384, frag_key_word(key), 289, 64)
-    return ((value >> 48) * 5) >> 9, (((value >> 32) & 0xFFFF) * 5) >> 9, value & 0x7FFF
+    return (value >> 55) & 0x1FF, (value >> 39) & 0x1FF, value & 0x7FFF
 
 
 def row_sharing_keys(digest_key, source, destination, count):

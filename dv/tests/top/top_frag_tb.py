@@ -653,13 +653,13 @@ async def frag_open_4096(dut):
 
 @cocotb.test()
 async def frag_table_full(dut):
-    """Datagrams that share both tag rows fill the eight ways and the stash, then are refused."""
+    """Datagrams that share both tag rows fill the ten ways and the stash, then are refused."""
     bench = await setup(dut, SEED + 48, "frag_table_full")
     await bench.bring_up()
     rng = bench.rng
     engine = bench.model.datagrams.setdefault("engine", Reassembly(bench.model))
     destination = "10.77.0.9"
-    keys = row_sharing_keys(bench.model.cfg["digest_key"], "10.66.0.0", destination, 26)
+    keys = row_sharing_keys(bench.model.cfg["digest_key"], "10.66.0.0", destination, 28)
     grams = []
     for index, (source, ident) in enumerate(keys):
         stranger = Conversation(rng, f"rows{index}", client=(source, 40000 + index),
@@ -668,13 +668,13 @@ async def frag_table_full(dut):
         grams.append(Datagram(stranger, 0, 0, stranger.payload(300), ident, port=0))
 
     # one port, so that the last two to arrive are the ones refused
-    engine.table.capacity = 24
+    engine.table.capacity = 26
     halves = [gram.pieces(160) for gram in grams]
     await phases(bench, [[half[0] for half in halves]])
     engine.table.capacity = 4096
 
-    # the 24 held complete and find no flow, and give their blocks back
-    await phases(bench, [[half[1] for half in halves[:24]]])
+    # the 26 held complete and find no flow, and give their blocks back
+    await phases(bench, [[half[1] for half in halves[:26]]])
     await finish(bench)
 
 

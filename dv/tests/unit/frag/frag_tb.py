@@ -458,7 +458,7 @@ async def stash_and_full_rows(dut):
     bench = FragBench(dut, "stash", latency=40)
     await bench.start()
     rng = bench.rng
-    keys = colliding_keys(bench.cfg["digest_key"], V4[2], V4[3], 26)
+    keys = colliding_keys(bench.cfg["digest_key"], V4[2], V4[3], 28)
     rows = {frag_rows(bench.cfg["digest_key"], (0, source, V4[3], ident))[:2]
             for source, ident in keys}
     assert len(rows) == 1, "the keys do not share their rows"
@@ -466,8 +466,8 @@ async def stash_and_full_rows(dut):
                   for source, ident in keys}
     assert len(signatures) == len(keys), "two keys share their signature as well as their rows"
 
-    # eight ways and sixteen stash entries hold 24 of them, and the last two are refused
-    bench.table.capacity = 24
+    # ten ways and sixteen stash entries hold 26 of them, and the last two are refused
+    bench.table.capacity = 26
     seconds = []
     fragments = []
     for source, ident in keys:
@@ -476,11 +476,11 @@ async def stash_and_full_rows(dut):
         fragments.append(bench.send(frames[0]))
         seconds.append(frames[1:])
     await bench.drain()
-    if int(dut.frag_used.value) != 24:
-        bench.error(f"{int(dut.frag_used.value)} datagrams open, expected 24")
+    if int(dut.frag_used.value) != 26:
+        bench.error(f"{int(dut.frag_used.value)} datagrams open, expected 26")
     bench.table.capacity = 4096
-    for frames in seconds[:24]:
+    for frames in seconds[:26]:
         fragments += [bench.send(frame) for frame in frames]
     await bench.drain()
     finish(bench, fragments)
-    assert len(bench.completed) == 24
+    assert len(bench.completed) == 26
