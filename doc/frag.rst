@@ -58,8 +58,10 @@ Ports
      - Current tick from the cro_age time base
    * - ``frag[2]``
      - ``cro_desc_if.frag``
-     - Fragment descriptors and fragment payload of port 0 and port 1. The re-read side is
-       driven idle.
+     - Fragment descriptors of port 0 and port 1. The re-read side is driven idle.
+   * - ``frag_pay[2]``
+     - ``cro_frag_pay_if.frag``
+     - Fragment payload of port 0 and port 1
    * - ``frag_buf``
      - ``cro_buf_if.client``
      - Block and index-node reservations on the frag client port of cro_buf
@@ -102,6 +104,8 @@ cro_frag is instantiated in ``cro_tre`` as ``u_frag``, and both parsers are buil
      - Connection in cro_tre
    * - ``frag[p]``
      - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p
+   * - ``frag_pay[p]``
+     - ``frag_pay_bus[p]``, the ``frag_pay`` port of ``cro_parse`` instance p
    * - ``frag_buf``, ``frag_free``
      - The ``frag_buf`` and ``frag_free`` ports of cro_buf
    * - ``rd``, ``wr``
@@ -127,9 +131,9 @@ Fragment hand-off
 -----------------
 
 The parser sends each TCP fragment's descriptor on the ``frag`` port (``valid``, ``ready``,
-``desc``) when it is parsed, and the fragment's bytes on the same interface's payload signals
-(``pay_valid``, ``pay_ready``, ``pay_data``, ``pay_keep``, ``pay_last``, ``pay_meta``) when the
-frame is read out of the ring. The payload is the IP packet from the first byte of its IP header
+``desc``) when it is parsed, and the fragment's bytes on the ``frag_pay`` port (``valid``,
+``ready``, ``data``, ``keep``, ``last``, ``meta``, a ``cro_frag_pay_if``) when the frame is read
+out of the ring. The payload is the IP packet from the first byte of its IP header
 to the end of the IP packet, packed from byte 0, so the exact addresses are read from the first
 beat. Descriptors and payloads of one port come in the same order.
 
@@ -564,9 +568,9 @@ fragments of a datagram follow each other on one port. No target is set for the 
      - 0.0161 fragments a cycle (600 in 37,172 cycles)
      - 0.0098 fragments a cycle (600 in 61,078 cycles)
      - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
-   * - One fragment at a time, four-entry descriptor cache
-     - 0.0294 fragments a cycle (600 in 20,421 cycles)
-     - 0.0294 fragments a cycle (600 in 20,407 cycles)
+   * - One fragment at a time, four-entry descriptor cache (this tree)
+     - 0.0296 fragments a cycle (600 in 20,293 cycles)
+     - 0.0296 fragments a cycle (600 in 20,279 cycles)
      - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
 
 The first row was measured with the same tests on the tree before the cache was added. Every

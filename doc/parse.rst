@@ -9,8 +9,7 @@ read-out engine then reads each frame from the ring exactly once. It sends the f
 the pass-through stream and, in the same read, sends the payload bytes selected by the verdict to
 the emit lane or the store engine, realigned to byte 0. The top instantiates the unit once per
 port with the parameter ``PORT`` and with ``FRAG_PAYLOAD`` set, which enables the fragment
-payload stream to cro_frag (default 0). While it is 0 the ``pay_*`` signals of both descriptor
-ports stay idle.
+payload stream to cro_frag (default 0). While it is 0 the ``frag_pay`` port stays idle.
 
 The unit accepts one 512-bit beat per cycle and reads one beat per cycle out of the ring, so
 back-to-back 65-byte frames (two beats each) pass without backpressure when the verdicts keep up.
@@ -43,8 +42,10 @@ Ports
      - TCP descriptors to the lookup pipeline, and slot re-reads
    * - ``frag``
      - ``cro_desc_if.parse``
-     - Fragment descriptors and fragment payload to cro_frag. The re-read side is tied off
-       (``reread_ready`` is 0).
+     - Fragment descriptors to cro_frag. The re-read side is tied off (``reread_ready`` is 0).
+   * - ``frag_pay``
+     - ``cro_frag_pay_if.parse``
+     - Fragment payload to cro_frag
    * - ``verdict``
      - ``cro_verdict_if.parse``
      - Verdicts from the lookup pipeline, in pipeline order
@@ -208,8 +209,8 @@ fragment when a fragment header has a nonzero offset or the M flag set. A fragme
 zero (an atomic fragment) is ignored. A TCP fragment is passed through with ``REASON_FRAGMENT`` and
 ``flow_valid`` 0, its checksum is not checked, and its descriptor goes to the ``frag`` port with
 the fields below. With ``FRAG_PAYLOAD`` set, read-out sends the fragment's IP packet, from the
-first byte of its IP header to the end of the IP packet, on the ``pay_*`` signals of the ``frag``
-port, packed from byte 0 in the same read as its pass-through beats. Every beat carries a
+first byte of its IP header to the end of the IP packet, on the ``frag_pay`` port, packed from
+byte 0 in the same read as its pass-through beats. Every beat carries a
 ``pay_meta_t`` with the IP header bytes in ``offset[7:0]``, the TCP data offset of a first
 fragment whose header passed the check (else 0) in ``offset[11:8]``, the stream length in
 ``length``, the slot in ``plan`` and zero elsewhere. Fragment payloads leave in the arrival order

@@ -107,6 +107,7 @@ module tb_cro_frag
 
   cro_cfg_if cfg_bus ();
   cro_desc_if frag_bus[PORTS] ();
+  cro_frag_pay_if frag_pay_bus[PORTS] ();
   cro_buf_if seg_buf ();
   cro_buf_if frag_buf ();
   cro_free_if seg_free ();
@@ -148,28 +149,28 @@ module tb_cro_frag
   // fragment ports
   assign frag_bus[0].valid = frag0_valid;
   assign frag_bus[0].desc = frag0_desc;
-  assign frag_bus[0].pay_valid = frag0_pay_valid;
-  assign frag_bus[0].pay_data = frag0_pay_data;
-  assign frag_bus[0].pay_keep = frag0_pay_keep;
-  assign frag_bus[0].pay_last = frag0_pay_last;
-  assign frag_bus[0].pay_meta = frag0_pay_meta;
+  assign frag_pay_bus[0].valid = frag0_pay_valid;
+  assign frag_pay_bus[0].data = frag0_pay_data;
+  assign frag_pay_bus[0].keep = frag0_pay_keep;
+  assign frag_pay_bus[0].last = frag0_pay_last;
+  assign frag_pay_bus[0].meta = frag0_pay_meta;
   assign frag_bus[0].reread_ready = 1'b0;
   assign frag_bus[0].reread_rsp_valid = 1'b0;
   assign frag_bus[0].reread_rsp_desc = '0;
   assign frag0_ready = frag_bus[0].ready;
-  assign frag0_pay_ready = frag_bus[0].pay_ready;
+  assign frag0_pay_ready = frag_pay_bus[0].ready;
   assign frag_bus[1].valid = frag1_valid;
   assign frag_bus[1].desc = frag1_desc;
-  assign frag_bus[1].pay_valid = frag1_pay_valid;
-  assign frag_bus[1].pay_data = frag1_pay_data;
-  assign frag_bus[1].pay_keep = frag1_pay_keep;
-  assign frag_bus[1].pay_last = frag1_pay_last;
-  assign frag_bus[1].pay_meta = frag1_pay_meta;
+  assign frag_pay_bus[1].valid = frag1_pay_valid;
+  assign frag_pay_bus[1].data = frag1_pay_data;
+  assign frag_pay_bus[1].keep = frag1_pay_keep;
+  assign frag_pay_bus[1].last = frag1_pay_last;
+  assign frag_pay_bus[1].meta = frag1_pay_meta;
   assign frag_bus[1].reread_ready = 1'b0;
   assign frag_bus[1].reread_rsp_valid = 1'b0;
   assign frag_bus[1].reread_rsp_desc = '0;
   assign frag1_ready = frag_bus[1].ready;
-  assign frag1_pay_ready = frag_bus[1].pay_ready;
+  assign frag1_pay_ready = frag_pay_bus[1].ready;
 
   // idle clients of the pool
   assign seg_buf.reserve_valid = 1'b0;
@@ -290,6 +291,7 @@ module tb_cro_frag
       .cfg         (cfg_bus),
       .now         (now),
       .frag        (frag_bus),
+      .frag_pay    (frag_pay_bus),
       .frag_buf    (frag_buf),
       .frag_free   (frag_free),
       .rd          (frag_rd),

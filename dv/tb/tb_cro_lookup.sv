@@ -156,16 +156,6 @@ module tb_cro_lookup
   cro_axi_if axi[PORTS] ();
 
   // ports
-  // the descriptor ports carry no fragment payload
-  for (genvar p = 0; p < PORTS; p++) begin : g_no_payload
-    assign desc_bus[p].pay_valid = 1'b0;
-    assign desc_bus[p].pay_data  = '0;
-    assign desc_bus[p].pay_keep  = '0;
-    assign desc_bus[p].pay_last  = 1'b0;
-    assign desc_bus[p].pay_meta  = '0;
-    assign desc_bus[p].pay_ready = 1'b0;
-  end
-
   assign desc_bus[0].valid = desc0_valid;
   assign desc0_ready = desc_bus[0].ready;
   assign desc_bus[0].desc = desc0;

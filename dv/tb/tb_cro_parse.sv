@@ -62,6 +62,7 @@ module tb_cro_parse
   cro_axis_if #(.USER_BITS(PT_USER_W)) pt_bus ();
   cro_desc_if desc_bus ();
   cro_desc_if frag_bus ();
+  cro_frag_pay_if frag_pay_bus ();
   cro_verdict_if verdict_bus ();
   cro_pay_if cut_bus ();
   cro_pay_if store_bus ();
@@ -106,13 +107,12 @@ module tb_cro_parse
   assign frag_desc = frag_bus.desc;
   assign frag_bus.reread_valid = 1'b0;
   assign frag_bus.reread_slot = '0;
-  assign frag_pay_valid = frag_bus.pay_valid;
-  assign frag_bus.pay_ready = frag_pay_ready;
-  assign frag_pay_data = frag_bus.pay_data;
-  assign frag_pay_keep = frag_bus.pay_keep;
-  assign frag_pay_last = frag_bus.pay_last;
-  assign frag_pay_meta = frag_bus.pay_meta;
-  assign desc_bus.pay_ready = 1'b0;
+  assign frag_pay_valid = frag_pay_bus.valid;
+  assign frag_pay_bus.ready = frag_pay_ready;
+  assign frag_pay_data = frag_pay_bus.data;
+  assign frag_pay_keep = frag_pay_bus.keep;
+  assign frag_pay_last = frag_pay_bus.last;
+  assign frag_pay_meta = frag_pay_bus.meta;
 
   assign verdict_bus.valid = verdict_valid;
   assign verdict_bus.verdict = verdict;
@@ -149,6 +149,7 @@ module tb_cro_parse
       .pt       (pt_bus),
       .desc     (desc_bus),
       .frag     (frag_bus),
+      .frag_pay (frag_pay_bus),
       .verdict  (verdict_bus),
       .cut      (cut_bus),
       .store    (store_bus),

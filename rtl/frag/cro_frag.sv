@@ -7,6 +7,7 @@ module cro_frag
            cro_cfg_if.unit                       cfg,
     input  time_t                                now,
            cro_desc_if.frag                      frag        [PORTS],
+           cro_frag_pay_if.frag                  frag_pay    [PORTS],
            cro_buf_if.client                     frag_buf,
            cro_free_if.source                    frag_free,
            cro_mem_rd_if.client                  rd,
@@ -44,12 +45,12 @@ module cro_frag
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign in_valid[p] = frag[p].valid;
     assign in_desc[p] = frag[p].desc;
-    assign in_pay_valid[p] = frag[p].pay_valid;
-    assign in_pay_data[p] = frag[p].pay_data;
-    assign in_pay_last[p] = frag[p].pay_last;
-    assign in_pay_meta[p] = frag[p].pay_meta;
+    assign in_pay_valid[p] = frag_pay[p].valid;
+    assign in_pay_data[p] = frag_pay[p].data;
+    assign in_pay_last[p] = frag_pay[p].last;
+    assign in_pay_meta[p] = frag_pay[p].meta;
     assign frag[p].ready = take_desc && chosen == 1'(unsigned'(p));
-    assign frag[p].pay_ready = write_pay_ready && port_sel == 1'(unsigned'(p));
+    assign frag_pay[p].ready = write_pay_ready && port_sel == 1'(unsigned'(p));
     assign frag[p].reread_valid = 1'b0;
     assign frag[p].reread_slot = '0;
   end
@@ -61,7 +62,7 @@ module cro_frag
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
-  assign unused_ports = ^{frag[0].pay_keep, frag[1].pay_keep, frag[0].reread_ready,
+  assign unused_ports = ^{frag_pay[0].keep, frag_pay[1].keep, frag[0].reread_ready,
       frag[1].reread_ready, frag[0].reread_rsp_valid, frag[1].reread_rsp_valid,
       frag[0].reread_rsp_desc, frag[1].reread_rsp_desc};
 

@@ -208,9 +208,9 @@ module cro_frag_tags
     return way;
   endfunction
 
-  // A tag keeps the first-fragment tick in steps of 2^TAG_STAMP_SHIFT ticks. A datagram older
-  // than the timeout always looks due, and one that is due but younger is kept after its exact
-  // tick in the descriptor has been checked.
+  // the stamp counts the opening tick in steps of 1,024 ticks, so a datagram past its timeout is
+  // always due. cro_frag checks the exact tick in the descriptor and keeps a due datagram that is
+  // younger.
   function automatic logic due(tag_stamp_t first_stamp, time_t now_time, time_t limit);
     tag_stamp_t age;
     age = stamp_of(now_time) - first_stamp;

@@ -5,18 +5,19 @@ module cro_parse
     parameter int PORT = 0,
     parameter bit FRAG_PAYLOAD = 1'b0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          cro_cfg_if.unit      cfg,
-          cro_axis_if.sink     rx,
-          cro_axis_if.source   pt,
-          cro_desc_if.parse    desc,
-          cro_desc_if.parse    frag,
-          cro_verdict_if.parse verdict,
-          cro_pay_if.source    cut,
-          cro_pay_if.source    store,
-          cro_event_if.source  event_out,
-          cro_stat_if.source   stat
+    input logic                 clk,
+    input logic                 rst_n,
+          cro_cfg_if.unit       cfg,
+          cro_axis_if.sink      rx,
+          cro_axis_if.source    pt,
+          cro_desc_if.parse     desc,
+          cro_desc_if.parse     frag,
+          cro_frag_pay_if.parse frag_pay,
+          cro_verdict_if.parse  verdict,
+          cro_pay_if.source     cut,
+          cro_pay_if.source     store,
+          cro_event_if.source   event_out,
+          cro_stat_if.source    stat
 );
 
   // cfg fields the parser does not use
@@ -275,13 +276,6 @@ module cro_parse
   assign frag.reread_rsp_valid = 1'b0;
   assign frag.reread_rsp_desc = '0;
 
-  // the descriptor port carries no payload
-  assign desc.pay_valid = 1'b0;
-  assign desc.pay_data = '0;
-  assign desc.pay_keep = '0;
-  assign desc.pay_last = 1'b0;
-  assign desc.pay_meta = '0;
-
   // packet ring
   logic ring_re;
   ring_ptr_t ring_raddr;
@@ -336,12 +330,12 @@ module cro_parse
       .store_keep   (store.keep),
       .store_last   (store.last),
       .store_meta   (store.meta),
-      .frag_valid   (frag.pay_valid),
-      .frag_ready   (frag.pay_ready),
-      .frag_data    (frag.pay_data),
-      .frag_keep    (frag.pay_keep),
-      .frag_last    (frag.pay_last),
-      .frag_meta    (frag.pay_meta)
+      .frag_valid   (frag_pay.valid),
+      .frag_ready   (frag_pay.ready),
+      .frag_data    (frag_pay.data),
+      .frag_keep    (frag_pay.keep),
+      .frag_last    (frag_pay.last),
+      .frag_meta    (frag_pay.meta)
   );
 
   assign pt.tuser = pt_user;

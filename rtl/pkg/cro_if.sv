@@ -145,21 +145,6 @@ interface cro_desc_if;
   logic      reread_rsp_valid;
   desc_t     reread_rsp_desc;
 
-  // fragment payload from read-out, only on the frag port
-  // slang lint_off unused-but-set-variable
-  // slang lint_off unassigned-variable
-  // slang lint_off unused-variable
-  // the descriptor port and a top without cro_frag leave these idle
-  logic      pay_valid;
-  logic      pay_ready;
-  data_t     pay_data;
-  keep_t     pay_keep;
-  logic      pay_last;
-  pay_meta_t pay_meta;
-  // slang lint_on unused-variable
-  // slang lint_on unassigned-variable
-  // slang lint_on unused-but-set-variable
-
   modport parse(
       output valid,
       output desc,
@@ -168,13 +153,7 @@ interface cro_desc_if;
       input reread_slot,
       output reread_ready,
       output reread_rsp_valid,
-      output reread_rsp_desc,
-      output pay_valid,
-      output pay_data,
-      output pay_keep,
-      output pay_last,
-      output pay_meta,
-      input pay_ready
+      output reread_rsp_desc
   );
 
   modport pipe(
@@ -196,13 +175,7 @@ interface cro_desc_if;
       output reread_slot,
       input reread_ready,
       input reread_rsp_valid,
-      input reread_rsp_desc,
-      input pay_valid,
-      input pay_data,
-      input pay_keep,
-      input pay_last,
-      input pay_meta,
-      output pay_ready
+      input reread_rsp_desc
   );
 
   modport monitor(
@@ -213,13 +186,7 @@ interface cro_desc_if;
       input reread_ready,
       input reread_slot,
       input reread_rsp_valid,
-      input reread_rsp_desc,
-      input pay_valid,
-      input pay_ready,
-      input pay_data,
-      input pay_keep,
-      input pay_last,
-      input pay_meta
+      input reread_rsp_desc
   );
 endinterface
 
@@ -252,6 +219,24 @@ interface cro_pay_if;
   modport source(output valid, output data, output keep, output last, output meta, input ready);
 
   modport sink(input valid, input data, input keep, input last, input meta, output ready);
+
+  modport monitor(input valid, input ready, input data, input keep, input last, input meta);
+endinterface
+
+// fragment payload from read-out to cro_frag, the ip packet packed from byte 0
+interface cro_frag_pay_if;
+  import cro_pkg::*;
+
+  logic      valid;
+  logic      ready;
+  data_t     data;
+  keep_t     keep;
+  logic      last;
+  pay_meta_t meta;
+
+  modport parse(output valid, output data, output keep, output last, output meta, input ready);
+
+  modport frag(input valid, input data, input keep, input last, input meta, output ready);
 
   modport monitor(input valid, input ready, input data, input keep, input last, input meta);
 endinterface

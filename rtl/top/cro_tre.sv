@@ -185,6 +185,7 @@ module cro_tre
   cro_axis_if #(.USER_BITS(CTX_USER_W)) ctx[LANES] ();
   cro_desc_if desc_bus[PORTS] ();
   cro_desc_if frag_bus[PORTS] ();
+  cro_frag_pay_if frag_pay_bus[PORTS] ();
   cro_verdict_if verdict_bus[PORTS] ();
   cro_pay_if cut_bus[PORTS] ();
   cro_pay_if store_bus[PORTS] ();
@@ -363,6 +364,7 @@ module cro_tre
         .pt       (pt[p]),
         .desc     (desc_bus[p]),
         .frag     (frag_bus[p]),
+        .frag_pay (frag_pay_bus[p]),
         .verdict  (verdict_bus[p]),
         .cut      (cut_bus[p]),
         .store    (store_bus[p]),
@@ -523,6 +525,7 @@ module cro_tre
       .cfg         (cfg_bus),
       .now         (now),
       .frag        (frag_bus),
+      .frag_pay    (frag_pay_bus),
       .frag_buf    (frag_pool_bus),
       .frag_free   (frag_free_bus),
       .rd          (rd[CLIENT_FRAG]),
@@ -634,11 +637,6 @@ module cro_tre
     cfg_bus.status.free_seg_arrays = free_seg_arrays;
     cfg_bus.status.pressure        = pressure;
     cfg_bus.status.frag_used       = frag_used;
-  end
-
-  // the descriptor ports carry no fragment payload
-  for (genvar p = 0; p < PORTS; p++) begin : g_desc_pay
-    assign desc_bus[p].pay_ready = 1'b0;
   end
 
   assign request_bus[REQUEST_SEG_FLUSH].valid = 1'b0;
