@@ -2,41 +2,46 @@ module cro_frag_chk
   import cro_pkg::*;
   import cro_frag_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     req_valid,
-    input logic                     req_ready,
-    input ctl_req_t                 req,
-    input desc_t                    req_desc,
-    input logic                     reserve_valid,
-    input logic                     reserve_ready,
-    input logic        [       5:0] reserve_blocks,
-    input logic        [       2:0] reserve_nodes,
-    input logic                     free_valid,
-    input logic                     free_ready,
-    input block_ptr_t               free_ptr,
-    input logic                     wr_valid,
-    input logic                     wr_ready,
-    input mem_addr_t                wr_addr,
-    input data_t                    wr_data,
-    input keep_t                    wr_strb,
-    input logic                     rd_valid,
-    input logic                     rd_ready,
-    input mem_addr_t                rd_addr,
-    input logic                     commit,
-    input desc_index_t              commit_index,
-    input logic        [ UNITS-1:0] commit_coverage,
-    input logic        [UNIT_W-1:0] commit_units,
-    input logic                     accept,
-    input logic        [ UNITS-1:0] accept_old,
-    input logic        [ UNITS-1:0] accept_mask,
-    input logic                     release_index,
-    input desc_index_t              release_desc,
-    input logic                     pay_take,
-    input logic        [       7:0] pay_plan,
-    input slot_t                    desc_slot,
-    input logic                     take,
-    input logic                     sweep_issue
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input ctl_req_t                     req,
+    input desc_t                        req_desc,
+    input logic                         reserve_valid,
+    input logic                         reserve_ready,
+    input logic        [           5:0] reserve_blocks,
+    input logic        [           2:0] reserve_nodes,
+    input logic                         free_valid,
+    input logic                         free_ready,
+    input block_ptr_t                   free_ptr,
+    input logic                         wr_valid,
+    input logic                         wr_ready,
+    input mem_addr_t                    wr_addr,
+    input data_t                        wr_data,
+    input keep_t                        wr_strb,
+    input logic                         rd_valid,
+    input logic                         rd_ready,
+    input mem_addr_t                    rd_addr,
+    input logic                         commit,
+    input desc_index_t                  commit_index,
+    input logic        [     UNITS-1:0] commit_coverage,
+    input logic        [    UNIT_W-1:0] commit_units,
+    input logic                         accept,
+    input logic        [     UNITS-1:0] accept_old,
+    input logic        [     UNITS-1:0] accept_mask,
+    input logic                         release_index,
+    input desc_index_t                  release_desc,
+    input logic                         pay_take,
+    input logic        [           7:0] pay_plan,
+    input slot_t                        desc_slot,
+    input logic                         take,
+    input logic                         sweep_issue,
+    input logic        [DESC_CACHE-1:0] cache_valid,
+    input desc_index_t [DESC_CACHE-1:0] cache_index,
+    input logic                         cache_hit,
+    input logic                         cache_evict,
+    input logic                         sweep_kept
 );
 
   // the timeout sweep visits one table position between two fragments
@@ -135,6 +140,25 @@ module cro_frag_chk
       commit_coverage
   ));
 
+  // a descriptor is cached at most once, and only while its datagram is held
+  for (genvar e = 0; e < DESC_CACHE; e++) begin : g_cache
+    a_cache_held :
+    assert property (@(posedge clk) disable iff (!rst_n) cache_valid[e] |-> known[cache_index[e]]);
+    for (genvar f = e + 1; f < DESC_CACHE; f++) begin : g_other
+      a_cache_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(cache_valid[e] && cache_valid[f] && cache_index[e] == cache_index[f]));
+    end
+  end
+
+  // descriptor cache and sweep
+  c_cache_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_hit);
+  c_cache_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) cache_evict);
+  c_sweep_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_kept);
+
 endmodule
 
 bind cro_frag cro_frag_chk u_cro_frag_chk (
@@ -172,5 +196,10 @@ bind cro_frag cro_frag_chk u_cro_frag_chk (
     .pay_plan       (in_pay_meta[port_sel].plan),
     .desc_slot      (fd.slot),
     .take           (take_desc),
-    .sweep_issue    (tag_cmd_valid && state == S_SWEEP)
+    .sweep_issue    (tag_cmd_valid && state == S_SWEEP),
+    .cache_valid    (cached_valid),
+    .cache_index    (cached_index),
+    .cache_hit      (state == S_FETCH && lookup_hit),
+    .cache_evict    (state == S_EVICT && beat == '0 && wr.req_ready),
+    .sweep_kept     (state == S_VERIFY && sweeping && !overdue)
 );
