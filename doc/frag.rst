@@ -9,9 +9,9 @@ into 256-byte pool blocks taken from cro_buf, and a complete datagram is handed 
 leaf index nodes that lists its blocks in stream order, so cro_seg can drain it or link it into a
 segment array without copying it.
 
-The unit handles one fragment at a time. The descriptors of the four datagrams most recently
-changed are kept in a write-back cache on chip, so a fragment of one of them needs no DRAM access
-for its descriptor. A fragment of another open datagram reads its descriptor (two 4-beat reads,
+The unit handles one fragment at a time. The descriptors of up to four recently changed
+datagrams are kept in a write-back cache on chip, so a fragment of one of them needs no DRAM
+access for its descriptor. A fragment of another open datagram reads its descriptor (two 4-beat reads,
 one DRAM round trip), and a fragment that opens a datagram needs no read. A descriptor is written
 to DRAM (8 beats) only when it leaves the cache to make room for another, and a datagram that
 completes or is discarded while cached is never written.
@@ -487,8 +487,9 @@ back from the memory model through its leaf chain and compared with scapy's ``de
 ``defragment6`` of the accepted fragments. ``cro_frag_chk`` and ``cro_frag_tags_chk`` are bound
 in every run. They check the request slot, reservation, free and DRAM handshakes, that a payload
 belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
-descriptor is released and matches its unit count, that the timeout sweep visits a table
-position between two fragments, and that the free list never hands out a held index. Both are
+descriptor is released and matches its unit count, that the timeout sweep takes a step between
+two fragments, that a descriptor is cached at most once and only while its datagram is held, and
+that the free list never hands out a held index. Both are
 also bound in the top-level build.
 
 .. list-table::
