@@ -593,4 +593,31 @@ checked against scapy's ``defragment`` and tshark (``test_frag_open_4096`` runs 
 expired half-open flow, and ``test_frag_fin_old_payload`` sends datagrams whose bytes were all
 delivered before and whose FIN ends the client stream.
 No formal proof or coverage run of cro_frag has been made. Its synthesis is in :doc:`synthesis`
-(Units synthesized alone).
+(Units synthesized alone). The tree with the descriptor cache, before the tag tables took five
+ways and the opening stamp, was synthesized alone once more (``make synth BLACKBOX="cro_parse
+cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg
+cro_buf"``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Tree
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Failing endpoints
+   * - Free list in words of four, no descriptor cache
+     - 122,141
+     - 28
+     - 259.5
+     - 0 of 14,589
+   * - Descriptor cache added
+     - 220,687
+     - 28
+     - 358.6
+     - 0 of 31,030
+
+The cache adds about 98,500 cells, most of them the four 4,096-bit entries and their read and
+write multiplexers. The worst path runs from the fragment descriptor register through the checks
+into the state register. The tag change and the payload interface have not been synthesized.
