@@ -392,9 +392,9 @@ its blocks freed and its tag and descriptor released, with ``EVENT_FRAG_TIMEOUT`
 
 The timeout holds to one tick and one sweep pass. A datagram is discarded no earlier than
 ``FRAG_TIMEOUT`` ticks after its opening tick and no later than one tick and one pass of the sweep
-after that, provided it is less than 2^24 - 1,024 ticks old. This holds because the stamps of two
-ticks differ by at least the whole multiples of 1,024 ticks between them, so an expired datagram
-is always due. A datagram is also due, and costs a descriptor fetch on each pass, in about the
+after that, provided it is less than 2^24 - 1,024 ticks old. This holds because the stamps of
+ticks t and t + a differ by at least a / 1,024 rounded down, so an expired datagram is always
+due. A datagram is also due, and costs a descriptor fetch on each pass, in about the
 last 2,048 ticks before it expires. With ``FRAG_TIMEOUT`` below 1,024 every open datagram is due
 on every pass.
 
@@ -470,10 +470,10 @@ Limits
 * The tags and the free list take 315,392 bits of macros by ``make sram`` (two tables of two
   ``fakeram7_256x256`` and a free list of thirteen ``fakeregfile_64x64``), against about 200 kbit
   planned. They hold 310,320 bits (2 x 512 x 5 ways of 51 bits and 820 words of 60 bits), and
-  the 16 stash entries of 60 bits are in flops. Before the opening tick was cut to a 14-bit stamp and the free
-  list packed five indices to a word, they took 393,216 bits. The macros are filled by rows of
-  256 bits, so the plan would need ways of about 30 bits, which leaves no room for the
-  descriptor index, the other row and a signature of useful width.
+  the 16 stash entries of 60 bits are in flops. Before the opening tick was cut to a 14-bit
+  stamp and the free list packed five indices to a word, they took 393,216 bits. The macros are
+  filled by rows of 256 bits, so the plan would need ways of about 30 bits, which leaves no room
+  for the descriptor index, the other row and a signature of useful width.
 
 Verification
 ------------
