@@ -9,9 +9,12 @@ into 256-byte pool blocks taken from cro_buf, and a complete datagram is handed 
 leaf index nodes that lists its blocks in stream order, so cro_seg can drain it or link it into a
 segment array without copying it.
 
-The unit handles one fragment at a time. A fragment of an open datagram costs one descriptor read
-(two 4-beat reads, one DRAM round trip), the payload writes and an 8-beat descriptor write. A
-fragment that opens a datagram needs no read.
+The unit handles one fragment at a time. The descriptors of up to four recently changed
+datagrams are kept in a write-back cache on chip, so a fragment of one of them needs no DRAM
+access for its descriptor. A fragment of another open datagram reads its descriptor (two 4-beat reads,
+one DRAM round trip), and a fragment that opens a datagram needs no read. A descriptor is written
+to DRAM (8 beats) only when it leaves the cache to make room for another, and a datagram that
+completes or is discarded while cached is never written.
 
 .. list-table:: Sources (``rtl/frag/frag.f``)
    :header-rows: 1
@@ -20,7 +23,7 @@ fragment that opens a datagram needs no read.
    * - Module
      - Contents
    * - ``cro_frag``
-     - State machine and the descriptor under work
+     - State machine, the descriptor under work and the descriptor cache
    * - ``cro_frag_requests``
      - DRAM reads and writes, pool reservations, pops and frees, and the request of a complete
        datagram, decoded from the state
@@ -55,8 +58,10 @@ Ports
      - Current tick from the cro_age time base
    * - ``frag[2]``
      - ``cro_desc_if.frag``
-     - Fragment descriptors and fragment payload of port 0 and port 1. The re-read side is
-       driven idle.
+     - Fragment descriptors of port 0 and port 1. The re-read side is driven idle.
+   * - ``frag_pay[2]``
+     - ``cro_frag_pay_if.frag``
+     - Fragment payload of port 0 and port 1
    * - ``frag_buf``
      - ``cro_buf_if.client``
      - Block and index-node reservations on the frag client port of cro_buf
@@ -99,6 +104,8 @@ cro_frag is instantiated in ``cro_tre`` as ``u_frag``, and both parsers are buil
      - Connection in cro_tre
    * - ``frag[p]``
      - ``frag_bus[p]``, the ``frag`` port of ``cro_parse`` instance p
+   * - ``frag_pay[p]``
+     - ``frag_pay_bus[p]``, the ``frag_pay`` port of ``cro_parse`` instance p
    * - ``frag_buf``, ``frag_free``
      - The ``frag_buf`` and ``frag_free`` ports of cro_buf
    * - ``rd``, ``wr``
@@ -124,9 +131,9 @@ Fragment hand-off
 -----------------
 
 The parser sends each TCP fragment's descriptor on the ``frag`` port (``valid``, ``ready``,
-``desc``) when it is parsed, and the fragment's bytes on the same interface's payload signals
-(``pay_valid``, ``pay_ready``, ``pay_data``, ``pay_keep``, ``pay_last``, ``pay_meta``) when the
-frame is read out of the ring. The payload is the IP packet from the first byte of its IP header
+``desc``) when it is parsed, and the fragment's bytes on the ``frag_pay`` port (``valid``,
+``ready``, ``data``, ``keep``, ``last``, ``meta``, a ``cro_frag_pay_if``) when the frame is read
+out of the ring. The payload is the IP packet from the first byte of its IP header
 to the end of the IP packet, packed from byte 0, so the exact addresses are read from the first
 beat. Descriptors and payloads of one port come in the same order.
 
@@ -161,8 +168,8 @@ A datagram is identified by its exact key: the address family, the source and de
 addresses (128 bits each, IPv4 zero-extended) and the 32-bit identification. Every fragment that
 reaches cro_frag is TCP, so the protocol needs no field. The key (289 bits, taken from its most
 significant bit) is hashed with ``DIGEST_KEY`` into a 64-bit Toeplitz hash, with the same bit
-rule as the flow key hashes. Bits 63:48 select a row of table A and bits 47:32 a row of table B,
-each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signature.
+rule as the flow key hashes. Bits 63:55 select a row of table A, bits 47:39 a row of table B, and
+bits 14:0 are the tag signature.
 
 .. list-table::
    :header-rows: 1
@@ -172,24 +179,23 @@ each scaled to 640 rows (row = h x 640 / 2^16), and bits 14:0 are the tag signat
      - Size
      - Contents
    * - Tables A and B
-     - 2 x 640 x 4 ways
-     - Valid, signature (15 bits), row in the other table (10 bits), descriptor index (12 bits)
-       and tick of the first fragment (24 bits), 62 bits a way and 248 bits a row, in two
-       ``cro_ram_1rw``
+     - 2 x 512 x 5 ways
+     - Valid, signature (15 bits), row in the other table (9 bits), descriptor index (12 bits)
+       and opening stamp (14 bits), 51 bits a way and 255 bits a row, in two ``cro_ram_1rw``
    * - Stash
      - 16 entries
-     - Valid, both rows, signature, descriptor index and tick, in flops
+     - Valid, both rows, signature, descriptor index and opening stamp, in flops
    * - Free list
      - 4,096 x 12 bits
      - Freed descriptor indices, behind a bump pointer that hands out 0 to 4,095 first. The
-       stack is kept in a ``cro_ram_1r1w`` of 1,024 words of four indices, and its partial top
+       stack is kept in a ``cro_ram_1r1w`` of 820 words of five indices, and its partial top
        word in flops. A push that completes the top word writes it, and a pop that finds no
        partial word reads the word below.
 
 The two tables hold 5,120 ways for 4,096 descriptors. A new datagram takes a free way in the
-less occupied of its two rows, table A on a tie. When both rows are full, each of the eight
+less occupied of its two rows, table A on a tie. When both rows are full, each of the ten
 occupants is tried in turn and the first whose other row has a free way is moved there, freeing
-its way for the new tag. When all eight fail the tag goes to the stash. A datagram is refused
+its way for the new tag. When all ten fail the tag goes to the stash. A datagram is refused
 (``EVENT_FRAG_TABLE_FULL``) when 4,096 are open or when the stash is full as well.
 
 A lookup reads both rows. A way matches when it is valid, its signature equals the key's and
@@ -197,10 +203,10 @@ its row in the other table equals the key's row in that table, and a stash entry
 both rows and the signature are equal. A hit is confirmed against the exact key in the
 descriptor once it has been read. If the key differs, the fragment belongs to a datagram that
 collides with an open one in signature and both rows, and it is refused as if the table were
-full. A way matches a foreign key with a probability of 2^-15 x 1/640, so at full occupancy
-(eight ways read) this happens to about one new datagram in 2.6 million.
+full. A way matches a foreign key with a probability of 2^-15 x 1/512, so at full occupancy
+(ten ways read) this happens to about one new datagram in 1.7 million.
 
-The tag rows are cleared in the 640 cycles after reset. Descriptors taken in that time wait.
+The tag rows are cleared in the 512 cycles after reset. Descriptors taken in that time wait.
 
 Descriptor
 ----------
@@ -220,7 +226,8 @@ bit n mod 512 of beat n / 512. Fields are in ``frag_desc_t`` of ``cro_frag_pkg``
      - Exact key, flow key and direction of the first fragment, policy, TCP sequence and
        acknowledgement numbers, flags, window, window-scale and timestamp options, TCP header
        length, first-fragment and end-known flags, datagram length (end of the last fragment),
-       highest end received, units received and the ones-complement sum of the L4 bytes
+       highest end received, units received, the ones-complement sum of the L4 bytes and the
+       opening tick
    * - 2 to 4
      - ``coverage``
      - 1,152 bits, bit u set when bytes 8u to 8u + 7 of the IP payload have been received
@@ -229,8 +236,21 @@ bit n mod 512 of beat n / 512. Fields are in ``frag_desc_t`` of ``cro_frag_pkg``
      - 36 entries of 32 bits (valid and block number). Entry b holds IP payload bytes 256b to
        256b + 255.
 
-A new datagram's descriptor starts from zero in the unit and is written to DRAM only after its
-first fragment, so a reused index is never read before it has been written.
+A new datagram's descriptor starts from zero in the unit and reaches DRAM only when it is evicted
+from the cache. A descriptor is read from DRAM only when its tag is found and the cache does not
+hold it, which means it was evicted before, so a reused index is never read before it has been
+written.
+
+Descriptor cache
+~~~~~~~~~~~~~~~~
+
+The cache has four entries, each a whole descriptor (4,096 bits) with its index, held in flops.
+It is searched by descriptor index once a tag has been found, for a fragment and for the timeout
+sweep alike. A hit copies the entry into the descriptor under work. After an accepted fragment
+that does not complete its datagram, the descriptor is stored back into the entry it came from,
+or else into a free entry, or else into the entry named by a round-robin pointer, whose
+descriptor is first written to DRAM. A dropped fragment leaves the entry as it was. When a
+datagram is released (offered, discarded or expired) its entry is invalidated without a write.
 
 Fragment handling
 -----------------
@@ -354,17 +374,34 @@ one (:doc:`seg`, Reassembled datagrams).
 Timeouts
 --------
 
-cro_frag sweeps its own table one position at a time: the 640 rows of table A, the 640 rows of
-table B and the 16 stash entries, then from the start again. The sweep takes one position after
-every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off. A tag
-whose first-fragment tick is more than ``FRAG_TIMEOUT`` ticks behind ``now`` (modulo 2^24, 0
-disables the timeout) has its descriptor read back, its blocks freed and its tag and descriptor
-released, with ``EVENT_FRAG_TIMEOUT`` and ``STAT_FRAG_TIMEOUTS``. A position with an expired tag
-is read again until it has none. The first-fragment tick is ``now`` when the datagram's tag is
-inserted, a few cycles after cro_frag has taken the descriptor. A position takes four cycles, and
-each expired datagram adds its descriptor read and its block frees, so an idle table is swept in
-about 5,200 cycles. Under fragment traffic a pass also includes the handling of up to 1,296
-fragments. The cro_age sweep does not visit fragments.
+A datagram is opened at the tick ``now`` of the cycle in which the fragment that opens it is
+judged, a few cycles after cro_frag has taken its descriptor. The descriptor keeps this opening
+tick whole (24 bits), and the tag keeps bits 23:10 of it as the opening stamp. A tag is due when
+bits 23:10 of ``now`` are at least ``FRAG_TIMEOUT`` bits 23:10 ahead of its stamp, modulo 2^14.
+A datagram has expired when ``now`` is more than ``FRAG_TIMEOUT`` ticks past its opening tick,
+modulo 2^24. A ``FRAG_TIMEOUT`` of 0 disables the timeout.
+
+cro_frag sweeps its own table one way at a time: the ways of the 512 rows of table A, those of the
+512 rows of table B and the 16 stash entries, then from the start again. The sweep takes one step
+after every fragment and runs on while no fragment waits, so fragment traffic cannot hold it off.
+A step reads one row and looks at its ways from the first one not yet visited. The first due way
+found has its descriptor taken from the cache or read back, and the next step starts at the way
+after it. When no way is due, the next step reads the next row. A datagram that has expired has
+its blocks freed and its tag and descriptor released, with ``EVENT_FRAG_TIMEOUT`` and
+``STAT_FRAG_TIMEOUTS``. A due datagram that has not expired is left as it is.
+
+The timeout holds to one tick and one sweep pass. A datagram is discarded no earlier than
+``FRAG_TIMEOUT`` ticks after its opening tick and no later than one tick and one pass of the sweep
+after that, provided it is less than 2^24 - 1,024 ticks old. This holds because the stamps of
+ticks t and t + a differ by at least a / 1,024 rounded down, so an expired datagram is always
+due. A datagram is also due, and costs a descriptor fetch on each pass, in about the
+last 2,048 ticks before it expires. With ``FRAG_TIMEOUT`` below 1,024 every open datagram is due
+on every pass.
+
+A step takes four cycles, and each due datagram adds its descriptor fetch and, when it has
+expired, its block frees, so an idle table with no due datagram is swept in about 4,200 cycles.
+Under fragment traffic one fragment can be handled between any two steps. The cro_age sweep does
+not visit fragments.
 
 Events and counters
 -------------------
@@ -409,12 +446,13 @@ random values until the first clock edge in reset.
 Limits
 ------
 
-* The unit handles one fragment at a time. A fragment of an open datagram takes one DRAM round
-  trip for its descriptor, its payload writes and eight descriptor writes, so the fragment rate
-  is far below line rate. In datagram_9216_in_8_byte_fragments (1,148 fragments, 40-cycle DRAM
-  latency, 80% ready) the whole test, reset included, takes 240,566 ns, about 92,400 cycles or 80
-  cycles a fragment, of which four go to the timeout sweep. A port whose read-out reaches a
-  fragment waits until cro_frag takes its payload.
+* The unit handles one fragment at a time, so the fragment rate is far below line rate even when
+  every descriptor is cached (see `Fragment rate`_). Fragments of different datagrams are not
+  handled in parallel. A port whose read-out reaches a fragment waits until cro_frag takes its
+  payload.
+* A fragment whose descriptor is not cached waits one DRAM round trip for it, and a store into
+  a full cache first writes the evicted descriptor (8 beats). Traffic that interleaves more than
+  four open datagrams misses the cache.
 * At most four reassembled datagrams are in the lookup pipeline at a time. cro_frag waits with
   the next one in ``S_OFFER``, and the fragment read-outs of both ports wait behind it.
 * cro_seg stores a datagram by reading its chain into the store engine and writing the bytes to
@@ -427,14 +465,15 @@ Limits
   is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
   the handle stack only when dispatch completes the item, after the store. This was found by
   reading the RTL, and no test sends a SYN datagram in that case.
-* The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
-* The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
-  ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
-  planned. They hold 367,744 bits: 2 x 640 x 4 ways of 62 bits, 4,096 x 12 bits and 16 stash
-  entries of 72 bits in flops. The first-fragment tick takes 24 bits of every way, because
-  ``FRAG_TIMEOUT`` spans 23 bits and the timeout must hold to one tick and one sweep pass. A
-  coarser tick would let a datagram outlive the timeout by up to one coarse step, so it was
-  kept.
+* The descriptor under work (4,096 bits), the four cache entries (16,384 bits and their
+  indices) and the range mask (1,152 bits) are held in flops.
+* The tags and the free list take 315,392 bits of macros by ``make sram`` (two tables of two
+  ``fakeram7_256x256`` and a free list of thirteen ``fakeregfile_64x64``), against about 200 kbit
+  planned. They hold 310,320 bits (2 x 512 x 5 ways of 51 bits and 820 words of 60 bits), and
+  the 16 stash entries of 60 bits are in flops. Before the opening tick was cut to a 14-bit
+  stamp and the free list packed five indices to a word, they took 393,216 bits. The macros are
+  filled by rows of 256 bits, so the plan would need ways of about 30 bits, which leaves no room
+  for the descriptor index, the other row and a signature of useful width.
 
 Verification
 ------------
@@ -448,8 +487,9 @@ back from the memory model through its leaf chain and compared with scapy's ``de
 ``defragment6`` of the accepted fragments. ``cro_frag_chk`` and ``cro_frag_tags_chk`` are bound
 in every run. They check the request slot, reservation, free and DRAM handshakes, that a payload
 belongs to its descriptor, that no accepted fragment overlaps, that coverage only grows until the
-descriptor is released and matches its unit count, that the timeout sweep visits a table
-position between two fragments, and that the free list never hands out a held index. Both are
+descriptor is released and matches its unit count, that the timeout sweep takes a step between
+two fragments, that a descriptor is cached at most once and only while its datagram is held, and
+that the free list never hands out a held index. Both are
 also bound in the top-level build.
 
 .. list-table::
@@ -493,16 +533,51 @@ also bound in the top-level build.
      - Reset under traffic on both ports, then new datagrams from the first cycle
      - pass
    * - stash_and_full_rows
-     - 26 IPv4 datagrams whose keys share both rows (built from the kernel of the hash) and
-       differ in signature, 8 in the rows and 16 in the stash, the last two refused with
-       ``EVENT_FRAG_TABLE_FULL``, the 24 then completed
+     - 28 IPv4 datagrams whose keys share both rows (built from the kernel of the hash) and
+       differ in signature, 10 in the rows and 16 in the stash, the last two refused with
+       ``EVENT_FRAG_TABLE_FULL``, the 26 then completed
+     - pass
+   * - small_fragments_latency_40, small_fragments_latency_120
+     - 300 two-fragment datagrams of 40 payload bytes, alternating over both ports, at a 40- and a
+       120-cycle DRAM latency with the DRAM and the request slot always ready, every datagram
+       checked
      - pass
    * - open_4096
      - 4,096 datagrams open at once, a 4,097th refused with ``EVENT_FRAG_TABLE_FULL``, then all
        completed
      - pass
 
-``test_frag`` runs the first ten and ``test_frag_open_4096`` the last, both with seed 12345.
+``test_frag`` runs all but the last and ``test_frag_open_4096`` the last, both with seed 12345.
+
+Fragment rate
+~~~~~~~~~~~~~
+
+The rate tests count the cycles from the first fragment offered to the last fragment taken, and
+``test_frag`` writes the figure to ``results/frag.txt`` under the build folder. Both ports offer
+their fragments back to back (frames of 74 bytes for IPv4 and 102 bytes for IPv6), and the two
+fragments of a datagram follow each other on one port. No target is set for the fragment rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Design
+     - 40-cycle DRAM
+     - 120-cycle DRAM
+     - Test
+   * - One fragment at a time, descriptor read and written for every fragment
+     - 0.0161 fragments a cycle (600 in 37,172 cycles)
+     - 0.0098 fragments a cycle (600 in 61,078 cycles)
+     - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
+   * - One fragment at a time, four-entry descriptor cache (this tree)
+     - 0.0296 fragments a cycle (600 in 20,293 cycles)
+     - 0.0296 fragments a cycle (600 in 20,279 cycles)
+     - ``test_frag`` (small_fragments_latency_40, small_fragments_latency_120)
+
+The first row was measured with the same tests on the tree before the cache was added. Every
+descriptor of the test is found in the cache, so the figure does not depend on the DRAM
+latency. About 34 cycles a fragment remain for the hash, the tag lookup, the checks, the pool
+reservation, the payload writes, the completion of every second fragment and one sweep position.
 The row hash is modelled by ``frag_rows`` in ``fragments.py``. A displacement that succeeds is
 reached only by the random keys of open_4096, and no test counts how often it happens.
 
@@ -518,4 +593,31 @@ checked against scapy's ``defragment`` and tshark (``test_frag_open_4096`` runs 
 expired half-open flow, and ``test_frag_fin_old_payload`` sends datagrams whose bytes were all
 delivered before and whose FIN ends the client stream.
 No formal proof or coverage run of cro_frag has been made. Its synthesis is in :doc:`synthesis`
-(Units synthesized alone).
+(Units synthesized alone). The tree with the descriptor cache, before the tag tables took five
+ways and the opening stamp, was synthesized alone once more (``make synth BLACKBOX="cro_parse
+cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg
+cro_buf"``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Tree
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Failing endpoints
+   * - Free list in words of four, no descriptor cache
+     - 122,141
+     - 28
+     - 259.5
+     - 0 of 14,589
+   * - Descriptor cache added
+     - 220,687
+     - 28
+     - 358.6
+     - 0 of 31,030
+
+The cache adds about 98,500 cells, most of them the four 4,096-bit entries and their read and
+write multiplexers. The worst path runs from the fragment descriptor register through the checks
+into the state register. The tag change and the payload interface have not been synthesized.

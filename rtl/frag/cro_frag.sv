@@ -7,6 +7,7 @@ module cro_frag
            cro_cfg_if.unit                       cfg,
     input  time_t                                now,
            cro_desc_if.frag                      frag        [PORTS],
+           cro_frag_pay_if.frag                  frag_pay    [PORTS],
            cro_buf_if.client                     frag_buf,
            cro_free_if.source                    frag_free,
            cro_mem_rd_if.client                  rd,
@@ -44,12 +45,12 @@ module cro_frag
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign in_valid[p] = frag[p].valid;
     assign in_desc[p] = frag[p].desc;
-    assign in_pay_valid[p] = frag[p].pay_valid;
-    assign in_pay_data[p] = frag[p].pay_data;
-    assign in_pay_last[p] = frag[p].pay_last;
-    assign in_pay_meta[p] = frag[p].pay_meta;
+    assign in_pay_valid[p] = frag_pay[p].valid;
+    assign in_pay_data[p] = frag_pay[p].data;
+    assign in_pay_last[p] = frag_pay[p].last;
+    assign in_pay_meta[p] = frag_pay[p].meta;
     assign frag[p].ready = take_desc && chosen == 1'(unsigned'(p));
-    assign frag[p].pay_ready = write_pay_ready && port_sel == 1'(unsigned'(p));
+    assign frag_pay[p].ready = write_pay_ready && port_sel == 1'(unsigned'(p));
     assign frag[p].reread_valid = 1'b0;
     assign frag[p].reread_slot = '0;
   end
@@ -61,7 +62,7 @@ module cro_frag
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
-  assign unused_ports = ^{frag[0].pay_keep, frag[1].pay_keep, frag[0].reread_ready,
+  assign unused_ports = ^{frag_pay[0].keep, frag_pay[1].keep, frag[0].reread_ready,
       frag[1].reread_ready, frag[0].reread_rsp_valid, frag[1].reread_rsp_valid,
       frag[0].reread_rsp_desc, frag[1].reread_rsp_desc};
 
@@ -117,6 +118,7 @@ module cro_frag
   tag_loc_t tag_rsp_loc;
   desc_index_t dindex;
   tag_loc_t loc;
+  time_t opened;
 
   cro_frag_tags u_tags (
       .clk       (clk),
@@ -127,6 +129,7 @@ module cro_frag
       .cmd_hash  (hash_held),
       .cmd_loc   (loc),
       .cmd_desc  (dindex),
+      .cmd_time  (opened),
       .now       (now),
       .timeout   (cfg.cfg.frag_timeout),
       .rsp_valid (tag_rsp_valid),
@@ -159,6 +162,36 @@ module cro_frag
   logic [UNITS-1:0] mask;
 
   assign d_bits = d;
+
+  // descriptor cache
+  frag_desc_t [DESC_CACHE-1:0] cached;
+  desc_index_t [DESC_CACHE-1:0] cached_index;
+  logic [DESC_CACHE-1:0] cached_valid;
+  logic [DESC_CACHE_W-1:0] cache_slot;
+  logic [DESC_CACHE_W-1:0] cache_victim;
+  logic cache_hit;
+  logic lookup_hit;
+  logic [DESC_CACHE_W-1:0] lookup_slot;
+  logic [DESC_CACHE_W-1:0] store_slot;
+  logic store_now;
+
+  always_comb begin
+    lookup_hit  = 1'b0;
+    lookup_slot = '0;
+    store_slot  = cache_victim;
+    for (int e = DESC_CACHE - 1; e >= 0; e--) begin
+      if (cached_valid[e] && cached_index[e] == dindex) begin
+        lookup_hit  = 1'b1;
+        lookup_slot = DESC_CACHE_W'(unsigned'(e));
+      end
+      if (!cached_valid[e]) begin
+        store_slot = DESC_CACHE_W'(unsigned'(e));
+      end
+    end
+    if (cache_hit) begin
+      store_slot = cache_slot;
+    end
+  end
 
   // checks and completion
   logic malformed;
@@ -255,6 +288,10 @@ module cro_frag
 
   data_t leaf_beat;
 
+  // a full cache writes its victim back before it takes the descriptor
+  assign store_now = (state == S_STORE && (cache_hit || !cached_valid[store_slot]))
+      || (state == S_EVICT && wr.req_ready && beat == DESC_LAST_BEAT);
+
   cro_frag_leaf u_leaf (
       .blocks     (d.blocks),
       .total      (d.head.total),
@@ -283,6 +320,8 @@ module cro_frag
       .base_link_table(cfg.cfg.base_link_table),
       .datagram       (d),
       .dindex         (dindex),
+      .evict_desc     (cached[cache_slot]),
+      .evict_index    (cached_index[cache_slot]),
       .second_half    (issued[0]),
       .beat           (beat),
       .k              (k),
@@ -328,6 +367,12 @@ module cro_frag
       && |port_ready && tag_cmd_ready;
 
   // events and counters
+  logic  overdue;
+  time_t age;
+
+  assign age = now - d.head.opened;
+  assign overdue = cfg.cfg.frag_timeout != '0 && age > cfg.cfg.frag_timeout;
+
   cro_frag_report u_report (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -335,7 +380,7 @@ module cro_frag
       .take_desc     (take_desc),
       .sweeping      (sweeping),
       .key_differs   (d.head.key != key),
-      .read_done     (returned[0] == 3'd4 && returned[1] == 3'd4),
+      .overdue       (overdue),
       .malformed     (malformed),
       .tiny          (tiny),
       .oversize      (oversize),
@@ -367,6 +412,9 @@ module cro_frag
       hash_start <= 1'b0;
       issued <= '0;
       returned <= '0;
+      cached_valid <= '0;
+      cache_victim <= '0;
+      cache_hit <= 1'b0;
     end else begin
       write_start <= 1'b0;
       hash_start  <= take_desc;
@@ -404,13 +452,25 @@ module cro_frag
         S_LOOKUP: begin
           if (tag_rsp_valid) begin
             is_new <= !tag_rsp_found;
-            state  <= tag_rsp_found ? S_READ : S_MASK;
+            cache_hit <= 1'b0;
+            state <= tag_rsp_found ? S_FETCH : S_MASK;
           end
         end
         S_SWEEP: begin
           if (tag_rsp_valid) begin
             sweeping <= tag_rsp_found;
-            state <= tag_rsp_found ? S_READ : S_IDLE;
+            cache_hit <= 1'b0;
+            state <= tag_rsp_found ? S_FETCH : S_IDLE;
+          end
+        end
+        S_FETCH: begin
+          k <= '0;
+          if (lookup_hit) begin
+            cache_hit <= 1'b1;
+            cache_slot <= lookup_slot;
+            state <= S_VERIFY;
+          end else begin
+            state <= S_READ;
           end
         end
         S_READ: begin
@@ -426,13 +486,16 @@ module cro_frag
             issued <= '0;
             returned <= '0;
             k <= '0;
-            state <= sweeping ? S_RELEASE : S_VERIFY;
+            state <= S_VERIFY;
           end
         end
         S_VERIFY: begin
-          state <= d.head.key != key ? S_SKIP : S_MASK;
-          if (d.head.key != key) begin
-            write_start <= 1'b1;
+          if (sweeping) begin
+            sweeping <= overdue;
+            state <= overdue ? S_RELEASE : S_IDLE;
+          end else begin
+            state <= d.head.key != key ? S_SKIP : S_MASK;
+            write_start <= d.head.key != key;
           end
         end
         S_MASK:  state <= S_JUDGE;
@@ -490,9 +553,13 @@ module cro_frag
         end
         S_UPDATE: begin
           beat  <= '0;
-          state <= complete ? S_SUM : S_DESC_WRITE;
+          state <= complete ? S_SUM : S_STORE;
         end
-        S_DESC_WRITE: begin
+        S_STORE: begin
+          cache_slot <= store_slot;
+          state <= store_now ? S_IDLE : S_EVICT;
+        end
+        S_EVICT: begin
           if (wr.req_ready) begin
             beat <= beat + 3'd1;
             if (beat == DESC_LAST_BEAT) begin
@@ -576,6 +643,9 @@ module cro_frag
           end
         end
         S_REMOVE: begin
+          if (cache_hit) begin
+            cached_valid[cache_slot] <= 1'b0;
+          end
           if (tag_rsp_valid) begin
             sweeping <= 1'b0;
             if (pay_pending) begin
@@ -593,6 +663,13 @@ module cro_frag
         end
         default: state <= S_IDLE;
       endcase
+
+      if (store_now) begin
+        cached_valid[store_slot] <= 1'b1;
+        if (!cache_hit) begin
+          cache_victim <= cache_victim + 1'b1;
+        end
+      end
 
       if (rd.rsp_valid) begin
         returned[rd.rsp_tag[0]] <= returned[rd.rsp_tag[0]] + 3'd1;
@@ -623,10 +700,16 @@ module cro_frag
       dindex <= tag_rsp_desc;
       loc <= tag_rsp_loc;
     end
+    if (state == S_FETCH && lookup_hit) begin
+      d <= cached[lookup_slot];
+    end
     if (rd.rsp_valid) begin
       d_bits_next = d;
       d_bits_next[{rd.rsp_tag[0], returned[rd.rsp_tag[0]][1:0], 9'b0}+:DATA_W] = rd.rsp_data;
       d <= d_bits_next;
+    end
+    if (state == S_JUDGE) begin
+      opened <= now;
     end
     if (state == S_MASK) begin
       for (int u = 0; u < UNITS; u++) begin
@@ -648,6 +731,9 @@ module cro_frag
       d.head.unit_count <= units_after;
       d.head.total <= total_after;
       d.head.end_known <= end_after;
+      if (is_new) begin
+        d.head.opened <= opened;
+      end
       if (end_bytes > 17'(d.head.max_end)) begin
         d.head.max_end <= frame_len_t'(end_bytes);
       end
@@ -666,6 +752,13 @@ module cro_frag
         d.head.ts_present <= fd.ts_present;
         d.head.ts_value <= fd.ts_value;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_now) begin
+      cached[store_slot] <= d;
+      cached_index[store_slot] <= dindex;
     end
   end
 

@@ -1,4 +1,5 @@
 import logging
+import os
 
 import cocotb
 
@@ -11,6 +12,7 @@ from scapy.layers.inet6 import IPv6, IPv6ExtHdrFragment, fragment6  # noqa: E402
 from scapy.layers.l2 import Ether  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
 
+RESULTS = os.environ.get("FRAG_RESULTS")
 ETHER = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 V4 = ["10.0.0.1", "10.0.0.2", "192.168.7.9", "172.16.3.4"]
 V6 = ["2001:db8::1", "2001:db8::2", "2001:db8:77::9", "fd00::1234"]
@@ -46,6 +48,13 @@ def datagram(rng, ident, size, units):
     if rng.random() < 0.5:
         return datagram_v4(rng, ident & 0xFFFF, size, units)
     return datagram_v6(rng, ident, size, units)
+
+
+def report(line):
+    cocotb.log.info(line)
+    if RESULTS:
+        with open(RESULTS, "a") as out:
+            out.write(line + "\n")
 
 
 def finish(bench, fragments):
@@ -363,6 +372,39 @@ async def reset_mid_traffic(dut):
     assert len(bench.completed) == 10
 
 
+# both ports send two-fragment datagrams of 40 payload bytes back to back (frames of 74 bytes
+# for ipv4 and 102 for ipv6), with the dram and the request slot always ready
+async def small_fragment_rate(dut, latency):
+    bench = FragBench(dut, f"rate_{latency}", latency=latency, mem_ready=1.0, req_ready=1.0)
+    await bench.start()
+    rng = bench.rng
+    fragments = []
+    for ident in range(300):
+        port = ident & 1
+        fragments += [bench.send(frame, port) for frame in datagram(rng, 0x2000 + ident, 40, 5)]
+    assert len(fragments) == 600
+    begin = bench.cycle
+    while bench.taken < len(fragments):
+        await bench.step()
+        if bench.cycle - begin > 200000:
+            raise AssertionError(f"{bench.taken} of {len(fragments)} fragments taken")
+    cycles = bench.cycle - begin
+    report(f"small fragments, {latency}-cycle dram: {len(fragments)} fragments in {cycles} "
+           f"cycles, {len(fragments) / cycles:.4f} fragments per cycle")
+    await bench.drain()
+    finish(bench, fragments)
+    assert len(bench.completed) == 300
+
+
+@cocotb.test()
+async def small_fragments_latency_40(dut):
+    await small_fragment_rate(dut, 40)
+
+
+@cocotb.test()
+async def small_fragments_latency_120(dut):
+    await small_fragment_rate(dut, 120)
+
 
 # ipv4 keys whose hashes agree in bits 63:32, found through the kernel of the linear hash over
 # the identification and source address bits
@@ -416,7 +458,7 @@ async def stash_and_full_rows(dut):
     bench = FragBench(dut, "stash", latency=40)
     await bench.start()
     rng = bench.rng
-    keys = colliding_keys(bench.cfg["digest_key"], V4[2], V4[3], 26)
+    keys = colliding_keys(bench.cfg["digest_key"], V4[2], V4[3], 28)
     rows = {frag_rows(bench.cfg["digest_key"], (0, source, V4[3], ident))[:2]
             for source, ident in keys}
     assert len(rows) == 1, "the keys do not share their rows"
@@ -424,8 +466,8 @@ async def stash_and_full_rows(dut):
                   for source, ident in keys}
     assert len(signatures) == len(keys), "two keys share their signature as well as their rows"
 
-    # eight ways and sixteen stash entries hold 24 of them, and the last two are refused
-    bench.table.capacity = 24
+    # ten ways and sixteen stash entries hold 26 of them, and the last two are refused
+    bench.table.capacity = 26
     seconds = []
     fragments = []
     for source, ident in keys:
@@ -434,11 +476,11 @@ async def stash_and_full_rows(dut):
         fragments.append(bench.send(frames[0]))
         seconds.append(frames[1:])
     await bench.drain()
-    if int(dut.frag_used.value) != 24:
-        bench.error(f"{int(dut.frag_used.value)} datagrams open, expected 24")
+    if int(dut.frag_used.value) != 26:
+        bench.error(f"{int(dut.frag_used.value)} datagrams open, expected 26")
     bench.table.capacity = 4096
-    for frames in seconds[:24]:
+    for frames in seconds[:26]:
         fragments += [bench.send(frame) for frame in frames]
     await bench.drain()
     finish(bench, fragments)
-    assert len(bench.completed) == 24
+    assert len(bench.completed) == 26
