@@ -332,7 +332,8 @@ class SegRandomBench:
                   gap=int(kind in (L.SEG_DATA, L.SEG_DATAGRAM) and direction.gap_owed))
         peer = fields.get("peer")
         if peer is not None:
-            op.update(peer_seg_ptr=peer.seg_ptr, peer_seg_valid=peer.seg_valid)
+            op.update(peer_seg_ptr=peer.seg_ptr, peer_seg_valid=peer.seg_valid,
+                      peer_lane=peer.lane, peer_cut_count=self.notices[peer.lane])
         return op
 
     def pick_op(self):
