@@ -1531,11 +1531,11 @@ unit chapters as those are written.
    each leaf, so the block under any byte is found with at most two dependent reads. Overlap walks
    have no depth bound and last-wins applies at any depth. A segment therefore holds at most 961
    blocks, which caps ``DIR_QUOTA``. A direction whose root node is full is flushed as if it had
-   reached its quota. A merge packs the next segment's only leaf behind the tail leaf, and a
-   prepend to a segment of one leaf goes in front of its entries, whenever the entries fit in 31.
-   A segment grown by appends, new segments and merges of one packet with a one-leaf segment then
-   fills its root at no fewer than 481 blocks. Prepends to a segment of more than one leaf add a
-   leaf each, so descending packets of one block fill a root at 61 blocks.
+   reached its quota. A prepend goes in front of the entries of the segment's first leaf, and a
+   merge packs the next segment's first leaf behind the tail leaf at every hole, whenever the
+   entries fit in 31. Every two neighbouring leaves then hold at least 32 entries, so a root fills
+   at no fewer than 481 blocks for any arrival order. Descending packets of one block fill every
+   leaf and fill a root at 961 blocks.
 4. An overlap compare or in-place overwrite, and the index-node reads that find its bytes, wait
    until every earlier store plan that covers the same bytes or writes those nodes has issued its
    writes to cro_mem. Only the waiting direction is parked.

@@ -190,21 +190,22 @@ segment that ends exactly at n, which in-order bytes extend.
        stored instead, so that its overlapped bytes are compared.
    * - Prepend
      - The packet touches the start of a segment: new bytes are placed in new blocks that end at
-       a block boundary. When the segment has one leaf and its entries and the new ones fit in 31,
+       a block boundary. When the entries of the segment's first leaf and the new ones fit in 31,
        the new entries go in front of that leaf's, whose entries move back with their span
        offsets raised by the new bytes. Otherwise they are listed in one or two new leaves ahead of
-       the segment's first leaf.
+       the first leaf. Of two new leaves the second holds 31 entries and the first the rest.
    * - Append
      - The packet touches the end of a segment: new bytes fill the free room of its last block,
        then new blocks from offset 0 in its last leaf, with a new leaf every 31 blocks.
    * - Merge
      - The packet touches two or more segments: each hole is appended to the segment before it,
        the last leaf of that segment is linked to the first leaf of the next, and the next
-       segment's root entries are copied into the merged root. When the packet touches exactly
-       two segments, the second has one leaf and their entries fit in 31, that leaf's entries are
-       copied behind the tail leaf's instead, with their span offsets raised by the tail leaf's
-       span, and the second segment's root and leaf are freed after the plan. A merge into the
-       draining head segment extends its drain.
+       segment's root entries are copied into the merged root. When the entries of the tail leaf
+       and of the next segment's first leaf fit in 31, that first leaf's entries are copied behind
+       the tail leaf's instead, with their span offsets raised by the tail leaf's span, and the
+       tail leaf takes over its next pointer. This is decided at every hole of the packet. The
+       next segment's root, and its first leaf if it was packed, are freed after the plan. A merge
+       into the draining head segment extends its drain.
    * - New segment
      - The packet touches nothing: a new root and leaf, blocks from offset 0.
 
@@ -521,15 +522,18 @@ been reported issued, so the order of creation is also given by a plan's 9-bit r
        root headers).
    * - ``ITEM_COPY``
      - Words 1 to ``count`` of node ``from`` are copied to words ``at`` to ``at + count - 1`` of
-       node ``to``, with ``span`` added to bits 52:40 (``span_offset``) of every word. Used when a
-       packet merges two segments (root entries, ``span`` 0, or the leaf entries of a packed leaf)
-       and to move a leaf's entries back behind a prepend (``from`` equal to ``to``).
+       node ``to``, with ``span`` added to bits 52:40 (``span_offset``) of every word. With
+       ``header`` set, word 0 of ``to`` is also written with word 0 of ``from``, its count (bits
+       4:0) replaced by ``at - 1 + count``. Used when a packet merges segments (root entries,
+       ``span`` 0, or the leaf entries of a packed leaf with ``header``) and to move a leaf's
+       entries back behind a prepend (``from`` equal to ``to``, with ``header``).
 
 An overlap item is resolved against the index as it was before the plan, and the plan builder
 emits overlap items first. A plan's own node words describe only new bytes, and the nodes that a
 merge copies from are not freed before the plan is issued. Other items may run in any order,
 except that a copy that moves a leaf's entries comes before the writes of the new entries in front
-of them. The store engine runs every plan's items in the order of the plan. An overlap
+of them, and a root copy comes before the word that replaces the first entry it wrote. The store
+engine runs every plan's items in the order of the plan. An overlap
 item may cross block and leaf boundaries. Bytes of the stream that no item names (old bytes after
 a flush moved the in-order point) are dropped.
 
@@ -924,8 +928,8 @@ The first ``count`` entries are valid, in ascending sequence order. A segment en
      - ``tail_count``
      - Entries in the last leaf
    * - 57:53
-     - ``tail_root_word``
-     - Word of the root that lists the last leaf
+     - ``head_count``
+     - Entries in the first leaf
    * - 52:40
      - ``tail_span``
      - Bytes covered by the last leaf
@@ -943,18 +947,22 @@ The DRAM copy is current only for arrays that are not in the cache. A line is wr
 it is evicted, so a testbench that reads arrays from DRAM sees each array as it was at its last
 eviction. The index nodes follow :doc:`interface` and are written by the store engine: leaf word 0
 is ``leaf_header_t``, leaf words 1 to 31 ``leaf_entry_t``, root word 0 the number of leaves in bits
-4:0 and root words 1 to 31 ``root_entry_t``. A root's entries are not sorted: a prepend adds its
-leaves at the end, and a look-up takes the entry with the greatest start at or before the byte.
+4:0 and root words 1 to 31 ``root_entry_t``. Root word 1 lists the first leaf and word
+``root_count`` the last one. The others are not sorted, and a look-up takes the entry with the
+greatest start at or before the byte. A prepend that adds leaves writes the first new one to word
+1 and moves the old first leaf to the last leaf's word, whose entry goes to the new last word. A
+merge copies the next root behind the last word, or, when it packs the next segment's first leaf,
+onto the last word, which is then rewritten with the packed tail leaf.
 
-A root fills when it lists 31 leaves, and the direction is then flushed (``EVENT_QUOTA_FLUSH``,
-cause 1). Appends fill every leaf but the last, and a merge of one packet with a segment of one
-leaf packs that leaf, so in a segment grown only by appends, new segments and such merges every two
-neighbouring leaves hold at least 32 entries, and a full root lists at least 481 blocks. A lost
-packet followed by swapped pairs stays in this case. Prepends pack only while the segment has one
-leaf, because the segment array keeps the entry count of the last leaf alone. A run of descending
-packets of one block each therefore fills one leaf with 31 blocks and then adds a leaf per packet,
-so a root can fill at 61 blocks. A merge of three or more segments in one packet links the leaves
-without packing.
+A root fills when a store would make it list more than 31 leaves, and the direction is then
+flushed (``EVENT_QUOTA_FLUSH``, cause 1). The decision is made before the reservation, so a store
+that both fills the root and exceeds the quota raises cause 1. Appends fill every leaf but the
+last, a prepend packs into the first leaf whenever the entries fit, and a merge packs at every hole
+whenever they fit. Every two neighbouring leaves of a segment therefore hold at least 32 entries,
+whatever the arrival order, and a root of 31 leaves lists at least 481 blocks. A run of
+descending packets of one block each fills every leaf, so its root lists 961 blocks when it is
+full. The bound is met by segments of a one-entry leaf ahead of a full one, merged through holes
+that fit in the room of the last block, which give leaves of 1, 31, 1, 31 and so on.
 
 Checkers
 --------
@@ -1050,6 +1058,15 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``descending_packets``
      - A lost packet, then 40 packets in descending order (39 prepends), then the lost packet,
        with the same checks
+   * - ``root_fill_point``
+     - A hole of two blocks, then 961 packets of one block in descending order: no event, and
+       the index image built from the plans has 31 leaves of 31 entries in a chain that matches the
+       root. A prepend of one more block is flushed with cause 1 and answered with
+       ``REASON_OLD_DATA``.
+   * - ``three_segment_merge``
+     - Segments of 3, 32 (a leaf of one entry ahead of a full one) and 2 blocks, and one packet
+       over both holes: the index image has leaves of 5, 31 and 3 entries. The lost packet then
+       drains every byte.
    * - ``ready_spill`` (``test_seg_spill``, ready lists of four, four cache lines)
      - Twenty directions of one lane queue a drain each while the slots take none, so the list
        spills to the arrays in DRAM, and every drain is then popped exactly once

@@ -174,9 +174,11 @@ module cro_seg_build_proof
     end
     if (offered.decision.touch_any) begin
       shaped &= offered.decision.first <= offered.decision.last &&
-          SEG_COUNT_W'(offered.decision.last) < offered.header.count &&
-          (!offered.decision.merge_pack ||
-           {1'b0, offered.decision.last} == {1'b0, offered.decision.first} + 1'b1);
+          SEG_COUNT_W'(offered.decision.last) < offered.header.count;
+      for (int i = 0; i < ENTRIES; i++) begin
+        shaped &= !offered.decision.merge_pack[i] ||
+            (SEG_INDEX_W'(i) > offered.decision.first && SEG_INDEX_W'(i) <= offered.decision.last);
+      end
     end else begin
       shaped &= offered.decision.insert <= offered.header.count &&
           offered.header.count < SEG_COUNT_W'(ENTRIES);

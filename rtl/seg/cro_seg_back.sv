@@ -62,6 +62,7 @@ module cro_seg_back
     G_PRE_BLOCK,
     G_PRE_HEADER,
     G_PRE_ROOT,
+    G_PRE_MOVE,
     G_RUN,
     G_ROOM,
     G_BLOCK,
@@ -72,6 +73,8 @@ module cro_seg_back
     G_LINK_COPY,
     G_PACK_COPY,
     G_PACK_FREE,
+    G_PACK_ROOTS,
+    G_PACK_ROOT,
     G_FINAL_HEADER,
     G_FINAL_ROOT,
     G_FINAL_COUNT,
@@ -141,11 +144,14 @@ module cro_seg_back
   logic [LEAF_SPAN_W-1:0]       pre_span;
   seq_t                         pre_start;
   logic [RESERVE_BLOCKS_W-1:0]  pre_left;
+  leaf_entry_index_t            pre_limit;
   logic                         pre_head;
   logic [BLOCK_COUNT_W-1:0]     pre_head_bytes;
   seg_entry_t [ARRAY_ENTRIES-1:0] final_entries;
   logic [SEG_COUNT_W-1:0]       final_count;
 
+  seg_entry_t                   lead;
+  logic [RESERVE_BLOCKS_W-1:0]  pre_blocks;
   logic [BLOCK_COUNT_W-1:0]     tail_room;
   logic [BLOCK_COUNT_W-1:0]     take_room;
   logic [BLOCK_COUNT_W-1:0]     take_block;
@@ -155,10 +161,15 @@ module cro_seg_back
   assign g_idle = g_state == G_IDLE;
   assign n = g.entries[k[SEG_INDEX_W-1:0]+1'b1];
 
-  // the second segment of a merge packed into the tail leaf, decided with the reservation
+  // the next segment's head leaf packed into the tail leaf, decided with the reservation
   logic pack;
 
-  assign pack = g.decision.merge_pack;
+  assign pack = g.decision.merge_pack[k[SEG_INDEX_W-1:0]+1'b1];
+
+  // the segment a prepend goes in front of, as it was before the store
+  assign lead = g.entries[g.decision.first];
+  assign pre_blocks = RESERVE_BLOCKS_W'(((FRAME_LEN_W + 1)'(g.decision.pre_len) +
+      (FRAME_LEN_W + 1)'(8'hff)) >> 8);
   assign tail_room = BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - (BLOCK_COUNT_W'(m.tail_first) + m.tail_bytes);
   assign take_room = (run_left > FRAME_LEN_W'(tail_room)) ? tail_room : BLOCK_COUNT_W'(run_left);
   assign take_block = (run_left > FRAME_LEN_W'(unsigned'(BLOCK_BYTES))) ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
@@ -251,11 +262,12 @@ module cro_seg_back
         emit_item.body.copy.from  = m.head_leaf;
         emit_item.body.copy.to    = m.head_leaf;
         emit_item.body.copy.at    = node_word_t'(pre_left) + 1'b1;
-        emit_item.body.copy.count = m.tail_count;
+        emit_item.body.copy.count = m.head_count;
         emit_item.body.copy.span  = LEAF_SPAN_W'(g.decision.pre_len);
+        emit_item.body.copy.header = 1'b1;
       end
       G_PRE_BLOCK: begin
-        if (pre_left != '0 && pre_count != leaf_entry_index_t'(LEAF_ENTRIES)) begin
+        if (pre_left != '0 && pre_count != pre_limit) begin
           block_pop = 1'b1;
           emit      = 1'b1;
           emit_item = write_item(pre_leaf, node_word_t'(pre_count) + 1'b1, block_ptr,
@@ -277,8 +289,19 @@ module cro_seg_back
       end
       G_PRE_ROOT: begin
         emit      = 1'b1;
-        emit_item = word_item(m.root, node_word_t'(m.root_count) + 1'b1,
-                              root_word(pre_leaf, pre_start, pre_count));
+        emit_item = word_item(m.root, pre_leaf == pre_first_leaf ? node_word_t'(1) :
+                              node_word_t'(m.root_count), root_word(pre_leaf, pre_start, pre_count));
+      end
+      G_PRE_MOVE: begin
+        // word 1 now lists the new head leaf, so the old one moves to the tail leaf's word
+        emit = lead.root_count != leaf_entry_index_t'(1);
+        if (g.decision.pre_pack) begin
+          emit_item = word_item(m.root, node_word_t'(1),
+                                root_word(lead.head_leaf, g.op.seq, m.head_count));
+        end else begin
+          emit_item = word_item(m.root, node_word_t'(lead.root_count),
+                                root_word(lead.head_leaf, lead.start, lead.head_count));
+        end
       end
       G_ROOM: begin
         if (run_left != '0 && tail_room != '0) begin
@@ -305,7 +328,7 @@ module cro_seg_back
       end
       G_LEAF_ROOT, G_LINK_ROOT, G_FINAL_ROOT: begin
         emit      = 1'b1;
-        emit_item = word_item(m.root, m.tail_root_word,
+        emit_item = word_item(m.root, node_word_t'(m.root_count),
                               root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
       end
       G_LINK_HEADER: begin
@@ -328,11 +351,27 @@ module cro_seg_back
         emit_item.body.copy.from  = n.head_leaf;
         emit_item.body.copy.to    = m.tail_leaf;
         emit_item.body.copy.at    = node_word_t'(m.tail_count) + 1'b1;
-        emit_item.body.copy.count = n.tail_count;
+        emit_item.body.copy.count = n.head_count;
         emit_item.body.copy.span  = m.tail_span;
+        emit_item.body.copy.header = 1'b1;
       end
       G_PACK_FREE: begin
         root_free_valid = 1'b1;
+      end
+      G_PACK_ROOTS: begin
+        // the next segment's head leaf entry lands on the tail leaf's word and is then replaced
+        emit                      = 1'b1;
+        emit_item.kind            = ITEM_COPY;
+        emit_item.body.copy.from  = n.root;
+        emit_item.body.copy.to    = m.root;
+        emit_item.body.copy.at    = node_word_t'(m.root_count);
+        emit_item.body.copy.count = n.root_count;
+      end
+      G_PACK_ROOT: begin
+        emit      = 1'b1;
+        emit_item = word_item(m.root, node_word_t'(m.root_count),
+                              root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span),
+                                        m.tail_count + n.head_count));
       end
       G_FINAL_HEADER: begin
         emit      = tail_dirty;
@@ -418,13 +457,14 @@ module cro_seg_back
         G_PRE_SHIFT: g_state <= G_PRE_BLOCK;
         G_PRE_BLOCK: begin
           if (g.decision.pre_pack && pre_left == '0) begin
-            g_state <= G_RUN;
-          end else if (pre_left == '0 || pre_count == leaf_entry_index_t'(LEAF_ENTRIES)) begin
+            g_state <= G_PRE_MOVE;
+          end else if (pre_left == '0 || pre_count == pre_limit) begin
             g_state <= G_PRE_HEADER;
           end
         end
         G_PRE_HEADER: g_state <= G_PRE_ROOT;
-        G_PRE_ROOT: g_state <= pre_left == '0 ? G_RUN : G_PRE_BLOCK;
+        G_PRE_ROOT: g_state <= pre_left == '0 ? G_PRE_MOVE : G_PRE_BLOCK;
+        G_PRE_MOVE: g_state <= G_RUN;
         G_RUN: g_state <= G_ROOM;
         G_ROOM: g_state <= G_BLOCK;
         G_BLOCK: begin
@@ -450,9 +490,11 @@ module cro_seg_back
         end
         G_PACK_FREE: begin
           if (root_free_ready) begin
-            g_state <= G_RUN;
+            g_state <= n.root_count == leaf_entry_index_t'(1) ? G_RUN : G_PACK_ROOTS;
           end
         end
+        G_PACK_ROOTS: g_state <= G_PACK_ROOT;
+        G_PACK_ROOT: g_state <= G_RUN;
         G_FINAL_HEADER: g_state <= tail_dirty ? G_FINAL_ROOT : G_FINAL_COUNT;
         G_FINAL_ROOT: g_state <= G_FINAL_COUNT;
         G_FINAL_COUNT: g_state <= G_HEAD;
@@ -514,7 +556,6 @@ module cro_seg_back
         m                <= '0;
         m.root           <= node_ptr;
         m.root_count     <= leaf_entry_index_t'(1);
-        m.tail_root_word <= node_word_t'(1);
         m.start          <= g.op.seq;
         m.tail_bytes     <= BLOCK_COUNT_W'(BLOCK_BYTES);
         root_dirty       <= 1'b1;
@@ -533,7 +574,12 @@ module cro_seg_back
         pre_count      <= '0;
         pre_span       <= '0;
         pre_start      <= g.op.seq;
-        pre_left       <= RESERVE_BLOCKS_W'(((FRAME_LEN_W + 1)'(g.decision.pre_len) + (FRAME_LEN_W + 1)'(8'hff)) >> 8);
+        pre_left       <= pre_blocks;
+        // of two new leaves the first takes what does not fill the second, which then packs
+        // against the old head leaf
+        pre_limit      <= pre_blocks > RESERVE_BLOCKS_W'(unsigned'(LEAF_ENTRIES)) ?
+            leaf_entry_index_t'(pre_blocks - RESERVE_BLOCKS_W'(unsigned'(LEAF_ENTRIES))) :
+            leaf_entry_index_t'(LEAF_ENTRIES);
         pre_head       <= 1'b1;
         pre_head_bytes <= g.decision.pre_len[7:0] == '0 ? BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) :
             BLOCK_COUNT_W'(g.decision.pre_len[7:0]);
@@ -550,10 +596,13 @@ module cro_seg_back
         end else if (g.decision.pre_pack && pre_left == '0) begin
           m.start      <= g.op.seq;
           m.length     <= m.length + SEG_LENGTH_W'(g.decision.pre_len);
-          m.tail_count <= m.tail_count + pre_count;
-          m.tail_span  <= m.tail_span + LEAF_SPAN_W'(g.decision.pre_len);
-          root_dirty   <= 1'b1;
-          tail_dirty   <= 1'b1;
+          m.head_count <= m.head_count + pre_count;
+          if (m.root_count == leaf_entry_index_t'(1)) begin
+            m.tail_count <= m.tail_count + pre_count;
+            m.tail_span  <= m.tail_span + LEAF_SPAN_W'(g.decision.pre_len);
+            tail_dirty   <= 1'b1;
+          end
+          root_dirty <= 1'b1;
         end
       end
       G_PRE_HEADER: begin
@@ -562,15 +611,21 @@ module cro_seg_back
       G_PRE_ROOT: begin
         m.root_count <= m.root_count + 1'b1;
         root_dirty   <= 1'b1;
+        if (pre_leaf == pre_first_leaf) begin
+          m.head_count <= pre_count;
+        end
         if (pre_left == '0) begin
           m.start     <= g.op.seq;
           m.length    <= m.length + SEG_LENGTH_W'(g.decision.pre_len);
           m.head_leaf <= pre_first_leaf;
+          // the tail leaf's entry moves to the new last word of the root
+          tail_dirty  <= 1'b1;
         end else begin
           pre_leaf  <= leaf_next;
           pre_start <= pre_start + seq_t'(pre_span);
           pre_count <= '0;
           pre_span  <= '0;
+          pre_limit <= leaf_entry_index_t'(LEAF_ENTRIES);
         end
       end
       G_RUN: begin
@@ -595,6 +650,9 @@ module cro_seg_back
       end
       G_BLOCK: begin
         if (block_pop) begin
+          if (m.root_count == leaf_entry_index_t'(1)) begin
+            m.head_count <= m.head_count + 1'b1;
+          end
           m.tail_count <= m.tail_count + 1'b1;
           m.tail_span  <= m.tail_span + LEAF_SPAN_W'(take_block);
           m.tail_block <= block_ptr;
@@ -615,7 +673,6 @@ module cro_seg_back
         m.tail_count     <= '0;
         m.tail_span      <= '0;
         m.root_count     <= m.root_count + 1'b1;
-        m.tail_root_word <= node_word_t'(m.root_count) + 1'b1;
         root_dirty       <= 1'b1;
         tail_dirty       <= 1'b1;
       end
@@ -627,7 +684,6 @@ module cro_seg_back
           m.tail_block     <= n.tail_block;
           m.tail_first     <= n.tail_first;
           m.tail_bytes     <= n.tail_bytes;
-          m.tail_root_word <= node_word_t'(m.root_count) + n.tail_root_word;
           m.root_count     <= m.root_count + n.root_count;
           m.length         <= SEG_LENGTH_W'(seg_stop(n) - m.start);
           m.blocks         <= m.blocks + n.blocks;
@@ -637,7 +693,10 @@ module cro_seg_back
         end
       end
       G_PACK_FREE: begin
-        if (root_free_ready) begin
+        if (root_free_ready && n.root_count == leaf_entry_index_t'(1)) begin
+          if (m.root_count == leaf_entry_index_t'(1)) begin
+            m.head_count <= m.head_count + n.tail_count;
+          end
           m.tail_count <= m.tail_count + n.tail_count;
           m.tail_span  <= m.tail_span + n.tail_span;
           m.tail_block <= n.tail_block;
@@ -650,8 +709,25 @@ module cro_seg_back
           k            <= k + 1'b1;
         end
       end
-      G_PRE_SHIFT, G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_FINAL_HEADER, G_FINAL_ROOT,
-          G_FINAL_COUNT, G_HEAD, G_COMMIT, G_WAIT: begin
+      G_PACK_ROOT: begin
+        if (m.root_count == leaf_entry_index_t'(1)) begin
+          m.head_count <= m.tail_count + n.head_count;
+        end
+        m.tail_leaf  <= n.tail_leaf;
+        m.tail_count <= n.tail_count;
+        m.tail_span  <= n.tail_span;
+        m.tail_block <= n.tail_block;
+        m.tail_first <= n.tail_first;
+        m.tail_bytes <= n.tail_bytes;
+        m.root_count <= m.root_count + n.root_count - 1'b1;
+        m.length     <= SEG_LENGTH_W'(seg_stop(n) - m.start);
+        m.blocks     <= m.blocks + n.blocks;
+        root_dirty   <= 1'b1;
+        tail_dirty   <= 1'b0;
+        k            <= k + 1'b1;
+      end
+      G_PRE_SHIFT, G_PRE_MOVE, G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_PACK_ROOTS,
+          G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD, G_COMMIT, G_WAIT: begin
       end
       default: begin
       end

@@ -50,9 +50,8 @@ module cro_seg_decide
   rel_t       [ENTRIES-1:0]             overlap_lo;
   rel_t       [ENTRIES-1:0]             overlap_hi;
   logic                                  pre_pack;
-  logic                                  merge_pack;
-  logic       [6:0]                      first_fill;
-  logic       [6:0]                      first_left;
+  logic       [ENTRIES-1:0]             merge_pack;
+  logic       [ENTRIES-1:0][6:0]        fill_left;
 
   function automatic rel_t to_rel(seq_t value);
     return rel_t'(value[SEQ_BITS-1:0] - next_seq[SEQ_BITS-1:0]);
@@ -95,11 +94,9 @@ module cro_seg_decide
     assign room[k] = 9'(unsigned'(BLOCK_BYTES)) - (9'(entries[k].tail_first) + entries[k].tail_bytes);
     assign append_blocks[k] = (append_len[k] > FRAME_LEN_W'(room[k])) ?
         blocks_for(append_len[k] - FRAME_LEN_W'(room[k])) : '0;
-    assign append_fill[k] = fill_before[k] + 7'(append_blocks[k]);
     assign append_leaves[k] = (append_fill[k] > 7'(unsigned'(LEAF_LIMIT))) ?
         ((append_fill[k] > 7'(unsigned'(2 * LEAF_LIMIT))) ? 2'd2 : 2'd1) : 2'd0;
-    assign roots[k] = touched[k] && !(merge_pack && SEG_INDEX_W'(unsigned'(k)) == last) ?
-        6'(entries[k].root_count) : '0;
+    assign roots[k] = touched[k] ? 6'(entries[k].root_count) - 6'(merge_pack[k]) : '0;
   end
 
   always_comb begin
@@ -142,30 +139,35 @@ module cro_seg_decide
   assign pre_blocks = blocks_for(pre_len);
   assign new_blocks = blocks_for(length);
 
-  // A prepend to a segment of one leaf goes in front of that leaf's entries, and a merge of two
-  // segments packs the second one's only leaf behind the first one's tail leaf, whenever the
-  // entries fit in one leaf. The root then gains no leaf.
-  assign pre_pack = pre_len != '0 && entries[first].root_count == leaf_entry_index_t'(1) &&
-      7'(pre_blocks) + 7'(entries[first].tail_count) <= 7'(unsigned'(LEAF_LIMIT));
-  assign first_fill = 7'(entries[first].tail_count) + (pre_pack ? 7'(pre_blocks) : '0) +
-      7'(append_blocks[first]);
-  assign first_left = first_fill > 7'(unsigned'(2 * LEAF_LIMIT)) ?
-      first_fill - 7'(unsigned'(2 * LEAF_LIMIT)) :
-      first_fill > 7'(unsigned'(LEAF_LIMIT)) ? first_fill - 7'(unsigned'(LEAF_LIMIT)) : first_fill;
-  assign merge_pack = touch_any && {1'b0, last} == {1'b0, first} + 1'b1 &&
-      entries[last].root_count == leaf_entry_index_t'(1) &&
-      first_left + 7'(entries[last].tail_count) <= 7'(unsigned'(LEAF_LIMIT));
+  // A prepend goes in front of the head leaf's entries, and each merged segment's head leaf goes
+  // behind the tail leaf before it, whenever the entries fit in one leaf. The root then gains no
+  // leaf, and every two neighbouring leaves of a segment hold more than 31 entries.
+  assign pre_pack = pre_len != '0 &&
+      7'(pre_blocks) + 7'(entries[first].head_count) <= 7'(unsigned'(LEAF_LIMIT));
 
-  // entries in the tail leaf that a run of appended blocks starts from
+  // entries of the tail leaf that a run of appended blocks starts from, and after the run
   always_comb begin
+    merge_pack = '0;
     for (int k = 0; k < ENTRIES; k++) begin
       fill_before[k] = 7'(entries[k].tail_count);
-      if (SEG_INDEX_W'(unsigned'(k)) == first && pre_pack) begin
-        fill_before[k] = 7'(entries[k].tail_count) + 7'(pre_blocks);
-      end
     end
-    if (merge_pack) begin
-      fill_before[last] = first_left + 7'(entries[last].tail_count);
+    if (pre_pack && entries[first].root_count == leaf_entry_index_t'(1)) begin
+      fill_before[first] = 7'(entries[first].tail_count) + 7'(pre_blocks);
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      append_fill[k] = fill_before[k] + 7'(append_blocks[k]);
+      fill_left[k] = append_fill[k] > 7'(unsigned'(2 * LEAF_LIMIT)) ?
+          append_fill[k] - 7'(unsigned'(2 * LEAF_LIMIT)) :
+          append_fill[k] > 7'(unsigned'(LEAF_LIMIT)) ?
+          append_fill[k] - 7'(unsigned'(LEAF_LIMIT)) : append_fill[k];
+      if (k + 1 < ENTRIES && touch_any && SEG_INDEX_W'(unsigned'(k)) >= first &&
+          SEG_INDEX_W'(unsigned'(k)) < last) begin
+        merge_pack[k+1] = fill_left[k] + 7'(entries[k+1].head_count) <=
+            7'(unsigned'(LEAF_LIMIT));
+        if (merge_pack[k+1] && entries[k+1].root_count == leaf_entry_index_t'(1)) begin
+          fill_before[k+1] = fill_left[k] + 7'(entries[k+1].tail_count);
+        end
+      end
     end
   end
 
@@ -231,7 +233,8 @@ module cro_seg_decide
     decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES));
     // in-order bytes that start a segment become its drain and are no hole
     decision.pre_pack   = touch_any && pre_pack;
-    decision.merge_pack = merge_pack;
+    decision.merge_pack = '0;
+    decision.merge_pack[ENTRIES-1:0] = merge_pack;
     decision.ninth     = !touch_any && (count >= SEG_COUNT_W'(unsigned'(ENTRIES)) ||
         (pkt_start != '0 && holes >= SEG_COUNT_W'(unsigned'(SEGMENTS))));
   end

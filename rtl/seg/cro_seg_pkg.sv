@@ -60,9 +60,12 @@ package cro_seg_pkg;
   } item_word_t;
 
   // root entries 1 to count of from, written to words at to at + count - 1 of to; span is
-  // added to the span offset of every word, which moves leaf entries into another leaf
+  // added to the span offset of every word, which moves leaf entries into another leaf. With
+  // header set, word 0 of to becomes word 0 of from with its count set to at - 1 + count, so a
+  // leaf keeps the next pointer that only the node itself holds.
   typedef struct packed {
-    logic [ITEM_BODY_W-2*NODE_PTR_W-NODE_WORD_INDEX_W-LEAF_ENTRY_W-LEAF_SPAN_W-1:0] spare;
+    logic [ITEM_BODY_W-2*NODE_PTR_W-NODE_WORD_INDEX_W-LEAF_ENTRY_W-LEAF_SPAN_W-2:0] spare;
+    logic                   header;
     logic [LEAF_SPAN_W-1:0] span;
     node_ptr_t from;
     node_ptr_t to;
@@ -175,6 +178,8 @@ package cro_seg_pkg;
     DRAIN_RUNNING = 2'd3
   } drain_state_e;
 
+  // The root lists the head leaf in word 1 and the tail leaf in word root_count, the others in
+  // any order, so neither word needs a field of its own.
   typedef struct packed {
     logic                    draining;
     logic [SEG_BLOCKS_W-1:0] blocks;
@@ -185,7 +190,7 @@ package cro_seg_pkg;
     node_ptr_t               head_leaf;
     node_ptr_t               tail_leaf;
     leaf_entry_index_t       tail_count;
-    node_word_t              tail_root_word;
+    leaf_entry_index_t       head_count;
     logic [LEAF_SPAN_W-1:0]  tail_span;
     block_ptr_t              tail_block;
     logic [BLOCK_OFFSET_W-1:0] tail_first;
@@ -271,7 +276,7 @@ package cro_seg_pkg;
     logic                                    too_long;
     logic                                    ninth;
     logic                                    pre_pack;
-    logic                                    merge_pack;
+    logic [ARRAY_ENTRIES-1:0]                merge_pack;
   } decide_t;
 
   // what a plan publishes to its direction's drain once issued

@@ -555,8 +555,9 @@ module cro_seg_store_port
         x_addr = node_addr(base_link_table, copy_body.to, beat);
         for (int w = 0; w < 8; w++) begin
           copy_word = {beat, 3'(unsigned'(w))};
-          x_strb[8*w+:8] = {8{copy_word >= copy_body.at
-              && {1'b0, copy_word} < {1'b0, copy_body.at} + {1'b0, copy_body.count}}};
+          x_strb[8*w+:8] = {8{(copy_word >= copy_body.at
+              && {1'b0, copy_word} < {1'b0, copy_body.at} + {1'b0, copy_body.count})
+              || (copy_word == '0 && copy_body.header)}};
         end
         x_data  = leaf_data[{beat, 9'd0}+:DATA_W];
         x_issue = x_ok && x_strb != '0;
@@ -751,6 +752,10 @@ module cro_seg_store_port
     end
     if (e_state == E_COPY_WAIT && node_done) begin
       leaf_data <= moved(root_data << {copy_body.at - 1'b1, 6'b000000}, copy_body.span);
+      if (copy_body.header) begin
+        leaf_data[NODE_WORD_W-1:0] <= {root_data[NODE_WORD_W-1:LEAF_ENTRY_W],
+                                       copy_body.at - 1'b1 + copy_body.count};
+      end
     end
   end
 

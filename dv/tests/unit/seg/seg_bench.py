@@ -93,7 +93,8 @@ item_word_t = L.Struct("item_word_t", [
 ])
 
 item_copy_t = L.Struct("item_copy_t", [
-    ("spare", 124 - 42 - 5 - 5 - 13),
+    ("spare", 124 - 42 - 5 - 5 - 13 - 1),
+    ("header", 1),
     ("span", 13),
     ("from", NODE_PTR_W),
     ("to", NODE_PTR_W),
@@ -227,6 +228,7 @@ class SegBench:
         self.item_reads = deque()
         self.reporting = None
         self.plan_log = {}
+        self.plan_history = []
         self.drains = []
         self.running = {}
         self.extends = []
@@ -511,6 +513,7 @@ class SegBench:
                 read["asked"] = seen["item"]
                 if len(read["items"]) == read["count"] and not seen["item"]:
                     self.plan_log[read["plan"]] = read
+                    self.plan_history.append(read)
                     self.reporting = read["plan"]
                     self.plan_read = None
         if seen["issued"]:

@@ -232,8 +232,12 @@ class StoreEngine:
                                                                           + item["span"])
                                                      & 0x1FFF))
                               for entry in map(leaf_entry_t.unpack, values)]
+                header = self.index.word(item["source"], 0)
                 for index, value in enumerate(values):
                     self.index.set_word(item["target"], item["at"] + index, value)
+                if item["header"]:
+                    count = (item["at"] - 1 + item["count"]) & 0x1F
+                    self.index.set_word(item["target"], 0, header & ~0x1F | count)
 
         # the model's compare; bytes trimmed before the in-order point are neither
         covered = written + overlapped + plan["trim"]

@@ -162,7 +162,8 @@ item_word_t = L.Struct("item_word_t", [
 ])
 
 item_copy_t = L.Struct("item_copy_t", [
-    ("spare", ITEM_BODY_W - 2 * NODE_PTR_W - ENTRY_W - ENTRY_W - 13),
+    ("spare", ITEM_BODY_W - 2 * NODE_PTR_W - ENTRY_W - ENTRY_W - 13 - 1),
+    ("header", 1),
     ("span", 13),
     ("source", NODE_PTR_W),
     ("target", NODE_PTR_W),

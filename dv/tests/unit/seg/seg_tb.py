@@ -3,7 +3,7 @@ from cocotb.clock import Clock
 
 from cro_model import layout as L
 from seg_bench import (ACTION_CUT, ACTION_NONE, ACTION_STORE, ITEM_COMPARE, ITEM_COPY,
-                       ITEM_OVERWRITE, ITEM_WRITE, SegBench, SegModel)
+                       ITEM_OVERWRITE, ITEM_WORD, ITEM_WRITE, SegBench, SegModel, leaf_entry_t)
 
 ISN = 999
 BASE = ISN + 1
@@ -668,4 +668,144 @@ async def descending_packets(dut):
     bench = await setup(dut, quota=512)
     direction = bench.direction(flow=0x71, dir=1, isn=ISN, lane=1)
     await packed_root(bench, direction, list(reversed(range(40))), 100, "descending packets")
+    finish(bench)
+
+
+class IndexImage:
+    """Index node words as the plans the stand-in read leave them, applied in plan order."""
+
+    def __init__(self, plans):
+        self.nodes = {}
+        self.leaves = set()
+        for read in plans:
+            self.apply(read["items"])
+
+    def word(self, node, index):
+        return self.nodes.get(node, [0] * 32)[index]
+
+    def set_word(self, node, index, value):
+        self.nodes.setdefault(node, [0] * 32)[index] = value
+
+    def apply(self, items):
+        for item in items:
+            if item["kind"] == ITEM_WRITE:
+                self.leaves.add(item["leaf"])
+                self.set_word(item["leaf"], item["word"], leaf_entry_t.pack(item["entry"]))
+            elif item["kind"] == ITEM_WORD:
+                self.set_word(item["node"], item["word"], item["value"])
+            elif item["kind"] == ITEM_COPY:
+                header = self.word(item["from"], 0)
+                values = [self.word(item["from"], 1 + index) for index in range(item["count"])]
+                if item["span"]:
+                    values = [leaf_entry_t.pack(dict(entry, span_offset=(entry["span_offset"]
+                                                                          + item["span"])
+                                                     & 0x1FFF))
+                              for entry in map(leaf_entry_t.unpack, values)]
+                for index, value in enumerate(values):
+                    self.set_word(item["to"], item["at"] + index, value)
+                if item["header"]:
+                    count = (item["at"] - 1 + item["count"]) & 0x1F
+                    self.set_word(item["to"], 0, header & ~0x1F | count)
+
+    def segment(self, root, start):
+        """Checks the root against the leaf chain from the leaf of root word 1 and returns the
+        entry count of every leaf in stream order and the bytes they list."""
+        problems = []
+        listed = [self.word(root, index) for index in range(1, (self.word(root, 0) & 0x1F) + 1)]
+        by_leaf = {word & 0x1FFFFF: ((word >> 21) & 0xFFFFFFFF, (word >> 53) & 0x1F)
+                   for word in listed}
+        counts = []
+        total = 0
+        leaf = listed[0] & 0x1FFFFF if listed else None
+        while leaf is not None and len(counts) <= 32:
+            header = self.word(leaf, 0)
+            counts.append(header & 0x1F)
+            leaf_start, leaf_count = by_leaf.get(leaf, (None, None))
+            if leaf_start != (start + total) & 0xFFFFFFFF or leaf_count != header & 0x1F:
+                problems.append(f"root entry of leaf {leaf} is {leaf_start}+{leaf_count} "
+                                f"entries, the chain has {start + total}+{header & 0x1F}")
+            for index in range(1, (header & 0x1F) + 1):
+                total += leaf_entry_t.unpack(self.word(leaf, index))["bytes"]
+            last = leaf
+            leaf = (header >> 5) & 0x1FFFFF if (header >> 26) & 1 else None
+        if len(counts) != len(listed):
+            problems.append(f"the chain has {len(counts)} leaves, the root lists {len(listed)}")
+        elif listed and (listed[-1] & 0x1FFFFF) != last:
+            problems.append(f"the last root word lists leaf {listed[-1] & 0x1FFFFF}, the chain "
+                            f"ends at {last}")
+        return counts, total, problems
+
+    def last_root(self, plan):
+        """The root whose leaf count the plan wrote."""
+        roots = [item["node"] for item in plan["items"]
+                 if item["kind"] == ITEM_WORD and item["word"] == 0
+                 and item["node"] not in self.leaves]
+        return roots[-1] if roots else None
+
+
+def check_index(bench, start, counts, total, what):
+    image = IndexImage(bench.plan_history)
+    root = image.last_root(bench.plan_history[-1])
+    if root is None:
+        bench.check(False, f"{what}: the last plan wrote no root count")
+        return
+    seen_counts, seen_total, problems = image.segment(root, start)
+    for problem in problems:
+        bench.check(False, f"{what}: {problem}")
+    bench.check(seen_counts == counts, f"{what}: leaves of {seen_counts} entries, expected "
+                                       f"{counts}")
+    bench.check(seen_total == total, f"{what}: leaves list {seen_total} bytes, expected {total}")
+
+
+@cocotb.test()
+async def root_fill_point(dut):
+    # One block each, descending, behind a hole of two blocks. Every prepend packs into the head
+    # leaf, so the root lists 31 full leaves before the next prepend would need one more.
+    bench = await setup(dut, quota=961)
+    direction = bench.direction(flow=0x72, dir=0, isn=ISN, lane=0)
+    packets = 31 * 31
+    for index in reversed(range(packets)):
+        result = await bench.data(direction, BASE + 512 + 256 * index, 256)
+        if result["action"] != ACTION_STORE or result["next_seq"] != BASE:
+            bench.check(False, f"packet {index} not stored behind the hole: {result}")
+            break
+    await bench.quiet(timeout=60000)
+    bench.check(not bench.events, f"events {bench.events} before the root is full")
+    check_index(bench, BASE + 512, [31] * 31, 256 * packets, "descending blocks")
+
+    # the next prepend fills the root, which flushes the direction with cause 1
+    result = await bench.data(direction, BASE + 256, 256)
+    await bench.quiet(timeout=60000)
+    bench.check(result["reason"] == L.REASON_OLD_DATA,
+                f"the packet before the flushed segment answered {result}")
+    kinds = [(event["kind"], event["detail"] >> 24 & 3) for event in bench.events]
+    bench.check(kinds == [(L.EVENT_QUOTA_FLUSH, 1)],
+                f"events (kind, cause) {kinds}, expected one root-full flush")
+    finish(bench)
+
+
+@cocotb.test()
+async def three_segment_merge(dut):
+    # Segments of blocks 1 to 3, 5 to 36 (a prepended leaf of one entry before a full one) and
+    # 38 to 39. One packet over both holes packs the middle segment's first leaf behind the first
+    # segment's, and the last segment behind the leaf its hole starts.
+    bench = await setup(dut, quota=512)
+    direction = bench.direction(flow=0x73, dir=1, isn=ISN, lane=1)
+    block = 256
+    for first, stop in ((1, 4), (6, 37), (5, 6), (38, 40)):
+        result = await bench.data(direction, BASE + block * first, block * (stop - first))
+        bench.check(result["action"] == ACTION_STORE and result["next_seq"] == BASE,
+                    f"blocks {first} to {stop - 1} not stored behind the hole: {result}")
+    result = await bench.data(direction, BASE + block * 4, block * 34)
+    bench.check(result["action"] == ACTION_STORE and result["next_seq"] == BASE,
+                f"the merge answered {result}")
+    await bench.quiet(timeout=60000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_index(bench, BASE + block, [5, 31, 3], block * 39, "three-segment merge")
+
+    result = await bench.data(direction, BASE, block)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + block * 40,
+                f"fill answered {result}")
+    await bench.quiet(timeout=60000)
+    check_drains(bench, [{"start": BASE + block, "stop": BASE + block * 40, "gap": 0}])
     finish(bench)
