@@ -21,7 +21,13 @@ module cro_seg_order_chk
     input logic                          line_write,
     input seg_array_t                    line,
     input logic                          line_finish,
-    input node_ptr_t                     finish_root
+    input node_ptr_t                     finish_root,
+    // the builder's copy of the array against the line
+    input logic                          hand_over,
+    input logic                          commit_pass,
+    input seg_array_t                    line_read,
+    input seg_op_t                       pass_op,
+    input seg_entry_t [ARRAY_ENTRIES-1:0] copy_entries
 );
 
   localparam int ENTRIES = SEGMENTS + 1;
@@ -79,6 +85,25 @@ module cro_seg_order_chk
   a_line_drain_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_write |-> line.header.drain == DRAIN_NONE || line.header.count != '0);
+  // The builder keeps the entries it was handed and the commit writes them back, so they must
+  // still be the line's when the commit arrives. Only the settle step of a pass sets draining,
+  // and it did so on the line's last write, before the hand-over read it.
+  a_handover_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hand_over && line_write |-> line.entries == line_read.entries);
+  a_commit_copy_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pass |-> line_read.entries == copy_entries);
+
+  // closest case: an in-order store handed over while a segment waits for the in-order point
+  c_handover_head_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hand_over && line_write && line_read.header.count != '0 &&
+      line_read.header.drain == DRAIN_NONE && pass_op.seq == line_read.header.next_seq);
+  c_commit_draining_head :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_pass && line_read.header.drain != DRAIN_NONE && copy_entries[0].draining);
+
   a_finish_unnamed :
   assert property (@(posedge clk) disable iff (!rst_n) line_write && line_finish |-> !names_node(
       line.entries, line.header.count, ENTRIES, finish_root
@@ -103,5 +128,12 @@ bind cro_seg_ctrl cro_seg_order_chk #(
     .line_write     (u_front.ram_we),
     .line           (u_front.ram_wdata),
     .line_finish    (u_front.s2_valid && u_front.finish),
-    .finish_root    (u_front.image.entries[0].root)
+    .finish_root    (u_front.image.entries[0].root),
+    .hand_over      (u_front.s2_valid && u_front.hand_over),
+    .commit_pass    (u_front.s2_valid && u_front.s2_req.kind == REQ_COMMIT &&
+                     u_front.commit.outcome == STORE_DONE && !u_front.commit.new_array &&
+                     u_front.commit.op.length != '0),
+    .line_read      (u_front.image),
+    .pass_op        (u_front.s2_req.op),
+    .copy_entries   (u_back.g.entries)
 );
