@@ -79,6 +79,7 @@ module cro_seg_update_proof
       .again_valid       (),
       .bounce            (),
       .stream_end        (),
+      .stream_end_fin    (),
       .leafless_finish   (),
       .fin_only          (),
       .settle_counted    (settle_counted),

@@ -44,7 +44,7 @@ module cro_seg_apply
     output logic                            stream_end,
     output logic                            leafless_finish,
     output logic                            fin_only,
-    output logic                            fin_lane_end,
+    output logic                            stream_end_fin,
     output logic                            settle_counted,
     output logic        [             31:0] settle_cut_count,
     output logic                            settle_allow_free
@@ -119,8 +119,8 @@ module cro_seg_apply
     old_after_flush      = 1'b0;
     bounce               = 1'b0;
     fin_only             = 1'b0;
-    fin_lane_end         = 1'b0;
     stream_end           = 1'b0;
+    stream_end_fin       = 1'b0;
     leafless_finish      = 1'b0;
 
     answer_res           = '0;
@@ -270,12 +270,14 @@ module cro_seg_apply
               // carries it, as it does a datagram's fin, which no frame carries.
               fin_only = 1'b1;
               if (request.op.op == SEG_DATAGRAM) begin
-                stream_end = request.op.fin;
+                stream_end     = request.op.fin;
+                stream_end_fin = request.op.fin;
               end else if (request.op.port == request.op.lane) begin
                 answer_res.action        = request.op.fin ? ACTION_CUT : ACTION_NONE;
                 answer_res.end_of_stream = request.op.fin;
               end else begin
-                fin_lane_end      = request.op.fin;
+                stream_end        = request.op.fin;
+                stream_end_fin    = request.op.fin;
                 answer_res.reason = REASON_OTHER_LANE;
               end
             end else if (!request.op.seg_valid || (stale && !cut)) begin
@@ -296,7 +298,8 @@ module cro_seg_apply
                     (request.op.op == SEG_DATAGRAM || request.op.port == request.op.lane)) begin
                   head.ended = 1'b1;
                   if (request.op.op == SEG_DATAGRAM) begin
-                    stream_end = 1'b1;
+                    stream_end     = 1'b1;
+                    stream_end_fin = 1'b1;
                   end else begin
                     answer_res.end_of_stream = 1'b1;
                     answer_res.action        = ACTION_CUT;

@@ -476,7 +476,7 @@ module cro_seg_front
   logic     again_valid;
   logic     bounce;
   logic     fin_only;
-  logic     fin_lane_end;
+  logic     stream_end_fin;
   logic     stream_end;
   logic     leafless_finish;
 
@@ -519,7 +519,7 @@ module cro_seg_front
       .stream_end       (stream_end),
       .leafless_finish  (leafless_finish),
       .fin_only         (fin_only),
-      .fin_lane_end     (fin_lane_end),
+      .stream_end_fin   (stream_end_fin),
       .settle_counted   (settle_counted),
       .settle_cut_count (settle_cut_count),
       .settle_allow_free(settle_allow_free)
@@ -657,8 +657,7 @@ module cro_seg_front
     end_next               = '0;
     end_next.flow_id       = s2_req.op.flow_id;
     end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
-    end_next.end_of_stream = settle_fin_end || fin_lane_end ||
-        (s2_req.kind == REQ_OP && s2_req.op.op == SEG_DATAGRAM);
+    end_next.end_of_stream = settle_fin_end || stream_end_fin;
     end_next.abort         = !end_next.end_of_stream;
     end_next.dying         = s2_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
@@ -777,7 +776,7 @@ module cro_seg_front
       push_valid       <= s2_valid && !stale && (settle_push || report_push ||
           (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
       drain_valid      <= s2_valid && pop_out;
-      end_valid        <= s2_valid && (stream_end || settle_fin_end || fin_lane_end);
+      end_valid        <= s2_valid && (stream_end || settle_fin_end);
       extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
       finish_valid     <= s2_valid && (finish || leafless_finish);
       publish_valid    <= s2_valid && !stale && settle_publish;
