@@ -121,6 +121,7 @@ module cro_seg_back
   /* verilator lint_off UNUSEDSIGNAL */
   seg_build_t                   g;
   seg_entry_t                   n;
+  seg_entry_t                   lead;
   /* verilator lint_on UNUSEDSIGNAL */
   store_outcome_e               g_outcome;
   seg_ptr_t                     g_array;
@@ -150,7 +151,6 @@ module cro_seg_back
   seg_entry_t [ARRAY_ENTRIES-1:0] final_entries;
   logic [SEG_COUNT_W-1:0]       final_count;
 
-  seg_entry_t                   lead;
   logic [RESERVE_BLOCKS_W-1:0]  pre_blocks;
   logic [BLOCK_COUNT_W-1:0]     tail_room;
   logic [BLOCK_COUNT_W-1:0]     take_room;
