@@ -292,9 +292,8 @@ Findings
      - On a merge pack the next segment's first leaf into the tail leaf when their entries fit,
        and place a prepend's entries in front of the first leaf's when they fit. State the quota
        cap from the resulting bound.
-     - partly fixed, for one-leaf segments only (internal rule 3): test:
-       ``unit/seg/test_seg.py::test_seg`` (swapped_pairs, descending_packets); the rest is listed
-       in the README known issues
+     - fixed (internal rule 3): test: ``unit/seg/test_seg.py::test_seg`` (swapped_pairs,
+       descending_packets, root_fill_point, three_segment_merge)
 
 Model runs
 ----------

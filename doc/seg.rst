@@ -458,7 +458,12 @@ Operations that store bytes leave the pipe for the plan builder. It reserves (on
 ``cro_buf`` at a time), then builds the plan one item a cycle, popping each pointer in the cycle
 that uses it, and finally sends a commit back through the pipe with the new segments. The commit
 merges them into the current line, so reports and pops that changed the header in the meantime
-are kept. The reservation of the next operation overlaps the building of the current one. The
+are kept. The entries are written back from the builder's copy, taken before the hand-over pass
+settled the line. This loses nothing, because only the settle step changes entries outside a
+commit (it sets ``draining`` when it creates a drain), a drain is created on the write that makes
+the head reachable, and a hand-over pass does not move the in-order point. While the builder holds
+the operation, the passes that change entries wait for the commit. The reservation of the next
+operation overlaps the building of the current one. The
 queue and the reservation are held in ``cro_seg_reserve`` and the builder in ``cro_seg_back``, which
 instantiates it.
 
@@ -984,6 +989,10 @@ Checkers
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
        allocation.
+   * - ``cro_seg_order_chk``
+     - Every commit and every written line is sorted, disjoint and owns its nodes and blocks
+       once; a hand-over pass writes the entries it read; the entries the builder was handed are
+       still the line's when its commit arrives.
    * - ``cro_seg_plan_chk``
      - A report names an allocated plan not yet reported; the ring holds at most 256 plans;
        handshakes hold.

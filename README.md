@@ -174,7 +174,6 @@ their stimulus in the unit and top-level tests named.
 | Drain-done reports enter the lookup under key 0, so the hazard table lets one of them at a time past cro_fcache and each reads the bucket of key 0 from DRAM; under load a report takes up to 17 us from cro_emit to dispatch, the drain slots of a lane fill with drains waiting for their finish, and a test that stops at quiescence can find arrays still live | found while tracing `test_block_fill` with the cro_emit timing changes (below). A change that hands the two drain-done request slots straight to dispatch's drain-done queue fixes that test and met the 10% line rate, but with it `test_top.py::test_block_fill_seed_2024` stops with 165 frames owed on pass-through; that hang was not analysed, so the change is not in this release |
 | cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last change, which stops admission at three queued writes of a data bank instead of two and makes stage A wait while a queue is long; that change has not been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
-| A segment's root can fill at 61 blocks, and the direction is then flushed with a gap (R30) | a merge packs a one-leaf segment behind the tail leaf and a prepend to a one-leaf segment goes in front of its entries, but a prepend to a segment of more than one leaf adds a leaf, because the segment array keeps only the last leaf's entry count; merges of three or more segments in one packet are not packed |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
