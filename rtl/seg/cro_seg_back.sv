@@ -62,7 +62,6 @@ module cro_seg_back
     G_PRE_BLOCK,
     G_PRE_HEADER,
     G_PRE_ROOT,
-    G_PRE_MOVE,
     G_RUN,
     G_ROOM,
     G_BLOCK,
@@ -131,6 +130,7 @@ module cro_seg_back
   frame_len_t                   src;
   logic                         root_dirty;
   logic                         tail_dirty;
+  logic                         tail_moved;
   logic                         g_plan_valid;
   plan_t                        g_plan;
   plan_seq_t                    g_plan_seq;
@@ -254,7 +254,17 @@ module cro_seg_back
         node_pop = 1'b1;
       end
       G_PRE_LEAF: begin
+        // word 1 lists the new first leaf, so the old one moves to the tail leaf's word
         node_pop = !g.decision.pre_pack;
+        emit     = lead.root_count != leaf_entry_index_t'(1);
+        if (g.decision.pre_pack) begin
+          emit_item = word_item(m.root, node_word_t'(1),
+                                root_word(lead.head_leaf, g.op.seq,
+                                          lead.head_count + leaf_entry_index_t'(pre_blocks)));
+        end else begin
+          emit_item = word_item(m.root, node_word_t'(lead.root_count),
+                                root_word(lead.head_leaf, lead.start, lead.head_count));
+        end
       end
       G_PRE_SHIFT: begin
         emit                      = 1'b1;
@@ -292,16 +302,10 @@ module cro_seg_back
         emit_item = word_item(m.root, pre_leaf == pre_first_leaf ? node_word_t'(1) :
                               node_word_t'(m.root_count), root_word(pre_leaf, pre_start, pre_count));
       end
-      G_PRE_MOVE: begin
-        // word 1 now lists the new head leaf, so the old one moves to the tail leaf's word
-        emit = lead.root_count != leaf_entry_index_t'(1);
-        if (g.decision.pre_pack) begin
-          emit_item = word_item(m.root, node_word_t'(1),
-                                root_word(lead.head_leaf, g.op.seq, m.head_count));
-        end else begin
-          emit_item = word_item(m.root, node_word_t'(lead.root_count),
-                                root_word(lead.head_leaf, lead.start, lead.head_count));
-        end
+      G_RUN: begin
+        emit      = tail_moved;
+        emit_item = word_item(m.root, node_word_t'(m.root_count),
+                              root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
       end
       G_ROOM: begin
         if (run_left != '0 && tail_room != '0) begin
@@ -381,7 +385,7 @@ module cro_seg_back
         emit      = root_dirty;
         emit_item = word_item(m.root, '0, NODE_WORD_W'(m.root_count));
       end
-      G_ALLOC, G_RUN, G_HEAD, G_COMMIT, G_WAIT: begin
+      G_ALLOC, G_HEAD, G_COMMIT, G_WAIT: begin
       end
       default: begin
       end
@@ -457,14 +461,13 @@ module cro_seg_back
         G_PRE_SHIFT: g_state <= G_PRE_BLOCK;
         G_PRE_BLOCK: begin
           if (g.decision.pre_pack && pre_left == '0) begin
-            g_state <= G_PRE_MOVE;
+            g_state <= G_RUN;
           end else if (pre_left == '0 || pre_count == pre_limit) begin
             g_state <= G_PRE_HEADER;
           end
         end
         G_PRE_HEADER: g_state <= G_PRE_ROOT;
-        G_PRE_ROOT: g_state <= pre_left == '0 ? G_PRE_MOVE : G_PRE_BLOCK;
-        G_PRE_MOVE: g_state <= G_RUN;
+        G_PRE_ROOT: g_state <= pre_left == '0 ? G_RUN : G_PRE_BLOCK;
         G_RUN: g_state <= G_ROOM;
         G_ROOM: g_state <= G_BLOCK;
         G_BLOCK: begin
@@ -536,6 +539,7 @@ module cro_seg_back
         g_blocks     <= '0;
         root_dirty   <= 1'b0;
         tail_dirty   <= 1'b0;
+        tail_moved   <= 1'b0;
         k            <= {1'b0, fifo_head.decision.first};
         m            <= fifo_head.entries[fifo_head.decision.first];
       end
@@ -619,7 +623,7 @@ module cro_seg_back
           m.length    <= m.length + SEG_LENGTH_W'(g.decision.pre_len);
           m.head_leaf <= pre_first_leaf;
           // the tail leaf's entry moves to the new last word of the root
-          tail_dirty  <= 1'b1;
+          tail_moved  <= 1'b1;
         end else begin
           pre_leaf  <= leaf_next;
           pre_start <= pre_start + seq_t'(pre_span);
@@ -629,6 +633,7 @@ module cro_seg_back
         end
       end
       G_RUN: begin
+        tail_moved <= 1'b0;
         if (k[SEG_INDEX_W-1:0] < g.decision.last) begin
           run_left <= g.decision.gap_len[k[SEG_INDEX_W-1:0]];
           src      <= FRAME_LEN_W'(seg_stop(g.entries[k[SEG_INDEX_W-1:0]]) - g.op.seq) + g.trim;
@@ -726,7 +731,7 @@ module cro_seg_back
         tail_dirty   <= 1'b0;
         k            <= k + 1'b1;
       end
-      G_PRE_SHIFT, G_PRE_MOVE, G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_PACK_ROOTS,
+      G_PRE_SHIFT, G_LINK_HEADER, G_LINK_ROOT, G_PACK_COPY, G_PACK_ROOTS,
           G_FINAL_HEADER, G_FINAL_ROOT, G_FINAL_COUNT, G_HEAD, G_COMMIT, G_WAIT: begin
       end
       default: begin
