@@ -186,13 +186,22 @@ module cro_emit_fetch
   logic skip_entry;
   logic end_piece;
 
-  logic req_held;
+  logic block_held;
+  mem_addr_t block_addr;
+  mem_beats_t block_beats;
+  mem_tag_t block_tag;
 
-  assign out_free = !req_held || req_ready;
-  assign req_valid = rst_n && req_held;
-  assign leaf_free_room = !leaf_free_valid || leaf_free_ready;
-  assign leaf_issue = leaf_req_valid && out_free;
+  // A leaf read goes to the port straight from the leaf store's request register, and block
+  // reads wait while one is pending, so that the leaf chain loses no cycle here.
+  assign out_free = !block_held || req_ready;
+  assign leaf_issue = leaf_req_valid && !block_held && req_ready;
   assign leaf_req_take = leaf_issue;
+  assign leaf_free_room = !leaf_free_valid || leaf_free_ready;
+
+  assign req_valid = rst_n && (block_held || leaf_req_valid);
+  assign req_addr = block_held ? block_addr : leaf_req_addr;
+  assign req_beats = block_held ? block_beats : mem_beats_t'(BLOCK_BEATS - 1);
+  assign req_tag = block_held ? block_tag : leaf_req_tag;
 
   assign quantum_done = (turn_bytes >= {1'b0, quantum_bytes}) && others_waiting;
   assign run = turn_active && left_ok && (left != '0) && !turn_empty && cur_ready;
@@ -212,7 +221,7 @@ module cro_emit_fetch
       || (move_leaf && !continue_next && (!header.next_valid || leaf_free_room));
 
   assign entry_step = run && !leaf_done && held_ok && !quantum_done;
-  assign block_issue = entry_step && !exhausted && out_free && !leaf_issue && piece_ready
+  assign block_issue = entry_step && !exhausted && out_free && !leaf_req_valid && piece_ready
       && (ring_space >= SPACE_W'(beat_span) + SPACE_W'(unsigned'(1)));
   assign free_piece = entry_step && exhausted && drop_tail && piece_ready;
   assign skip_entry = entry_step && exhausted && (!drop_tail || piece_ready);
@@ -394,24 +403,20 @@ module cro_emit_fetch
     end
   end
 
-  // read requests, leaves first
+  // block reads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_held <= 1'b0;
+      block_held <= 1'b0;
     end else if (out_free) begin
-      req_held <= leaf_issue || block_issue;
+      block_held <= block_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (leaf_issue) begin
-      req_addr  <= leaf_req_addr;
-      req_beats <= mem_beats_t'(BLOCK_BEATS - 1);
-      req_tag   <= leaf_req_tag;
-    end else if (block_issue) begin
-      req_addr  <= base_block_pool + mem_addr_t'({entry.block, first_beat, 6'h00});
-      req_beats <= beat_span;
-      req_tag   <= mem_tag_t'(ring_alloc);
+    if (block_issue) begin
+      block_addr  <= base_block_pool + mem_addr_t'({entry.block, first_beat, 6'h00});
+      block_beats <= beat_span;
+      block_tag   <= mem_tag_t'(ring_alloc);
     end
   end
 

@@ -102,11 +102,28 @@ module cro_emit_leaf
   drain_slot_t grow_slot;
   node_ptr_t grow_leaf;
 
+  // header just arrived
+  logic chain_valid;
+  leaf_index_t chain_index;
+  drain_slot_t chain_slot;
+  logic chain_turn;
+  logic chain_ok;
+
   function automatic logic can_chain(input logic [QUEUE_W-1:0] count, input leaf_index_t last,
                                      input logic [LEAF_BUFFERS-1:0] seen,
                                      input leaf_header_t [LEAF_BUFFERS-1:0] header);
     return (count != '0) && (count < QUEUE_W'(unsigned'(QUEUE))) && seen[last] && header[last].next_valid;
   endfunction
+
+  // The slot of a header that arrived last cycle chains its next leaf at once, whether or not
+  // it holds the turn, because a slot waiting for that leaf has no turn to chain it from.
+  assign chain_slot = buf_slot[chain_index];
+  assign chain_turn = turn_active && (chain_slot == turn_slot);
+  assign chain_ok = chain_valid && slot_active[chain_slot] && (tail[chain_slot] == chain_index)
+      && (chain_turn ? (free_any && !advance && !reread) : (free_count > FREE_W'(unsigned'(1))))
+      && can_chain(
+      queue_count[chain_slot], chain_index, buf_seen, buf_header
+  );
 
   always_comb begin
     grow_valid = 1'b0;
@@ -116,6 +133,10 @@ module cro_emit_leaf
             queue_count[turn_slot], tail[turn_slot], buf_seen, buf_header
         )) begin
       grow_valid = 1'b1;
+    end else if (chain_ok) begin
+      grow_valid = 1'b1;
+      grow_slot  = chain_slot;
+      grow_leaf  = buf_header[chain_index].next;
     end else if (slot_active[scan] && slot_wants[scan] && (free_count > FREE_W'(unsigned'(1)))
         && !(turn_active && (scan == turn_slot) && (advance || reread))) begin
       grow_slot = scan;
@@ -137,11 +158,15 @@ module cro_emit_leaf
     end
   end
 
-  // read requests, oldest buffer index first among those waiting
+  // read requests, oldest buffer index first among those waiting, then a new buffer directly
   logic issue_any;
   leaf_index_t issue_index;
   logic req_held;
   logic req_load;
+  logic req_direct;
+  leaf_index_t load_index;
+  node_ptr_t load_leaf;
+  drain_slot_t load_slot;
 
   always_comb begin
     issue_any   = 1'b0;
@@ -154,8 +179,12 @@ module cro_emit_leaf
     end
   end
 
-  assign req_load  = issue_any && (!req_held || req_take);
-  assign req_valid = req_held;
+  assign req_load   = (issue_any || grow_valid) && (!req_held || req_take);
+  assign req_direct = req_load && !issue_any;
+  assign load_index = issue_any ? issue_index : free_index;
+  assign load_leaf  = issue_any ? buf_leaf[issue_index] : grow_leaf;
+  assign load_slot  = issue_any ? buf_slot[issue_index] : grow_slot;
+  assign req_valid  = req_held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,8 +198,8 @@ module cro_emit_leaf
 
   always_ff @(posedge clk) begin
     if (req_load) begin
-      req_addr <= base_link_table + mem_addr_t'({buf_leaf[issue_index], 8'h00});
-      req_tag  <= {LEAF_TAG, (MEM_TAG_W - LEAF_TAG_W)'(issue_index)};
+      req_addr <= base_link_table + mem_addr_t'({load_leaf, 8'h00});
+      req_tag  <= {LEAF_TAG, (MEM_TAG_W - LEAF_TAG_W)'(load_index)};
     end
   end
 
@@ -187,6 +216,20 @@ module cro_emit_leaf
       rsp_beat <= '0;
     end else if (rsp_valid) begin
       rsp_beat <= rsp_last ? '0 : rsp_beat + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid <= 1'b0;
+    end else begin
+      chain_valid <= rsp_leaf && (rsp_beat == '0) && !buf_orphan[rsp_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_leaf && (rsp_beat == '0)) begin
+      chain_index <= rsp_index;
     end
   end
 
@@ -230,7 +273,7 @@ module cro_emit_leaf
         end
       end
 
-      if (req_load) begin
+      if (req_load && issue_any) begin
         buf_state[issue_index] <= LEAF_READING;
         buf_seen[issue_index]  <= 1'b0;
       end
@@ -249,7 +292,7 @@ module cro_emit_leaf
       end
 
       if (grow_valid) begin
-        buf_state[free_index] <= LEAF_ISSUE;
+        buf_state[free_index] <= req_direct ? LEAF_READING : LEAF_ISSUE;
         buf_slot[free_index] <= grow_slot;
         buf_leaf[free_index] <= grow_leaf;
         buf_seen[free_index] <= 1'b0;
@@ -266,7 +309,7 @@ module cro_emit_leaf
       for (int b = 0; b < LEAF_BUFFERS; b++) begin
         if ((buf_state[b] != LEAF_EMPTY) && flush[buf_slot[b]] && !buf_orphan[b]) begin
           // a read sent in this cycle is in flight too
-          if (((buf_state[b] == LEAF_READING) || (req_load && (issue_index == leaf_index_t'(b))))
+          if (((buf_state[b] == LEAF_READING) || (req_load && (load_index == leaf_index_t'(b))))
               && !(rsp_leaf && rsp_last && (rsp_index == leaf_index_t'(b)))) begin
             buf_orphan[b] <= 1'b1;
           end else begin
@@ -281,7 +324,7 @@ module cro_emit_leaf
   // the limit is the stop known when the read is sent
   always_ff @(posedge clk) begin
     if (req_load) begin
-      buf_limit[issue_index] <= slot_stop[buf_slot[issue_index]];
+      buf_limit[load_index] <= slot_stop[load_slot];
     end
     if (rsp_leaf && (rsp_beat == '0)) begin
       buf_header[rsp_index] <= leaf_header_t'(rsp_data[NODE_WORD_W-1:0]);

@@ -256,3 +256,87 @@ class Probe:
                 window = self.rows[start:start + step]
                 means = [sum(row[i] for row in window) / len(window) for i in range(len(names))]
                 out.write(f"{start}\t" + "\t".join(f"{m:.2f}" for m in means) + "\n")
+
+
+DRAIN = "u_emit.g_lane[{lane}].u_drain"
+DRAIN_CLIENT = 3
+
+
+class DrainProbe:
+    """Per-cycle record of one lane's drain read path and its cro_mem client."""
+
+    FIELDS = ("block_issue", "leaf_issue", "req_valid", "req_ready", "ring_space", "turn_active",
+              "left_ok", "cur_ready", "next_ready", "held_ok", "stall_back", "hand_back",
+              "move_leaf", "continue_next", "quantum_done", "piece_ready", "leaf_done",
+              "rsp_valid", "rsp_tag", "rsp_last", "take_data", "head_valid", "head_data",
+              "ring_rd_full", "out_count", "beat_pop", "head_valid_mem", "head_port",
+              "head_taken", "blocked0", "blocked1", "issue0", "issue1", "any0", "any1",
+              "leaf_queue", "leaf_states", "pick_valid")
+
+    def __init__(self, dut, lane=0):
+        self.dut = dut
+        drain = DRAIN.format(lane=lane)
+        fetch = f"{drain}.u_fetch"
+        ring = f"{drain}.u_ring"
+        leaf = f"{fetch}.u_leaf"
+        names = {
+            "block_issue": f"{fetch}.block_issue", "leaf_issue": f"{fetch}.leaf_issue",
+            "req_valid": f"{fetch}.req_valid", "req_ready": f"{fetch}.req_ready",
+            "ring_space": f"{fetch}.ring_space", "turn_active": f"{fetch}.turn_active",
+            "left_ok": f"{fetch}.left_ok", "cur_ready": f"{fetch}.cur_ready",
+            "next_ready": f"{fetch}.next_ready", "held_ok": f"{fetch}.held_ok",
+            "stall_back": f"{fetch}.stall_back", "hand_back": f"{fetch}.hand_back",
+            "move_leaf": f"{fetch}.move_leaf", "continue_next": f"{fetch}.continue_next",
+            "quantum_done": f"{fetch}.quantum_done", "piece_ready": f"{fetch}.piece_ready",
+            "leaf_done": f"{fetch}.leaf_done", "rsp_valid": f"{fetch}.rsp_valid",
+            "rsp_tag": f"{fetch}.rsp_tag", "rsp_last": f"{fetch}.rsp_last",
+            "take_data": f"{ring}.take_data", "head_valid": f"{ring}.head_valid",
+            "ring_rd": f"{ring}.ring_rd", "ring_full": f"{ring}.ring_full",
+            "head": f"{ring}.head", "out_count": f"{ring}.out_count",
+            "beat_pop": f"{ring}.beat_pop", "mem_head_valid": "u_mem.rd_head_valid",
+            "mem_head_port": "u_mem.rd_head_port", "mem_head_taken": "u_mem.rd_head_taken",
+            "blocked": "u_mem.rd_blocked", "issue": "u_mem.rd_issue",
+            "leaf_queue": f"{leaf}.queue_count", "leaf_states": f"{leaf}.buf_state",
+            "pick_valid": f"{drain}.pick_valid",
+        }
+        self.handles = {key: resolve(dut, path) for key, path in names.items()}
+        self.rows = []
+        self.running = False
+
+    async def run(self):
+        self.running = True
+        h = self.handles
+        width = 13
+        bit = DRAIN_CLIENT
+        while self.running:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            value = {key: int(handle.value) for key, handle in h.items()}
+            ring_rd = value["ring_rd"]
+            head = h["head"].value
+            head_kind = (int(head) >> (len(head) - 2)) & 3
+            blocked = value["blocked"]
+            issue = value["issue"]
+            self.rows.append((
+                value["block_issue"], value["leaf_issue"], value["req_valid"],
+                value["req_ready"], value["ring_space"], value["turn_active"], value["left_ok"],
+                value["cur_ready"], value["next_ready"], value["held_ok"], value["stall_back"],
+                value["hand_back"], value["move_leaf"], value["continue_next"],
+                value["quantum_done"], value["piece_ready"], value["leaf_done"],
+                value["rsp_valid"], value["rsp_tag"], value["rsp_last"], value["take_data"],
+                value["head_valid"], int(head_kind == 0), (value["ring_full"] >> ring_rd) & 1,
+                value["out_count"], value["beat_pop"], (value["mem_head_valid"] >> bit) & 1,
+                (value["mem_head_port"] >> bit) & 1, (value["mem_head_taken"] >> bit) & 1,
+                (blocked >> bit) & 1, (blocked >> (width + bit)) & 1, (issue >> bit) & 1,
+                (issue >> (width + bit)) & 1, int(issue & ((1 << width) - 1) != 0),
+                int((issue >> width) != 0), value["leaf_queue"], value["leaf_states"],
+                value["pick_valid"]))
+
+    def stop(self):
+        self.running = False
+
+    def write(self, path, start, end):
+        with open(path, "w") as out:
+            out.write("cycle\t" + "\t".join(self.FIELDS) + "\n")
+            for cycle, row in enumerate(self.rows[start:end], start):
+                out.write(f"{cycle}\t" + "\t".join(str(field) for field in row) + "\n")

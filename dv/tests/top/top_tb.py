@@ -1090,9 +1090,17 @@ async def scattered_pool_single_connection(dut):
     fill = spans(single, 0, [(start, start + 100)], "fill")[0]
     lane = bench.lanes[0]
     beats_before = lane.data_beats
+    probe = None
+    if top_probe.ENABLED:
+        probe = top_probe.DrainProbe(dut, lane=0)
+        cocotb.start_soon(probe.run())
     sent_at = bench.cycle
     bench.send(fill)
     await settle(bench)
+    if probe is not None:
+        probe.stop()
+        probe.write(results_file("drain_probe.tsv"), 0, len(probe.rows))
+        results_file("drain_probe_start.txt").write_text(f"{sent_at}\n")
     flow = fill.outcome.flow
     flow_id = bench.binding.get(flow.number)
     cycles = [cycle for (lane_index, key, _), cycle in bench.first_data.items()
