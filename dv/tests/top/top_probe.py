@@ -259,7 +259,12 @@ class Probe:
 
 
 DRAIN = "u_emit.g_lane[{lane}].u_drain"
+# read client of lane 0's drain in cro_mem (lane 1's is the next), and the clients in each port's
+# part of cro_mem's flattened vectors
 DRAIN_CLIENT = 3
+MEM_CLIENTS = 13
+# the top three bits of an 8-bit read tag mark a leaf read
+LEAF_TAG_SHIFT = 5
 
 
 class DrainProbe:
@@ -275,6 +280,7 @@ class DrainProbe:
 
     def __init__(self, dut, lane=0):
         self.dut = dut
+        self.client = DRAIN_CLIENT + lane
         drain = DRAIN.format(lane=lane)
         fetch = f"{drain}.u_fetch"
         ring = f"{drain}.u_ring"
@@ -305,15 +311,15 @@ class DrainProbe:
 
     async def run(self):
         self.running = True
-        h = self.handles
-        width = 13
-        bit = DRAIN_CLIENT
+        handles = self.handles
+        width = MEM_CLIENTS
+        bit = self.client
         while self.running:
             await RisingEdge(self.dut.clk)
             await ReadOnly()
-            value = {key: int(handle.value) for key, handle in h.items()}
+            value = {key: int(handle.value) for key, handle in handles.items()}
             ring_rd = value["ring_rd"]
-            head = h["head"].value
+            head = handles["head"].value
             head_kind = (int(head) >> (len(head) - 2)) & 3
             blocked = value["blocked"]
             issue = value["issue"]
@@ -334,6 +340,41 @@ class DrainProbe:
 
     def stop(self):
         self.running = False
+
+    def report(self):
+        column = {name: index for index, name in enumerate(self.FIELDS)}
+        pops = [cycle for cycle, row in enumerate(self.rows) if row[column["beat_pop"]]]
+        if not pops:
+            return ["drain probe: no drain beat seen"]
+        first, last = pops[0], pops[-1]
+        late = other = waiting = 0
+        for row in self.rows[first:last + 1]:
+            if row[column["beat_pop"]] or row[column["out_count"]]:
+                continue
+            if row[column["head_valid"]] and row[column["head_data"]] and \
+                    not row[column["ring_rd_full"]]:
+                late += 1
+            else:
+                other += 1
+        headers = []
+        beat = 0
+        for cycle, row in enumerate(self.rows):
+            if row[column["head_valid_mem"]] and not row[column["head_taken"]]:
+                waiting += 1
+            if row[column["rsp_valid"]]:
+                if beat == 0 and (row[column["rsp_tag"]] >> LEAF_TAG_SHIFT) == 7:
+                    headers.append(cycle)
+                beat = 0 if row[column["rsp_last"]] else beat + 1
+        gaps = [b - a for a, b in zip(headers, headers[1:])]
+        return [
+            f"drain probe: {len(pops)} drain beats in {last - first + 1} cycles, "
+            f"first at probe cycle {first}",
+            f"  cycles without a beat: {late} with the ring head waiting for its read, "
+            f"{other} other",
+            f"  leaf headers at {headers}, apart by {min(gaps, default=0)} to "
+            f"{max(gaps, default=0)} cycles",
+            f"  cycles a drain read waited at cro_mem: {waiting}",
+        ]
 
     def write(self, path, start, end):
         with open(path, "w") as out:

@@ -1100,7 +1100,7 @@ async def scattered_pool_single_connection(dut):
     if probe is not None:
         probe.stop()
         probe.write(results_file("drain_probe.tsv"), 0, len(probe.rows))
-        results_file("drain_probe_start.txt").write_text(f"{sent_at}\n")
+        results_file("drain_probe.txt").write_text("\n".join(probe.report()) + "\n")
     flow = fill.outcome.flow
     flow_id = bench.binding.get(flow.number)
     cycles = [cycle for (lane_index, key, _), cycle in bench.first_data.items()
