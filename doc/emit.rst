@@ -224,8 +224,14 @@ first holding the leaf under the slot's position. One slot is looked at per cycl
 slot that has bytes to fetch and no buffer gets one for its current leaf while at least two
 buffers are free. A slot whose last queued leaf has arrived with a next pointer gets a buffer for
 that next leaf, again while two are free. The slot in a turn may take the last free buffer, so a
-single direction has its next two leaves in flight while it reads the first. The read of a leaf
-is sent as soon as the header beat of the one before it has arrived.
+single direction has its next two leaves in flight while it reads the first.
+
+The read of the next leaf is chained in the cycle after the header beat of the one before it
+arrives, for any slot whose queue has room, whether or not that slot holds a turn. A new buffer
+whose read can be sent at once goes straight to reading, and the request drives the read port
+from the leaf store's own register, so the next leaf reaches ``cro_mem`` two cycles after the
+header. The leaves of one chain are still read one after the other, because only a header names
+the next leaf.
 
 A leaf read takes the slot's stop at the time it is sent as the buffer's limit, because entries
 past the published stop may still be written. A slot that reaches its stop, or that is finished,
@@ -253,7 +259,8 @@ data lands in the ring (128 beats, ``cro_ram_1r1w``) at the position its tag nam
 responses of different reads can return in any order. Ring space is taken when a read is issued
 and returned as the lane reads each beat, so the ring never overflows and the DRAM response never
 waits. Leaf reads are tagged with the top eighth of the tag space and the buffer number, and go to
-the leaf store. Leaf reads go ahead of block reads at the read port.
+the leaf store. A waiting leaf read goes ahead of block reads at the read port, and no block read
+is issued while it waits.
 
 The ring is read in piece order. Each DRAM beat becomes one scanner data beat, shifted to byte 0,
 so a drain beat carries 1 to 64 bytes. Two output entries after the ring hold the beats the lane
@@ -296,8 +303,33 @@ The lane takes one beat per cycle, and a full block is four beats, so one direct
 rate needs a block read every four cycles. At the 120-cycle DRAM latency of the test model a ring
 beat is held for about 132 cycles, from the issue of its read to its read-out, so the 128-beat
 ring keeps about 32 block reads in flight and bounds one direction at about 0.97 of the lane rate.
-A leaf gives 124 beats and its successor is read one round trip, about 123 cycles, after it, so
-the leaf chain does not limit the rate at this latency.
+A leaf gives up to 124 beats, and the next leaf arrives about 130 cycles after the header of the
+one before it, so the leaf chain bounds one direction at about 0.95 of the lane rate when every
+entry is a full block.
+
+At the top level the ring is not the only limit. After the gap at the end of a leaf the ring has
+room for most of the next leaf, and its block reads are issued one a cycle. They fall due much
+faster than the client's response path returns them (one beat a cycle), and ``cro_mem`` and the
+DRAM may return due reads in any order. The ring is read in order, so the lane waits for the head
+block while later blocks arrive. Reads issued no faster than the lane takes the beats would avoid
+that wait but are not built.
+
+The table below breaks down the drain of
+``dv/tests/top/test_top.py::test_scattered_pool_single_connection`` (``CRO_PROBE=1``, which records
+the drain path of lane 0 in ``drain_probe.tsv`` of the results folder). The span runs from the
+fill packet's first beat at the scanner to the last drain beat. The drain client's requests never
+waited at ``cro_mem`` in that run.
+
+=============================================  ====================  =====================
+Part of the span                                Leaf read at header   Leaf read on the turn
+=============================================  ====================  =====================
+Fill packet's first beat to first drain beat    271 cycles            264 cycles
+Drain beats                                     1,200                 1,200
+Drain cycles without a beat, head block late    90                    119
+Drain cycles without a beat, other              28                    26
+Leaf reads, header to next header               127 to 132 cycles     130 to 141 cycles
+Whole span                                      1,589 cycles          1,609 cycles
+=============================================  ====================  =====================
 
 A one-block drain holds its slot for a leaf read, a block read, the lane and the drain-done and
 finish exchange with ``cro_seg``, about 300 cycles at this latency, so 16 slots start a drain
@@ -448,9 +480,9 @@ Drain figure                                           Measured                C
 =====================================================  ======================  ===============
 One direction, 64 KiB, consecutive blocks              0.975 of lane rate      drain_single
 One direction, 64 KiB, scattered blocks                0.975 of lane rate      drain_single
-The same, DRAM returning due reads in any order        0.900 of lane rate      drain_single
+The same, DRAM returning due reads in any order        0.852 of lane rate      drain_single
 One direction, 1 MiB, scattered blocks                 0.969 of lane rate      drain_single
-One-block drains of 11 bytes, 200 per lane, queued     19.7 million a second   drain_start_rate
+One-block drains of 11 bytes, 200 per lane, queued     20.1 million a second   drain_start_rate
 together, new directions                               per lane
 Largest contested drain burst, four 32 KiB drains      1,024 bytes (quantum    drain_quantum
 of one lane                                            1,024), 3,072 bytes     _rotation
@@ -485,8 +517,10 @@ The following limits apply:
 * A drain's claim finds its direction's entry absent when the direction has had no cut-through
   packet in the cache's recent past. With the slot flag set the claim waits for the slot read, about
   the DRAM latency, and the drain beats behind it wait too, because the ring is read in order.
-* One direction drains at about 0.97 of the lane rate at a 120-cycle DRAM latency, the bound of the
-  128-beat ring (see `Reads in flight`_).
+* One direction drains at about 0.97 of the lane rate at a 120-cycle DRAM latency in the lane
+  alone, the bound of the 128-beat ring, and at 0.756 beats per cycle at the top level from a
+  scattered pool (`Reads in flight`_). The top-level figure misses the tolerance of the drain cases
+  in `Results`_, which allows 1,562 cycles for its 1,202 beats.
 * A slot read back from DRAM after a change of ``cfg.replay_mode`` and back, with no burst of the
   direction in between, is taken as current when its slot flag is set, because the 64-byte slot
   has no room for the mode or the replay count.
@@ -496,13 +530,15 @@ Checks
 ------
 
 The bound checkers ``cro_emit_chk`` (per lane), ``cro_emit_cache_chk``, ``cro_emit_drain_chk``,
-``cro_emit_leaf_chk`` and ``cro_emit_ring_chk`` assert AXI4-Stream stability on ``scan``, stability
-of the done, free and drain read requests, ready and valid low in reset, the bounds of the lane
-FIFO, notice queue, return queue, piece queue and output entries, header beats first and never last,
-full tkeep on context beats, end_of_stream and abort only with tlast, the burst continuation and
-quantum rules of `Bursts`_, at most one context return per context-mode burst, offset order of the
-data of every direction, fills and updates only on entries that expect them, one claim and one write
-per bank per cycle, no eviction of a held entry, no ring write over an unread beat, drain reads
-inside one block, one slot per direction, at most one slot named by an extension or finish, leaf
-data only into a buffer that sent a read, queued leaf buffers live, owned by their slot and named
-once, and no buffer held by a slot with nothing to fetch.
+``cro_emit_fetch_chk``, ``cro_emit_leaf_chk`` and ``cro_emit_ring_chk`` assert AXI4-Stream stability
+on ``scan``, stability of the done, free and drain read requests, ready and valid low in reset, the
+bounds of the lane FIFO, notice queue, return queue, piece queue and output entries, header beats
+first and never last, full tkeep on context beats, end_of_stream and abort only with tlast, the
+burst continuation and quantum rules of `Bursts`_, at most one context return per context-mode
+burst, offset order of the data of every direction, fills and updates only on entries that expect
+them, one claim and one write per bank per cycle, no eviction of a held entry, no ring write over an
+unread beat, ring space never above the ring's 128 beats and block reads issued only within it, no
+block read while a leaf read waits, drain reads inside one block, one slot per direction, at most
+one slot named by an extension or finish, leaf data only into a buffer that sent a read, queued leaf
+buffers live, owned by their slot and named once, and no buffer held by a slot with nothing to
+fetch.

@@ -178,7 +178,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.747 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.756 beats per cycle at the top level from a scattered pool, 1,202 beats in 1,589 cycles where the lane rate within 5% plus 300 cycles allows 1,562 (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, about 80 cycles a fragment at a 40-cycle DRAM latency, a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | the descriptor under work is read, changed and written back whole, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 393,216 bits of macros (367,744 bits of array with the stash), against about 200 kbit planned | the 24-bit first-fragment tick is kept in every tag way, because `FRAG_TIMEOUT` spans 23 bits and must hold to one tick and one sweep pass (`doc/frag.rst`, Limits) |
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
