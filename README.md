@@ -177,7 +177,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency, and at 0.747 beats per cycle at the top level from a scattered pool | the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.756 beats per cycle at the top level from a scattered pool, 1,202 beats in 1,589 cycles where the lane rate within 5% plus 300 cycles allows 1,562 (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
