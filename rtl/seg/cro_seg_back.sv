@@ -264,6 +264,7 @@ module cro_seg_back
                                  pre_span,
                                  pre_head ? BLOCK_OFFSET_W'(BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - pre_head_bytes) : '0,
                                  pre_head ? pre_head_bytes : BLOCK_COUNT_W'(BLOCK_BYTES), src);
+          emit_item.body.write.fresh = !g.decision.pre_pack && pre_count == '0;
         end
       end
       G_PRE_HEADER: begin
@@ -296,6 +297,7 @@ module cro_seg_back
           emit      = 1'b1;
           emit_item = write_item(m.tail_leaf, node_word_t'(m.tail_count) + 1'b1, block_ptr, '0,
                                  take_block, m.tail_span, '0, take_block, src);
+          emit_item.body.write.fresh = m.tail_count == '0;
         end
       end
       G_LEAF_HEADER: begin
@@ -307,6 +309,8 @@ module cro_seg_back
         emit      = 1'b1;
         emit_item = word_item(m.root, m.tail_root_word,
                               root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
+        // only a new segment's root is popped, and its first word is entry 1
+        emit_item.body.word.fresh = !g.decision.touch_any && m.tail_root_word == node_word_t'(1);
       end
       G_LINK_HEADER: begin
         emit      = !pack;

@@ -31,9 +31,13 @@ package cro_seg_pkg;
   typedef logic [NODE_WORD_INDEX_W-1:0] node_word_t;
 
   // new bytes into one block, and that block's leaf entry
+  // The first item that touches a node popped for the plan sets fresh, and the store engine then
+  // writes the rest of that node as zero. Readers fetch whole nodes, and no line may be read that
+  // was last written before a reset.
   typedef struct packed {
     logic [ITEM_BODY_W-FRAME_LEN_W-BLOCK_COUNT_W-BLOCK_OFFSET_W-NODE_WORD_W-NODE_WORD_INDEX_W
-           -NODE_PTR_W-1:0] spare;
+           -NODE_PTR_W-2:0] spare;
+    logic fresh;
     node_ptr_t leaf;
     node_word_t word;
     leaf_entry_t entry;
@@ -53,7 +57,8 @@ package cro_seg_pkg;
 
   // one node word
   typedef struct packed {
-    logic [ITEM_BODY_W-NODE_WORD_W-NODE_WORD_INDEX_W-NODE_PTR_W-1:0] spare;
+    logic [ITEM_BODY_W-NODE_WORD_W-NODE_WORD_INDEX_W-NODE_PTR_W-2:0] spare;
+    logic fresh;
     node_ptr_t node;
     node_word_t word;
     logic [NODE_WORD_W-1:0] value;
