@@ -525,6 +525,12 @@ been reported issued, so the order of creation is also given by a plan's 9-bit r
        packet merges two segments (root entries, ``span`` 0, or the leaf entries of a packed leaf)
        and to move a leaf's entries back behind a prepend (``from`` equal to ``to``).
 
+``ITEM_WRITE`` and ``ITEM_WORD`` also carry ``fresh``. The plan builder sets it on the first item
+that writes a node popped for the plan: the first entry of a new leaf (word 1) and the first
+entry of a new segment's root (word 1). The rest of such a node is written as zero, because every
+reader of an index node reads all four of its lines and a line last written before a reset must
+not be read (:doc:`interface`, "Reset and bring-up").
+
 An overlap item is resolved against the index as it was before the plan, and the plan builder
 emits overlap items first. A plan's own node words describe only new bytes, and the nodes that a
 merge copies from are not freed before the plan is issued. Other items may run in any order,
@@ -632,6 +638,10 @@ Items
        ``at + count - 1`` (1 to 4 beats).
    * - ``ITEM_COMPARE``, ``ITEM_OVERWRITE``
      - The overlap walk below.
+
+A ``fresh`` item first writes the other three lines of its node with zero and full strobes, and
+its own word then enters the pending node beat with the strobes of the whole line. A new node
+therefore costs three write beats more than the words in use.
 
 The pending node beat collects leaf entries and node words while they fall in the same 64-byte
 line, so the entries of consecutive blocks of a leaf cost one write beat between them. It is
@@ -767,7 +777,7 @@ mostly stalled), ``compare_and_overwrite`` (equal and differing compares and ove
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
 ``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
-``stream_rate``, ``overlap_after_new_segment`` and ``datagram_chains``.
+``stream_rate``, ``overlap_after_new_segment``, ``datagram_chains`` and ``fresh_nodes``.
 ``overlap_after_new_segment`` stores new segments as the plan
 builder writes them, each behind a long store and followed by a store of another direction on the
 same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
@@ -776,6 +786,12 @@ datagram plans to both engines, each with a chain of one or two leaves built as 
 it (TCP headers of 20 to 60 bytes, 1 to 9,156 bytes of payload, trims inside and past the first
 blocks), 40% of them behind the previous plan, between stream packets of both ports, and checks
 the DRAM image and that every block and leaf of every chain is freed exactly once.
+``fresh_nodes`` fills 1,000 nodes with random bytes, as if written before a reset, and stores 40
+new segments of 1 to 9,000 bytes (one or two leaves) in the item order of the plan builder, with
+``fresh`` on the first item of every new node, between stream packets of both ports and with
+writes accepted on 40% of cycles. Besides the DRAM image, in which the unused words of every new
+node must read zero, it checks that all four lines of each new node were written with full
+strobes before its plan was reported.
 
 Segment array
 -------------
@@ -1114,10 +1130,4 @@ Limitations
 * A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
   drain, ends no stream. The stream end would have to be counted at admission like that of a
   packet with ``fin``, and the array stays until the deletion.
-* The store engine reads whole index nodes (root, leaf and root-copy reads, four beats each),
-  while node words are written only as they are used. After a reset a node with few entries can
-  therefore be read in lines that were written before the reset, against "Reset and bring-up" in
-  :doc:`interface`. The stale words lie past the node's count, and the streams of that test match
-  the model (``test_top_pool.py::test_pool_reset_stale``, an expected failure). The drain slots' leaf read
-  in ``cro_emit`` does the same.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

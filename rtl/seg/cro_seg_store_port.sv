@@ -52,8 +52,9 @@ module cro_seg_store_port
     P_RUN
   } plan_state_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     E_IDLE,
+    E_CLEAR,
     E_WRITE,
     E_ENTRY,
     E_WORD,
@@ -233,6 +234,14 @@ module cro_seg_store_port
   logic              [1:0] beat;
   logic              [1:0] beat_last;
 
+  // lines of a fresh node besides the one its first word is merged into
+  logic                    fresh;
+  node_ptr_t               fresh_node;
+  logic              [1:0] fresh_line;
+  logic              [1:0] clear_beat;
+  logic                    clear_last;
+  logic                    follow_fresh;
+
   assign item = item_queue[0];
 
   // waits
@@ -387,6 +396,13 @@ module cro_seg_store_port
 
   assign follow = item_count == 2'd2
       && (item_queue[1].kind == ITEM_WRITE || item_queue[1].kind == ITEM_WORD);
+  assign follow_fresh = item_queue[1].kind == ITEM_WORD ? item_queue[1].body.word.fresh :
+      item_queue[1].body.write.fresh;
+
+  assign fresh = item.kind == ITEM_WORD ? word_body.fresh : write_body.fresh;
+  assign fresh_node = item.kind == ITEM_WORD ? word_body.node : write_body.leaf;
+  assign fresh_line = item.kind == ITEM_WORD ? word_body.word[4:3] : write_body.word[4:3];
+  assign clear_last = clear_beat == 2'd3 && (x_ok || clear_beat == fresh_line);
 
   assign write_body = item.body.write;
   assign word_body = item.body.word;
@@ -462,7 +478,7 @@ module cro_seg_store_port
         walk_read_beats = mem_beats_t'(block_beat1 - block_beat0);
         walk_read_tag   = MEM_TAG_W'(reading_next);
       end
-      E_IDLE, E_WRITE, E_ENTRY, E_WORD, E_COPY_WAIT, E_COPY_WRITE, E_ROOT_WAIT, E_ROOT_SCAN,
+      E_IDLE, E_CLEAR, E_WRITE, E_ENTRY, E_WORD, E_COPY_WAIT, E_COPY_WRITE, E_ROOT_WAIT, E_ROOT_SCAN,
       E_ROOT_GROUP, E_ROOT_FIND, E_LEAF_WAIT, E_LEAF_FIND: begin
       end
       default: begin
@@ -524,6 +540,11 @@ module cro_seg_store_port
     x_src     = '0;
     copy_word = '0;
     case (e_state)
+      E_CLEAR: begin
+        x_issue = x_ok && clear_beat != fresh_line;
+        x_addr  = node_addr(base_link_table, fresh_node, clear_beat);
+        x_strb  = '1;
+      end
       E_WRITE: begin
         x_issue = x_ok;
         x_ram = 1'b1;
@@ -583,17 +604,28 @@ module cro_seg_store_port
         E_IDLE: begin
           if (p_state == P_RUN && item_count != '0 && (!pend_valid || !dispatch_other)) begin
             case (item.kind)
-              ITEM_WRITE: e_state <= E_WRITE;
-              ITEM_WORD: e_state <= E_WORD;
+              ITEM_WRITE: e_state <= fresh ? E_CLEAR : E_WRITE;
+              ITEM_WORD: e_state <= fresh ? E_CLEAR : E_WORD;
               ITEM_COPY: e_state <= E_COPY_READ;
               ITEM_COMPARE, ITEM_OVERWRITE: e_state <= E_ROOT_READ;
               default: e_state <= E_IDLE;
             endcase
           end
         end
+        E_CLEAR: begin
+          if (clear_last) begin
+            e_state <= item.kind == ITEM_WRITE ? E_WRITE : E_WORD;
+          end
+        end
         E_WRITE, E_ENTRY, E_WORD: begin
           if (item_pop) begin
-            e_state <= follow ? (item_queue[1].kind == ITEM_WRITE ? E_WRITE : E_WORD) : E_IDLE;
+            if (!follow) begin
+              e_state <= E_IDLE;
+            end else if (follow_fresh) begin
+              e_state <= E_CLEAR;
+            end else begin
+              e_state <= item_queue[1].kind == ITEM_WRITE ? E_WRITE : E_WORD;
+            end
           end else if (e_state == E_WRITE && x_ok && beat == beat_last) begin
             e_state <= E_ENTRY;
           end
@@ -674,6 +706,9 @@ module cro_seg_store_port
       node_new_strb = word_strb(write_body.word[2:0]);
       node_new_data = word_data(write_body.entry, write_body.word[2:0]);
     end
+    if (fresh) begin
+      node_new_strb = '1;
+    end
   end
 
   assign node_merge = !pend_valid || (pend_addr == node_new_addr && pend_slot == current);
@@ -724,6 +759,16 @@ module cro_seg_store_port
       beat <= beat + 1'b1;
     end else if (e_state == E_COPY_WRITE && (x_ok || x_strb == '0)) begin
       beat <= beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_beat <= '0;
+    end else if (e_state != E_CLEAR) begin
+      clear_beat <= '0;
+    end else if (x_ok || clear_beat == fresh_line) begin
+      clear_beat <= clear_beat + 1'b1;
     end
   end
 
@@ -808,7 +853,7 @@ module cro_seg_store_port
           walk_left <= walk_left - walk_take;
         end
       end
-      E_WRITE, E_ENTRY, E_WORD, E_COPY_READ, E_COPY_WAIT, E_COPY_WRITE, E_ROOT_READ,
+      E_CLEAR, E_WRITE, E_ENTRY, E_WORD, E_COPY_READ, E_COPY_WAIT, E_COPY_WRITE, E_ROOT_READ,
       E_ROOT_WAIT, E_ROOT_SCAN, E_ROOT_GROUP: begin
       end
       default: begin

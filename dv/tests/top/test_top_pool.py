@@ -1,9 +1,6 @@
-from test_top import known
 from test_top_age import expect
 
 MODULE = "top_pool_tb"
-STALE_READ = ("index-node lines written before a reset are read after it before being written "
-              "again")
 RESET_CHECKS = ("pool_reset_abort", "pool_reset_gate", "pool_reset_stale")
 
 
@@ -71,6 +68,5 @@ def test_pool_reset_gate():
     expect("pool_reset", RESET_CHECKS, "pool_reset_gate", MODULE)
 
 
-@known(STALE_READ)
 def test_pool_reset_stale():
     expect("pool_reset", RESET_CHECKS, "pool_reset_stale", MODULE)

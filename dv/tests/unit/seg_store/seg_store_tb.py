@@ -803,3 +803,75 @@ async def datagram_chains(dut):
         bench.error(f"{len(freed)} chain frees, expected {len(expected)}; first differences "
                     f"{sorted(set(freed) ^ set(expected))[:6]}")
     finish(bench, "datagram_chains")
+
+
+def built_segment_plan(bench, alloc, port, seq, payload, flow):
+    """A new segment in the builder's item order, up to 31 blocks a leaf: each leaf's entries,
+    its header and its root entry, then the root header. The first item that touches each new
+    node is marked fresh."""
+    root = alloc.new_node()
+    items = []
+    nodes = [root]
+    blocks = [payload[src:src + BLOCK] for src in range(0, len(payload), BLOCK)]
+    leaves = [alloc.new_node() for _ in range(-(-len(blocks) // 31))]
+    nodes += leaves
+    span_start = 0
+    for number, leaf in enumerate(leaves):
+        mine = blocks[31 * number:31 * (number + 1)]
+        span = 0
+        for slot, piece in enumerate(mine):
+            entry = leaf_entry(alloc.new_block(), 0, len(piece), span)
+            items.append(Item(KIND_WRITE, leaf=leaf, word=slot + 1, entry=entry, offset=0,
+                              bytes=len(piece), src=span_start + span, fresh=int(slot == 0)))
+            span += len(piece)
+        more = number + 1 < len(leaves)
+        items.append(Item(KIND_WORD, node=leaf, word=0,
+                          value=leaf_header(len(mine), leaves[number + 1] if more else 0,
+                                            int(more))))
+        items.append(Item(KIND_WORD, node=root, word=number + 1,
+                          value=root_entry(leaf, seq + span_start, len(mine)),
+                          fresh=int(number == 0)))
+        span_start += span
+    items.append(Item(KIND_WORD, node=root, word=0, value=len(leaves)))
+    plan = bench.add_plan(port, payload, items, flow_id=flow, direction=flow & 1)
+    plan.fresh = nodes
+    return plan
+
+
+@cocotb.test()
+async def fresh_nodes(dut):
+    """Nodes popped for a plan hold bytes from before a reset. Every line of each one is written
+    before the plan is reported, with zero in the words the plan does not write."""
+    bench = Bench(dut, "fresh_nodes", rd_ready=0.8, wr_ready=0.4, latency=(8, 60))
+    await bench.start()
+    rng = bench.rng
+    alloc = Allocator(rng, first_block=400000, first_node=400000)
+    for node in range(400001, 401001):
+        bench.image.write(LINK_BASE + BLOCK * node, rng.randbytes(BLOCK))
+    preload = bench.image.copy()
+    plans = []
+    for n in range(40):
+        length = rng.choice([1, 64, 300, 1024, 2900, rng.randint(7000, 9000)])
+        payload = bytes(rng.getrandbits(8) for _ in range(length))
+        plan = built_segment_plan(bench, alloc, rng.randint(0, 1), 1000 * n, payload, n)
+        plan.order = len(plans)
+        plans.append(plan)
+        if rng.random() < 0.5:
+            other = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 700)))
+            stream = bench.add_plan(rng.randint(0, 1), other,
+                                    write_plan_items(rng, alloc, other), flow_id=100 + n)
+            stream.order = len(plans)
+            plans.append(stream)
+        while len(bench.order) > 10:
+            await RisingEdge(dut.clk)
+    await bench.settle()
+    check_result(bench, plans, preload)
+    for plan in plans:
+        for node in getattr(plan, "fresh", ()):
+            for line in range(BLOCK // LINE):
+                addr = LINK_BASE + BLOCK * node + LINE * line
+                cycles = [w[0] for w in bench.writes if w[2] == addr and w[3] == (1 << LINE) - 1]
+                if not cycles or cycles[0] > bench.report_cycle.get(plan.seq, -1):
+                    bench.error(f"plan {plan.seq}: line {line} of node {node} not written whole "
+                                f"before the report")
+    finish(bench, "fresh_nodes")

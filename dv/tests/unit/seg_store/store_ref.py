@@ -47,13 +47,15 @@ class Item:
     def encode(self):
         f = self.fields
         if self.kind == KIND_WRITE:
-            body = pack([(0, 3), (f["leaf"], 21), (f["word"], 5), (f["entry"], 64),
-                         (f["offset"], 8), (f["bytes"] & 0x1FF, 9), (f["src"], 14)])
+            body = pack([(0, 2), (f.get("fresh", 0), 1), (f["leaf"], 21), (f["word"], 5),
+                         (f["entry"], 64), (f["offset"], 8), (f["bytes"] & 0x1FF, 9),
+                         (f["src"], 14)])
         elif self.kind in (KIND_COMPARE, KIND_OVERWRITE):
             body = pack([(0, 43), (f["root"], 21), (f["seq"] & 0xFFFFFFFF, 32),
                          (f["bytes"], 14), (f["src"], 14)])
         elif self.kind == KIND_WORD:
-            body = pack([(0, 34), (f["node"], 21), (f["word"], 5), (f["value"], 64)])
+            body = pack([(0, 33), (f.get("fresh", 0), 1), (f["node"], 21), (f["word"], 5),
+                         (f["value"], 64)])
         else:
             body = pack([(0, 59), (f.get("span", 0), 13), (f["src_root"], 21),
                          (f["dst_root"], 21), (f["at"], 5), (f["count"], 5)])
@@ -145,6 +147,10 @@ class Reference:
     def node_word_addr(self, node, word):
         return self.link + BLOCK * node + 8 * word
 
+    def clear_if_fresh(self, node, fields):
+        if fields.get("fresh"):
+            self.image.write(self.node_word_addr(node, 0), bytes(BLOCK))
+
     def byte_map(self, root):
         """Sequence number to DRAM address of every byte of the segment under root."""
         where = {}
@@ -185,8 +191,10 @@ class Reference:
                 block = unpack_leaf_entry(f["entry"])["block"]
                 addr = self.pool + BLOCK * block + f["offset"]
                 self.image.write(addr, plan.payload[f["src"]:f["src"] + f["bytes"]])
+                self.clear_if_fresh(f["leaf"], f)
                 self.image.set_word(self.node_word_addr(f["leaf"], f["word"]), f["entry"])
             elif item.kind == KIND_WORD:
+                self.clear_if_fresh(f["node"], f)
                 self.image.set_word(self.node_word_addr(f["node"], f["word"]), f["value"])
             elif item.kind == KIND_COPY:
                 words = [self.image.word(self.node_word_addr(f["src_root"], 1 + k))

@@ -184,7 +184,6 @@ their stimulus in the unit and top-level tests named.
 | The fragment payload travels on new signals of `cro_desc_if`, so the descriptor ports carry idle payload signals with slang lint suppressions in the interface | a separate payload interface is cleaner and not yet made |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
-| Index-node lines written before a reset are read after it before being written again (`test_top_pool.py::test_pool_reset_stale`) | every reader of an index node reads the whole node (the store engine's root, leaf and root-copy reads, the datagram leaf read and cro_emit's leaf read) while writers write only the words in use; the delivered data is right because the stale words are not used. Writing the whole node at allocation or reading only the words that can hold entries would fix it; neither is done |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit fails (below), and cro_seg has not been timed. No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines) are likely to fail as cro_parse's slot table did |
