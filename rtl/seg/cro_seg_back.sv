@@ -264,7 +264,6 @@ module cro_seg_back
                                  pre_span,
                                  pre_head ? BLOCK_OFFSET_W'(BLOCK_COUNT_W'(unsigned'(BLOCK_BYTES)) - pre_head_bytes) : '0,
                                  pre_head ? pre_head_bytes : BLOCK_COUNT_W'(BLOCK_BYTES), src);
-          emit_item.body.write.fresh = !g.decision.pre_pack && pre_count == '0;
         end
       end
       G_PRE_HEADER: begin
@@ -297,7 +296,6 @@ module cro_seg_back
           emit      = 1'b1;
           emit_item = write_item(m.tail_leaf, node_word_t'(m.tail_count) + 1'b1, block_ptr, '0,
                                  take_block, m.tail_span, '0, take_block, src);
-          emit_item.body.write.fresh = m.tail_count == '0;
         end
       end
       G_LEAF_HEADER: begin
@@ -309,8 +307,6 @@ module cro_seg_back
         emit      = 1'b1;
         emit_item = word_item(m.root, m.tail_root_word,
                               root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span), m.tail_count));
-        // only a new segment's root is popped, and its first word is entry 1
-        emit_item.body.word.fresh = !g.decision.touch_any && m.tail_root_word == node_word_t'(1);
       end
       G_LINK_HEADER: begin
         emit      = !pack;
@@ -354,10 +350,66 @@ module cro_seg_back
   end
 
   assign item_valid     = emit;
-  assign item           = emit_item;
   assign alloc_valid    = g_state == G_ALLOC;
   assign root_free_plan = g_plan_seq;
   assign root_free_node = g_state == G_PACK_FREE ? n.head_leaf : n.root;
+
+  // first write to a node popped for this plan
+  node_ptr_t fresh_root;
+  node_ptr_t fresh_leaf;
+  logic      fresh_root_valid;
+  logic      fresh_leaf_valid;
+  node_ptr_t emit_node;
+  logic      emit_root;
+  logic      emit_leaf;
+  logic      emit_fresh;
+
+  always_comb begin
+    emit_node = emit_item.body.write.leaf;
+    if (emit_item.kind == ITEM_WORD) begin
+      emit_node = emit_item.body.word.node;
+    end else if (emit_item.kind == ITEM_COPY) begin
+      emit_node = emit_item.body.copy.to;
+    end
+  end
+
+  assign emit_root = emit && emit_item.kind inside {ITEM_WRITE, ITEM_WORD, ITEM_COPY}
+      && fresh_root_valid && emit_node == fresh_root;
+  assign emit_leaf = emit && emit_item.kind inside {ITEM_WRITE, ITEM_WORD, ITEM_COPY}
+      && fresh_leaf_valid && emit_node == fresh_leaf;
+  // A copy into a new node closes its window without the flag, because zeros written after the
+  // copy would erase the copied words.
+  assign emit_fresh = (emit_root || emit_leaf) && emit_item.kind != ITEM_COPY;
+
+  always_comb begin
+    item = emit_item;
+    if (emit_item.kind == ITEM_WORD) begin
+      item.body.word.fresh = emit_fresh;
+    end else if (emit_item.kind == ITEM_WRITE) begin
+      item.body.write.fresh = emit_fresh;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || g_state == G_IDLE) begin
+      fresh_root_valid <= 1'b0;
+      fresh_leaf_valid <= 1'b0;
+    end else begin
+      if (emit_root) begin
+        fresh_root_valid <= 1'b0;
+      end
+      if (emit_leaf) begin
+        fresh_leaf_valid <= 1'b0;
+      end
+      if (node_pop && g_state == G_NEW_ROOT) begin
+        fresh_root_valid <= 1'b1;
+        fresh_root       <= node_ptr;
+      end else if (node_pop) begin
+        fresh_leaf_valid <= 1'b1;
+        fresh_leaf       <= node_ptr;
+      end
+    end
+  end
 
   // the array after the store: the new segment inserted, or the touched ones merged into one
   always_comb begin
