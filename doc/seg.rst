@@ -526,10 +526,11 @@ been reported issued, so the order of creation is also given by a plan's 9-bit r
        and to move a leaf's entries back behind a prepend (``from`` equal to ``to``).
 
 ``ITEM_WRITE`` and ``ITEM_WORD`` also carry ``fresh``. The plan builder sets it on the first item
-that writes a node popped for the plan: the first entry of a new leaf (word 1) and the first
-entry of a new segment's root (word 1). The rest of such a node is written as zero, because every
-reader of an index node reads all four of its lines and a line last written before a reset must
-not be read (:doc:`interface`, "Reset and bring-up").
+of a plan that writes a node popped for that plan (a new leaf or a new segment's root), and the
+rest of the node is then written as zero. Every reader of an index node reads all four of its
+lines, and a line last written before a reset must not be read (:doc:`interface`, "Reset and
+bring-up"). A node whose first item is an ``ITEM_COPY`` gets no ``fresh`` item, because the zeros
+would erase the copied words. The present builder never copies into a node it has just popped.
 
 An overlap item is resolved against the index as it was before the plan, and the plan builder
 emits overlap items first. A plan's own node words describe only new bytes, and the nodes that a
@@ -1117,7 +1118,12 @@ Limitations
   chain is then freed. Internal rule 6 of :doc:`interface` and :doc:`frag` ask for the chain to be
   linked into the segment array without a copy, with buffered bytes copied into the datagram's
   blocks under first-wins. Until then a datagram needs its blocks twice while it is stored, and
-  the reservation can be refused where a link would need none.
+  the reservation can be refused where a link would need none. A link is not possible with the
+  present request, because the commit writes the segment entry before the store engine reads the
+  chain. The entry's tail fields (``tail_leaf``, ``tail_count``, ``tail_span``, ``tail_block``,
+  ``tail_first`` and ``tail_bytes``) depend on the second leaf, the last block, the TCP header
+  length and the trimmed entries, while ``seg_op_t.detail`` carries only the first leaf and the
+  block count.
 * The chain is read one block at a time, so a datagram costs about one DRAM round trip per
   block, and the port's store stream is held from the first block read until the last beat is in
   the payload buffer. The time has not been measured.

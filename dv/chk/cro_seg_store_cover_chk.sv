@@ -4,7 +4,9 @@ module cro_seg_store_cover_chk (
     input logic read_issued,
     input logic overwrite,
     input logic differ,
-    input logic replace
+    input logic replace,
+    input logic idle,
+    input logic clearing
 );
 
   // overlapped bytes read back, compared and replaced
@@ -17,6 +19,12 @@ module cro_seg_store_cover_chk (
   c_differ_replaced :
   cover property (@(posedge clk) disable iff (!rst_n) differ && replace);
 
+  // a new node written whole, from an idle start and behind another write item
+  c_clear_first :
+  cover property (@(posedge clk) disable iff (!rst_n) clearing && !$past(clearing) && $past(idle));
+  c_clear_follow :
+  cover property (@(posedge clk) disable iff (!rst_n) clearing && !$past(clearing) && !$past(idle));
+
 endmodule
 
 bind cro_seg_store_port cro_seg_store_cover_chk u_cro_seg_store_cover_chk (
@@ -25,5 +33,7 @@ bind cro_seg_store_port cro_seg_store_cover_chk u_cro_seg_store_cover_chk (
     .read_issued(block_read && rd.req_ready),
     .overwrite  (walk_overwrite),
     .differ     (return_differ),
-    .replace    (return_write_valid)
+    .replace    (return_write_valid),
+    .idle       (e_state == E_IDLE),
+    .clearing   (e_state == E_CLEAR)
 );
