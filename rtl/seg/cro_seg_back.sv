@@ -393,10 +393,66 @@ module cro_seg_back
   end
 
   assign item_valid     = emit;
-  assign item           = emit_item;
   assign alloc_valid    = g_state == G_ALLOC;
   assign root_free_plan = g_plan_seq;
   assign root_free_node = g_state == G_PACK_FREE ? n.head_leaf : n.root;
+
+  // first write to a node popped for this plan
+  node_ptr_t fresh_root;
+  node_ptr_t fresh_leaf;
+  logic      fresh_root_valid;
+  logic      fresh_leaf_valid;
+  node_ptr_t emit_node;
+  logic      emit_root;
+  logic      emit_leaf;
+  logic      emit_fresh;
+
+  always_comb begin
+    emit_node = emit_item.body.write.leaf;
+    if (emit_item.kind == ITEM_WORD) begin
+      emit_node = emit_item.body.word.node;
+    end else if (emit_item.kind == ITEM_COPY) begin
+      emit_node = emit_item.body.copy.to;
+    end
+  end
+
+  assign emit_root = emit && emit_item.kind inside {ITEM_WRITE, ITEM_WORD, ITEM_COPY}
+      && fresh_root_valid && emit_node == fresh_root;
+  assign emit_leaf = emit && emit_item.kind inside {ITEM_WRITE, ITEM_WORD, ITEM_COPY}
+      && fresh_leaf_valid && emit_node == fresh_leaf;
+  // A copy into a new node closes its window without the flag, because zeros written after the
+  // copy would erase the copied words.
+  assign emit_fresh = (emit_root || emit_leaf) && emit_item.kind != ITEM_COPY;
+
+  always_comb begin
+    item = emit_item;
+    if (emit_item.kind == ITEM_WORD) begin
+      item.body.word.fresh = emit_fresh;
+    end else if (emit_item.kind == ITEM_WRITE) begin
+      item.body.write.fresh = emit_fresh;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || g_state == G_IDLE) begin
+      fresh_root_valid <= 1'b0;
+      fresh_leaf_valid <= 1'b0;
+    end else begin
+      if (emit_root) begin
+        fresh_root_valid <= 1'b0;
+      end
+      if (emit_leaf) begin
+        fresh_leaf_valid <= 1'b0;
+      end
+      if (node_pop && g_state == G_NEW_ROOT) begin
+        fresh_root_valid <= 1'b1;
+        fresh_root       <= node_ptr;
+      end else if (node_pop) begin
+        fresh_leaf_valid <= 1'b1;
+        fresh_leaf       <= node_ptr;
+      end
+    end
+  end
 
   // the array after the store: the new segment inserted, or the touched ones merged into one
   always_comb begin
