@@ -79,3 +79,32 @@ def test_frag_syn_unfragmented():
 
 def test_frag_fin_old_payload():
     run_checked("frag_fin_old_payload", module=MODULE)
+
+
+def test_frag_atomic():
+    run_checked("frag_atomic", module=MODULE)
+
+
+def test_frag_checksum():
+    run_checked("frag_checksum", module=MODULE)
+
+
+# datagrams over the first and last blocks of buffered segments
+
+def test_frag_bridges_first_wins():
+    run_checked("frag_bridges_first_wins", module=MODULE)
+
+
+def test_frag_bridges_last_wins():
+    run_checked("frag_bridges_last_wins", module=MODULE)
+
+
+def test_frag_recreate_closed():
+    run_checked("frag_recreate_closed", module=MODULE)
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="LOOKUP-2: a syn datagram that creates its flow again in the line of a "
+                          "deleted record is stored under flow ID 0, not the new flow's")
+def test_frag_recreate_in_line():
+    run_checked("frag_recreate_in_line", module=MODULE)

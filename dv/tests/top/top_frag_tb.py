@@ -1132,3 +1132,286 @@ async def frag_fin_old_payload(dut):
     for conversation in conversations:
         check_body(bench, conversation, conversation.sent[0])
     await finish(bench, datagrams, conversations)
+
+
+# ipv6 atomic fragments, handled as whole packets
+
+def atomic(conversation, start, end, ident):
+    """The bytes at [start, end) in one frame with a fragment header of offset 0 and M clear."""
+    item = part(conversation, start, end)
+    network = Ether(item.data)[IPv6]
+    frame = bytes(ethernet(conversation.tags)
+                  / IPv6(src=network.src, dst=network.dst, nh=44)
+                  / IPv6ExtHdrFragment(nh=6, id=ident, offset=0, m=0)
+                  / Raw(bytes(network.payload)))
+    return Item(item.port, frame, conversation, "atomic fragment")
+
+
+@cocotb.test()
+async def frag_atomic(dut):
+    bench = await setup(dut, SEED + 57, "frag_atomic", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"atomic{index}", index, ipv6=True)
+                     for index in range(4)]
+    for conversation in conversations:
+        conversation.body = [conversation.payload(4000), b""]
+    datagrams = []
+    first, second, third, fourth = [], [], [], []
+    for conversation in conversations:
+        # a datagram left open under the identification that the atomic frames reuse
+        ident = rng.getrandbits(32)
+        datagram = Datagram(conversation, 0, 2400, conversation.body[0][2400:3400], ident)
+        pieces = datagram.pieces(8 * rng.randint(20, 40), "shuffled", rng)
+        datagrams.append(datagram)
+        first.append(conversation.handshake()
+                     + [atomic(conversation, 0, 600, rng.getrandbits(32)),
+                        atomic(conversation, 1200, 1800, ident)] + pieces[:-1])
+        second.append([atomic(conversation, 600, 1200, ident),
+                       atomic(conversation, 1800, 2400, ident)])
+        third.append(pieces[-1:])
+        fourth.append([atomic(conversation, 3400, 4000, ident)] + finished(conversation))
+    await phases(bench, first, second, third, fourth)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.body[0])
+    await finish(bench, datagrams, conversations)
+
+
+# the tcp checksum of a datagram, from the sums of its fragments
+
+def spoiled(datagram, position):
+    datagram.transport[position] ^= 0x5A
+    datagram.clean = False
+
+
+def balanced(datagram, low, high):
+    """Adds one to a 16-bit word in the first fragment and takes one from a word in the last,
+    so the ones-complement sum, and with it the checksum, stays valid."""
+    words = [position for position in range(low, len(datagram) - 1, 2)]
+    up = next(position for position in words[:8]
+              if datagram.transport[position:position + 2] != b"\xff\xff")
+    down = next(position for position in reversed([word for word in words if word >= high])
+                if datagram.transport[position:position + 2] != b"\x00\x00")
+    for position, step in ((up, 1), (down, -1)):
+        value = int.from_bytes(datagram.transport[position:position + 2], "big") + step
+        datagram.transport[position:position + 2] = value.to_bytes(2, "big")
+    datagram.clean = False
+
+
+@cocotb.test()
+async def frag_checksum(dut):
+    bench = await setup(dut, SEED + 58, "frag_checksum", scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = bodied(rng, [f"checksum{index}" for index in range(4)], 5000)
+    header = 20
+    steps = [[] for _ in range(6)]
+    datagrams = []
+    for conversation in conversations:
+        body = bytearray(conversation.body[0])
+
+        def cut(start, end, order):
+            datagram = Datagram(conversation, 0, start, body[start:end], rng.getrandbits(16))
+            return datagram, datagram.bounds(8 * rng.randint(12, 30)), order
+
+        # an odd length that passes, then three bytes spoiled in the first, a middle and the
+        # checksum field, each datagram discarded and its bytes sent again whole
+        good, bounds, order = cut(300, 1077, "shuffled")
+        steps[0] += [conversation.handshake() + [part(conversation, 0, 300)]
+                     + arrange([good.piece(*bound) for bound in bounds], order, rng)]
+        datagrams.append(good)
+        previous = (300, 1077)
+        for index, (start, end, where, order) in enumerate(
+                ((1077, 1877, "first", "reversed"), (1877, 2701, "middle", "shuffled"),
+                 (2701, 3300, "checksum", "in order"))):
+            datagram, bounds, _ = cut(start, end, order)
+            middle = bounds[len(bounds) // 2]
+            position = {"first": header + 5, "middle": middle[0] + 3, "checksum": 17}[where]
+            spoiled(datagram, position)
+            items = arrange([datagram.piece(*bound) for bound in bounds], order, rng)
+            resend = [] if index == 0 else [part(conversation, *previous)]
+            steps[index + 1].append(resend + items)
+            datagrams.append(datagram)
+            previous = (start, end)
+
+        # two words changed by +1 and -1 in different fragments still pass, and are delivered
+        datagram, bounds, _ = cut(3300, 4400, "shuffled")
+        balanced(datagram, header, bounds[-1][0])
+        body[3300:4400] = datagram.transport[header:]
+        datagram.payload = bytes(datagram.transport[header:])
+        steps[4].append([part(conversation, *previous)]
+                        + arrange([datagram.piece(*bound) for bound in bounds], "shuffled", rng))
+        datagrams.append(datagram)
+        conversation.body[0] = bytes(body)
+        steps[5].append([part(conversation, 4400, 5000)] + finished(conversation))
+    await phases(bench, *steps)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.body[0])
+    await finish(bench, datagrams)
+
+
+# datagrams that partly overlap the first and last blocks of buffered segments
+
+async def bridges(dut, seed, name, last_wins):
+    bench = await setup(dut, seed, name, scan_ready=0.8, pt_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    policy = int(last_wins)
+    await bench.set_policy_default(not last_wins)
+    length = 10000
+
+    # buffered ranges, the parts of them that differ, the datagram
+    arrangements = {
+        "bridge": ([(1000, 1600), (2200, 2800)], [(1500, 1600), (2200, 2300)], (1500, 2300)),
+        "bridge_tail": ([(1000, 1600), (2200, 2800)], [(2200, 2260)], (1560, 2260)),
+        "first_block": ([(2000, 3000)], [(2000, 2100)], (1200, 2100)),
+        "last_block": ([(1000, 2000)], [(1960, 2000)], (1960, 2600)),
+        "in_order_head": ([(1300, 2000)], [(1300, 1400)], (800, 1400)),
+        "two_leaves": ([(2000, 2500), (6000, 6300), (9100, 9400)], [(2000, 2500), (9100, 9200)],
+                       (1000, 9200)),
+    }
+    names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
+    conversations = bodied(rng, names, length)
+    for index, conversation in enumerate(conversations):
+        server = conversation.endpoints[1][0]
+        await bench.set_policy(index, server, 128 if conversation.ipv6 else 32, last_wins,
+                               ipv6=conversation.ipv6)
+    datagrams = []
+    first, second = [], []
+    differ = {}
+    for index, conversation in enumerate(conversations):
+        buffered, changed, (start, end) = list(arrangements.values())[index // 2]
+        body = conversation.body[0]
+        sent = bytearray(body)
+        for low, high in changed:
+            sent[low:high] = flipped(body[low:high])
+        expected = bytearray(body)
+        script = conversation.handshake() + [part(conversation, 0, 800)]
+        script += [part(conversation, low, high, bytes(sent[low:high])) for low, high in buffered]
+        datagram = Datagram(conversation, 0, start, body[start:end], rng.getrandbits(16))
+        size = 8 * (rng.randint(100, 180) if end - start > 4000 else rng.randint(12, 40))
+        items = datagram.pieces(size, "shuffled", rng)
+        if index % 3 == 0:
+            for position, item in enumerate(items):
+                item.port = position & 1
+        if not last_wins:
+            for low, high in changed:
+                expected[low:high] = sent[low:high]
+                datagram.wins.append((low, bytes(sent[low:high])))
+        overlapped = [(max(low, start), min(high, end)) for low, high in buffered
+                      if low < end and high > start]
+        event = (0, (conversation.isn[0] + 1 + min(low for low, _ in overlapped)) & MASK32,
+                 sum(high - low for low, high in overlapped) | (policy << 14))
+        differ[conversation] = [event]
+        conversation.expected = bytes(expected)
+        datagrams.append(datagram)
+        first.append(script + items)
+
+        # the rest of the body in frames of up to 1,400 bytes
+        covered = sorted([(0, 800), (start, end)] + buffered)
+        rest = []
+        position = 0
+        for low, high in covered + [(length, length)]:
+            for cursor in range(position, low, 1400):
+                rest.append(part(conversation, cursor, min(cursor + 1400, low)))
+            position = max(position, high)
+        second.append(rest + finished(conversation))
+    await phases(bench, first, second)
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.expected)
+    await finish(bench, datagrams, differ=differ)
+
+
+@cocotb.test()
+async def frag_bridges_first_wins(dut):
+    await bridges(dut, SEED + 59, "frag_bridges_first_wins", last_wins=False)
+
+
+@cocotb.test()
+async def frag_bridges_last_wins(dut):
+    await bridges(dut, SEED + 60, "frag_bridges_last_wins", last_wins=True)
+
+
+# syn datagrams on the 5-tuple of a closed or reset flow
+
+@cocotb.test()
+async def frag_recreate_closed(dut):
+    bench = await setup(dut, SEED + 61, "frag_recreate_closed", scan_ready=0.8)
+    await bench.bring_up()
+    rng = bench.rng
+    olds = bodied(rng, [f"closed{index}" for index in range(4)], 2000)
+    opening = []
+    for index, old in enumerate(olds):
+        old.body[1] = old.payload(1500)
+        script = old.handshake() + [part(old, 0, 700), old.at(1, 0, old.body[1][:300], "range")]
+        if index < 2:
+            # both directions closed by their fins
+            script += [part(old, 700, 2000), old.at(1, 300, old.body[1][300:], "range")]
+            old.sent = [bytearray(old.body[0]), bytearray(old.body[1])]
+            old.next = [(old.isn[side] + 1 + len(old.body[side])) & MASK32 for side in (0, 1)]
+            script += [old.fin(0), old.fin(1), old.ack(0)]
+        else:
+            # reset while both directions hold a segment behind a hole
+            script += [part(old, 1200, 2000), old.at(1, 800, old.body[1][800:], "range")]
+            old.next = [(old.isn[0] + 1 + 700) & MASK32, (old.isn[1] + 1 + 300) & MASK32]
+            script.append(old.rst(0))
+        opening.append(script)
+    await phases(bench, opening)
+
+    # the closed flows' syn payload is stored for the new flow. The reset flows' records still
+    # name the flushed arrays, so their datagrams delete them, and the client sends again
+    news = [again(rng, old) for old in olds]
+    datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
+    grams = [datagram.pieces(8 * rng.randint(10, 30), ("shuffled", "reversed")[index % 2], rng)
+             for index, datagram in enumerate(datagrams)]
+    rest = []
+    for index, (new, datagram) in enumerate(zip(news, datagrams)):
+        again_sent = [] if index < 2 else [new.at(0, 0, datagram.payload, "syn data again")]
+        rest.append(accepted(new) + again_sent + [new.data(0, rng.randint(100, 900)),
+                                                  new.data(1, 300), new.fin(0), new.fin(1),
+                                                  new.ack(0)])
+    await phases(bench, grams, rest)
+    if bench.model.counters["flows_deleted"] != len(olds):
+        bench.error(f"the model deletes {bench.model.counters['flows_deleted']} flows, the "
+                    f"stimulus recreates {len(olds)}")
+    for new in news:
+        check_body(bench, new, new.sent[0])
+    await finish(bench, datagrams)
+
+
+# a syn datagram that creates its flow again in the cache line of a deleted record
+
+@cocotb.test()
+async def frag_recreate_in_line(dut):
+    bench = await setup(dut, SEED + 62, "frag_recreate_in_line", scan_ready=0.8)
+    timeout = 200
+    await bench.bring_up(tick_cycles=64, timeouts={"half_open_timeout": timeout,
+                                                   "idle_timeout": timeout})
+    rng = bench.rng
+    olds = bodied(rng, [f"in_line{index}" for index in range(4)], 3000)
+    opening = []
+    for index, old in enumerate(olds):
+        if index < 2:
+            opening.append([old.syn()])
+        else:
+            opening.append(old.handshake() + [part(old, 0, 700), part(old, 1500, 2200),
+                                              old.data(1, 200)])
+    await phases(bench, opening)
+    await expire_all(bench, timeout)
+
+    # an ack finds each record expired and deletes it, and its line stays cached
+    await phases(bench, [[old.ack(0)] for old in olds])
+
+    news = [again(rng, old) for old in olds]
+    datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
+    grams = [datagram.pieces(8 * rng.randint(10, 30), ("in order", "shuffled")[index % 2], rng)
+             for index, datagram in enumerate(datagrams)]
+    rest = [accepted(new) + [new.data(0, rng.randint(100, 900)), new.data(1, 300),
+                             new.fin(0), new.fin(1), new.ack(0)] for new in news]
+    await phases(bench, grams, rest)
+    if bench.model.counters["flows_deleted"] != len(olds):
+        bench.error(f"the model deletes {bench.model.counters['flows_deleted']} flows, the "
+                    f"stimulus expires {len(olds)}")
+    for new in news:
+        check_body(bench, new, new.sent[0])
+    await finish(bench, datagrams)
