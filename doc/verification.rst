@@ -374,6 +374,50 @@ reaches only some of these flows, and the test fails when it reaches none.
 fragments on the 5-tuple of an expired flow, without and with an open stream and segments.
 ``test_frag_syn_unfragmented`` sends such SYNs whole on new flows.
 
+The remaining cases of ``test_top_frag.py`` are listed below. Each gives every flow its own
+arrangement and ends with the checks of ``Bench.finish()``, so the three invariants hold in each.
+Under ``CRO_MEASURE=1`` the cases marked with two sizes run the larger one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_frag_atomic``
+     - IPv6 data frames with a fragment header of offset 0 and M clear, in order and behind a
+       hole, on 2 (4) flows. They reuse the identification of a datagram that is left open
+       meanwhile and completed afterwards. The frames must be handled as whole packets, the
+       datagram must be unaffected, and tshark follows the flows.
+   * - ``test_frag_checksum``
+     - Per flow, 2 (4) over IPv4 and IPv6: a datagram of odd length that passes, three
+       datagrams with one byte changed in the first fragment, in a middle fragment or in the TCP
+       checksum field (each discarded and counted under ``STAT_REASON_TCP_CHECKSUM``, then sent
+       again whole), and a datagram whose bytes were changed by +1 and -1 in two 16-bit words
+       of different fragments, which passes and is delivered as changed.
+   * - ``test_frag_bridges_first_wins``, ``::test_frag_bridges_last_wins``
+     - Datagrams against buffered bytes that differ, one arrangement per flow over one family
+       (both families under ``CRO_MEASURE=1``). The datagram runs from inside a segment's last
+       block to inside the next segment's first block, with both or only the second overlap
+       differing, ends inside the first block of a segment, starts inside the last block of
+       one, starts at the in-order point and covers the first block of the next segment, or is
+       8,200 bytes long (a chain of two leaves) around two segments and over the first block of
+       a third. The bytes each policy gives, one ``EVENT_RETRANS_DIFFER`` per datagram with its
+       flow, direction, first overlapped sequence number, overlapped length and policy, and
+       every block, node and array free at the end are checked. The free-block gauge is not
+       compared while the datagrams are buffered and the arrays are not walked, because the
+       blocks a linked datagram holds are not yet specified.
+   * - ``test_frag_recreate_closed``
+     - A SYN datagram on the 5-tuple of a flow that both FINs closed is stored for the new flow.
+       On a flow reset by a valid RST while both directions held segments, the record still
+       names the peer's array, so the datagram deletes the old flow, is not stored, and the
+       client sends its bytes again. 2 (4) flows.
+   * - ``test_frag_recreate_in_line``
+     - An ACK deletes an expired half-open or established flow, and a SYN datagram then creates
+       the flow again in the cache line of the deleted record. Its bytes must reach the scanner
+       under the new flow's ID from offset 0. 2 (4) flows. Strict expected failure, because
+       dispatch stores such a datagram under flow ID 0 (:doc:`frag`, Limits).
+
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
 while a build error or an unexpected pass fails the suite. The mark is removed when the block
@@ -1318,13 +1362,16 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``::test_frag_open_4096``, reassembled bytes read back through the leaf chain and compared
        with scapy's ``defragment``; ``top/test_top_model.py::test_fragments_in_full_design``
        (model only), ``top/test_top.py::test_fragment_delivery``, ``top/test_top_frag.py``
-       (orders, drops, limits, timeout, placement against buffered bytes, recreates),
+       (orders, drops, limits, timeout, placement against buffered bytes, recreates, atomic
+       IPv6 fragments, checksums from fragment sums),
        ``top/test_top_mixed.py::test_mixed_fragments``
    * - F32
      - cro_frag: overlapping and tiny first fragments dropped with an event
      - test: ``unit/frag/test_frag.py::test_frag`` (drops_and_events: exact duplicate,
        partial overlap, tiny first fragments, oversize datagram, second last fragment and a
-       malformed length, each with its event or counter and the rest of the datagram kept)
+       malformed length, each with its event or counter and the rest of the datagram kept);
+       ``top/test_top_frag.py::test_frag_drops`` (the same cases and a duplicate last fragment
+       at the top level, with the free blocks checked)
    * - F33
      - cro_age: idle, half-open and close timeouts checked on access
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: expiry_classes);
@@ -1527,8 +1574,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        still running
    * - R21
      - A reassembled datagram overlapping buffered bytes is linked without a copy
-     - planned: a fragmented datagram overlapping a buffered segment with differing bytes, both
-       policies, free block count checked after the flow is deleted
+     - test: ``top/test_top_frag.py::test_frag_surrounds_first_wins``,
+       ``::test_frag_surrounds_last_wins``, ``::test_frag_bridges_first_wins``,
+       ``::test_frag_bridges_last_wins`` (bytes, events and blocks at the ports, which a copy
+       gives as well). planned: the blocks held while a linked datagram is buffered
    * - M1
      - ``r1_shared_free_way``
      - test: ``unit/lookup/test_lookup.py::test_lookup`` (shared_bucket_syns, concurrent and

@@ -27,6 +27,8 @@ from scapy.utils import wrpcap  # noqa: E402
 SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 FRAGMENTS = Features(out_of_order_buffer=True, fragment_reassembly=True)
 FRAG_TIMEOUT = 0x0210
+# make measure runs the later cases with more flows
+MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 
 
 class Datagram:
@@ -1153,7 +1155,7 @@ async def frag_atomic(dut):
     await bench.bring_up()
     rng = bench.rng
     conversations = [conversation_at(rng, f"atomic{index}", index, ipv6=True)
-                     for index in range(4)]
+                     for index in range(4 if MEASURE else 2)]
     for conversation in conversations:
         conversation.body = [conversation.payload(4000), b""]
     datagrams = []
@@ -1203,47 +1205,48 @@ async def frag_checksum(dut):
     bench = await setup(dut, SEED + 58, "frag_checksum", scan_ready=0.8, pt_ready=0.9)
     await bench.bring_up()
     rng = bench.rng
-    conversations = bodied(rng, [f"checksum{index}" for index in range(4)], 5000)
+    conversations = bodied(rng, [f"checksum{index}" for index in range(4 if MEASURE else 2)],
+                           5000)
     header = 20
-    steps = [[] for _ in range(6)]
+    steps = [[], [], []]
     datagrams = []
     for conversation in conversations:
         body = bytearray(conversation.body[0])
 
-        def cut(start, end, order):
+        def cut(start, end):
             datagram = Datagram(conversation, 0, start, body[start:end], rng.getrandbits(16))
-            return datagram, datagram.bounds(8 * rng.randint(12, 30)), order
+            return datagram, datagram.bounds(8 * rng.randint(12, 30))
 
-        # an odd length that passes, then three bytes spoiled in the first, a middle and the
-        # checksum field, each datagram discarded and its bytes sent again whole
-        good, bounds, order = cut(300, 1077, "shuffled")
-        steps[0] += [conversation.handshake() + [part(conversation, 0, 300)]
-                     + arrange([good.piece(*bound) for bound in bounds], order, rng)]
+        # an odd length that passes
+        good, bounds = cut(300, 1077)
+        steps[0].append(conversation.handshake() + [part(conversation, 0, 300)]
+                        + arrange([good.piece(*bound) for bound in bounds], "shuffled", rng))
         datagrams.append(good)
-        previous = (300, 1077)
-        for index, (start, end, where, order) in enumerate(
-                ((1077, 1877, "first", "reversed"), (1877, 2701, "middle", "shuffled"),
-                 (2701, 3300, "checksum", "in order"))):
-            datagram, bounds, _ = cut(start, end, order)
+
+        # one byte changed in the first fragment, a middle one and the checksum field. These
+        # datagrams never reach the lookup, so their bytes can go again whole in the same phase
+        script = []
+        for start, end, where, order in ((1077, 1877, "first", "reversed"),
+                                         (1877, 2701, "middle", "shuffled"),
+                                         (2701, 3300, "checksum", "in order")):
+            datagram, bounds = cut(start, end)
             middle = bounds[len(bounds) // 2]
             position = {"first": header + 5, "middle": middle[0] + 3, "checksum": 17}[where]
             spoiled(datagram, position)
-            items = arrange([datagram.piece(*bound) for bound in bounds], order, rng)
-            resend = [] if index == 0 else [part(conversation, *previous)]
-            steps[index + 1].append(resend + items)
+            script += arrange([datagram.piece(*bound) for bound in bounds], order, rng)
+            script.append(part(conversation, start, end))
             datagrams.append(datagram)
-            previous = (start, end)
 
         # two words changed by +1 and -1 in different fragments still pass, and are delivered
-        datagram, bounds, _ = cut(3300, 4400, "shuffled")
+        datagram, bounds = cut(3300, 4400)
         balanced(datagram, header, bounds[-1][0])
         body[3300:4400] = datagram.transport[header:]
         datagram.payload = bytes(datagram.transport[header:])
-        steps[4].append([part(conversation, *previous)]
-                        + arrange([datagram.piece(*bound) for bound in bounds], "shuffled", rng))
+        steps[1].append(script + arrange([datagram.piece(*bound) for bound in bounds],
+                                         "shuffled", rng))
         datagrams.append(datagram)
         conversation.body[0] = bytes(body)
-        steps[5].append([part(conversation, 4400, 5000)] + finished(conversation))
+        steps[2].append([part(conversation, 4400, 5000)] + finished(conversation))
     await phases(bench, *steps)
     for conversation in conversations:
         check_body(bench, conversation, conversation.body[0])
@@ -1258,7 +1261,6 @@ async def bridges(dut, seed, name, last_wins):
     rng = bench.rng
     policy = int(last_wins)
     await bench.set_policy_default(not last_wins)
-    length = 10000
 
     # buffered ranges, the parts of them that differ, the datagram
     arrangements = {
@@ -1270,8 +1272,18 @@ async def bridges(dut, seed, name, last_wins):
         "two_leaves": ([(2000, 2500), (6000, 6300), (9100, 9400)], [(2000, 2500), (9100, 9200)],
                        (1000, 9200)),
     }
-    names = [f"{name}{family}" for name in arrangements for family in (4, 6)]
-    conversations = bodied(rng, names, length)
+    # each arrangement over one family, or over both under make measure
+    if MEASURE:
+        chosen = [(name, family) for name in arrangements for family in (4, 6)]
+    else:
+        chosen = [(name, (4, 6)[index & 1]) for index, name in enumerate(arrangements)]
+    conversations = []
+    for index, (name, family) in enumerate(chosen):
+        buffered, _, (_, end) = arrangements[name]
+        conversation = conversation_at(rng, f"{name}{family}", index, ipv6=family == 6)
+        conversation.body = [conversation.payload(max([end] + [high for _, high in buffered])
+                                                  + 600), b""]
+        conversations.append(conversation)
     for index, conversation in enumerate(conversations):
         server = conversation.endpoints[1][0]
         await bench.set_policy(index, server, 128 if conversation.ipv6 else 32, last_wins,
@@ -1280,8 +1292,9 @@ async def bridges(dut, seed, name, last_wins):
     first, second = [], []
     differ = {}
     for index, conversation in enumerate(conversations):
-        buffered, changed, (start, end) = list(arrangements.values())[index // 2]
+        buffered, changed, (start, end) = arrangements[chosen[index][0]]
         body = conversation.body[0]
+        length = len(body)
         sent = bytearray(body)
         for low, high in changed:
             sent[low:high] = flipped(body[low:high])
@@ -1339,12 +1352,12 @@ async def frag_recreate_closed(dut):
     bench = await setup(dut, SEED + 61, "frag_recreate_closed", scan_ready=0.8)
     await bench.bring_up()
     rng = bench.rng
-    olds = bodied(rng, [f"closed{index}" for index in range(4)], 2000)
+    olds = bodied(rng, [f"closed{index}" for index in range(4 if MEASURE else 2)], 2000)
     opening = []
     for index, old in enumerate(olds):
         old.body[1] = old.payload(1500)
         script = old.handshake() + [part(old, 0, 700), old.at(1, 0, old.body[1][:300], "range")]
-        if index < 2:
+        if index % 2 == 0:
             # both directions closed by their fins
             script += [part(old, 700, 2000), old.at(1, 300, old.body[1][300:], "range")]
             old.sent = [bytearray(old.body[0]), bytearray(old.body[1])]
@@ -1366,7 +1379,7 @@ async def frag_recreate_closed(dut):
              for index, datagram in enumerate(datagrams)]
     rest = []
     for index, (new, datagram) in enumerate(zip(news, datagrams)):
-        again_sent = [] if index < 2 else [new.at(0, 0, datagram.payload, "syn data again")]
+        again_sent = [new.at(0, 0, datagram.payload, "syn data again")] if index % 2 else []
         rest.append(accepted(new) + again_sent + [new.data(0, rng.randint(100, 900)),
                                                   new.data(1, 300), new.fin(0), new.fin(1),
                                                   new.ack(0)])
@@ -1384,14 +1397,14 @@ async def frag_recreate_closed(dut):
 @cocotb.test()
 async def frag_recreate_in_line(dut):
     bench = await setup(dut, SEED + 62, "frag_recreate_in_line", scan_ready=0.8)
-    timeout = 200
+    timeout = 80
     await bench.bring_up(tick_cycles=64, timeouts={"half_open_timeout": timeout,
                                                    "idle_timeout": timeout})
     rng = bench.rng
-    olds = bodied(rng, [f"in_line{index}" for index in range(4)], 3000)
+    olds = bodied(rng, [f"in_line{index}" for index in range(4 if MEASURE else 2)], 3000)
     opening = []
     for index, old in enumerate(olds):
-        if index < 2:
+        if index % 2 == 0:
             opening.append([old.syn()])
         else:
             opening.append(old.handshake() + [part(old, 0, 700), part(old, 1500, 2200),
