@@ -63,6 +63,12 @@ measure:
 		dv/tests/top/test_top_age.py::test_age_probe_race \
 		dv/tests/top/test_top_pool.py::test_pool_race \
 		dv/tests/top/test_top_frag.py::test_frag_open_4096 \
+		dv/tests/top/test_top_frag.py::test_frag_atomic \
+		dv/tests/top/test_top_frag.py::test_frag_checksum \
+		dv/tests/top/test_top_frag.py::test_frag_bridges_first_wins \
+		dv/tests/top/test_top_frag.py::test_frag_bridges_last_wins \
+		dv/tests/top/test_top_frag.py::test_frag_recreate_closed \
+		dv/tests/top/test_top_frag.py::test_frag_recreate_in_line \
 		dv/tests/top/test_top_mixed.py::test_mixed_plain \
 		dv/tests/top/test_top_mixed.py::test_mixed_fragments \
 		dv/tests/unit/lookup/test_lookup.py::test_table_fill
