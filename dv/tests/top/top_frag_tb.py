@@ -1189,7 +1189,7 @@ def spoiled(datagram, position):
 def balanced(datagram, low, high):
     """Adds one to a 16-bit word in the first fragment and takes one from a word in the last,
     so the ones-complement sum, and with it the checksum, stays valid."""
-    words = [position for position in range(low, len(datagram) - 1, 2)]
+    words = list(range(low, len(datagram) - 1, 2))
     up = next(position for position in words[:8]
               if datagram.transport[position:position + 2] != b"\xff\xff")
     down = next(position for position in reversed([word for word in words if word >= high])
