@@ -376,7 +376,7 @@ fragments on the 5-tuple of an expired flow, without and with an open stream and
 
 The remaining cases of ``test_top_frag.py`` are listed below. Each gives every flow its own
 arrangement and ends with the checks of ``Bench.finish()``, so the three invariants hold in each.
-Under ``CRO_MEASURE=1`` the cases marked with two sizes run the larger one.
+Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE=1``.
 
 .. list-table::
    :header-rows: 1
@@ -390,27 +390,28 @@ Under ``CRO_MEASURE=1`` the cases marked with two sizes run the larger one.
        meanwhile and completed afterwards. The frames must be handled as whole packets, the
        datagram must be unaffected, and tshark follows the flows.
    * - ``test_frag_checksum``
-     - Per flow, 2 (4) over IPv4 and IPv6: a datagram of odd length that passes, three
+     - 2 (4) flows over IPv4 and IPv6, each with a datagram of odd length that passes, three
        datagrams with one byte changed in the first fragment, in a middle fragment or in the TCP
        checksum field (each discarded and counted under ``STAT_REASON_TCP_CHECKSUM``, then sent
        again whole), and a datagram whose bytes were changed by +1 and -1 in two 16-bit words
        of different fragments, which passes and is delivered as changed.
    * - ``test_frag_bridges_first_wins``, ``::test_frag_bridges_last_wins``
-     - Datagrams against buffered bytes that differ, one arrangement per flow over one family
-       (both families under ``CRO_MEASURE=1``). The datagram runs from inside a segment's last
-       block to inside the next segment's first block, with both or only the second overlap
-       differing, ends inside the first block of a segment, starts inside the last block of
-       one, starts at the in-order point and covers the first block of the next segment, or is
-       8,200 bytes long (a chain of two leaves) around two segments and over the first block of
-       a third. The bytes each policy gives, one ``EVENT_RETRANS_DIFFER`` per datagram with its
-       flow, direction, first overlapped sequence number, overlapped length and policy, and
-       every block, node and array free at the end are checked. The free-block gauge is not
-       compared while the datagrams are buffered and the arrays are not walked, because the
-       blocks a linked datagram holds are not yet specified.
+     - Datagrams against buffered bytes that differ, one arrangement per flow, 6 (12) flows.
+       The datagram runs from inside a segment's last block to inside the next segment's first
+       block with both or only the second overlap differing, ends inside the first block of a
+       segment, starts inside the last block of one, starts at the in-order point and covers the
+       first block of the next segment, or is 8,200 bytes long (a chain of two leaves) around
+       two segments and over the first block of a third. Each arrangement runs over one family,
+       and over IPv4 and IPv6 under ``CRO_MEASURE=1``. The bytes
+       each policy gives, one ``EVENT_RETRANS_DIFFER`` per datagram with its flow, direction,
+       first overlapped sequence number, overlapped length and policy, and every block, node
+       and array free at the end are checked. The free-block gauge is not compared while the
+       datagrams are buffered and the arrays are not walked, because the blocks that a linked
+       datagram holds are not specified yet.
    * - ``test_frag_recreate_closed``
      - A SYN datagram on the 5-tuple of a flow that both FINs closed is stored for the new flow.
        On a flow reset by a valid RST while both directions held segments, the record still
-       names the peer's array, so the datagram deletes the old flow, is not stored, and the
+       names the peer's array, so the datagram deletes the old flow and is not stored, and the
        client sends its bytes again. 2 (4) flows.
    * - ``test_frag_recreate_in_line``
      - An ACK deletes an expired half-open or established flow, and a SYN datagram then creates

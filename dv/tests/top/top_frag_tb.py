@@ -1397,7 +1397,7 @@ async def frag_recreate_closed(dut):
 @cocotb.test()
 async def frag_recreate_in_line(dut):
     bench = await setup(dut, SEED + 62, "frag_recreate_in_line", scan_ready=0.8)
-    timeout = 80
+    timeout = 40
     await bench.bring_up(tick_cycles=64, timeouts={"half_open_timeout": timeout,
                                                    "idle_timeout": timeout})
     rng = bench.rng
@@ -1414,6 +1414,11 @@ async def frag_recreate_in_line(dut):
 
     # an ack finds each record expired and deletes it, and its line stays cached
     await phases(bench, [[old.ack(0)] for old in olds])
+
+    # the new flows must not expire near a tick boundary, where the model cannot tell
+    for register in (B.IDLE_TIMEOUT, B.HALF_OPEN_TIMEOUT):
+        await bench.write(register, 0)
+    bench.model.configure(idle_timeout=0, half_open_timeout=0)
 
     news = [again(rng, old) for old in olds]
     datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
