@@ -426,7 +426,7 @@ Limits
 * A datagram that creates its flow again in the cache line of a deleted record (:doc:`fcache`)
   is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
   the handle stack only when dispatch completes the item, after the store.
-  ``test_frag_recreate_in_line`` sends such SYN datagrams and fails on this as a strict expected
+  ``test_frag_recreate_in_line`` sends such SYN datagrams and is marked as a strict expected
   failure.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
