@@ -425,9 +425,8 @@ Limits
   deletion, so the chain is returned and the sender has to send the bytes again.
 * A datagram that creates its flow again in the cache line of a deleted record (:doc:`fcache`)
   is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
-  the handle stack only when dispatch completes the item, after the store.
-  ``test_frag_recreate_in_line`` sends such SYN datagrams and is marked as a strict expected
-  failure.
+  the handle stack only when dispatch completes the item, after the store. This was found by
+  reading the RTL, and no test sends a SYN datagram in that case.
 * The descriptor under work (4,096 bits) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 393,216 bits of macros by ``make sram`` (two tables of ten
   ``fakeram7_64x256`` and a free list of eight ``fakeregfile_128x64``), against about 200 kbit
