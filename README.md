@@ -164,7 +164,7 @@ their stimulus in the unit and top-level tests named.
 | A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built; until then a stored datagram needs its blocks twice and can be refused where a link would need none |
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
 | A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a closed flow, with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
-| A reassembled datagram that creates its flow again in the cache line of a deleted record is stored with flow ID 0 in its segment operation, so its bytes reach the scanner under flow ID 0 and the new flow's stream starts with a gap (`test_top_frag.py::test_frag_recreate_in_line`) | such a flow takes its flow ID from the handle stack only when dispatch completes the item, after the store; a recreated flow's datagram instead takes the next generation of the old handle (`doc/flow.rst`, Flow IDs) |
+| A reassembled datagram that creates its flow again in the cache line of a deleted record is stored with flow ID 0 in its segment operation (found by reading the RTL, no test sends it) | such a flow takes its flow ID from the handle stack only when dispatch completes the item, after the store; a recreated flow's datagram instead takes the next generation of the old handle (`doc/flow.rst`, Flow IDs) |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space`, and drain-done reports still in the lookup pipeline then wait too | drain-done reports share the lookup pipeline with the packets; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | The drain-done queue of dispatch holds 16 items of 1,771 bits beside the main queue, 39 macros and 57,408 bits in `make sram` | cro_fcache counts one `dispatch_space` for both queues |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
