@@ -1415,7 +1415,7 @@ async def frag_recreate_in_line(dut):
     # an ack finds each record expired and deletes it, and its line stays cached
     await phases(bench, [[old.ack(0)] for old in olds])
 
-    # the new flows must not expire near a tick boundary, where the model cannot tell
+    # timeouts off, because a new flow that expired at a tick boundary could not be predicted
     for register in (B.IDLE_TIMEOUT, B.HALF_OPEN_TIMEOUT):
         await bench.write(register, 0)
     bench.model.configure(idle_timeout=0, half_open_timeout=0)
