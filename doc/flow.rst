@@ -34,7 +34,8 @@ Ports
      - Descriptors of ports 0 and 1, and the descriptor re-read of parked requests
    * - ``request[6]``
      - ``cro_req_if.pipe``
-     - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush
+     - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush.
+       The two drain-done slots go to dispatch, the others to the arbiter
    * - ``frag_desc``
      - in, ``desc_t``
      - Descriptor of the datagram on the frag slot, valid with its ``valid``
@@ -160,7 +161,7 @@ Arbiter and hashes
 The arbiter takes, in this order: a re-presented request (a replay from cro_fcache or a parked
 request whose turn has come), then a descriptor of port 0 or 1 (round robin), then a request slot
 (round robin). A port request is built from its descriptor. A request slot has a fixed source,
-whatever its ``ctl.source``:
+whatever its ``ctl.source``. Slots 1 and 2 never reach the arbiter (see `Dispatch`_):
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +177,7 @@ whatever its ``ctl.source``:
        ``frag_desc.port`` and ``slot`` the register that holds the descriptor.
    * - 1, 2
      - ``SOURCE_DRAIN``
-     - Drain-done of lane 0 and lane 1
+     - Drain-done of lane 0 and lane 1, taken by dispatch
    * - 3
      - ``SOURCE_AGE_PROBE``
      - Age probe
@@ -422,10 +423,15 @@ until reset. Misses are not accepted before.
 Dispatch
 --------
 
-The results of cro_tcpst enter two 16-entry queues in cro_tcpst order. Drain-done reports
-(``SOURCE_DRAIN``) go to the drain-done queue and every other result to the main queue. cro_fcache
-sends a request to cro_tcpst only while ``dispatch_space`` covers every request in its own
-pipeline, counted over both queues, so neither overflows.
+The results of cro_tcpst enter the 16-entry main queue in cro_tcpst order. cro_fcache sends a
+request to cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so
+the queue never overflows. Drain-done reports (``SOURCE_DRAIN``) need no record and are not
+ordered with their flow's packets, so they do not enter the lookup. The two drain-done request
+slots are taken round robin into a 16-entry drain-done queue of their own, which holds the
+``ctl`` of each report and is read as an item with ``seg_op`` ``SEG_DRAIN_END`` and lookup
+``LOOKUP_ABSENT``. A drain-done report releases no hazard entry. Through the lookup they would
+all carry key 0 and pass cro_fcache one at a time behind the hazard entry of that key, each
+with a bucket read, which held the drain slots of a lane for many microseconds under load.
 
 An item with a segment operation (``seg_op`` not ``SEG_NONE``) moves from its queue into one of
 eight wait slots, so the queues go on while cro_seg works. The head of the drain-done queue takes
@@ -590,11 +596,8 @@ Known limitations
 
 * The main queue waits at its head while only the slot kept for drain-done reports is free. If
   seven slots hold deletions waiting for room in cro_seg or recreates waiting for a handle, and
-  sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache, and drain-done
-  reports still in the lookup pipeline then wait as well. No test reaches this state.
-* The drain-done queue holds 16 items of 1,771 bits beside the main queue, because cro_fcache
-  counts one ``dispatch_space`` for both. ``make sram`` counts 39 more macros and 57,408 more bits
-  for cro_flow than with the single queue. Most of each item is unused for a drain-done report.
+  sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache. Drain-done reports
+  go on reaching cro_seg through their own queue and the kept slot. No test reaches this state.
 * A chain is searched and carried out for one mover at a time. Near full load a chain costs
   several DRAM round trips, so creations that must go to the stash are limited to the rate at
   which the engine empties it (`Measured table load`_).

@@ -123,9 +123,22 @@ module cro_flow
     end
   end
 
+  // drain-done reports go straight to dispatch, the other slots to the arbiter
+  logic     [LANES-1:0] done_valid;
+  logic     [LANES-1:0] done_ready;
+  ctl_req_t [LANES-1:0] done_req;
+
   for (genvar r = 0; r < REQUESTS; r++) begin : g_request
-    assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || frag_room);
-    assign request[r].ready = ctl_ready[r];
+    localparam bit DRAIN = r >= REQUEST_DRAIN0 && r < REQUEST_DRAIN0 + LANES;
+    if (DRAIN) begin : g_done
+      assign ctl_valid[r] = 1'b0;
+      assign request[r].ready = done_ready[r-REQUEST_DRAIN0];
+      assign done_valid[r-REQUEST_DRAIN0] = request[r].valid;
+      assign done_req[r-REQUEST_DRAIN0] = request[r].req;
+    end else begin : g_lookup
+      assign ctl_valid[r] = request[r].valid && (r != REQUEST_FRAG || frag_room);
+      assign request[r].ready = ctl_ready[r];
+    end
     assign ctl_data[r] = request[r].req;
   end
 
@@ -452,6 +465,9 @@ module cro_flow
       .tcpst_out_valid     (tcpst_out_valid),
       .tcpst_out_data      (tcpst_out_data),
       .space               (dispatch_space),
+      .done_valid          (done_valid),
+      .done_ready          (done_ready),
+      .done_req            (done_req),
       .wb_valid            (writeback.valid),
       .wb_set              (writeback.set),
       .wb_way              (writeback.way),

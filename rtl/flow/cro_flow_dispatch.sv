@@ -13,6 +13,10 @@ module cro_flow_dispatch
     input  logic                            tcpst_out_valid,
     input  tcpst_out_t                      tcpst_out_data,
     output logic         [     SPACE_W-1:0] space,
+    // drain-done reports of the lanes, which need no record
+    input  logic         [       LANES-1:0] done_valid,
+    output logic         [       LANES-1:0] done_ready,
+    input  ctl_req_t     [       LANES-1:0] done_req,
     // record write-back into the cache line
     output logic                            wb_valid,
     output fcache_set_t                     wb_set,
@@ -136,6 +140,7 @@ module cro_flow_dispatch
   logic                                   cur_has_res;
   logic         [        LANES-1:0][31:0] lane_notices;
   logic                                   packet;
+  logic                                   cur_drain;
   logic                                   port_packet;
   logic                                   holds_line;
   logic                                   need_seg;
@@ -187,11 +192,6 @@ module cro_flow_dispatch
           way: side_way[TCPST_LATENCY-1]
       };
 
-  // Drain-done reports queue apart from the other results, so that none waits behind a deletion
-  // that waits for room in cro_seg. The cache sends nothing the two queues together could not
-  // take, so each is as deep as the whole.
-  assign push_drain = tcpst_out_data.req.source == SOURCE_DRAIN;
-
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                queue_in_ready;
@@ -202,13 +202,43 @@ module cro_flow_dispatch
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
+  // Drain-done reports skip the lookup and queue apart from the other results, so that none
+  // waits behind a deletion that waits for room in cro_seg. They are not ordered with their
+  // flow's packets, and in the lookup all of them would share the hazard entry of key 0.
+  logic [LANES-1:0] done_grant;
+  logic             done_index;
+  ctl_req_t         drain_ctl;
+
+  cro_arb_rr #(
+      .N(LANES)
+  ) u_done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (done_valid),
+      .advance    (push_drain),
+      .grant      (done_grant),
+      .grant_index(done_index)
+  );
+
+  assign push_drain = drains_in_ready && done_valid != '0;
+  assign done_ready = push_drain ? done_grant : '0;
+
+  always_comb begin
+    drain_head            = '0;
+    drain_head.out.req    = build_req(SOURCE_DRAIN, 1'b0, '0, '0, drain_ctl);
+    drain_head.out.seg_op = SEG_DRAIN_END;
+    drain_head.out.dir    = drain_ctl.dir;
+    drain_head.out.seq    = drain_ctl.seq;
+    drain_head.lookup     = LOOKUP_ABSENT;
+  end
+
   cro_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tcpst_out_valid && !push_drain),
+      .in_valid (tcpst_out_valid),
       .in_ready (queue_in_ready),
       .in_data  (push_item),
       .out_valid(head_valid),
@@ -218,17 +248,17 @@ module cro_flow_dispatch
   );
 
   cro_fifo #(
-      .WIDTH(ITEM_W),
+      .WIDTH(CTL_REQ_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_drains (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tcpst_out_valid && push_drain),
+      .in_valid (push_drain),
       .in_ready (drains_in_ready),
-      .in_data  (push_item),
+      .in_data  (done_req[done_index]),
       .out_valid(drain_valid),
       .out_ready(pop_drain),
-      .out_data (drain_head),
+      .out_data (drain_ctl),
       .count    (drains_count)
   );
 
@@ -236,7 +266,7 @@ module cro_flow_dispatch
     if (!rst_n) begin
       occupancy <= '0;
     end else begin
-      occupancy <= occupancy + SPACE_W'(tcpst_in_valid) - SPACE_W'(pop_head) - SPACE_W'(pop_drain);
+      occupancy <= occupancy + SPACE_W'(tcpst_in_valid) - SPACE_W'(pop_head);
     end
   end
 
@@ -362,6 +392,7 @@ module cro_flow_dispatch
 
   // what the item needs
   assign packet       = is_port(cur.out.req.source) || cur.out.req.source == SOURCE_FRAG;
+  assign cur_drain    = cur.out.req.source == SOURCE_DRAIN;
   assign port_packet  = is_port(cur.out.req.source);
   assign holds_line   = cur.lookup == LOOKUP_FOUND || cur.lookup == LOOKUP_CREATED;
   // a fresh refusal was made for want of a handle
@@ -455,7 +486,7 @@ module cro_flow_dispatch
   assign ready_free = !need_free || free_fifo_ready;
   assign ready_chain = !need_chain || chain_fifo_ready;
   assign pre = cur_valid && (!need_alloc || alloc_valid);
-  assign fire = pre && ready_verdict && ready_free && ready_chain && release_ready;
+  assign fire = pre && ready_verdict && ready_free && ready_chain && (release_ready || cur_drain);
   assign pop_head = (fire_head && !from_wait) || (enter && !enter_drain);
 
   // The head fires only when no waiting item does, so its pop is decided from the head alone
@@ -475,7 +506,7 @@ module cro_flow_dispatch
   assign fire_head = head_valid && !need_seg && (!head_alloc || alloc_valid) && head_verdict &&
       (!head_free || free_fifo_ready) && (!head_chain || chain_fifo_ready) && release_ready;
 
-  assign release_valid = fire;
+  assign release_valid = fire && !cur_drain;
   assign release_key = cur.out.req.key;
   assign alloc_take = fire && need_alloc;
   assign fresh_done = fire && cur.fresh && holds_line;
