@@ -397,9 +397,13 @@ Array pipe
 
 Every request that reads or writes a segment array goes through one pipe of three stages
 (``cro_seg_front``, with the application of each request in ``cro_seg_apply``). Stage 0
-picks one request a cycle in the priority order fill, eviction, commit, second pass, retry,
-cut-through count, report, link or pop, operation. Stage 1 checks the tag of the array's cache line
-and stalls while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line,
+picks one request a cycle in the priority order fill, eviction, commit, retry of a request
+other than an operation, second pass, retry of an operation, cut-through count, report, link or
+pop, operation. An operation that meets a line whose plan is being built goes round as a second
+pass until the plan's commit arrives, and that commit is a retry when the array was evicted while
+the plan was built. Retries other than operations therefore go ahead of the second passes, and
+the miss engine offers them before the retries of operations. Stage 1 checks the tag of the
+array's cache line and stalls while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line,
 decides the case and applies the request. Stage 3 writes the line and registers the results, pushes,
 extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted only
 while the structures it can fill have room for everything in flight: the ready lists' spill queues,

@@ -230,6 +230,14 @@ module cro_seg_front
     begin
       pick         = commit_req;
       commit_ready = take;
+    end else if (retry_valid && retry_req.kind != REQ_OP && push_room &&
+                 (retry_req.kind != REQ_COMMIT || commit.outcome != STORE_FLUSHED || again_free))
+    begin
+      // Retries that never go round again come before the second passes. An operation on a line
+      // whose plan is being built goes round until the commit, which is a retry when its array
+      // was evicted during the build.
+      pick        = retry_req;
+      retry_ready = take;
     end else if (again_valid_q) begin
       pick        = again_req;
       again_ready = take;

@@ -134,6 +134,7 @@ module cro_seg_miss
   logic       [FETCHES-1:0]              want_read;
   logic       [FETCHES-1:0]              want_fill;
   logic       [FETCHES-1:0]              want_retry;
+  logic       [FETCHES-1:0]              want_first;
   logic       [FETCH_W-1:0]             pick_evict;
   logic       [FETCH_W-1:0]             pick_write;
   logic       [FETCH_W-1:0]             pick_read;
@@ -175,6 +176,7 @@ module cro_seg_miss
       want_read[s]  = state[s] == M_READ;
       want_fill[s]  = state[s] == M_FILL;
       want_retry[s] = state[s] == M_RETRY;
+      want_first[s] = want_retry[s] && request[s].kind != REQ_OP;
     end
     free_any   = |idle;
     free_slot  = lowest(idle);
@@ -182,7 +184,8 @@ module cro_seg_miss
     pick_write = lowest(want_write);
     pick_read  = lowest(want_read);
     pick_fill  = lowest(want_fill);
-    pick_retry = lowest(want_retry);
+    // retries other than operations first, since the pipe takes them ahead of second passes
+    pick_retry = want_first != '0 ? lowest(want_first) : lowest(want_retry);
   end
 
   assign assign_slot = head_valid && free_any;
