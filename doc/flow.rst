@@ -438,7 +438,9 @@ eight wait slots, so the queues go on while cro_seg works. The head of the drain
 any free slot and goes first. The head of the main queue takes one only while another slot stays
 free, so a drain-done report always finds a slot. From the slots one operation a cycle is offered
 to cro_seg, tagged with the slot index: a drain-done report first, else the operation of the lowest
-slot. An offered operation stays, with its notice counts, until cro_seg takes it. Results return
+slot. A ``SEG_DATAGRAM`` of a flow created in its cache line is offered only once its slot
+holds the flow's handle (`Flow IDs`_). An offered operation stays, with its notice counts, until
+cro_seg takes it. Results return
 by tag in any order.
 
 A deletion or valid RST (``SEG_DELETE``, ``SEG_FLUSH_ALL``) is offered only while cro_seg raises
@@ -534,7 +536,9 @@ empty takes the next generation of its own handle. So does a recreated flow whos
 datagram is stored (``SEG_DATAGRAM``), because the store goes to cro_seg under the new flow ID
 before the item completes. A flow created again in its cache line takes
 a handle at dispatch, so cro_fcache does this only while ``handle_room`` is set, and otherwise
-refuses the packet. Within three handles of exhaustion such a packet is refused although a handle
+refuses the packet. When such a flow's reassembled datagram is stored, its wait slot takes the
+handle from the stack before the store is offered, in a cycle in which no item completes, and both
+the store and the completed item carry that flow ID. Within three handles of exhaustion such a packet is refused although a handle
 is still free.
 
 Statistics

@@ -116,6 +116,13 @@ module cro_flow_dispatch
   logic         [        WAITS-1:0]       wait_offer;
   logic         [        WAITS-1:0]       wait_ready;
   logic         [        WAITS-1:0]       wait_handle;
+  logic         [        WAITS-1:0]       wait_id_valid;
+  flow_id_t                               wait_id          [        WAITS];
+  logic         [        WAITS-1:0]       wait_id_need;
+  logic                                   id_take;
+  logic         [       WAIT_W-1:0]       id_index;
+  logic                                   cur_id_valid;
+  logic                                   new_id;
   logic         [        WAITS-1:0]       deletes_out;
   logic                                   free_one;
   logic                                   free_two;
@@ -151,11 +158,6 @@ module cro_flow_dispatch
   logic                                   handles_out;
   logic                                   raise_event;
   logic                                   reuse;
-  logic                                   hold;
-  logic                                   ready_verdict;
-  logic                                   ready_free;
-  logic                                   ready_chain;
-  logic                                   pre;
   logic                                   fire;
   logic                                   fire_head;
   logic                                   record_dir;
@@ -318,7 +320,7 @@ module cro_flow_dispatch
     logic few_deletes;
     few_deletes = (deletes_out & (deletes_out - 1'b1)) == '0;
     for (int w = 0; w < WAITS; w++) begin
-      wait_offer[w] = wait_used[w] && !wait_sent[w] &&
+      wait_offer[w] = wait_used[w] && !wait_sent[w] && !wait_id_need[w] &&
           (!wait_whole[w] || (seg_delete_room && (!wait_delete[w] || few_deletes)));
     end
     offer_any  = wait_offer != '0;
@@ -366,7 +368,7 @@ module cro_flow_dispatch
     assign recreate = wait_item[w].out.recreate;
     assign fresh_line = wait_item[w].fresh &&
         wait_item[w].lookup inside {LOOKUP_FOUND, LOOKUP_CREATED};
-    assign wait_handle[w] = !alloc_valid && (recreate || fresh_line) &&
+    assign wait_handle[w] = !alloc_valid && (recreate || fresh_line) && !wait_id_valid[w] &&
         !(recreate && alloc_empty && !wait_res[w].hold_handle) &&
         !(recreate && wait_item[w].out.seg_op == SEG_DATAGRAM);
     assign wait_ready[w] = wait_used[w] && wait_done[w] && !wait_handle[w];
@@ -398,17 +400,65 @@ module cro_flow_dispatch
   // a fresh refusal was made for want of a handle
   assign no_handle    = cur.fresh && cur.lookup == LOOKUP_REFUSED;
 
-  // a recreated flow takes the next generation of its own handle when the stack is empty,
-  // unless the old flow's arrays still hold it
-  assign hold         = cur_has_res && cur_res.hold_handle;
-  assign reuse        = cur.out.recreate && ((!alloc_valid && alloc_empty && !hold) ||
-      cur.out.seg_op == SEG_DATAGRAM);
-  assign need_alloc   = (cur.out.recreate || (cur.fresh && holds_line)) && !reuse;
-  assign need_free    = cur.out.delete_flow && !reuse && !hold;
+  // What an item needs before it completes. The head is judged with the same function and no
+  // result, so its terms fold to what they can be before a segment operation.
+  typedef struct packed {
+    logic reuse;
+    logic alloc;
+    logic free;
+    logic chain;
+    logic ready;
+  } needs_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic needs_t needs_of(item_t item, logic has_res, seg_res_t res, logic has_id,
+                                      logic handle_valid, logic handle_empty,
+                                      logic [PORTS-1:0] verdict_busy, logic free_room,
+                                      logic chain_room);
+    needs_t needs;
+    logic   hold;
+
+    // a recreated flow takes the next generation of its own handle when the stack is empty,
+    // unless the old flow's arrays still hold it
+    hold        = has_res && res.hold_handle;
+    needs.reuse = item.out.recreate && ((!handle_valid && handle_empty && !hold) ||
+        (has_res && item.out.seg_op == SEG_DATAGRAM));
+    needs.alloc = (item.out.recreate || (item.fresh &&
+        item.lookup inside {LOOKUP_FOUND, LOOKUP_CREATED})) && !needs.reuse && !has_id;
+    needs.free = item.out.delete_flow && !needs.reuse && !hold;
+
+    // a datagram's chain is returned unless cro_seg stored it
+    needs.chain = item.out.req.source == SOURCE_FRAG && item.out.req.ctl.detail[NODE_PTR_W] &&
+        !(has_res && res.action == ACTION_STORE);
+
+    needs.ready = (!needs.alloc || handle_valid) && (!needs.free || free_room) &&
+        (!needs.chain || chain_room) &&
+        !(is_port(item.out.req.source) && verdict_busy[item.out.req.port]);
+    return needs;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  needs_t cur_needs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  needs_t head_needs;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cur_needs = needs_of(cur, cur_has_res, cur_res, cur_id_valid, alloc_valid, alloc_empty,
+                              verdict_hold, free_fifo_ready, chain_fifo_ready);
+  assign head_needs = needs_of(head, 1'b0, '0, 1'b0, alloc_valid, alloc_empty, verdict_hold,
+                               free_fifo_ready, chain_fifo_ready);
+
+  assign reuse        = cur_needs.reuse;
+  assign need_alloc   = cur_needs.alloc;
+  assign need_free    = cur_needs.free;
+  assign need_chain   = cur_needs.chain;
   assign record_dir   = cur.out.dir;
   assign old_flow_id  = cur.out.record.fields.flow_id;
   assign next_flow_id = '{gen: old_flow_id.gen + gen_t'(1'b1), handle: old_flow_id.handle};
-  assign new_flow_id  = reuse ? next_flow_id : flow_id_t'(alloc_id);
+  assign cur_id_valid = from_wait && wait_id_valid[wait_index];
+  assign new_id       = need_alloc || reuse || cur_id_valid;
+  assign new_flow_id  = cur_id_valid ? wait_id[wait_index] : reuse ? next_flow_id :
+      flow_id_t'(alloc_id);
 
   // A direction without a segment array keeps an owed gap marker in bit 0 of its array pointer,
   // because the record has a single spare bit and the pointer means nothing there.
@@ -460,7 +510,7 @@ module cro_flow_dispatch
     if (!dir_state.seg_valid) begin
       dir_state.seg_ptr = seg_ptr_t'(gap_owed);
     end
-    if (need_alloc || reuse) begin
+    if (new_id) begin
       record.fields.flow_id = new_flow_id;
     end
 
@@ -482,46 +532,59 @@ module cro_flow_dispatch
 
   // the verdict register of the port must be free
   assign verdict_hold = verdict_valid & ~verdict_ready;
-  assign ready_verdict = !port_packet || !verdict_hold[cur.out.req.port];
-  assign ready_free = !need_free || free_fifo_ready;
-  assign ready_chain = !need_chain || chain_fifo_ready;
-  assign pre = cur_valid && (!need_alloc || alloc_valid);
-  assign fire = pre && ready_verdict && ready_free && ready_chain && (release_ready || cur_drain);
+  assign fire = cur_valid && cur_needs.ready && (release_ready || cur_drain);
   assign pop_head = (fire_head && !from_wait) || (enter && !enter_drain);
 
   // The head fires only when no waiting item does, so its pop is decided from the head alone
-  // rather than through the choice of item. The terms match those of fire with cur at the head.
-  logic head_reuse;
-  logic head_alloc;
-  logic head_free;
-  logic head_chain;
-  logic head_verdict;
-
-  assign head_reuse = head.out.recreate && !alloc_valid && alloc_empty;
-  assign head_alloc = (head.out.recreate || (head.fresh &&
-      head.lookup inside {LOOKUP_FOUND, LOOKUP_CREATED})) && !head_reuse;
-  assign head_free = head.out.delete_flow && !head_reuse;
-  assign head_chain = head.out.req.source == SOURCE_FRAG && head.out.req.ctl.detail[NODE_PTR_W];
-  assign head_verdict = !is_port(head.out.req.source) || !verdict_hold[head.out.req.port];
-  assign fire_head = head_valid && !need_seg && (!head_alloc || alloc_valid) && head_verdict &&
-      (!head_free || free_fifo_ready) && (!head_chain || chain_fifo_ready) && release_ready;
+  // rather than through the choice of item.
+  assign fire_head = head_valid && !need_seg && head_needs.ready && release_ready;
 
   assign release_valid = fire && !cur_drain;
   assign release_key = cur.out.req.key;
-  assign alloc_take = fire && need_alloc;
-  assign fresh_done = fire && cur.fresh && holds_line;
+  assign alloc_take = (fire && need_alloc) || id_take;
+  assign fresh_done = (fire && cur.fresh && holds_line && !cur_id_valid) || id_take;
+
+  // A datagram stored under a flow created in its cache line takes its flow ID from the stack
+  // before its store is offered, because the segment operation names the flow. Only a cycle
+  // without a completion takes one, so the stack and the count of promised handles see one
+  // change at a time.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic early_id(item_t item);
+    return item.out.seg_op == SEG_DATAGRAM && item.fresh && !item.out.recreate &&
+        item.lookup inside {LOOKUP_FOUND, LOOKUP_CREATED};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int w = 0; w < WAITS; w++) begin
+      wait_id_need[w] = wait_used[w] && !wait_id_valid[w] && early_id(wait_item[w]);
+    end
+    id_index = '0;
+    for (int w = WAITS - 1; w >= 0; w--) begin
+      if (wait_id_need[w]) begin
+        id_index = WAIT_W'(unsigned'(w));
+      end
+    end
+  end
+
+  assign id_take = alloc_valid && !fire && wait_id_need != '0;
 
   // wait slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_used <= '0;
-      wait_sent <= '0;
-      wait_done <= '0;
+      wait_used     <= '0;
+      wait_sent     <= '0;
+      wait_done     <= '0;
+      wait_id_valid <= '0;
     end else begin
       if (enter) begin
-        wait_used[free_index] <= 1'b1;
-        wait_sent[free_index] <= 1'b0;
-        wait_done[free_index] <= 1'b0;
+        wait_used[free_index]     <= 1'b1;
+        wait_sent[free_index]     <= 1'b0;
+        wait_done[free_index]     <= 1'b0;
+        wait_id_valid[free_index] <= 1'b0;
+      end
+      if (id_take) begin
+        wait_id_valid[id_index] <= 1'b1;
       end
       if (seg_op_valid && seg_op_ready) begin
         wait_sent[op_index] <= 1'b1;
@@ -530,8 +593,9 @@ module cro_flow_dispatch
         wait_done[seg_res.tag[WAIT_W-1:0]] <= 1'b1;
       end
       if (fire && from_wait) begin
-        wait_used[wait_index] <= 1'b0;
-        wait_done[wait_index] <= 1'b0;
+        wait_used[wait_index]     <= 1'b0;
+        wait_done[wait_index]     <= 1'b0;
+        wait_id_valid[wait_index] <= 1'b0;
       end
     end
   end
@@ -542,6 +606,9 @@ module cro_flow_dispatch
     end
     if (seg_res_valid) begin
       wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
+    end
+    if (id_take) begin
+      wait_id[id_index] <= flow_id_t'(alloc_id);
     end
   end
 
@@ -565,6 +632,9 @@ module cro_flow_dispatch
     // because the store leaves before a new flow ID could be taken from the stack.
     if (op_out.recreate && op_out.seg_op == SEG_DATAGRAM) begin
       seg_op.flow_id.gen = op_out.record.fields.flow_id.gen + gen_t'(1'b1);
+    end
+    if (wait_id_valid[op_index]) begin
+      seg_op.flow_id = wait_id[op_index];
     end
     seg_op.dir = op_out.dir;
     seg_op.port = op_out.req.port;
@@ -708,10 +778,6 @@ module cro_flow_dispatch
     seg_count_cut_count <= lane_notices[cur.out.lane] + 32'(notice);
   end
 
-  // a datagram's chain is returned unless cro_seg stored it
-  assign need_chain = cur.out.req.source == SOURCE_FRAG && cur.out.req.ctl.detail[NODE_PTR_W] &&
-      !(cur_has_res && cur_res.action == ACTION_STORE);
-
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] chain_count;
@@ -797,7 +863,7 @@ module cro_flow_dispatch
       if (no_handle) begin
         event_data.kind <= EVENT_HANDLES_EMPTY;
       end
-      if ((need_alloc || reuse) && cur.out.event_data.kind != EVENT_TABLE_FULL) begin
+      if (new_id && cur.out.event_data.kind != EVENT_TABLE_FULL) begin
         event_data.flow_id <= new_flow_id;
       end
       // a pressure flush reports the blocks that cro_seg found in the direction

@@ -1,3 +1,4 @@
+import copy
 import random
 from collections import deque
 from types import SimpleNamespace
@@ -17,6 +18,8 @@ REQ_SLOTS = 6
 REREAD_LATENCY = 2
 SEG_LATENCY = 4
 REPORT_LIMIT = 20
+# a datagram's request names its chain's leaf, flagged by the bit above the node pointer
+NODE_PTR_W = 21
 
 REQ_FRAG, REQ_DRAIN0, REQ_DRAIN1, REQ_AGE_PROBE, REQ_AGE_FLUSH, REQ_SEG_FLUSH = range(6)
 REQ_OF_SOURCE = {
@@ -70,6 +73,9 @@ class LookupBench:
         self.req_queues = [deque() for _ in range(REQ_SLOTS)]
         self.holding = [None] * PORTS
         self.req_holding = [None] * REQ_SLOTS
+        # descriptors of datagrams on the frag slot, in step with its requests
+        self.frag_descs = deque()
+        self.frag_holding = None
         self.verdict_ready = [0] * PORTS
         self.reread_ready = [0] * PORTS
         self.seg_ready = 0
@@ -166,6 +172,7 @@ class LookupBench:
         for index in range(REQ_SLOTS):
             getattr(dut, f"req{index}_valid").value = 0
             getattr(dut, f"req{index}").value = 0
+        dut.frag_desc.value = 0
         dut.seg_op_ready.value = 0
         dut.seg_res_valid.value = 0
         dut.seg_res.value = 0
@@ -180,7 +187,8 @@ class LookupBench:
         await self.cycles(cycles)
         self.holding = [None] * PORTS
         self.req_holding = [None] * REQ_SLOTS
-        for queue in self.queues + self.req_queues:
+        self.frag_holding = None
+        for queue in self.queues + self.req_queues + [self.frag_descs]:
             queue.clear()
         self.clear_tracking()
         self.model = LookupModel(self.cfg, convert_store=self.convert_store)
@@ -262,13 +270,21 @@ class LookupBench:
             self.in_flight[(key, port)] = self.in_flight.get((key, port), 0) + 1
             self.queues[port].append(desc)
 
-    def control(self, source, key, direction=0, seq=0, flow_id=0, index=None):
+    def control(self, source, key, direction=0, seq=0, flow_id=0, index=None, desc=None,
+                detail=0):
         ctl = L.ctl_req_t.zero()
         ctl.update(source=source, key=L.flow_key_t.unpack(key_value(key)), dir=direction,
-                   seq=seq, flow_id=L.flow_id_t.unpack(flow_id))
+                   seq=seq, flow_id=L.flow_id_t.unpack(flow_id), detail=detail)
         if index is None:
             index = REQ_OF_SOURCE.get(source, REQ_DRAIN0)
         self.req_queues[index].append(ctl)
+        if index == REQ_FRAG:
+            self.frag_descs.append(desc)
+
+    def datagram(self, desc, leaf):
+        """A reassembled datagram on the frag slot, with its chain's leaf node."""
+        self.control(L.SOURCE_FRAG, desc["key"], direction=desc["dir"], seq=desc["seq"],
+                     desc=desc, detail=(1 << NODE_PTR_W) | leaf)
 
     def drive(self):
         dut = self.dut
@@ -311,10 +327,14 @@ class LookupBench:
         for index in range(REQ_SLOTS):
             if self.req_holding[index] is None and self.req_queues[index]:
                 self.req_holding[index] = self.req_queues[index].popleft()
+                if index == REQ_FRAG:
+                    self.frag_holding = self.frag_descs.popleft()
             ctl = self.req_holding[index]
             getattr(dut, f"req{index}_valid").value = int(ctl is not None)
             if ctl is not None:
                 getattr(dut, f"req{index}").value = L.ctl_req_t.pack(ctl)
+        held = self.frag_holding if self.req_holding[REQ_FRAG] is not None else None
+        dut.frag_desc.value = 0 if held is None else L.desc_t.pack(held)
 
         self.seg_ready = int(rng.random() < self.seg_ready_rate)
         dut.seg_op_ready.value = self.seg_ready
@@ -410,11 +430,17 @@ class LookupBench:
 
     def accept_control(self, ctl):
         if ctl["source"] == L.SOURCE_FRAG:
-            desc = L.desc_t.zero()
+            held = self.frag_holding
+            self.frag_holding = None
+            desc = L.desc_t.zero() if held is None else copy.deepcopy(held)
             desc.update(key=ctl["key"], dir=ctl["dir"], seq=ctl["seq"])
             outcome = self.model.packet(desc, self.now, source=L.SOURCE_FRAG)
             if outcome.event is not None:
                 self.expected_events.append(outcome.event)
+            if outcome.seg_op != L.SEG_NONE:
+                deleted = outcome.seg_op == L.SEG_DELETE and outcome.deleted is not None
+                self.expected_seg_ops.append((outcome.seg_op,
+                                              outcome.deleted if deleted else outcome.ident))
             return
         outcome = self.model.control(ctl, self.now)
         if outcome.seg_op != L.SEG_NONE:
@@ -462,7 +488,7 @@ class LookupBench:
         result = seg_res_t.zero()
         result.update(tag=op["tag"], seg_ptr=op["seg_ptr"], seg_valid=op["seg_valid"],
                       next_seq=op["next_seq"], action=L.ACTION_NONE)
-        if op["op"] == L.SEG_DATA:
+        if op["op"] in (L.SEG_DATA, L.SEG_DATAGRAM):
             in_order = op["seq"] == op["next_seq"]
             result["reason"] = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
             if self.skip_refused and in_order and not op["seg_valid"] and op["length"]:

@@ -857,6 +857,41 @@ async def recreate_in_line(dut):
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
+async def datagram_recreate_in_line(dut):
+    bench = await fresh_bench(dut, 191, handle_count=64)
+    rng = bench.rng
+    connections = await establish(bench, [T.random_key(rng) for _ in range(50)], ports=(0, 0),
+                                  data=False)
+
+    # the probe deletes the record in its cache line, and a syn datagram with payload comes back
+    # to that line, so its store must name the flow ID the new flow takes
+    bench.set_now(bench.now + bench.cfg["idle_timeout"] + 1)
+    target = connections[11]
+    bench.control(L.SOURCE_AGE_PROBE, target.key)
+    await bench.cycles(200)
+    target.isn[0] = rng.getrandbits(32)
+    target.sent = [0, 0]
+    bench.datagram(target.desc(0, "S", length=600), leaf=0x1234)
+    await bench.drain()
+    await bench.feed([target.desc(1, "SA"), target.desc(0, "A")])
+    await bench.drain()
+
+    flow = bench.model.flow_of(target.key)
+    stores = [op for op in bench.seg_ops if op["op"] == L.SEG_DATAGRAM]
+    if flow is None or len(stores) != 1:
+        bench.failures.add(f"{len(stores)} SEG_DATAGRAM operations, flow live {flow is not None}")
+    elif L.flow_id_t.pack(stores[0]["flow_id"]) != flow.ident.value:
+        bench.failures.add(f"datagram stored under flow ID "
+                           f"{L.flow_id_t.pack(stores[0]['flow_id']):#x}, the new flow has "
+                           f"{flow.ident.value:#x}")
+    bench.check_all()
+    bench.check_reason_stats()
+    report("datagram_recreate_in_line", f"{len(stores)} datagram store, {64 - 50 + 1} handles free "
+           "before it")
+    bench.assert_clean("datagram_recreate_in_line")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def expiry_and_age_probe(dut):
     bench = await fresh_bench(dut, 101)
     rng = bench.rng
