@@ -602,6 +602,10 @@ Known limitations
   seven slots hold deletions waiting for room in cro_seg or recreates waiting for a handle, and
   sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache. Drain-done reports
   go on reaching cro_seg through their own queue and the kept slot. No test reaches this state.
+* A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream,
+  and creates the flow again, is not stored as rule 5 of :doc:`interface` asks. cro_tcpst gives it
+  ``SEG_DELETE`` as its one segment operation, and dispatch returns its chain, so the sender has
+  to send the bytes again.
 * A chain is searched and carried out for one mover at a time. Near full load a chain costs
   several DRAM round trips, so creations that must go to the stash are limited to the rate at
   which the engine empties it (`Measured table load`_).

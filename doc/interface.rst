@@ -1541,7 +1541,12 @@ unit chapters as those are written.
    writes to cro_mem. Only the waiting direction is parked.
 5. An initial SYN on a reset or closed flow deletes the old flow and creates the new one, with a
    new handle and generation, in one pipeline operation, so the reconnect is tracked and scanned
-   even while the old flow's drains finish.
+   even while the old flow's drains finish. A reassembled datagram whose lookup deletes the old
+   flow and creates it again (an expired flow, or a SYN datagram on a reset or closed flow) has the
+   same outcome when the old flow holds segments or an open stream. The old flow is deleted as by
+   ``SEG_DELETE``, and the datagram is then stored (``SEG_DATAGRAM``) or refused under the new
+   flow ID, with both directions of the new flow starting empty. Its chain is returned only when
+   the store is refused.
 6. When a reassembled datagram overlaps buffered bytes, the overlapped bytes are compared. Where the
    buffered bytes win (first-wins), they are copied into the datagram's blocks before those are
    linked. The blocks that the datagram's blocks replace are then freed.
