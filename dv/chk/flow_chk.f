@@ -1,3 +1,4 @@
 dv/chk/cro_flow_chk.sv
 dv/chk/cro_flow_hazard_chk.sv
 dv/chk/cro_flow_table_chk.sv
+dv/chk/cro_flow_dispatch_chk.sv
