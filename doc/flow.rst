@@ -579,6 +579,11 @@ Checks
    * - ``cro_flow_table_chk``
      - A claim is released within 1,024 cycles, and a bucket is never claimed and locked at
        once by the chain, the mover or a probe.
+   * - ``cro_flow_dispatch_chk``
+     - Dispatch takes at most one drain-done slot a cycle, and only one that is valid. A flow
+       ID is taken from the stack only while it is valid, and ahead of a store only in a cycle
+       without a completion, for a used wait slot. A ``SEG_DATAGRAM`` that needs its flow ID
+       early is offered only once its slot holds it.
 
 Protocol as built
 -----------------
