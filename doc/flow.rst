@@ -34,7 +34,8 @@ Ports
      - Descriptors of ports 0 and 1, and the descriptor re-read of parked requests
    * - ``request[6]``
      - ``cro_req_if.pipe``
-     - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush
+     - Request slots: frag, drain-done lane 0, drain-done lane 1, age probe, age flush, seg flush.
+       The two drain-done slots go to dispatch, the others to the arbiter
    * - ``frag_desc``
      - in, ``desc_t``
      - Descriptor of the datagram on the frag slot, valid with its ``valid``
@@ -160,7 +161,7 @@ Arbiter and hashes
 The arbiter takes, in this order: a re-presented request (a replay from cro_fcache or a parked
 request whose turn has come), then a descriptor of port 0 or 1 (round robin), then a request slot
 (round robin). A port request is built from its descriptor. A request slot has a fixed source,
-whatever its ``ctl.source``:
+whatever its ``ctl.source``. Slots 1 and 2 never reach the arbiter (see `Dispatch`_):
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +177,7 @@ whatever its ``ctl.source``:
        ``frag_desc.port`` and ``slot`` the register that holds the descriptor.
    * - 1, 2
      - ``SOURCE_DRAIN``
-     - Drain-done of lane 0 and lane 1
+     - Drain-done of lane 0 and lane 1, taken by dispatch
    * - 3
      - ``SOURCE_AGE_PROBE``
      - Age probe
@@ -422,17 +423,24 @@ until reset. Misses are not accepted before.
 Dispatch
 --------
 
-The results of cro_tcpst enter two 16-entry queues in cro_tcpst order. Drain-done reports
-(``SOURCE_DRAIN``) go to the drain-done queue and every other result to the main queue. cro_fcache
-sends a request to cro_tcpst only while ``dispatch_space`` covers every request in its own
-pipeline, counted over both queues, so neither overflows.
+The results of cro_tcpst enter the 16-entry main queue in cro_tcpst order. cro_fcache sends a
+request to cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so
+the queue never overflows. Drain-done reports (``SOURCE_DRAIN``) need no record and are not
+ordered with their flow's packets, so they do not enter the lookup. The two drain-done request
+slots are taken round robin into a 16-entry drain-done queue of their own, which holds the
+``ctl`` of each report and is read as an item with ``seg_op`` ``SEG_DRAIN_END`` and lookup
+``LOOKUP_ABSENT``. A drain-done report releases no hazard entry. Through the lookup they would
+all carry key 0 and pass cro_fcache one at a time behind the hazard entry of that key, each
+with a bucket read, which held the drain slots of a lane for many microseconds under load.
 
 An item with a segment operation (``seg_op`` not ``SEG_NONE``) moves from its queue into one of
 eight wait slots, so the queues go on while cro_seg works. The head of the drain-done queue takes
 any free slot and goes first. The head of the main queue takes one only while another slot stays
 free, so a drain-done report always finds a slot. From the slots one operation a cycle is offered
 to cro_seg, tagged with the slot index: a drain-done report first, else the operation of the lowest
-slot. An offered operation stays, with its notice counts, until cro_seg takes it. Results return
+slot. A ``SEG_DATAGRAM`` of a flow created in its cache line is offered only once its slot
+holds the flow's handle (`Flow IDs`_). An offered operation stays, with its notice counts, until
+cro_seg takes it. Results return
 by tag in any order.
 
 A deletion or valid RST (``SEG_DELETE``, ``SEG_FLUSH_ALL``) is offered only while cro_seg raises
@@ -528,7 +536,9 @@ empty takes the next generation of its own handle. So does a recreated flow whos
 datagram is stored (``SEG_DATAGRAM``), because the store goes to cro_seg under the new flow ID
 before the item completes. A flow created again in its cache line takes
 a handle at dispatch, so cro_fcache does this only while ``handle_room`` is set, and otherwise
-refuses the packet. Within three handles of exhaustion such a packet is refused although a handle
+refuses the packet. When such a flow's reassembled datagram is stored, its wait slot takes the
+handle from the stack before the store is offered, in a cycle in which no item completes, and both
+the store and the completed item carry that flow ID. Within three handles of exhaustion such a packet is refused although a handle
 is still free.
 
 Statistics
@@ -569,6 +579,11 @@ Checks
    * - ``cro_flow_table_chk``
      - A claim is released within 1,024 cycles, and a bucket is never claimed and locked at
        once by the chain, the mover or a probe.
+   * - ``cro_flow_dispatch_chk``
+     - Dispatch takes at most one drain-done slot a cycle, and only one that is valid. A flow
+       ID is taken from the stack only while it is valid, and ahead of a store only in a cycle
+       without a completion, for a used wait slot. A ``SEG_DATAGRAM`` that needs its flow ID
+       early is offered only once its slot holds it.
 
 Protocol as built
 -----------------
@@ -590,11 +605,12 @@ Known limitations
 
 * The main queue waits at its head while only the slot kept for drain-done reports is free. If
   seven slots hold deletions waiting for room in cro_seg or recreates waiting for a handle, and
-  sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache, and drain-done
-  reports still in the lookup pipeline then wait as well. No test reaches this state.
-* The drain-done queue holds 16 items of 1,771 bits beside the main queue, because cro_fcache
-  counts one ``dispatch_space`` for both. ``make sram`` counts 39 more macros and 57,408 more bits
-  for cro_flow than with the single queue. Most of each item is unused for a drain-done report.
+  sixteen results queue behind that head, ``dispatch_space`` stops cro_fcache. Drain-done reports
+  go on reaching cro_seg through their own queue and the kept slot. No test reaches this state.
+* A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream,
+  and creates the flow again, is not stored as rule 5 of :doc:`interface` asks. cro_tcpst gives it
+  ``SEG_DELETE`` as its one segment operation, and dispatch returns its chain, so the sender has
+  to send the bytes again.
 * A chain is searched and carried out for one mover at a time. Near full load a chain costs
   several DRAM round trips, so creations that must go to the stash are limited to the rate at
   which the engine empties it (`Measured table load`_).
