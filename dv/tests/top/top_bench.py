@@ -946,9 +946,12 @@ def check_known(category):
 
 
 def rerun_command(test):
-    return (f"command: cd {cro_sim.REPO} && CRO_BUILD={cro_sim.BUILD} CRO_SEED="
-            f"{os.environ.get('CRO_SEED', '12345')} python3 -m pytest -q "
-            f"dv/tests/top/test_top.py::{test}")
+    stimulus = os.environ.get("CRO_STIMULUS_SEED")
+    seeds = f"CRO_SEED={os.environ.get('CRO_SEED', '12345')}"
+    if stimulus is not None:
+        seeds += f" CRO_STIMULUS_SEED={stimulus}"
+    return (f"command: cd {cro_sim.REPO} && CRO_BUILD={cro_sim.BUILD} {seeds} python3 -m pytest "
+            f"-q dv/tests/top/test_top.py::{test}")
 
 
 def results_file(name):

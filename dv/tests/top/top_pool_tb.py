@@ -14,7 +14,8 @@ import top_bench as B
 from top_age_tb import AGING, INT_PRESSURE, STAT_PRESSURE_FLUSHES, AgingBench, conversation_at
 from top_traffic import Conversation
 
-SEED = int(os.environ.get("CRO_SEED", "12345"))
+# CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
+SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 MEASURE = os.environ.get("CRO_MEASURE", "0") == "1"
 STATUS_PRESSURE = 8
 EMPTY_EVENTS = (L.EVENT_POOL_EMPTY, L.EVENT_SEG_ARRAYS_EMPTY)

@@ -11,7 +11,8 @@ import top_probe
 from top_bench import Bench, results_file
 from top_traffic import Conversation, bypass_frames, reordered
 
-SEED = int(os.environ.get("CRO_SEED", "12345"))
+# CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
+SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
 
 # the blocks built so far: out-of-order buffering and fragments, without sweep or pressure flush
 BUILT = Features(out_of_order_buffer=True, fragment_reassembly=True)
