@@ -128,8 +128,10 @@ with, for example:
     CRO_SEED=7 CRO_BUILD=$PWD/build/seed7 python3 -m pytest dv/tests/top -q
 
 ``CRO_STIMULUS_SEED`` (default ``CRO_SEED``) takes the place of ``CRO_SEED`` as the stimulus seed of
-``top_mixed_tb.py``, ``top_frag_tb.py`` and ``top_cover_tb.py``, so their traffic can be changed
-while the initial state is kept, and the initial state while the traffic is kept.
+``top_tb.py``, ``top_pool_tb.py``, ``top_mixed_tb.py``, ``top_frag_tb.py`` and
+``top_cover_tb.py``, so their traffic can be changed while the initial state is kept, and the
+initial state while the traffic is kept. Tests that pin a seed of their own
+(``test_block_fill_seed_2024``, ``test_mixed_plain_90210``) ignore both.
 
 ``CRO_TOP_SCALE`` (default 1) scales the number of connections and frames in the larger top-level
 tests.
@@ -319,6 +321,19 @@ or with long waits. The log line ``segments walked from DRAM to their blocks`` g
 The segment-array invariant (sorted, disjoint and non-adjacent) is asserted by the model at every
 store. In the design it is checked on the segment arrays written back to DRAM and, for arrays
 that stay cached, only through the delivered streams.
+
+The tshark check of item 6 runs in these out-of-order tests of ``test_top.py``, on the
+conversations that end with FINs or stay open: ``test_out_of_order_delivery``,
+``test_reorder``, ``test_fill_cases``, ``test_merge_racing_drain``,
+``test_wrap_hole_scale_14``, ``test_fill_steps_aside``,
+``test_scattered_pool_single_connection``, ``test_latency_during_drains``,
+``test_line_rate_out_of_order`` (the first 40 conversations) and ``test_block_fill`` (the first
+48 flows). ``test_top_mixed.py`` runs it as described below. The tests that send differing
+bytes, are refused or flushed, or reconnect on the same 5-tuple are compared with the model
+only (``test_retransmission_differs``, ``::test_retransmission_differs_deep``,
+``::test_overlap_waits_for_store``, ``::test_rst_with_eight_segments``,
+``::test_quota_and_pool``, ``::test_owed_gap``, ``::test_recreate_with_buffered_data`` and the
+pool tests). Each run logs how many conversations tshark followed.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
 ``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt``,

@@ -833,6 +833,8 @@ class Bench:
                                f"{len(delivered)} bytes differs from tshark's {len(data)}")
         if found < len(wanted):
             self.error(f"tshark followed {found} of {len(wanted)} clean conversations")
+        cocotb.log.info(f"tshark follow-TCP: {found} of {len(wanted)} clean conversations "
+                        f"compared")
 
     def endpoint_pair(self, conversation):
         return tuple(f"{address}:{port}" for address, port in conversation.endpoints)
