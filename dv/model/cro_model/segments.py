@@ -3,6 +3,8 @@ from . import layout as L
 BLOCK_BYTES = 256
 SEGMENT_LIMIT = 8
 SEGMENT_BLOCKS_MAX = 961
+LEAF_ENTRIES = 31
+ROOT_ENTRIES = 31
 
 # in-order packets narrow or fill the hole before the first segment, out-of-order ones start a
 # new segment or prepend, append or merge
@@ -42,16 +44,33 @@ def prepend_blocks(blocks, length):
     return count
 
 
-class Segment:
-    __slots__ = ("start", "data", "blocks")
+def packed_leaves(count):
+    full, rest = divmod(count, LEAF_ENTRIES)
+    return [LEAF_ENTRIES] * full + ([rest] if rest else [])
 
-    def __init__(self, start, data, blocks=None):
+
+def append_leaves(leaves, count):
+    """New blocks at the end fill the tail leaf before a leaf is added."""
+    if leaves and count:
+        take = min(LEAF_ENTRIES - leaves[-1], count)
+        leaves[-1] += take
+        count -= take
+    leaves += packed_leaves(count)
+
+
+class Segment:
+    __slots__ = ("start", "data", "blocks", "leaves", "leaves_spare")
+
+    def __init__(self, start, data, blocks=None, leaves=None, leaves_spare=0):
         self.start = start
         self.data = bytearray(data)
         if blocks is None:
             blocks = []
             append_blocks(blocks, len(data))
         self.blocks = blocks
+        self.leaves = packed_leaves(len(blocks)) if leaves is None else leaves
+        # leaves the design may hold beyond these where the packing rules leave it free
+        self.leaves_spare = leaves_spare
 
     @property
     def end(self):
@@ -133,25 +152,31 @@ class SegmentArray:
         first = self.segments[plan.touched[0]]
         last = self.segments[plan.touched[-1]]
         blocks = [list(block) for block in first.blocks]
+        leaves = list(first.leaves)
+        # where the bytes of the later holes of a wider merge go is free
+        spare = sum(self.segments[index].leaves_spare for index in plan.touched)
+        spare += max(0, len(plan.touched) - 2)
         body = bytearray(first.data)
         start = first.start
         before = 0
         if offset < first.start:
             before = first.start - offset
-            prepend_blocks(blocks, before)
+            added = prepend_blocks(blocks, before)
+            spare += self._prepend_leaves(leaves, added)
             body[:0] = plan.data[:before]
             start = offset
             plan.cases.add(PREPEND)
         for left, right in zip(plan.touched, plan.touched[1:]):
             hole_start = self.segments[left].end
             following = self.segments[right]
-            append_blocks(blocks, following.start - hole_start)
+            append_leaves(leaves, append_blocks(blocks, following.start - hole_start))
             body += plan.data[hole_start - offset:following.start - offset]
             blocks += [list(block) for block in following.blocks]
             body += following.data
+            self._merge_leaves(leaves, following.leaves, len(plan.touched))
             plan.cases.add(MERGE)
         if end > last.end:
-            append_blocks(blocks, end - last.end)
+            append_leaves(leaves, append_blocks(blocks, end - last.end))
             body += plan.data[last.end - offset:]
             plan.cases.add(APPEND)
         if not plan.cases:
@@ -161,10 +186,31 @@ class SegmentArray:
         if policy == L.POLICY_LAST_WINS:
             for low, high in overlap:
                 body[low - start:high - start] = plan.data[low - offset:high - offset]
-        plan.merged = Segment(start, body, blocks)
+        plan.merged = Segment(start, body, blocks, leaves, spare)
         plan.new_blocks = len(blocks) - sum(len(self.segments[index].blocks)
                                             for index in plan.touched)
         return plan
+
+    @staticmethod
+    def _prepend_leaves(leaves, count):
+        """Blocks in front go into a lone first leaf while they fit, and into leaves of their own
+        otherwise. Returns the leaves the design may add beyond these."""
+        if not count:
+            return 0
+        if len(leaves) == 1 and leaves[0] + count <= LEAF_ENTRIES:
+            leaves[0] += count
+            return 0
+        leaves[:0] = packed_leaves(count)
+        return int(count > LEAF_ENTRIES)
+
+    @staticmethod
+    def _merge_leaves(leaves, following, touched):
+        """A merge of two segments packs a following segment of one leaf behind the tail leaf
+        while the entries fit, and a merge of three or more links every leaf."""
+        if touched == 2 and len(following) == 1 and leaves[-1] + following[0] <= LEAF_ENTRIES:
+            leaves[-1] += following[0]
+        else:
+            leaves += following
 
     def apply(self, plan):
         if plan.touched:

@@ -5,7 +5,7 @@ from . import layout as L
 from . import tcpst_model
 from .flows import MASK32, Flow, NotModelled, end_streams, flush_side, fresh_fields
 from .parse_model import parse_frame
-from .segments import FILL, NARROW, NEW, SEGMENT_BLOCKS_MAX, SEGMENT_LIMIT
+from .segments import FILL, NARROW, NEW, ROOT_ENTRIES, SEGMENT_LIMIT
 from .streams import ABORT, END_OF_STREAM
 
 PARSER_REASONS = frozenset(range(1, 8)) | {L.REASON_OVERSIZE, L.REASON_SEGMENTS_LEFT}
@@ -17,6 +17,8 @@ CLASS_BINS = {
     L.CLASS_DROPPED: "PAWS failure",
 }
 CROSSING = ", crossing 2^32"
+# bits 25:24 of EVENT_QUOTA_FLUSH
+ROOT_FULL_CAUSE = 1 << 24
 
 
 def scale_bin(reverse, start, span):
@@ -445,15 +447,19 @@ class TopModel:
             outcome.reason = L.REASON_NO_BUFFER
             self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
             return False
-        if any(len(segment.blocks) > SEGMENT_BLOCKS_MAX - 31 for segment in
-               array.segments + [plan.merged]):
+        leaves = len(plan.merged.leaves)
+        root_full = leaves > ROOT_ENTRIES
+        if leaves <= ROOT_ENTRIES < leaves + plan.merged.leaves_spare:
             raise NotModelled("a segment near a full root node, leaf packing is free")
+        if root_full and over_quota:
+            raise NotModelled("a store that fills the root and crosses the quota at once")
 
-        # quota flush, then the packet against the new in-order point
-        if over_quota:
+        # quota or root flush, then the packet against the new in-order point
+        if over_quota or root_full:
+            cause = ROOT_FULL_CAUSE if root_full else 0
             self._event(outcome, L.EVENT_QUOTA_FLUSH, flow, d, direction["next_seq"],
-                        array.blocks & 0xFFFFFF)
-            self._account_flush(flow, d, "quota")
+                        cause | (array.blocks & 0xFFFFFF))
+            self._account_flush(flow, d, "root node full" if root_full else "quota")
             side.drains += 1
             point = flow.offset_of(d, direction["next_seq"])
             end = start + len(kept)

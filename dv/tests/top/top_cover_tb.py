@@ -114,20 +114,11 @@ async def root_node_full(dut):
     await bench.run([spans(conversation, 0, ranges, "prepend")])
     await bench.settle()
 
-    # 61 blocks fill the root, and a full root is flushed as a direction at its quota is, so
-    # the model takes the next prepend with a quota of 61 and the event gets cause 1
-    bench.model.configure(dir_quota_blocks=packets - 1)
+    # 61 blocks fill the root, so the next prepend flushes the direction with cause 1
     outcome = bench.send(spans(conversation, 0, [(hole, hole + BLOCK)], "root full")[0])
-    bench.model.configure(dir_quota_blocks=961)
-    if [event.kind for event in outcome.events] != [L.EVENT_QUOTA_FLUSH]:
+    flushes = [event for event in outcome.events if event.kind == L.EVENT_QUOTA_FLUSH]
+    if len(flushes) != 1 or flushes[0].detail & (3 << 24) != ROOT_FULL_CAUSE:
         bench.error(f"the model does not flush at a full root: events {outcome.events}")
-    else:
-        events = bench.model.events
-        position = events.index(outcome.events[0])
-        events[position] = events[position]._replace(
-            detail=events[position].detail | ROOT_FULL_CAUSE)
-        bench.model.cover["Flush cause", "quota"] -= 1
-        bench.model.cover["Flush cause", "root node full"] += 1
     await bench.settle()
 
     script = spans(conversation, 0, [(top, top + 2000)])
