@@ -70,15 +70,27 @@ buffering switched on, the blocks built so far, and the tests of blocks not yet 
 ``FULL_DESIGN``. When traffic reaches behaviour the model does not cover, it raises
 ``NotModelled`` instead of guessing.
 
-The out-of-order store keeps each direction's segments with their blocks. It predicts the
-delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``, ``EVENT_NINTH_HOLE``, quota flushes,
-refusals for want of blocks or segment arrays, and the free block and segment-array gauges at
-every quiescent point. Drains are taken as instantaneous, so a quota or pool refusal is predicted
-only where the test lets the traffic drain first. The model raises ``NotModelled`` where the
-outcome depends on timing or on a choice the specification leaves free: an in-order store with
-the pool nearly empty, a refusal whose event depends on whether an in-order store re-armed it,
-payload beyond a FIN that a quota flush reached, a segment near a full root node, and index nodes
-close to running out.
+The out-of-order store keeps each direction's segments with their blocks and the entry count
+of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``,
+``EVENT_NINTH_HOLE``, quota flushes, flushes at a full root node (cause 1), refusals for want of
+blocks or segment arrays, and the free block and segment-array gauges at every quiescent point.
+Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
+lets the traffic drain first.
+
+Leaves are counted by internal rule 3 of :doc:`interface`. A new segment and every append fill
+leaves of 31 entries, a prepend goes into the segment's only leaf while the entries fit and into
+a leaf of its own otherwise, and a merge of two segments packs a following segment of one leaf
+behind the tail leaf while the entries fit. A merge of three or more segments links every leaf.
+Where the bytes of its later holes are placed, and how a prepend of more than 31 blocks is
+packed, is left free, so each such step counts one leaf that the design may add beyond the
+model's. A store that takes a segment past 31 leaves flushes the direction before the packet is
+handled again, as a quota flush does.
+
+The model raises ``NotModelled`` where the outcome depends on timing or on a choice the
+specification leaves free: an in-order store with the pool nearly empty, a refusal whose event
+depends on whether an in-order store re-armed it, payload beyond a FIN that a quota flush
+reached, a segment whose free leaves could fill its root, a store that fills a root and crosses
+the quota at once, and index nodes close to running out.
 
 Simulation
 ----------
@@ -1657,9 +1669,7 @@ marked planned are not counted yet.
        planned: equal bytes, which the store engine does not flag
    * - Flush cause
      - valid RST, deletion, quota, root node full, pool pressure
-     - counted: each direction whose buffered segments the model flushes, by cause. The model
-       does not predict a full root node, which only ``top/test_top_cover.py::test_root_node_full``
-       counts.
+     - counted: each direction whose buffered segments the model flushes, by cause
    * - Scanner beat kind
      - context, fresh context, replay of fewer than r bytes, replay of r bytes, data, data with
        gap, empty end beat, end_of_stream, abort
