@@ -205,6 +205,5 @@ their stimulus in the unit and top-level tests named.
 | The write-ahead mode of `cro_ram_1r1w` (`WRITE_AHEAD`, used by the tag RAMs of cro_fcache) has no case in the RAM wrapper's unit test, and `cro_ram_1r1w_chk` checks the write address in the enable cycle, which is a cycle late in that mode | the mode was simulated on the macro models only once, by the lookup unit tests with `CRO_RAM_MACROS`, outside `make test`; the address check cannot fire for the tag RAMs, whose depth is 2,048 |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
-| The model does not predict a full root node, so `test_top_cover.py::test_root_node_full` sets the model's quota to the 61 blocks of a full root for its last packet and sets the flush cause itself | a full root depends on how the design packs leaves (R30) |
 | `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
 | `.ci/run` takes about half an hour on 8 cores: `make test` took 701 s with every simulation built for coverage in a `.ci/run` of this release, `make formal` about 4 to 6 minutes alone with `JOBS=4`, and the mutants about 6 minutes on the previous tree | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
