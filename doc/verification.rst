@@ -1337,7 +1337,11 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        test_seg_arrays_empty, model only); ``top/test_top.py::test_quota_and_pool``;
        ``top/test_top_cover.py::test_root_node_full`` (61 descending one-block prepends fill a
        segment's root, and the 62nd flushes the direction with cause 1 in
-       ``EVENT_QUOTA_FLUSH``)
+       ``EVENT_QUOTA_FLUSH``), ``::test_root_node_full_merges`` (chunks of 16 blocks one block
+       apart, each merged by a one-block filler whose block keeps the next chunk's leaf from
+       packing, so the 31st merge needs a 32nd leaf at 542 blocks and flushes with cause 1);
+       ``model/test_model_segments.py`` (test_leaves_of_appends_prepends_and_merges,
+       test_root_full_flushes_with_cause_1)
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,

@@ -128,6 +128,49 @@ async def root_node_full(dut):
     await bench.finish()
 
 
+@cocotb.test()
+async def root_node_full_merges(dut):
+    bench = await setup(dut, SEED + 74, "root_full_merges", scan_ready=0.9)
+    await bench.set_quota(961)
+    rng = bench.rng
+    conversation = Conversation(rng, "root_merges", client_port=1, server_port=1)
+    conversation.clean = False
+    hole = 100
+    chunk = 16 * BLOCK
+    stride = chunk + BLOCK
+    chunks = 32
+    first = hole + BLOCK
+    top = first + stride * chunks
+    with_body(conversation, (top + 2000, 0))
+    await bench.run([conversation.handshake() + spans(conversation, 0, [(0, hole // 2)])])
+
+    # chunks of one 16-block leaf, one block apart. Each filler adds a block to the tail leaf,
+    # so the next chunk's leaf no longer fits behind it and every merge links one leaf
+    script = []
+    for index in range(chunks):
+        low = first + stride * index
+        pieces = [(start, start + 5 * BLOCK) for start in range(low, low + 15 * BLOCK, 5 * BLOCK)]
+        script += spans(conversation, 0, pieces + [(low + 15 * BLOCK, low + chunk)])
+        if 0 < index < chunks - 1:
+            script += spans(conversation, 0, [(low - BLOCK, low)], "merge")
+    await bench.run([script])
+    await bench.settle()
+
+    # 31 leaves of about 17 blocks fill the root, so the last merge flushes with cause 1
+    last = first + stride * (chunks - 1)
+    outcome = bench.send(spans(conversation, 0, [(last - BLOCK, last)], "root full")[0])
+    flushes = [event for event in outcome.events if event.kind == L.EVENT_QUOTA_FLUSH]
+    if len(flushes) != 1 or flushes[0].detail & (3 << 24) != ROOT_FULL_CAUSE:
+        bench.error(f"the model does not flush at a full root: events {outcome.events}")
+    await bench.settle()
+
+    script = spans(conversation, 0, [(top - BLOCK, top + 2000)])
+    finish_body(conversation, 0)
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    await bench.finish()
+
+
 def talk(conversation, rng):
     script = conversation.handshake()
     for _ in range(3):
