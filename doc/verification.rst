@@ -78,19 +78,19 @@ Drains are taken as instantaneous, so a quota or pool refusal is predicted only 
 lets the traffic drain first.
 
 Leaves are counted by internal rule 3 of :doc:`interface`. A new segment and every append fill
-leaves of 31 entries, a prepend goes into the segment's only leaf while the entries fit and into
-a leaf of its own otherwise, and a merge of two segments packs a following segment of one leaf
-behind the tail leaf while the entries fit. A merge of three or more segments links every leaf.
-Where the bytes of its later holes are placed, and how a prepend of more than 31 blocks is
-packed, is left free, so each such step counts one leaf that the design may add beyond the
-model's. A store that takes a segment past 31 leaves flushes the direction before the packet is
-handled again, as a quota flush does.
+leaves of 31 entries, a prepend goes into the first leaf where the entries fit and into a leaf of
+its own otherwise, and at every hole of a merge a following segment of one leaf is packed behind
+the tail leaf where the entries fit. Whether the first leaf of a following segment of several
+leaves is packed, and how a prepend of more than 31 blocks is packed, is left free, so each such
+step counts one leaf that the design may hold beyond the model's. A store that takes a segment
+past 31 leaves flushes the direction with cause 1 before the packet is handled again, as a quota
+flush does. The root is checked before the quota, so a store that also crosses the quota gets
+cause 1.
 
 The model raises ``NotModelled`` where the outcome depends on timing or on a choice the
 specification leaves free: an in-order store with the pool nearly empty, a refusal whose event
 depends on whether an in-order store re-armed it, payload beyond a FIN that a quota flush
-reached, a segment whose free leaves could fill its root, a store that fills a root and crosses
-the quota at once, and index nodes close to running out.
+reached, a segment whose free leaves could fill its root, and index nodes close to running out.
 
 Simulation
 ----------
@@ -1335,13 +1335,13 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_buf: per-flow and global quotas
      - test: ``model/test_model_segments.py`` (test_quota_flush, test_pool_empty_refusal,
        test_seg_arrays_empty, model only); ``top/test_top.py::test_quota_and_pool``;
-       ``top/test_top_cover.py::test_root_node_full`` (61 descending one-block prepends fill a
-       segment's root, and the 62nd flushes the direction with cause 1 in
-       ``EVENT_QUOTA_FLUSH``), ``::test_root_node_full_merges`` (chunks of 16 blocks one block
-       apart, each merged by a one-block filler whose block keeps the next chunk's leaf from
-       packing, so the 31st merge needs a 32nd leaf at 542 blocks and flushes with cause 1);
-       ``model/test_model_segments.py`` (test_leaves_of_appends_prepends_and_merges,
-       test_root_full_flushes_with_cause_1)
+       ``top/test_top_cover.py::test_root_node_full`` (chunks of 16 blocks one block apart,
+       each merged by a one-block filler that keeps the next chunk's leaf from packing, so the
+       31st merge needs a 32nd leaf and flushes the direction, holding 542 blocks, with cause 1
+       in ``EVENT_QUOTA_FLUSH``); ``model/test_model_segments.py``
+       (test_leaves_of_appends_prepends_and_merges, and test_root_full_flushes_with_cause_1,
+       where 961 descending one-block packets fill every leaf and the 962nd is flushed with
+       cause 1 although it also crosses the quota)
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,

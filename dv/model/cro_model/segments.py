@@ -153,9 +153,7 @@ class SegmentArray:
         last = self.segments[plan.touched[-1]]
         blocks = [list(block) for block in first.blocks]
         leaves = list(first.leaves)
-        # where the bytes of the later holes of a wider merge go is free
         spare = sum(self.segments[index].leaves_spare for index in plan.touched)
-        spare += max(0, len(plan.touched) - 2)
         body = bytearray(first.data)
         start = first.start
         before = 0
@@ -173,7 +171,7 @@ class SegmentArray:
             body += plan.data[hole_start - offset:following.start - offset]
             blocks += [list(block) for block in following.blocks]
             body += following.data
-            self._merge_leaves(leaves, following.leaves, len(plan.touched))
+            spare += self._merge_leaves(leaves, following.leaves)
             plan.cases.add(MERGE)
         if end > last.end:
             append_leaves(leaves, append_blocks(blocks, end - last.end))
@@ -193,24 +191,27 @@ class SegmentArray:
 
     @staticmethod
     def _prepend_leaves(leaves, count):
-        """Blocks in front go into a lone first leaf while they fit, and into leaves of their own
-        otherwise. Returns the leaves the design may add beyond these."""
+        """Blocks in front go into the first leaf where they fit, and into leaves of their own
+        otherwise. Returns the leaves the design may hold beyond these."""
         if not count:
             return 0
-        if len(leaves) == 1 and leaves[0] + count <= LEAF_ENTRIES:
+        if leaves[0] + count <= LEAF_ENTRIES:
             leaves[0] += count
             return 0
         leaves[:0] = packed_leaves(count)
         return int(count > LEAF_ENTRIES)
 
     @staticmethod
-    def _merge_leaves(leaves, following, touched):
-        """A merge of two segments packs a following segment of one leaf behind the tail leaf
-        while the entries fit, and a merge of three or more links every leaf."""
-        if touched == 2 and len(following) == 1 and leaves[-1] + following[0] <= LEAF_ENTRIES:
+    def _merge_leaves(leaves, following):
+        """A following segment of one leaf is packed behind the tail leaf where the entries fit.
+        Returns the leaves the design may hold beyond these."""
+        fits = leaves[-1] + following[0] <= LEAF_ENTRIES
+        if len(following) == 1 and fits:
             leaves[-1] += following[0]
-        else:
-            leaves += following
+            return 0
+        leaves += following
+        # whether the first of several leaves is packed is left free
+        return int(fits)
 
     def apply(self, plan):
         if plan.touched:

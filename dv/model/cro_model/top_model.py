@@ -451,10 +451,9 @@ class TopModel:
         root_full = leaves > ROOT_ENTRIES
         if leaves <= ROOT_ENTRIES < leaves + plan.merged.leaves_spare:
             raise NotModelled("a segment near a full root node, leaf packing is free")
-        if root_full and over_quota:
-            raise NotModelled("a store that fills the root and crosses the quota at once")
 
-        # quota or root flush, then the packet against the new in-order point
+        # quota or root flush, then the packet against the new in-order point. The root is
+        # checked first, so a store that also crosses the quota gets cause 1
         if over_quota or root_full:
             cause = ROOT_FULL_CAUSE if root_full else 0
             self._event(outcome, L.EVENT_QUOTA_FLUSH, flow, d, direction["next_seq"],

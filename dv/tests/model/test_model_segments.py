@@ -202,30 +202,40 @@ def test_leaves_of_appends_prepends_and_merges():
     array.apply(array.plan(0, bytes(256 * 40), L.POLICY_FIRST_WINS))
     assert array.segments[0].leaves == [31, 9]
 
-    # a prepend to a segment of two leaves takes a leaf of its own
+    # a prepend goes into the first leaf where it fits, and takes a leaf of its own where not
     array.apply(array.plan(-256, bytes(256), L.POLICY_FIRST_WINS))
     assert array.segments[0].leaves == [1, 31, 9]
+    array.apply(array.plan(-768, bytes(512), L.POLICY_FIRST_WINS))
+    assert array.segments[0].leaves == [3, 31, 9]
 
     # a one-leaf segment is packed behind the tail leaf where it fits, and linked where not
     array.apply(array.plan(256 * 41, bytes(256 * 4), L.POLICY_FIRST_WINS))
     array.apply(array.plan(256 * 40, bytes(256), L.POLICY_FIRST_WINS))
-    assert array.segments[0].leaves == [1, 31, 14]
+    assert array.segments[0].leaves == [3, 31, 14]
     array.apply(array.plan(256 * 46, bytes(256 * 20), L.POLICY_FIRST_WINS))
     array.apply(array.plan(256 * 45, bytes(256), L.POLICY_FIRST_WINS))
-    assert array.segments[0].leaves == [1, 31, 15, 20]
+    assert array.segments[0].leaves == [3, 31, 15, 20]
+
+    # every hole of a wider merge packs where it fits
+    array.apply(array.plan(256 * 70, bytes(256 * 2), L.POLICY_FIRST_WINS))
+    array.apply(array.plan(256 * 75, bytes(256 * 2), L.POLICY_FIRST_WINS))
+    array.apply(array.plan(256 * 66, bytes(256 * 9), L.POLICY_FIRST_WINS))
+    assert array.segments[0].leaves == [3, 31, 15, 31]
     assert array.segments[0].leaves_spare == 0
 
 
 def test_root_full_flushes_with_cause_1():
+    # descending one-block packets fill every leaf, and the root check comes before the quota
     model, talk, flow = opened(12, dir_quota_blocks=961)
     feed(model, [talk.data(0, 50)])
-    top = 100 + 256 * 62
-    feed(model, [at(talk, top - 256 * count, bytes(256)) for count in range(1, 62)])
-    assert len(flow.sides[0].array.segments[0].leaves) == 31
+    top = 100 + 256 * 962
+    feed(model, [at(talk, top - 256 * count, bytes(256)) for count in range(1, 962)])
+    assert flow.sides[0].array.segments[0].leaves == [31] * 31
+    assert not [event for event in model.events if event.kind == L.EVENT_QUOTA_FLUSH]
     outcome = feed(model, [at(talk, 100, bytes(256))])[0]
     event = model.events[-1]
     assert event.kind == L.EVENT_QUOTA_FLUSH
-    assert event.detail == (1 << 24) | 61
+    assert event.detail == (1 << 24) | 961
     assert outcome.reason == L.REASON_OLD_DATA
     assert model.cover["Flush cause", "root node full"] == 1
 

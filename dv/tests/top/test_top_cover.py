@@ -11,10 +11,6 @@ def test_root_node_full():
     run_checked("root_node_full", module=MODULE)
 
 
-def test_root_node_full_merges():
-    run_checked("root_node_full_merges", module=MODULE)
-
-
 def test_reset_idle():
     run_checked("reset_idle", module=MODULE)
 

@@ -101,39 +101,7 @@ async def root_node_full(dut):
     bench = await setup(dut, SEED + 71, "root_full", scan_ready=0.9)
     await bench.set_quota(961)
     rng = bench.rng
-    conversation = Conversation(rng, "root", client_port=0, server_port=0)
-    conversation.clean = False
-    hole = 100
-    packets = 62
-    top = hole + BLOCK * packets
-    with_body(conversation, (top + 2000, 0))
-    await bench.run([conversation.handshake() + spans(conversation, 0, [(0, hole // 2)])])
-
-    # one block each, descending, so every prepend past the first leaf takes a leaf of its own
-    ranges = [(top - BLOCK * count, top - BLOCK * (count - 1)) for count in range(1, packets)]
-    await bench.run([spans(conversation, 0, ranges, "prepend")])
-    await bench.settle()
-
-    # 61 blocks fill the root, so the next prepend flushes the direction with cause 1
-    outcome = bench.send(spans(conversation, 0, [(hole, hole + BLOCK)], "root full")[0])
-    flushes = [event for event in outcome.events if event.kind == L.EVENT_QUOTA_FLUSH]
-    if len(flushes) != 1 or flushes[0].detail & (3 << 24) != ROOT_FULL_CAUSE:
-        bench.error(f"the model does not flush at a full root: events {outcome.events}")
-    await bench.settle()
-
-    script = spans(conversation, 0, [(top, top + 2000)])
-    finish_body(conversation, 0)
-    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
-    await bench.run([script])
-    await bench.finish()
-
-
-@cocotb.test()
-async def root_node_full_merges(dut):
-    bench = await setup(dut, SEED + 74, "root_full_merges", scan_ready=0.9)
-    await bench.set_quota(961)
-    rng = bench.rng
-    conversation = Conversation(rng, "root_merges", client_port=1, server_port=1)
+    conversation = Conversation(rng, "root", client_port=1, server_port=1)
     conversation.clean = False
     hole = 100
     chunk = 16 * BLOCK
