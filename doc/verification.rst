@@ -77,20 +77,18 @@ blocks or segment arrays, and the free block and segment-array gauges at every q
 Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
 lets the traffic drain first.
 
-Leaves are counted by internal rule 3 of :doc:`interface`. A new segment and every append fill
-leaves of 31 entries, a prepend goes into the first leaf where the entries fit and into a leaf of
-its own otherwise, and at every hole of a merge a following segment of one leaf is packed behind
-the tail leaf where the entries fit. Whether the first leaf of a following segment of several
-leaves is packed, and how a prepend of more than 31 blocks is packed, is left free, so each such
-step counts one leaf that the design may hold beyond the model's. A store that takes a segment
-past 31 leaves flushes the direction with cause 1 before the packet is handled again, as a quota
-flush does. The root is checked before the quota, so a store that also crosses the quota gets
-cause 1.
+Leaves are counted by internal rule 3 of :doc:`interface` and the fill cases of :doc:`seg`. A new
+segment and every append fill leaves of 31 entries. A prepend goes into the first leaf where the
+entries fit, and otherwise into one or two new leaves ahead of it, the second of two holding 31
+entries. At every hole of a merge the next segment's first leaf is packed behind the tail leaf
+where the entries fit. A store that takes a segment past 31 leaves flushes the direction with
+cause 1 before the packet is handled again, as a quota flush does. The root is checked before
+the quota, so a store that also crosses the quota gets cause 1.
 
 The model raises ``NotModelled`` where the outcome depends on timing or on a choice the
 specification leaves free: an in-order store with the pool nearly empty, a refusal whose event
 depends on whether an in-order store re-armed it, payload beyond a FIN that a quota flush
-reached, a segment whose free leaves could fill its root, and index nodes close to running out.
+reached, and index nodes close to running out.
 
 Simulation
 ----------

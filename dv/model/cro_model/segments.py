@@ -59,9 +59,9 @@ def append_leaves(leaves, count):
 
 
 class Segment:
-    __slots__ = ("start", "data", "blocks", "leaves", "leaves_spare")
+    __slots__ = ("start", "data", "blocks", "leaves")
 
-    def __init__(self, start, data, blocks=None, leaves=None, leaves_spare=0):
+    def __init__(self, start, data, blocks=None, leaves=None):
         self.start = start
         self.data = bytearray(data)
         if blocks is None:
@@ -69,8 +69,6 @@ class Segment:
             append_blocks(blocks, len(data))
         self.blocks = blocks
         self.leaves = packed_leaves(len(blocks)) if leaves is None else leaves
-        # leaves the design may hold beyond these where the packing rules leave it free
-        self.leaves_spare = leaves_spare
 
     @property
     def end(self):
@@ -153,14 +151,13 @@ class SegmentArray:
         last = self.segments[plan.touched[-1]]
         blocks = [list(block) for block in first.blocks]
         leaves = list(first.leaves)
-        spare = sum(self.segments[index].leaves_spare for index in plan.touched)
         body = bytearray(first.data)
         start = first.start
         before = 0
         if offset < first.start:
             before = first.start - offset
             added = prepend_blocks(blocks, before)
-            spare += self._prepend_leaves(leaves, added)
+            self._prepend_leaves(leaves, added)
             body[:0] = plan.data[:before]
             start = offset
             plan.cases.add(PREPEND)
@@ -171,7 +168,7 @@ class SegmentArray:
             body += plan.data[hole_start - offset:following.start - offset]
             blocks += [list(block) for block in following.blocks]
             body += following.data
-            spare += self._merge_leaves(leaves, following.leaves)
+            self._merge_leaves(leaves, following.leaves)
             plan.cases.add(MERGE)
         if end > last.end:
             append_leaves(leaves, append_blocks(blocks, end - last.end))
@@ -184,34 +181,27 @@ class SegmentArray:
         if policy == L.POLICY_LAST_WINS:
             for low, high in overlap:
                 body[low - start:high - start] = plan.data[low - offset:high - offset]
-        plan.merged = Segment(start, body, blocks, leaves, spare)
+        plan.merged = Segment(start, body, blocks, leaves)
         plan.new_blocks = len(blocks) - sum(len(self.segments[index].blocks)
                                             for index in plan.touched)
         return plan
 
     @staticmethod
     def _prepend_leaves(leaves, count):
-        """Blocks in front go into the first leaf where they fit, and into leaves of their own
-        otherwise. Returns the leaves the design may hold beyond these."""
-        if not count:
-            return 0
+        """Blocks in front go into the first leaf where they fit, and otherwise into new leaves
+        ahead of it, all full but the first."""
         if leaves[0] + count <= LEAF_ENTRIES:
             leaves[0] += count
-            return 0
-        leaves[:0] = packed_leaves(count)
-        return int(count > LEAF_ENTRIES)
+            return
+        leaves[:0] = packed_leaves(count)[::-1]
 
     @staticmethod
     def _merge_leaves(leaves, following):
-        """A following segment of one leaf is packed behind the tail leaf where the entries fit.
-        Returns the leaves the design may hold beyond these."""
-        fits = leaves[-1] + following[0] <= LEAF_ENTRIES
-        if len(following) == 1 and fits:
+        """The first leaf of the next segment is packed behind the tail leaf where it fits."""
+        if leaves[-1] + following[0] <= LEAF_ENTRIES:
             leaves[-1] += following[0]
-            return 0
+            following = following[1:]
         leaves += following
-        # whether the first of several leaves is packed is left free
-        return int(fits)
 
     def apply(self, plan):
         if plan.touched:

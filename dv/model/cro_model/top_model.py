@@ -447,10 +447,7 @@ class TopModel:
             outcome.reason = L.REASON_NO_BUFFER
             self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
             return False
-        leaves = len(plan.merged.leaves)
-        root_full = leaves > ROOT_ENTRIES
-        if leaves <= ROOT_ENTRIES < leaves + plan.merged.leaves_spare:
-            raise NotModelled("a segment near a full root node, leaf packing is free")
+        root_full = len(plan.merged.leaves) > ROOT_ENTRIES
 
         # quota or root flush, then the packet against the new in-order point. The root is
         # checked first, so a store that also crosses the quota gets cause 1

@@ -221,7 +221,16 @@ def test_leaves_of_appends_prepends_and_merges():
     array.apply(array.plan(256 * 75, bytes(256 * 2), L.POLICY_FIRST_WINS))
     array.apply(array.plan(256 * 66, bytes(256 * 9), L.POLICY_FIRST_WINS))
     assert array.segments[0].leaves == [3, 31, 15, 31]
-    assert array.segments[0].leaves_spare == 0
+
+    # the first of several leaves is packed too, and a long prepend takes a full second leaf
+    array.apply(array.plan(256 * 100, bytes(256 * 40), L.POLICY_FIRST_WINS))
+    array.apply(array.plan(256 * 98, bytes(256 * 2), L.POLICY_FIRST_WINS))
+    assert array.segments[1].leaves == [2, 31, 9]
+    array.apply(array.plan(256 * 77, bytes(256 * 21), L.POLICY_FIRST_WINS))
+    assert array.segments[0].leaves == [3, 31, 15, 31, 23, 31, 9]
+    array.apply(array.plan(256 * 200, bytes(256 * 5), L.POLICY_FIRST_WINS))
+    array.apply(array.plan(256 * 160, bytes(256 * 40), L.POLICY_FIRST_WINS))
+    assert array.segments[1].leaves == [9, 31, 5]
 
 
 def test_root_full_flushes_with_cause_1():
