@@ -322,7 +322,8 @@ taken from the entry, leaf headers and root words from DRAM) and checks the foll
 * the leaves of the chain are those listed in the segment's root, and the listed bytes add up to
   the segment's length and its blocks to the entry's block count;
 * the array holds exactly the segments the model holds for the direction, each with the block
-  placement of the placement rules and with the payload bytes the model predicts.
+  placement of the placement rules, the leaf entry counts of the packing rules and the payload
+  bytes the model predicts.
 
 Arrays held in the segment-array cache are not walked, so the walk sees only directions whose
 array was evicted, in practice tests with more than 32 buffered directions (``test_block_fill``)

@@ -36,6 +36,7 @@ class OwnershipShadow:
         self.regions = []
         self.limits = {}
         self.errors = []
+        self.leaf_counts = {}
         self.counts = Counter()
         self.reset()
 
@@ -229,6 +230,7 @@ class OwnershipShadow:
         found = []
         blocks_seen = {}
         nodes_seen = {}
+        self.leaf_counts = {}
         for pointer, image in sorted(self.written_back.items()):
             if image is None or self.free["array"][pointer]:
                 continue
@@ -244,7 +246,8 @@ class OwnershipShadow:
                 length = bits(148, 131, base)
                 count = bits(190, 181, base)
                 where = f"array {pointer} entry {index} (seq {start:#x})"
-                listed = self._walk_chain(memory, bits(191, 0, base), where, nodes_seen)
+                listed, leaves = self._walk_chain(memory, bits(191, 0, base), where, nodes_seen)
+                self.leaf_counts[(flow_id, direction, start)] = leaves
                 for block, _, _ in listed:
                     owner = blocks_seen.get(block)
                     if owner is not None:
@@ -299,6 +302,7 @@ class OwnershipShadow:
 
         listed = []
         chain = []
+        leaves = []
         leaf = bits(104, 84)
         total = 0
         while True:
@@ -309,6 +313,7 @@ class OwnershipShadow:
             claim(leaf, "leaf")
             words = node_words(leaf)
             count = bits(62, 58) if leaf == tail_leaf else words[0] & 0x1F
+            leaves.append(count)
             for position, word in enumerate(words[1:1 + count], 1):
                 block = (word & ((1 << 23) - 1), (word >> 23) & 0xFF, (word >> 31) & 0x1FF)
                 if leaf == tail_leaf and position == count:
@@ -324,4 +329,4 @@ class OwnershipShadow:
             self.error(f"{where}: blocks listed hold {total} bytes, the segment {length}")
         if set(chain) != in_root:
             self.error(f"{where}: chain {chain} and root {root} leaves {sorted(in_root)} differ")
-        return listed
+        return listed, leaves

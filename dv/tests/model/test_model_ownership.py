@@ -127,6 +127,7 @@ def test_walk_reads_segment_down_to_blocks():
     flow_id, direction, start, length, listed, data = found[0]
     assert (flow_id, direction, start, length) == (0x55, 1, 0x100, 700)
     assert listed == [(10, 0, 256), (11, 0, 256), (12, 0, 188)]
+    assert watch.leaf_counts[(0x55, 1, 0x100)] == [2, 1]
     assert data == payload[:700]
 
     # a fetch of the array makes its DRAM copy stale

@@ -697,6 +697,10 @@ class Bench:
                 if placement != segment.blocks:
                     self.error(f"{where}: blocks placed {placement[:6]}..., the placement rules "
                                f"give {segment.blocks[:6]}...")
+                leaves = self.shadow.leaf_counts.get((flow_id, index, start))
+                if leaves != segment.leaves:
+                    self.error(f"{where}: leaves of {leaves} entries, the packing rules give "
+                               f"{segment.leaves}")
                 if data != bytes(segment.data):
                     wrong = next(position for position, (a, b) in
                                  enumerate(zip(data, segment.data)) if a != b) \
