@@ -124,6 +124,16 @@ async def root_node_full(dut):
     await bench.run([script])
     await bench.settle()
 
+    # one segment in each of 40 other directions pushes the array out of the cache, so the walk
+    # reads its 31 leaves from DRAM
+    others = [with_body(Conversation(rng, f"evict{index}", client_port=index & 1,
+                                     server_port=index & 1), (1000, 0)) for index in range(40)]
+    await bench.run([other.handshake() + spans(other, 0, [(0, 100), (500, 800)])
+                     for other in others])
+    await bench.settle()
+    if not any(len(leaves) == 31 for leaves in bench.shadow.leaf_counts.values()):
+        bench.error("the walk never read the full root's leaves from DRAM")
+
     # 31 leaves of about 17 blocks fill the root, so the last merge flushes with cause 1
     last = first + stride * (chunks - 1)
     outcome = bench.send(spans(conversation, 0, [(last - BLOCK, last)], "root full")[0])
@@ -135,8 +145,13 @@ async def root_node_full(dut):
     script = spans(conversation, 0, [(top - BLOCK, top + 2000)])
     finish_body(conversation, 0)
     script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
-    await bench.run([script])
-    await bench.finish()
+    scripts = [script]
+    for other in others:
+        scripts.append(spans(other, 0, [(100, 500), (800, 1000)]))
+        finish_body(other, 0)
+        scripts[-1] += [other.fin(0), other.fin(1), other.ack(0)]
+    await bench.run(scripts)
+    await bench.finish(others)
 
 
 def talk(conversation, rng):
