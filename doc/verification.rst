@@ -407,6 +407,37 @@ lands. The tests of the out-of-order path also count a design assertion that sto
 simulation as a failed check, and fail when the model does not cover their stimulus
 (``NotModelled``) or the testbench itself breaks.
 
+Seed probes
+~~~~~~~~~~~
+
+The out-of-order tests were repeated on the RTL of this release with stimulus seeds 4242, 60606
+and 271828 on initial state 12345, and with initial states 1, 7 and 31337 on stimulus seed 12345,
+one simulation per pytest node. Every run in the table passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - Seeds run
+   * - ``test_top.py::test_reorder`` (5% and 10%)
+     - all six
+   * - ``test_top.py::test_block_fill``
+     - all six
+   * - ``test_top_mixed.py::test_mixed_plain``
+     - all six
+   * - ``test_top.py::test_out_of_order_delivery``
+     - stimulus seed 4242
+   * - ``test_top_pool.py`` ``pool_race``, ``pool_arrays`` and ``pool_nodes`` cases with their
+       flush checks
+     - stimulus seed 4242
+
+``test_line_rate_out_of_order``, ``test_mixed_fragments``, ``test_wrap_edge_scale_14`` and the
+other pool cases were not run with other seeds, and ``test_block_fill_seed_2024`` and
+``test_mixed_plain_90210`` pin their own. The full-length ``test_mixed_plain``
+(``CRO_MEASURE=1``) fails on this release at five of its eight segment walks, as the README
+states.
+
 Pool, flush and reset tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
