@@ -412,7 +412,8 @@ Seed probes
 
 The out-of-order tests were repeated on the RTL of this release with stimulus seeds 4242, 60606
 and 271828 on initial state 12345, and with initial states 1, 7 and 31337 on stimulus seed 12345,
-one simulation per pytest node. Every run in the table passed.
+one simulation per pytest node. Every run in the table passed, ``test_pool_reset_stale`` as its
+expected failure.
 
 .. list-table::
    :header-rows: 1
@@ -420,23 +421,24 @@ one simulation per pytest node. Every run in the table passed.
 
    * - Test
      - Seeds run
-   * - ``test_top.py::test_reorder`` (5% and 10%)
+   * - ``test_top.py::test_reorder`` (5% and 10%), ``::test_block_fill``
      - all six
-   * - ``test_top.py::test_block_fill``
+   * - ``test_top_mixed.py::test_mixed_plain``, ``::test_wrap_edge_scale_14``
      - all six
-   * - ``test_top_mixed.py::test_mixed_plain``
+   * - ``test_top_pool.py``, every case but ``pool_race``
      - all six
+   * - ``test_top_pool.py::test_pool_race``, ``::test_pool_race_flush``
+     - 4242, 60606, 1 and 7
+   * - ``test_top_mixed.py::test_mixed_fragments``, ``test_top.py::test_line_rate_out_of_order``
+       (10%)
+     - 4242, 60606 and 7
    * - ``test_top.py::test_out_of_order_delivery``
-     - stimulus seed 4242
-   * - ``test_top_pool.py`` ``pool_race``, ``pool_arrays`` and ``pool_nodes`` cases with their
-       flush checks
-     - stimulus seed 4242
+     - 4242
 
-``test_line_rate_out_of_order``, ``test_mixed_fragments``, ``test_wrap_edge_scale_14`` and the
-other pool cases were not run with other seeds, and ``test_block_fill_seed_2024`` and
-``test_mixed_plain_90210`` pin their own. The full-length ``test_mixed_plain``
-(``CRO_MEASURE=1``) fails on this release at five of its eight segment walks, as the README
-states.
+The other seeds of these tests and ``test_line_rate_out_of_order`` at 5% were not run, and
+``test_block_fill_seed_2024`` and ``test_mixed_plain_90210`` pin their own seeds. The
+full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) fails on this release at five of its eight
+segment walks, as the README states.
 
 Pool, flush and reset tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
