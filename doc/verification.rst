@@ -432,10 +432,12 @@ expected failure.
    * - ``test_top_mixed.py::test_mixed_fragments``, ``test_top.py::test_line_rate_out_of_order``
        (10%)
      - 4242, 60606 and 7
+   * - ``test_top.py::test_line_rate_out_of_order`` (5%)
+     - 4242 and 7
    * - ``test_top.py::test_out_of_order_delivery``
      - 4242
 
-The other seeds of these tests and ``test_line_rate_out_of_order`` at 5% were not run, and
+The other seeds of these tests were not run, and
 ``test_block_fill_seed_2024`` and ``test_mixed_plain_90210`` pin their own seeds. The
 full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) fails on this release at five of its eight
 segment walks, as the README states.
