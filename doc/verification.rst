@@ -70,15 +70,25 @@ buffering switched on, the blocks built so far, and the tests of blocks not yet 
 ``FULL_DESIGN``. When traffic reaches behaviour the model does not cover, it raises
 ``NotModelled`` instead of guessing.
 
-The out-of-order store keeps each direction's segments with their blocks. It predicts the
-delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``, ``EVENT_NINTH_HOLE``, quota flushes,
-refusals for want of blocks or segment arrays, and the free block and segment-array gauges at
-every quiescent point. Drains are taken as instantaneous, so a quota or pool refusal is predicted
-only where the test lets the traffic drain first. The model raises ``NotModelled`` where the
-outcome depends on timing or on a choice the specification leaves free: an in-order store with
-the pool nearly empty, a refusal whose event depends on whether an in-order store re-armed it,
-payload beyond a FIN that a quota flush reached, a segment near a full root node, and index nodes
-close to running out.
+The out-of-order store keeps each direction's segments with their blocks and the entry count
+of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``,
+``EVENT_NINTH_HOLE``, quota flushes, flushes at a full root node (cause 1), refusals for want of
+blocks or segment arrays, and the free block and segment-array gauges at every quiescent point.
+Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
+lets the traffic drain first.
+
+Leaves are counted by internal rule 3 of :doc:`interface` and the fill cases of :doc:`seg`. A new
+segment and every append fill leaves of 31 entries. A prepend goes into the first leaf where the
+entries fit, and otherwise into one or two new leaves ahead of it, the second of two holding 31
+entries. At every hole of a merge the next segment's first leaf is packed behind the tail leaf
+where the entries fit. A store that takes a segment past 31 leaves flushes the direction with
+cause 1 before the packet is handled again, as a quota flush does. The root is checked before
+the quota, so a store that also crosses the quota gets cause 1.
+
+The model raises ``NotModelled`` where the outcome depends on timing or on a choice the
+specification leaves free: an in-order store with the pool nearly empty, a refusal whose event
+depends on whether an in-order store re-armed it, payload beyond a FIN that a quota flush
+reached, and index nodes close to running out.
 
 Simulation
 ----------
@@ -128,8 +138,10 @@ with, for example:
     CRO_SEED=7 CRO_BUILD=$PWD/build/seed7 python3 -m pytest dv/tests/top -q
 
 ``CRO_STIMULUS_SEED`` (default ``CRO_SEED``) takes the place of ``CRO_SEED`` as the stimulus seed of
-``top_mixed_tb.py``, ``top_frag_tb.py`` and ``top_cover_tb.py``, so their traffic can be changed
-while the initial state is kept, and the initial state while the traffic is kept.
+``top_tb.py``, ``top_pool_tb.py``, ``top_mixed_tb.py``, ``top_frag_tb.py`` and
+``top_cover_tb.py``, so their traffic can be changed while the initial state is kept, and the
+initial state while the traffic is kept. Tests that pin a seed of their own
+(``test_block_fill_seed_2024``, ``test_mixed_plain_90210``) ignore both.
 
 ``CRO_TOP_SCALE`` (default 1) scales the number of connections and frames in the larger top-level
 tests.
@@ -310,7 +322,8 @@ taken from the entry, leaf headers and root words from DRAM) and checks the foll
 * the leaves of the chain are those listed in the segment's root, and the listed bytes add up to
   the segment's length and its blocks to the entry's block count;
 * the array holds exactly the segments the model holds for the direction, each with the block
-  placement of the placement rules and with the payload bytes the model predicts.
+  placement of the placement rules, the leaf entry counts of the packing rules and the payload
+  bytes the model predicts.
 
 Arrays held in the segment-array cache are not walked, so the walk sees only directions whose
 array was evicted, in practice tests with more than 32 buffered directions (``test_block_fill``)
@@ -319,6 +332,19 @@ or with long waits. The log line ``segments walked from DRAM to their blocks`` g
 The segment-array invariant (sorted, disjoint and non-adjacent) is asserted by the model at every
 store. In the design it is checked on the segment arrays written back to DRAM and, for arrays
 that stay cached, only through the delivered streams.
+
+The tshark check of item 6 runs in these out-of-order tests of ``test_top.py``, on the
+conversations that end with FINs or stay open: ``test_out_of_order_delivery``,
+``test_reorder``, ``test_fill_cases``, ``test_merge_racing_drain``,
+``test_wrap_hole_scale_14``, ``test_fill_steps_aside``,
+``test_scattered_pool_single_connection``, ``test_latency_during_drains``,
+``test_line_rate_out_of_order`` (the first 40 conversations) and ``test_block_fill`` (the first
+48 flows). ``test_top_mixed.py`` runs it as described below. The tests that send differing
+bytes, are refused or flushed, or reconnect on the same 5-tuple are compared with the model
+only (``test_retransmission_differs``, ``::test_retransmission_differs_deep``,
+``::test_overlap_waits_for_store``, ``::test_rst_with_eight_segments``,
+``::test_quota_and_pool``, ``::test_owed_gap``, ``::test_recreate_with_buffered_data`` and the
+pool tests). Each run logs how many conversations tshark followed.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
 ``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt``,
@@ -425,6 +451,41 @@ while a build error or an unexpected pass fails the suite. The mark is removed w
 lands. The tests of the out-of-order path also count a design assertion that stops the
 simulation as a failed check, and fail when the model does not cover their stimulus
 (``NotModelled``) or the testbench itself breaks.
+
+Seed probes
+~~~~~~~~~~~
+
+The out-of-order tests were repeated on the RTL of this release with stimulus seeds 4242, 60606
+and 271828 on initial state 12345, and with initial states 1, 7 and 31337 on stimulus seed 12345,
+one simulation per pytest node. Every run in the table passed, ``test_pool_reset_stale`` as its
+expected failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - Seeds run
+   * - ``test_top.py::test_reorder`` (5% and 10%), ``::test_block_fill``
+     - all six
+   * - ``test_top_mixed.py::test_mixed_plain``, ``::test_wrap_edge_scale_14``
+     - all six
+   * - ``test_top_pool.py``, every case but ``pool_race``
+     - all six
+   * - ``test_top_pool.py::test_pool_race``, ``::test_pool_race_flush``
+     - 4242, 60606, 1 and 7
+   * - ``test_top_mixed.py::test_mixed_fragments``, ``test_top.py::test_line_rate_out_of_order``
+       (10%)
+     - 4242, 60606 and 7
+   * - ``test_top.py::test_line_rate_out_of_order`` (5%)
+     - 4242 and 7
+   * - ``test_top.py::test_out_of_order_delivery``
+     - 4242
+
+The other seeds of these tests were not run, and
+``test_block_fill_seed_2024`` and ``test_mixed_plain_90210`` pin their own seeds. The
+full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) fails on this release at five of its eight
+segment walks, as the README states.
 
 Pool, flush and reset tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1353,9 +1414,13 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - cro_buf: per-flow and global quotas
      - test: ``model/test_model_segments.py`` (test_quota_flush, test_pool_empty_refusal,
        test_seg_arrays_empty, model only); ``top/test_top.py::test_quota_and_pool``;
-       ``top/test_top_cover.py::test_root_node_full`` (61 descending one-block prepends fill a
-       segment's root, and the 62nd flushes the direction with cause 1 in
-       ``EVENT_QUOTA_FLUSH``)
+       ``top/test_top_cover.py::test_root_node_full`` (chunks of 16 blocks one block apart,
+       each merged by a one-block filler that keeps the next chunk's leaf from packing, so the
+       31st merge needs a 32nd leaf and flushes the direction, holding 542 blocks, with cause 1
+       in ``EVENT_QUOTA_FLUSH``); ``model/test_model_segments.py``
+       (test_leaves_of_appends_prepends_and_merges, and test_root_full_flushes_with_cause_1,
+       where 961 descending one-block packets fill every leaf and the 962nd is flushed with
+       cause 1 although it also crosses the quota)
    * - F31
      - cro_frag: IPv4 and IPv6 reassembly of 4,096 datagrams up to 9,216 bytes in the block pool
      - test: ``unit/frag/test_frag.py::test_frag`` (orders_ipv4_ipv6,
@@ -1692,9 +1757,7 @@ marked planned are not counted yet.
        planned: equal bytes, which the store engine does not flag
    * - Flush cause
      - valid RST, deletion, quota, root node full, pool pressure
-     - counted: each direction whose buffered segments the model flushes, by cause. The model
-       does not predict a full root node, which only ``top/test_top_cover.py::test_root_node_full``
-       counts.
+     - counted: each direction whose buffered segments the model flushes, by cause
    * - Scanner beat kind
      - context, fresh context, replay of fewer than r bytes, replay of r bytes, data, data with
        gap, empty end beat, end_of_stream, abort

@@ -697,6 +697,10 @@ class Bench:
                 if placement != segment.blocks:
                     self.error(f"{where}: blocks placed {placement[:6]}..., the placement rules "
                                f"give {segment.blocks[:6]}...")
+                leaves = self.shadow.leaf_counts.get((flow_id, index, start))
+                if leaves != segment.leaves:
+                    self.error(f"{where}: leaves of {leaves} entries, the packing rules give "
+                               f"{segment.leaves}")
                 if data != bytes(segment.data):
                     wrong = next(position for position, (a, b) in
                                  enumerate(zip(data, segment.data)) if a != b) \
@@ -833,6 +837,8 @@ class Bench:
                                f"{len(delivered)} bytes differs from tshark's {len(data)}")
         if found < len(wanted):
             self.error(f"tshark followed {found} of {len(wanted)} clean conversations")
+        cocotb.log.info(f"tshark follow-TCP: {found} of {len(wanted)} clean conversations "
+                        f"compared")
 
     def endpoint_pair(self, conversation):
         return tuple(f"{address}:{port}" for address, port in conversation.endpoints)
@@ -946,9 +952,12 @@ def check_known(category):
 
 
 def rerun_command(test):
-    return (f"command: cd {cro_sim.REPO} && CRO_BUILD={cro_sim.BUILD} CRO_SEED="
-            f"{os.environ.get('CRO_SEED', '12345')} python3 -m pytest -q "
-            f"dv/tests/top/test_top.py::{test}")
+    stimulus = os.environ.get("CRO_STIMULUS_SEED")
+    seeds = f"CRO_SEED={os.environ.get('CRO_SEED', '12345')}"
+    if stimulus is not None:
+        seeds += f" CRO_STIMULUS_SEED={stimulus}"
+    return (f"command: cd {cro_sim.REPO} && CRO_BUILD={cro_sim.BUILD} {seeds} python3 -m pytest "
+            f"-q dv/tests/top/test_top.py::{test}")
 
 
 def results_file(name):

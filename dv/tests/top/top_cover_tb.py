@@ -101,40 +101,57 @@ async def root_node_full(dut):
     bench = await setup(dut, SEED + 71, "root_full", scan_ready=0.9)
     await bench.set_quota(961)
     rng = bench.rng
-    conversation = Conversation(rng, "root", client_port=0, server_port=0)
+    conversation = Conversation(rng, "root", client_port=1, server_port=1)
     conversation.clean = False
     hole = 100
-    packets = 62
-    top = hole + BLOCK * packets
+    chunk = 16 * BLOCK
+    stride = chunk + BLOCK
+    chunks = 32
+    first = hole + BLOCK
+    top = first + stride * chunks
     with_body(conversation, (top + 2000, 0))
     await bench.run([conversation.handshake() + spans(conversation, 0, [(0, hole // 2)])])
 
-    # one block each, descending, so every prepend past the first leaf takes a leaf of its own
-    ranges = [(top - BLOCK * count, top - BLOCK * (count - 1)) for count in range(1, packets)]
-    await bench.run([spans(conversation, 0, ranges, "prepend")])
+    # chunks of one 16-block leaf, one block apart. Each filler adds a block to the tail leaf,
+    # so the next chunk's leaf no longer fits behind it and every merge links one leaf
+    script = []
+    for index in range(chunks):
+        low = first + stride * index
+        pieces = [(start, start + 5 * BLOCK) for start in range(low, low + 15 * BLOCK, 5 * BLOCK)]
+        script += spans(conversation, 0, pieces + [(low + 15 * BLOCK, low + chunk)])
+        if 0 < index < chunks - 1:
+            script += spans(conversation, 0, [(low - BLOCK, low)], "merge")
+    await bench.run([script])
     await bench.settle()
 
-    # 61 blocks fill the root, and a full root is flushed as a direction at its quota is, so
-    # the model takes the next prepend with a quota of 61 and the event gets cause 1
-    bench.model.configure(dir_quota_blocks=packets - 1)
-    outcome = bench.send(spans(conversation, 0, [(hole, hole + BLOCK)], "root full")[0])
-    bench.model.configure(dir_quota_blocks=961)
-    if [event.kind for event in outcome.events] != [L.EVENT_QUOTA_FLUSH]:
+    # one segment in each of 40 other directions pushes the array out of the cache, so the walk
+    # reads its 31 leaves from DRAM
+    others = [with_body(Conversation(rng, f"evict{index}", client_port=index & 1,
+                                     server_port=index & 1), (1000, 0)) for index in range(40)]
+    await bench.run([other.handshake() + spans(other, 0, [(0, 100), (500, 800)])
+                     for other in others])
+    await bench.settle()
+    if not any(len(leaves) == 31 for leaves in bench.shadow.leaf_counts.values()):
+        bench.error("the walk never read the full root's leaves from DRAM")
+
+    # 31 leaves of about 17 blocks fill the root, so the last merge flushes with cause 1
+    last = first + stride * (chunks - 1)
+    outcome = bench.send(spans(conversation, 0, [(last - BLOCK, last)], "root full")[0])
+    flushes = [event for event in outcome.events if event.kind == L.EVENT_QUOTA_FLUSH]
+    if len(flushes) != 1 or flushes[0].detail & (3 << 24) != ROOT_FULL_CAUSE:
         bench.error(f"the model does not flush at a full root: events {outcome.events}")
-    else:
-        events = bench.model.events
-        position = events.index(outcome.events[0])
-        events[position] = events[position]._replace(
-            detail=events[position].detail | ROOT_FULL_CAUSE)
-        bench.model.cover["Flush cause", "quota"] -= 1
-        bench.model.cover["Flush cause", "root node full"] += 1
     await bench.settle()
 
-    script = spans(conversation, 0, [(top, top + 2000)])
+    script = spans(conversation, 0, [(top - BLOCK, top + 2000)])
     finish_body(conversation, 0)
     script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
-    await bench.run([script])
-    await bench.finish()
+    scripts = [script]
+    for other in others:
+        scripts.append(spans(other, 0, [(100, 500), (800, 1000)]))
+        finish_body(other, 0)
+        scripts[-1] += [other.fin(0), other.fin(1), other.ack(0)]
+    await bench.run(scripts)
+    await bench.finish(others)
 
 
 def talk(conversation, rng):
