@@ -50,8 +50,10 @@ synthesized alone) and was not mapped after three hours. ``make synth BLACKBOX="
 leaves the named units out as black boxes, with their ports unconstrained. Their macros are still
 counted, because the macro count is taken from a separate elaboration of the whole design.
 ``make sram`` runs that elaboration alone, in about a minute, and prints the macros and SRAM bits
-of every unit without synthesizing anything. A run that keeps cro_seg needs more than 8.6 GB for
-abc alone, because abc maps the unit as one netlist.
+of every unit without synthesizing anything. cro_seg is kept as a module per part (``SEG_PARTS``
+in ``syn/config.mk``: the array pipe with its case decision and apply steps, the miss engine, the
+plan builder, the ready lists, the control wrapper and each port's store engine), so abc maps one
+part at a time. Mapped as one netlist, cro_seg made abc exceed the memory of the machine.
 
 RAM mapping
 -----------
@@ -259,14 +261,23 @@ live. A second change on that tree, which let every claim carry a tag lookup mad
 each source of the lane, was stopped after 84 minutes when abc was killed for want of memory at
 13.1 GB, so it gave no timing.
 
-Control half of cro_seg
-~~~~~~~~~~~~~~~~~~~~~~~
+cro_seg
+~~~~~~~
 
-``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age
-cro_age_sweep cro_age_track cro_buf cro_frag cro_seg_store"`` keeps only the control half of
-cro_seg. The run was stopped after abc had mapped for 15 minutes and held 5.6 GB, because less than
-3 GB of the machine was left for the other runs. No timing was obtained, and the store half
-(``cro_seg_ctrl`` left out instead) has not been run.
+``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
+cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`` keeps cro_seg alone. Mapped as one
+netlist, abc was killed for want of memory after 39 minutes (the Yosys process held 10.5 GB).
+Mapped in parts, the run took about 20 minutes and 2.3 GB and gave 765,282 cells and a worst slack of
+-4,849.5 ps, with 7,141 of 114,524 endpoints failing, on the RTL of cro_seg before the root
+packing, the retry order of the array pipe and the whole-node writes of this release.
+
+All but eleven failing endpoints lie in ``cro_seg_front``, and all but 57 of the failing paths
+start at the request register of the array pipe's second stage. In that stage the array line is
+read, its owner compared, the case decided (``cro_seg_decide``) and applied (``cro_seg_apply``)
+and the line, the parking queues and the line flags written, in one cycle of up to 184 cells. The
+remaining endpoints are in the miss engine (worst -617.4 ps) and the plan builder's state
+(-594.4 ps). The second stage must be split in two, with the decision registered and the pipe's
+line hazard covering the extra stage.
 
 Units synthesized alone
 -----------------------
@@ -330,6 +341,11 @@ a machine shared with other runs.
      - 122,141
      - 259.5
      - 0 of 14,589
+   * - cro_frag, four descriptors cached in a write-back cache
+     - 12 min
+     - 220,687
+     - 358.6
+     - 0 of 31,030
    * - cro_fcache, install offered from registers, tags read from stage A, write masks
        decoded per macro
      - 50 min

@@ -1254,8 +1254,8 @@ The following parts of the verification flow do not exist yet:
 * Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
   control output is known after reset from an all-X start has not been written.
 * Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
-  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow and
-  cro_fcache have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
+  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow,
+  cro_fcache, cro_frag and cro_seg have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
   has not been timed.
 * Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
   linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in

@@ -1,4 +1,5 @@
 import os
+import random
 from collections import Counter
 
 import cocotb
@@ -10,6 +11,7 @@ from cro_model.top_model import FULL_DESIGN
 from top_bench import Bench
 from top_frag_tb import Datagram, check_fragment_counters, check_reference, check_tshark
 from top_traffic import MASK32, Conversation
+from top_tb import finish_body, spans, with_body
 
 # CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
 SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
@@ -229,6 +231,7 @@ class MixedRun:
         self.rng = bench.rng
         self.fragments = fragments
         self.phases = phases
+        self.evictors = []
         self.flows = []
         for index in range(flows):
             last_wins = index % 3 == 1 and index // 3 < POLICY_ENTRIES
@@ -325,10 +328,35 @@ class MixedRun:
             first, second, endings = self.phase(phase == self.phases - 1)
             if not phase:
                 first = [hello + script for hello, script in zip(opening, first)]
-            for scripts in (first, second, endings):
+            for part, scripts in enumerate((first, second, endings)):
                 if any(scripts):
                     await bench.run(scripts)
                     await bench.settle()
+                if not phase and not part:
+                    await self.evict()
+        if self.evictors:
+            await bench.run([self.close_evictor(other) for other in self.evictors])
+            await bench.settle()
+
+    async def evict(self):
+        """Pushes the arrays of the first part's holes out of the 32-line cache.
+
+        One held segment in each of 40 other directions needs a line each, so arrays are written
+        back and their order is checked in DRAM however soon the flows' own drains end. The
+        directions take their own generator, so the flows' stimulus is that of a run without them."""
+        rng = random.Random(f"{self.bench.name}-evict")
+        self.evictors = [with_body(Conversation(rng, f"evict{index}", client_port=index & 1,
+                                                server_port=index & 1), (1000, 0))
+                         for index in range(40)]
+        await self.bench.run([other.handshake() + spans(other, 0, [(0, 100), (500, 800)])
+                              for other in self.evictors])
+        await self.bench.settle()
+
+    @staticmethod
+    def close_evictor(other):
+        script = spans(other, 0, [(100, 500), (800, 1000)])
+        finish_body(other, 0)
+        return script + [other.fin(0), other.fin(1), other.ack(0)]
 
     def report(self):
         cases = Counter()
@@ -384,7 +412,7 @@ async def mixed(dut, seed, name, fragments, flows, phases):
     # where bytes that differ were sent, the model alone gives the delivered bytes
     datagrams = [gram for flow in run.flows if not flow.altered for gram in flow.datagrams]
     check_reference(bench, datagrams)
-    conversations = [flow.conversation for flow in run.flows]
+    conversations = [flow.conversation for flow in run.flows] + run.evictors
     if fragments:
         await check_fragment_counters(bench)
 

@@ -88,18 +88,18 @@ this release.
 | The same with the context slot missing | reported only | 162 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.506 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | The same with 5% of the data frames sent late (120 of 2,400, 157 classed out of order) | none | none (0.515 and 0.486 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 840 and 329 backpressure cycles in 29,971 (0.508 and 0.502 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.747 beats per cycle | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.756 beats per cycle (1,202 beats in 1,589 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 118 cycles (median 56 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
-| One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 19.7 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
+| One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 20.1 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
 | Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.3% of lines (8,853 of 9,002), 94.1% of branches (30,447 of 32,343) | `make coverage` |
 | Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 62 of 65 cover properties and every bench bin but event kind 3, the four misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,231,936 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,105,536 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports and port 0 alone | 1 | 0.970 (both ports), 1.000 (port 0 alone) | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -121,12 +121,12 @@ black box. No run was made on the final tree. The cro_parse and cro_buf runs wer
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
 cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
 tree with the same cro_emit, cro_mem and cro_csr as this release; cro_tcpst and cro_age_track have
-changed since. The cro_flow run was made on the final RTL of cro_flow, and the
-cro_fcache run on the tree before its last change (see Known issues) (`doc/synthesis.rst`,
-Units synthesized alone). The cro_frag run was made on the tree of its last timing change (the
-free list in words of four). cro_seg has not been synthesized, and paths from and to
-the units left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack
-is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
+changed since. The cro_flow run was made before drain-done reports went straight to dispatch,
+and the cro_fcache run on the tree before its last change (see Known issues) (`doc/synthesis.rst`,
+Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
+ways and free list were narrowed, and the cro_seg run on the previous release's cro_seg, mapped
+in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
+counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
 period of 2,604 ps. Macros and SRAM bits come from `make sram` on this tree, which counts the
 macros of the elaborated design as `make synth` does.
 
@@ -134,21 +134,21 @@ macros of the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 362,247 | 121 | 220,096 | 187.6 | 0 of 51,302 |
+| cro_flow | 362,247 | 88 | 171,520 | 187.6 | 0 of 51,302 |
 | cro_fcache | 492,655 | 144 | 4,548,096 | 172.6 | 0 of 91,267 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
-| cro_seg | not synthesized | 252 | 693,504 | not timed | |
+| cro_seg | 765,282 | 252 | 693,504 | -4,849.5 | 7,141 of 114,524 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
-| cro_frag | 122,141 | 28 | 393,216 | 259.5 | 0 of 14,589 |
+| cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
 | cro_tcpst | 15,023 | 0 | 0 | 1,943.0 | 0 of 6,794 |
 | cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
 | cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
 | cro_age_sweep | 4,821 | 6 | 8,832 | 1,643.0 | 0 of 1,156 |
 | cro_age_track | 23,989 | 0 | 0 | 1,659.7 | 0 of 3,946 |
-| Total | | 897 | 7,231,936 | | |
+| Total | | 853 | 7,105,536 | | |
 
-The total SRAM is 1,231,936 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+The total SRAM is 1,105,536 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
 budget by unit against the plan and the changes that would close the rest, with their figures. No
 run of the whole design has finished on this release.
 
@@ -161,13 +161,13 @@ their stimulus in the unit and top-level tests named.
 
 | Issue | Reason |
 |---|---|
-| A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built; until then a stored datagram needs its blocks twice and can be refused where a link would need none |
+| A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built, because the commit writes the segment array's entry before the store engine reads the chain, and the entry's tail fields need the chain's second leaf, its last block and the TCP header length, which neither `seg_op_t` nor the plan builder has. A link needs either a read of the chain's leaves by the plan builder or more chain fields in the request from cro_frag and dispatch (`doc/seg.rst`, Limitations). Until then a stored datagram needs its blocks twice and can be refused where a link would need none. The top-level cases of rule 6 (`test_top_frag.py::test_frag_bridges_first_wins`, `test_frag_bridges_last_wins`, `test_frag_surrounds_*`) check the delivered bytes and events, which a copy also gives |
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
 | A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a closed flow, with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
-| Line rate is not met at 10% out of order: 840 and 329 backpressure cycles in 29,971 (0.508 and 0.502 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), against 1,454 and 250 on the previous release | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The cache's size and fetch slots were not the limit, as R26 assumed. A new array now replaces a modified line in the pipe and requests for a line being fetched queue in their fetch slot (`doc/seg.rst`, Array pipe). Next steps not tried: keeping a line whose array is in the plan builder, and set associativity. With drain-done reports taken straight into dispatch the same run gives 623 and 944 backpressure cycles in 29,856 (0.510 and 0.504 beats per cycle accepted), and 0 and 0 at 5%. An earlier tree with that change and the segment-array cache changes met the target (0 and 0), and what differs has not been traced |
-| On-chip SRAM is 7,231,936 bits in macros, 1,231,936 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
+| Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
+| On-chip SRAM is 7,105,536 bits in macros, 1,105,536 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: at the first two quiescent points 22 arrays current in DRAM still hold a segment the model has delivered, with ownership errors for their blocks; the later walks are clean, and the short run in `make test` passes | the drain-done reports of those arrays had not reached cro_seg when the bench found the design quiet, because they went through the lookup one at a time. They now go straight to dispatch, and the full-length run has not been repeated since. The earlier symptoms of this run were a FIN on the other port cut through on the wrong lane (fixed), a next drain waiting for the other lane's notice count (fixed) and write-backs of freed arrays split into two bursts, which the bench's ownership shadow took as uses (bench fixed) |
 | cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last change, which stops admission at three queued writes of a data bank instead of two and makes stage A wait while a queue is long; that change has not been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
@@ -181,8 +181,9 @@ their stimulus in the unit and top-level tests named.
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit fails (below), and cro_seg has not been timed. No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache, a run with cro_seg ran out of memory at 8.6 GB, and a run of cro_seg's control half alone was stopped when abc held 5.6 GB after 15 minutes; large RAMs whose address comes from logic rather than a register (cro_seg's build RAM and front lines) are likely to fail as cro_parse's slot table did |
-| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps, but with it `test_top.py::test_block_fill` fails, because drains end earlier and their drain-done reports wait in the lookup (above), so it is not in this release. A second change that made every claim carry a tag lookup from flops for each source ran abc out of memory at 13.1 GB and gave no timing. A registered claim taking a cycle per burst is the remaining fix |
+| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
+| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
+| cro_seg fails 2,604 ps before placement: worst slack -4,849.5 ps with 7,141 of 114,524 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`, run on the RTL of cro_seg before this release's root packing, retry order and whole-node writes) | 7,130 of the failing endpoints lie in `cro_seg_front`, and all but 57 of the paths start at the request register of the array pipe's second stage: the array read, the ownership test, the case decision and its application run in one cycle, 184 cells deep. The stage must be split, with the pipe's line hazard covering the extra stage. The prepend and merge packing added to the case decision since has not been timed |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
@@ -195,9 +196,6 @@ their stimulus in the unit and top-level tests named.
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
 | Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) and the bench bin of event kind 3 (`EVENT_TABLE_FULL`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, every park slot taken, or a full flow table at the top level, whose fill the model does not predict |
-| The plan builder of cro_seg takes its copy of the array before the hand-over step adjusts it, and the commit writes its entries back from that copy, so a head segment's `draining` flag could be stale in a commit | found by reasoning while writing the cro_seg proofs; it is argued not to happen, and nothing checks it |
-| The write-ahead mode of `cro_ram_1r1w` (`WRITE_AHEAD`, used by the tag RAMs of cro_fcache) has no case in the RAM wrapper's unit test, and `cro_ram_1r1w_chk` checks the write address in the enable cycle, which is a cycle late in that mode | the mode was simulated on the macro models only once, by the lookup unit tests with `CRO_RAM_MACROS`, outside `make test`; the address check cannot fire for the tag RAMs, whose depth is 2,048 |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
-| `cro_fifo_chk` does not flag a push into a full FIFO, because it counts only accepted pushes, and the 16-deep count FIFO in `cro_seg_ctrl` is pushed without looking at its ready | found by reading; no test shows a lost entry |
 | `.ci/run` takes about half an hour on 8 cores: `make test` took 701 s with every simulation built for coverage in a `.ci/run` of this release, `make formal` about 4 to 6 minutes alone with `JOBS=4`, and the mutants about 6 minutes on the previous tree | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
