@@ -417,10 +417,9 @@ def packet_request(tcpst_in, cfg):
         if fin:
             d["fin_seen"] = 1
 
-    # a datagram that deletes the old flow is not stored, the deletion takes its operation
-    if datagram and expected.out["action"] == L.ACTION_STORE and expected.out.get(
-            "delete_flow") and (has_segments(original) or has_open(original)):
-        expected.set(action=L.ACTION_NONE, seg_op=L.SEG_DELETE)
+    # a datagram stored on a recreated flow keeps its store, and dispatch deletes the old flow
+    if datagram and expected.out["action"] == L.ACTION_STORE and expected.out.get("delete_flow"):
+        expected.free.discard("seg_op")
 
     # last seen
     if pkt_class not in (L.CLASS_OUTSIDE, L.CLASS_DROPPED, L.CLASS_OLD):

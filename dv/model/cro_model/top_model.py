@@ -251,14 +251,6 @@ class TopModel:
         if lookup == L.LOOKUP_ABSENT:
             return
 
-        # a valid rst leaves the peer's record fields alone, so the record still names the
-        # peer's flushed array and a syn datagram that recreates the flow deletes it instead
-        if (datagram and out["delete_flow"] and out["recreate"]
-                and out["action"] == L.ACTION_STORE and getattr(flow, "rst_peer_array", False)):
-            out["action"] = L.ACTION_NONE
-            out["seg_op"] = L.SEG_DELETE
-            out["length"] = 0
-
         if out["delete_flow"]:
             expired = tcpst_model.is_expired(flow.fields, now & 0xFFFFFF, self.cfg)
             self._delete(flow, "expiry" if expired else "delete")
@@ -287,7 +279,6 @@ class TopModel:
             self._event(outcome, kind, flow, d, desc["seq"], detail)
 
         if out["abort"]:
-            flow.rst_peer_array = bool(fields[f"dir{d ^ 1}"]["seg_valid"])
             for index in (0, 1):
                 self._account_flush(flow, index, "valid RST")
             end_streams(flow, ABORT, "rst")
