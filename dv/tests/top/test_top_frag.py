@@ -69,6 +69,9 @@ def test_frag_recreate_half_open():
     run_checked("frag_recreate_half_open", module=MODULE)
 
 
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="rule 5: a datagram that deletes and recreates a flow holding segments "
+                          "is not yet stored")
 def test_frag_recreate_expired():
     run_checked("frag_recreate_expired", module=MODULE)
 
@@ -101,6 +104,13 @@ def test_frag_bridges_last_wins():
 
 def test_frag_recreate_closed():
     run_checked("frag_recreate_closed", module=MODULE)
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="rule 5: a datagram that deletes and recreates a flow holding segments "
+                          "is not yet stored")
+def test_frag_recreate_reset():
+    run_checked("frag_recreate_reset", module=MODULE)
 
 
 @pytest.mark.xfail(strict=True, raises=AssertionError,

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, Reassembly, row_sharing_keys, segment_blocks
-from cro_model.streams import END_OF_STREAM
+from cro_model.streams import ABORT, END_OF_STREAM
 from cro_model.top_model import Features
 
 import cro_sim
@@ -1008,6 +1008,37 @@ def accepted(conversation):
     return script + [conversation.ack(0)]
 
 
+def check_recreated(bench, olds, news, end, cause=None):
+    """Each old flow deleted and its streams ended as given, and each new flow under a flow ID of
+    its own with its client stream delivered once from offset 0."""
+    if bench.model.counters["flows_deleted"] != len(olds):
+        bench.error(f"the model deletes {bench.model.counters['flows_deleted']} flows, the "
+                    f"stimulus recreates {len(olds)}")
+    for old, new in zip(olds, news):
+        before = flow_of(bench, old)
+        after = flow_of(bench, new)
+        if before is None or after is None or before is after:
+            bench.error(f"{new.name}: the model gives the new connection no flow of its own")
+            continue
+        for index, side in enumerate(before.sides):
+            stream = side.stream
+            if stream is not None and (stream.end, stream.cause) != (end, cause):
+                bench.error(f"{old.name} dir {index}: old stream ends with "
+                            f"{(stream.end, stream.cause)}, expected {(end, cause)}")
+        old_id = bench.binding.get(before.number)
+        new_id = bench.binding.get(after.number)
+        if new_id is None or new_id == old_id:
+            bench.error(f"{new.name}: flow ID {new_id} seen, the old flow had {old_id}")
+        check_body(bench, new, new.sent[0])
+
+
+def check_all_free(bench):
+    """Nothing may be held at the end, or check_pool leaves the node and array gauges out."""
+    held = segment_blocks(bench.model) + frag_held(bench)
+    if held:
+        bench.error(f"the model still holds {held} blocks at the end")
+
+
 async def expire_all(bench, timeout):
     # tick_cycles is 64, and a margin of 15 ticks covers the tick boundaries
     await ClockCycles(bench.dut.clk, 64 * (timeout + 15))
@@ -1052,25 +1083,17 @@ async def frag_recreate_expired(dut):
                                             old.data(1, 200)] for old in olds])
     await expire_all(bench, timeout)
 
-    # the old flow holds an open stream and a segment, so the datagram that deletes it is not
-    # stored, and the client sends its bytes again
+    # the old flow holds an open stream and a segment, and the datagram that deletes it is
+    # stored for the new flow all the same
     news = [again(rng, old) for old in olds]
     datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
     grams = [datagram.pieces(8 * rng.randint(10, 30), ("shuffled", "reversed")[index % 2], rng)
              for index, datagram in enumerate(datagrams)]
-    rest = []
-    for new, datagram in zip(news, datagrams):
-        rest.append(accepted(new) + [new.at(0, 0, datagram.payload, "syn data again"),
-                                     new.data(0, rng.randint(100, 900)), new.data(1, 300),
-                                     new.fin(0), new.fin(1), new.ack(0)])
+    rest = [accepted(new) + [new.data(0, rng.randint(100, 900)), new.data(1, 300),
+                             new.fin(0), new.fin(1), new.ack(0)] for new in news]
     await phases(bench, grams, rest)
-    aborted = [stream for flow, _, stream in bench.model.streams()
-               if stream.ended and stream.cause == "expiry"]
-    if len(aborted) != 2 * len(olds):
-        bench.error(f"the model aborts {len(aborted)} old streams on expiry, expected "
-                    f"{2 * len(olds)}")
-    for new in news:
-        check_body(bench, new, new.sent[0])
+    check_recreated(bench, olds, news, ABORT, "expiry")
+    check_all_free(bench)
     await finish(bench, datagrams)
 
 
@@ -1347,49 +1370,54 @@ async def frag_bridges_last_wins(dut):
 
 # syn datagrams on the 5-tuple of a closed or reset flow
 
-@cocotb.test()
-async def frag_recreate_closed(dut):
-    bench = await setup(dut, SEED + 61, "frag_recreate_closed", scan_ready=0.8)
+async def recreate_closed(dut, seed, name, reset):
+    bench = await setup(dut, seed, name, scan_ready=0.8)
     await bench.bring_up()
     rng = bench.rng
-    olds = bodied(rng, [f"closed{index}" for index in range(4 if MEASURE else 2)], 2000)
+    prefix = "reset" if reset else "closed"
+    olds = bodied(rng, [f"{prefix}{index}" for index in range(4 if MEASURE else 2)], 2000)
     opening = []
-    for index, old in enumerate(olds):
+    for old in olds:
         old.body[1] = old.payload(1500)
         script = old.handshake() + [part(old, 0, 700), old.at(1, 0, old.body[1][:300], "range")]
-        if index % 2 == 0:
-            # both directions closed by their fins
+        if reset:
+            # both directions hold a segment behind a hole when the rst comes
+            script += [part(old, 1200, 2000), old.at(1, 800, old.body[1][800:], "range")]
+            old.next = [(old.isn[0] + 1 + 700) & MASK32, (old.isn[1] + 1 + 300) & MASK32]
+            script.append(old.rst(0))
+        else:
             script += [part(old, 700, 2000), old.at(1, 300, old.body[1][300:], "range")]
             old.sent = [bytearray(old.body[0]), bytearray(old.body[1])]
             old.next = [(old.isn[side] + 1 + len(old.body[side])) & MASK32 for side in (0, 1)]
             script += [old.fin(0), old.fin(1), old.ack(0)]
-        else:
-            # reset while both directions hold a segment behind a hole
-            script += [part(old, 1200, 2000), old.at(1, 800, old.body[1][800:], "range")]
-            old.next = [(old.isn[0] + 1 + 700) & MASK32, (old.isn[1] + 1 + 300) & MASK32]
-            script.append(old.rst(0))
         opening.append(script)
     await phases(bench, opening)
 
-    # the closed flows' syn payload is stored for the new flow. The reset flows' records still
-    # name the flushed arrays, so their datagrams delete them, and the client sends again
+    # a reset record still names the peer's flushed array, so the datagram deletes the old flow
+    # as well as being stored for the new one
     news = [again(rng, old) for old in olds]
     datagrams = [syn_datagram(rng, new, rng.randint(200, 1200)) for new in news]
     grams = [datagram.pieces(8 * rng.randint(10, 30), ("shuffled", "reversed")[index % 2], rng)
              for index, datagram in enumerate(datagrams)]
-    rest = []
-    for index, (new, datagram) in enumerate(zip(news, datagrams)):
-        again_sent = [new.at(0, 0, datagram.payload, "syn data again")] if index % 2 else []
-        rest.append(accepted(new) + again_sent + [new.data(0, rng.randint(100, 900)),
-                                                  new.data(1, 300), new.fin(0), new.fin(1),
-                                                  new.ack(0)])
+    rest = [accepted(new) + [new.data(0, rng.randint(100, 900)), new.data(1, 300),
+                             new.fin(0), new.fin(1), new.ack(0)] for new in news]
     await phases(bench, grams, rest)
-    if bench.model.counters["flows_deleted"] != len(olds):
-        bench.error(f"the model deletes {bench.model.counters['flows_deleted']} flows, the "
-                    f"stimulus recreates {len(olds)}")
-    for new in news:
-        check_body(bench, new, new.sent[0])
+    if reset:
+        check_recreated(bench, olds, news, ABORT, "rst")
+    else:
+        check_recreated(bench, olds, news, END_OF_STREAM)
+    check_all_free(bench)
     await finish(bench, datagrams)
+
+
+@cocotb.test()
+async def frag_recreate_closed(dut):
+    await recreate_closed(dut, SEED + 61, "frag_recreate_closed", reset=False)
+
+
+@cocotb.test()
+async def frag_recreate_reset(dut):
+    await recreate_closed(dut, SEED + 63, "frag_recreate_reset", reset=True)
 
 
 # a syn datagram that creates its flow again in the cache line of a deleted record
