@@ -113,8 +113,5 @@ def test_frag_recreate_reset():
     run_checked("frag_recreate_reset", module=MODULE)
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="LOOKUP-2: a syn datagram that creates its flow again in the line of a "
-                          "deleted record is stored under flow ID 0, not the new flow's")
 def test_frag_recreate_in_line():
     run_checked("frag_recreate_in_line", module=MODULE)
