@@ -1022,7 +1022,9 @@ def check_recreated(bench, olds, news, end, cause=None):
             continue
         for index, side in enumerate(before.sides):
             stream = side.stream
-            if stream is not None and (stream.end, stream.cause) != (end, cause):
+            if stream is None:
+                bench.error(f"{old.name} dir {index}: the old flow has no stream")
+            elif (stream.end, stream.cause) != (end, cause):
                 bench.error(f"{old.name} dir {index}: old stream ends with "
                             f"{(stream.end, stream.cause)}, expected {(end, cause)}")
         old_id = bench.binding.get(before.number)
