@@ -372,7 +372,12 @@ that is still cached or was read after its last write-back is not current in DRA
 reaches only some of these flows, and the test fails when it reaches none.
 ``test_frag_recreate_half_open`` and ``::test_frag_recreate_expired`` send a SYN with data as
 fragments on the 5-tuple of an expired flow, without and with an open stream and segments.
-``test_frag_syn_unfragmented`` sends such SYNs whole on new flows.
+In both, the datagram must be stored for the new flow, so its bytes reach the scanner exactly
+once under the new flow ID from offset 0. ``::test_frag_recreate_expired`` also checks that the
+old flow's streams are aborted as an expiry ends them and that every block, node and array is
+free at the end. It is a strict expected failure, because the design does not yet store such a
+datagram (:doc:`flow`, Known limitations). ``test_frag_syn_unfragmented`` sends such SYNs whole
+on new flows.
 
 The remaining cases of ``test_top_frag.py`` are listed below. Each gives every flow its own
 arrangement and ends with the checks of ``Bench.finish()``, so the three invariants hold in each.
@@ -409,15 +414,21 @@ Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE
        datagrams are buffered and the arrays are not walked, because the blocks that a linked
        datagram holds are not specified yet.
    * - ``test_frag_recreate_closed``
-     - A SYN datagram on the 5-tuple of a flow that both FINs closed is stored for the new flow.
-       On a flow reset by a valid RST while both directions held segments, the record still
-       names the peer's array, so the datagram deletes the old flow and is not stored, and the
-       client sends its bytes again. 2 (4) flows.
+     - A SYN datagram on the 5-tuple of a flow that both FINs closed is stored for the new flow,
+       and its bytes reach the scanner once under the new flow ID from offset 0. The old
+       streams stay ended by their FINs, and every block, node and array is free at the end.
+       2 (4) flows.
+   * - ``test_frag_recreate_reset``
+     - A SYN datagram on the 5-tuple of a flow reset by a valid RST while both directions held
+       segments. The record still names the peer's array, so the datagram deletes the old flow
+       as ``SEG_DELETE`` does and must then be stored for the new flow, with the checks of
+       ``test_frag_recreate_closed`` and the old streams aborted by the RST. 2 (4) flows.
+       Strict expected failure, because the design does not yet store such a datagram
+       (:doc:`flow`, Known limitations).
    * - ``test_frag_recreate_in_line``
      - An ACK deletes an expired half-open or established flow, and a SYN datagram then creates
        the flow again in the cache line of the deleted record. Its bytes must reach the scanner
-       under the new flow's ID from offset 0. 2 (4) flows. Strict expected failure, because
-       dispatch stores such a datagram under flow ID 0 (:doc:`frag`, Limits).
+       under the new flow's ID from offset 0. 2 (4) flows.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
