@@ -419,10 +419,11 @@ Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE
        streams stay ended by their FINs, and every block, node and array is free at the end.
        2 (4) flows.
    * - ``test_frag_recreate_reset``
-     - A SYN datagram on the 5-tuple of a flow reset by a valid RST while both directions held
-       segments. The record still names the peer's array, so the datagram deletes the old flow
-       as ``SEG_DELETE`` does and must then be stored for the new flow, with the checks of
-       ``test_frag_recreate_closed`` and the old streams aborted by the RST. 2 (4) flows.
+     - A SYN datagram is sent on the 5-tuple of a flow reset by a valid RST while both
+       directions held segments. The record still names the peer's array, so the datagram
+       deletes the old flow as ``SEG_DELETE`` does and must then be stored for the new flow.
+       The checks are those of ``test_frag_recreate_closed``, with the old streams aborted by
+       the RST. 2 (4) flows.
        Strict expected failure, because the design does not yet store such a datagram
        (:doc:`flow`, Known limitations).
    * - ``test_frag_recreate_in_line``
