@@ -170,8 +170,9 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        reset_test, enable_test, spec_cases_test, send_fairness_test
    * - cro_tcpst
      - ``tb_cro_tcpst``
-     - ``unit/tcpst/test_tcpst.py::test_tcpst``
-     - directed_scenarios, reset_in_traffic, random_stream
+     - ``unit/tcpst/test_tcpst.py::test_tcpst``, ``::test_tcpst_random``
+     - directed_scenarios, reset_in_traffic, random_stream (``::test_tcpst_random``, a strict
+       expected failure until a datagram on an expired flow that holds segments is stored)
    * - cro_age, cro_age_sweep, cro_age_track
      - ``tb_cro_age``
      - ``unit/age/test_age.py::test_age``
@@ -1291,7 +1292,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - F15
      - cro_tcpst: 32-bit wrap-around sequence checks against scaled windows up to 1 GB, PAWS
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: data_classes,
-       wrap_at_scale_14, paws, paws_precedence; random_stream)
+       wrap_at_scale_14, paws, paws_precedence), ``::test_tcpst_random`` (random_stream)
    * - F16
      - cro_tcpst: RST validation
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling);
