@@ -459,12 +459,10 @@ Limits
   blocks of its own plan, then frees the chain (:doc:`seg`, Reassembled datagrams). The chain is
   not linked into the segment array as described above.
 * A datagram whose lookup deletes an old flow that holds segments or an open stream, before it
-  recreates the flow, is not stored. The request has one segment operation, which is the
-  deletion, so the chain is returned and the sender has to send the bytes again.
-* A datagram that creates its flow again in the cache line of a deleted record (:doc:`fcache`)
-  is stored with flow ID 0 in its segment operation, because such a flow takes its flow ID from
-  the handle stack only when dispatch completes the item, after the store. This was found by
-  reading the RTL, and no test sends a SYN datagram in that case.
+  recreates the flow, is not stored, against internal rule 5 (:doc:`interface`). The request
+  has one segment operation, which is the deletion, so the chain is returned and the sender has
+  to send the bytes again (``test_top_frag.py::test_frag_recreate_expired`` and
+  ``test_frag_recreate_reset``, expected failures).
 * The descriptor under work (4,096 bits), the four cache entries (16,384 bits and their
   indices) and the range mask (1,152 bits) are held in flops.
 * The tags and the free list take 315,392 bits of macros by ``make sram`` (two tables of two

@@ -163,7 +163,7 @@ their stimulus in the unit and top-level tests named.
 |---|---|
 | A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built, because the commit writes the segment array's entry before the store engine reads the chain, and the entry's tail fields need the chain's second leaf, its last block and the TCP header length, which neither `seg_op_t` nor the plan builder has. A link needs either a read of the chain's leaves by the plan builder or more chain fields in the request from cro_frag and dispatch (`doc/seg.rst`, Limitations). Until then a stored datagram needs its blocks twice and can be refused where a link would need none. The top-level cases of rule 6 (`test_top_frag.py::test_frag_bridges_first_wins`, `test_frag_bridges_last_wins`, `test_frag_surrounds_*`) check the delivered bytes and events, which a copy also gives |
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
-| A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry or a closed flow, with a recreate) is not stored | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped |
+| A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random`, expected failures) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
