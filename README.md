@@ -168,7 +168,6 @@ their stimulus in the unit and top-level tests named.
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
 | On-chip SRAM is 7,105,536 bits in macros, 1,105,536 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
-| The full-length run of `test_top_mixed.py::test_mixed_plain` (`make measure`, 64 connections, six phases) fails: at the first two quiescent points 22 arrays current in DRAM still hold a segment the model has delivered, with ownership errors for their blocks; the later walks are clean, and the short run in `make test` passes | the drain-done reports of those arrays had not reached cro_seg when the bench found the design quiet, because they went through the lookup one at a time. They now go straight to dispatch, and the full-length run has not been repeated since. The earlier symptoms of this run were a FIN on the other port cut through on the wrong lane (fixed), a next drain waiting for the other lane's notice count (fixed) and write-backs of freed arrays split into two bursts, which the bench's ownership shadow took as uses (bench fixed) |
 | cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last change, which stops admission at three queued writes of a data bank instead of two and makes stage A wait while a queue is long; that change has not been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
