@@ -518,7 +518,7 @@ The following limits apply:
   packet in the cache's recent past. With the slot flag set the claim waits for the slot read, about
   the DRAM latency, and the drain beats behind it wait too, because the ring is read in order.
 * One direction drains at about 0.97 of the lane rate at a 120-cycle DRAM latency in the lane
-  alone, the bound of the 128-beat ring, and at 0.756 beats per cycle at the top level from a
+  alone, the bound of the 128-beat ring, and at about 0.76 beats per cycle at the top level from a
   scattered pool (`Reads in flight`_). The top-level figure misses the tolerance of the drain cases
   in `Results`_, which allows 1,562 cycles for its 1,202 beats.
 * A slot read back from DRAM after a change of ``cfg.replay_mode`` and back, with no burst of the
