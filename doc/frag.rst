@@ -60,7 +60,7 @@ Ports
      - ``cro_desc_if.frag``
      - Fragment descriptors of port 0 and port 1. The re-read side is driven idle.
    * - ``frag_pay[2]``
-     - ``cro_frag_pay_if.frag``
+     - ``cro_pay_if.sink``
      - Fragment payload of port 0 and port 1
    * - ``frag_buf``
      - ``cro_buf_if.client``
@@ -132,7 +132,7 @@ Fragment hand-off
 
 The parser sends each TCP fragment's descriptor on the ``frag`` port (``valid``, ``ready``,
 ``desc``) when it is parsed, and the fragment's bytes on the ``frag_pay`` port (``valid``,
-``ready``, ``data``, ``keep``, ``last``, ``meta``, a ``cro_frag_pay_if``) when the frame is read
+``ready``, ``data``, ``keep``, ``last``, ``meta``, a ``cro_pay_if``) when the frame is read
 out of the ring. The payload is the IP packet from the first byte of its IP header
 to the end of the IP packet, packed from byte 0, so the exact addresses are read from the first
 beat. Descriptors and payloads of one port come in the same order.

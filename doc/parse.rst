@@ -44,7 +44,7 @@ Ports
      - ``cro_desc_if.parse``
      - Fragment descriptors to cro_frag. The re-read side is tied off (``reread_ready`` is 0).
    * - ``frag_pay``
-     - ``cro_frag_pay_if.parse``
+     - ``cro_pay_if.source``
      - Fragment payload to cro_frag
    * - ``verdict``
      - ``cro_verdict_if.parse``

@@ -107,7 +107,7 @@ module tb_cro_frag
 
   cro_cfg_if cfg_bus ();
   cro_desc_if frag_bus[PORTS] ();
-  cro_frag_pay_if frag_pay_bus[PORTS] ();
+  cro_pay_if frag_pay_bus[PORTS] ();
   cro_buf_if seg_buf ();
   cro_buf_if frag_buf ();
   cro_free_if seg_free ();

@@ -62,7 +62,7 @@ module tb_cro_parse
   cro_axis_if #(.USER_BITS(PT_USER_W)) pt_bus ();
   cro_desc_if desc_bus ();
   cro_desc_if frag_bus ();
-  cro_frag_pay_if frag_pay_bus ();
+  cro_pay_if frag_pay_bus ();
   cro_verdict_if verdict_bus ();
   cro_pay_if cut_bus ();
   cro_pay_if store_bus ();

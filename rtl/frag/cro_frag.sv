@@ -7,7 +7,7 @@ module cro_frag
            cro_cfg_if.unit                       cfg,
     input  time_t                                now,
            cro_desc_if.frag                      frag        [PORTS],
-           cro_frag_pay_if.frag                  frag_pay    [PORTS],
+           cro_pay_if.sink                       frag_pay    [PORTS],
            cro_buf_if.client                     frag_buf,
            cro_free_if.source                    frag_free,
            cro_mem_rd_if.client                  rd,

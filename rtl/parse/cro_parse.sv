@@ -5,19 +5,19 @@ module cro_parse
     parameter int PORT = 0,
     parameter bit FRAG_PAYLOAD = 1'b0
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-          cro_cfg_if.unit       cfg,
-          cro_axis_if.sink      rx,
-          cro_axis_if.source    pt,
-          cro_desc_if.parse     desc,
-          cro_desc_if.parse     frag,
-          cro_frag_pay_if.parse frag_pay,
-          cro_verdict_if.parse  verdict,
-          cro_pay_if.source     cut,
-          cro_pay_if.source     store,
-          cro_event_if.source   event_out,
-          cro_stat_if.source    stat
+    input logic                clk,
+    input logic                rst_n,
+          cro_cfg_if.unit      cfg,
+          cro_axis_if.sink     rx,
+          cro_axis_if.source   pt,
+          cro_desc_if.parse    desc,
+          cro_desc_if.parse    frag,
+          cro_pay_if.source    frag_pay,
+          cro_verdict_if.parse verdict,
+          cro_pay_if.source    cut,
+          cro_pay_if.source    store,
+          cro_event_if.source  event_out,
+          cro_stat_if.source   stat
 );
 
   // cfg fields the parser does not use

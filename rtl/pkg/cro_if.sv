@@ -134,16 +134,16 @@ endinterface
 interface cro_desc_if;
   import cro_pkg::*;
 
-  logic      valid;
-  logic      ready;
-  desc_t     desc;
+  logic  valid;
+  logic  ready;
+  desc_t desc;
 
   // re-read of a slot's descriptor, answered after a fixed latency
-  logic      reread_valid;
-  logic      reread_ready;
-  slot_t     reread_slot;
-  logic      reread_rsp_valid;
-  desc_t     reread_rsp_desc;
+  logic  reread_valid;
+  logic  reread_ready;
+  slot_t reread_slot;
+  logic  reread_rsp_valid;
+  desc_t reread_rsp_desc;
 
   modport parse(
       output valid,
@@ -219,24 +219,6 @@ interface cro_pay_if;
   modport source(output valid, output data, output keep, output last, output meta, input ready);
 
   modport sink(input valid, input data, input keep, input last, input meta, output ready);
-
-  modport monitor(input valid, input ready, input data, input keep, input last, input meta);
-endinterface
-
-// fragment payload from read-out to cro_frag, the ip packet packed from byte 0
-interface cro_frag_pay_if;
-  import cro_pkg::*;
-
-  logic      valid;
-  logic      ready;
-  data_t     data;
-  keep_t     keep;
-  logic      last;
-  pay_meta_t meta;
-
-  modport parse(output valid, output data, output keep, output last, output meta, input ready);
-
-  modport frag(input valid, input data, input keep, input last, input meta, output ready);
 
   modport monitor(input valid, input ready, input data, input keep, input last, input meta);
 endinterface
@@ -474,28 +456,28 @@ endinterface
 interface cro_seg_if;
   import cro_pkg::*;
 
-  logic        op_valid;
-  logic        op_ready;
-  seg_op_t     op;
-  logic        res_valid;
-  seg_res_t    res;
+  logic             op_valid;
+  logic             op_ready;
+  seg_op_t          op;
+  logic             res_valid;
+  seg_res_t         res;
 
   // a deletion or valid rst offered now is taken without waiting for a drain to end
-  logic        delete_room;
+  logic             delete_room;
 
   // cut-through count of a drain created by a cut fill, sent when its verdict leaves
-  logic        count_valid;
-  seg_ptr_t    count_seg_ptr;
-  logic [31:0] count_cut_count;
+  logic             count_valid;
+  seg_ptr_t         count_seg_ptr;
+  logic      [31:0] count_cut_count;
 
   // handle of a deleted flow, returned once its last dying array is freed
-  logic        handle_valid;
-  logic        handle_ready;
-  flow_id_t    handle_id;
+  logic             handle_valid;
+  logic             handle_ready;
+  flow_id_t         handle_id;
 
   // flow key of an operation still waiting for its result, read by its tag
-  seg_tag_t    key_tag;
-  flow_key_t   key;
+  seg_tag_t         key_tag;
+  flow_key_t        key;
 
   modport pipe(
       output op_valid,

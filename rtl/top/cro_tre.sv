@@ -185,7 +185,7 @@ module cro_tre
   cro_axis_if #(.USER_BITS(CTX_USER_W)) ctx[LANES] ();
   cro_desc_if desc_bus[PORTS] ();
   cro_desc_if frag_bus[PORTS] ();
-  cro_frag_pay_if frag_pay_bus[PORTS] ();
+  cro_pay_if frag_pay_bus[PORTS] ();
   cro_verdict_if verdict_bus[PORTS] ();
   cro_pay_if cut_bus[PORTS] ();
   cro_pay_if store_bus[PORTS] ();
