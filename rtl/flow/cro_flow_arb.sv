@@ -105,10 +105,8 @@ module cro_flow_arb
         '0
       );
     end else begin
-      next_req = build_req(SLOT_SOURCE[slot_index], 1'b0, '0, '0, slot_ctl);
-      if (SLOT_SOURCE[slot_index] == SOURCE_FRAG) begin
-        next_req = build_req(SOURCE_FRAG, 1'b0, frag_slot, frag_desc, slot_ctl);
-      end
+      // build_req reads the slot and descriptor of a fragment request only
+      next_req = build_req(SLOT_SOURCE[slot_index], 1'b0, frag_slot, frag_desc, slot_ctl);
     end
   end
 
