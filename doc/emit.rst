@@ -94,7 +94,8 @@ beat counts as a packet of its own) the burst continues when all of the followin
   are still fewer than ``cfg.quantum_bytes``.
 
 For a burst from the head or a side queue the other source is a waiting drain beat. For a drain
-burst it is a cut-through candidate at the head or in a side queue. An uncontested burst has no
+burst it is a cut-through candidate at the head or in a side queue, or another eligible drain slot.
+An uncontested burst has no
 length limit and runs on for as long as its source keeps it supplied. A contested burst ends with
 the packet or drain beat in which it reaches the quantum. When another source starts to wait after
 the burst has passed the quantum, the burst ends with the packet or beat in progress. A burst is

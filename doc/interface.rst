@@ -66,7 +66,9 @@ m*_pt_tready  in         1      Beat accepted
 
 Every frame received on ``s<n>_rx`` leaves on ``m<n>_pt`` with the same bytes and beat boundaries,
 apart from oversize frames. Holding ``m<n>_pt_tready`` low stalls the read-out of port n, which in
-turn stalls that port's scanner traffic and, once the packet ring is full, its ingress.
+turn stalls that port's scanner traffic and, once the packet ring is full, its ingress. Holding
+``m<n>_scan_tready`` low can in time stall the read-out and the ingress of port n as well, for
+frames whose payload is stored as much as for those cut through.
 
 .. list-table:: pt_user_t (40 bits)
    :header-rows: 1
@@ -256,14 +258,14 @@ Reset and bring-up
 
 The block has one clock domain, so a reset always resets all of it. ``rst_n`` is sampled on
 ``clk`` and passes through a two-stage reset synchronizer. While
-``rst_n`` is low, and for the two cycles after it is first sampled high, every ready and valid
-output of the block is low, so no port accepts or offers a transfer. These outputs are gated with
+``rst_n`` is low, in the first cycle in which it is high and in the cycle after that, every ready
+and valid output of the block is low, so no port accepts or offers a transfer. These outputs are gated with
 ``rst_n`` directly, so they fall in the cycle ``rst_n`` falls. The MACs, the scanner and the DRAM
 controller must be reset together with the block.
 
-The register port accepts an access in the first cycle after reset ends. An access that the
-manager presents while ``rst_n`` is still low, or in the two cycles after, is held by the manager
-and accepted once reset ends.
+The register port accepts an access from the third cycle in which ``rst_n`` is high. An access
+that the manager presents while ``rst_n`` is still low, or in the first two cycles in which it is
+high, is held by the manager and accepted from the third.
 
 After reset every register holds its reset value and the ingress ports hold ``tready`` low. Software
 brings the block up as follows:
@@ -275,7 +277,8 @@ brings the block up as follows:
 4. The flow table clear sweep runs (``STATUS.CLEARING``). It writes every bucket of the configured
    table to invalid records, so its length is proportional to 2^``TABLE_SIZE``.
 5. When the sweep ends, ``STATUS.READY`` and ``INT_STATUS.READY`` are set and both ingress ports
-   raise ``tready``.
+   raise ``tready``. The sweep's last bucket writes can still wait for the DRAM port at that
+   point, and the ordering rules of `AXI usage`_ keep every later read of those bytes behind them.
 
 The block pool, the index nodes, the segment arrays and the handles need no clearing, because each
 allocator hands out never-used entries in ascending order before it reuses freed ones.
@@ -620,7 +623,8 @@ Keys
 
 The keys are static (RWS). Word k of a key is at the key's offset plus 4k and holds key bits
 32k+31 to 32k. The keys are used as described in `Flow key and hashes`_. They reset to zero, which
-is a valid but useless key (every flow hashes to bucket 0), so software must write random keys.
+is a valid but useless key (every flow hashes to buckets 0 and 1), so software must write random
+keys.
 
 Timeouts, limits and scheduling
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -817,7 +821,8 @@ into the shadow register.
    * - 51, 52
      - STAT_GAP_BYTES0, 1
      - Bytes skipped by gap markers on lane 0, 1, without the bytes of a marker kept by the
-       flow record (see `Buffering and overlaps`_)
+       flow record (see `Buffering and overlaps`_). A marker's bytes are added at up to 65,535 a
+       cycle, so a gap of n bytes is counted in full within n / 65,535 + 2 cycles of its marker.
    * - 53, 54
      - STAT_AXI_ERRORS0, 1
      - SLVERR or DECERR responses on AXI port 0, 1
@@ -869,8 +874,9 @@ Bucket hash 2      HASH_KEY2, 192   flow key               32      bits TABLE_SI
 Record cache set   INDEX_KEY, 192   flow key               32      bits 10:0
 =================  ===============  =====================  ======  =====================
 
-A flow's record is held in one of the four ways of either bucket, or in the 64-entry stash. A
-test that needs two flows in one bucket chooses keys whose hash 1 or hash 2 agree.
+When the two buckets are equal, bucket 2 is bucket 1 with bit 0 inverted. A flow's record is held
+in one of the four ways of either bucket, or in the 64-entry stash. A test that needs two flows in
+one bucket chooses keys whose hash 1 or hash 2 agree.
 
 The flow ID is {generation, handle}. Handles are handed out from 0 upward and then reused from a
 free stack, and a reused handle has its generation incremented modulo 1,024. Which handle a new
@@ -1015,7 +1021,10 @@ other code is decided by the lookup.
      - REASON_OTHER_LANE
      - 1
      - Handled as for code 0, but the packet arrived on the port that is not its direction's lane,
-       so its payload was stored and drained instead of cut through
+       so its payload was stored and drained instead of cut through. Given only to a packet whose
+       payload, or whose FIN without payload, is in order and would otherwise be cut through. A
+       control packet, payload after the in-order point and a reassembled datagram on that port
+       get code 0.
    * - 17
      - REASON_RST_INEXACT
      - 1
@@ -1037,16 +1046,18 @@ Connection tracking
 
 An initial SYN (SYN set, ACK clear) for an unknown key creates a flow, and its sender's direction
 is direction 0. With ``CTRL.MIDSTREAM`` set, any other packet for an unknown key also creates a
-flow (midstream pickup), and its sender's direction is direction 0. Any other packet for an
-unknown key gets ``REASON_NO_FLOW``. A flow whose record has expired is deleted when the packet
+flow (midstream pickup), and its sender's direction is direction 0. A SYN+ACK that creates a flow
+this way gets ``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WINDOW``, and its direction is picked up
+by its next packet. Any other packet for an unknown key gets ``REASON_NO_FLOW``. A flow whose record has expired is deleted when the packet
 finds it and then counts as unknown. A packet of a flow that was reset by a valid RST, or whose two
 directions have both ended at a FIN, gets ``REASON_FLOW_RESET`` and changes nothing, except an
 initial SYN, which deletes the old flow and creates a new one with a new flow ID in the same
 operation.
 
-Each direction records its initial sequence number (ISN) from its SYN and expects ISN + 1 next. A
-retransmitted SYN with the same sequence number changes nothing, and any other SYN on an
-established flow gets ``REASON_OUT_OF_WINDOW``. The stream offset of the byte with sequence number
+Each direction records its initial sequence number (ISN) from its SYN and expects ISN + 1 next.
+While the direction is in its handshake, a retransmitted SYN with the same sequence number changes
+nothing. Once the direction is established such a SYN gets ``REASON_OUT_OF_WINDOW``, as does any
+other SYN on an established flow. The stream offset of the byte with sequence number
 s is (s - ISN - 1) mod 2^32, so the first byte after the SYN has offset 0. A direction of a
 picked-up flow that has no state yet is picked up by its first packet, whose sequence number
 becomes the in-order point and offset 0. In a flow that was created by a SYN, a direction without
@@ -1081,7 +1092,8 @@ partly old packet that passes sets the most recent TSval.
 
 A RST is valid when its sequence number equals the in-order point of its direction. A valid RST
 raises ``EVENT_RST_VALID``, flushes the buffered data of both directions with gap markers, ends
-both streams with abort and marks the flow reset. A RST whose sequence number lies after the
+both streams with abort and marks the flow reset. A direction whose flush reaches a FIN held at the
+end of its buffered bytes ends there with end_of_stream instead of abort. A RST whose sequence number lies after the
 in-order point and within W gets ``REASON_RST_INEXACT`` and ``EVENT_RST_INEXACT`` and changes
 nothing, and any other RST gets ``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WINDOW``.
 
@@ -1215,7 +1227,8 @@ only while the sweep can keep up (eight bucket reads in flight, so about 15 cycl
 deadline does not hold for them and they are deleted on access.
 
 Deleting a flow flushes each direction's buffered data with gap markers and ends each stream that
-has not ended with abort. It frees the flow's blocks, nodes and segment arrays once any drain has
+has not ended with abort, or with end_of_stream where the flush reaches a FIN held at the end of
+the buffered bytes. It frees the flow's blocks, nodes and segment arrays once any drain has
 finished, and then returns the handle.
 
 Scanner streams
@@ -1262,7 +1275,9 @@ A scanner model checks the following rules:
 3. Every delivered byte equals the byte of the stream at its offset, taking the overlap policy
    into account, and each offset is delivered at most once.
 4. The last beat of a direction's final burst has either end_of_stream or abort set, and tlast.
-   end_of_stream is set only when the stream ends at a FIN, and its end offset is the FIN's offset.
+   end_of_stream is set only when the stream ends at a FIN. Its end offset is the FIN's offset, or
+   the end of the delivered bytes when in-order bytes before the FIN were refused a block (see
+   `Buffering and overlaps`_).
    Nothing of the direction follows.
 5. For every burst that begins with a context beat, the scanner returns one context on the lane's
    ``s<n>_ctx`` with the burst's flow_id and dir. It returns the contexts of a lane in the order of
@@ -1371,8 +1386,8 @@ identification, zero-extended for IPv4.
    * - 12
      - EVENT_PRESSURE_FLUSH
      - In-order point before the flush
-     - A direction was flushed under pool pressure. Bits 23:0 hold its blocks as last reported to
-       the largest-flow tracker.
+     - A direction was flushed under pool pressure. Bits 23:0 hold the blocks the direction held
+       when it was flushed.
    * - 13
      - EVENT_POOL_EMPTY
      - Packet sequence number
