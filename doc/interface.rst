@@ -1045,21 +1045,26 @@ initial SYN, which deletes the old flow and creates a new one with a new flow ID
 operation.
 
 Each direction records its initial sequence number (ISN) from its SYN and expects ISN + 1 next. A
-retransmitted SYN with the same sequence number changes nothing, and any other SYN on an
-established flow gets ``REASON_OUT_OF_WINDOW``. The stream offset of the byte with sequence number
-s is (s - ISN - 1) mod 2^32, so the first byte after the SYN has offset 0. A direction of a
-picked-up flow that has no state yet is picked up by its first packet, whose sequence number
-becomes the in-order point and offset 0. In a flow that was created by a SYN, a direction without
-state that sends a non-SYN packet gets ``REASON_NO_FLOW`` (flow_valid 1) and nothing changes.
+direction is established when the peer acknowledges its SYN with an ACK number from ISN + 1 up to
+the direction's in-order point (RFC 9293, 3.10.7.3), so a SYN that carries data (RFC 7413) can be
+acknowledged past ISN + 1. A retransmitted SYN with the same sequence number changes nothing, and
+any other SYN on an established flow gets ``REASON_OUT_OF_WINDOW``. The stream offset of the byte
+with sequence number s is (s - ISN - 1) mod 2^32, so the first byte after the SYN has offset 0. A
+direction of a picked-up flow that has no state yet is picked up by its first packet, whose
+sequence number becomes the in-order point and offset 0. In a flow that was created by a SYN, a
+direction without state that sends a non-SYN packet gets ``REASON_NO_FLOW`` (flow_valid 1) and
+nothing changes.
 
 The window scale of a direction is the value in its SYN (at most 14) when both SYNs carried the
 option, and 0 otherwise. Timestamps are used by a direction when both SYNs carried the option, and
-by a picked-up direction when its first packet carried one. A picked-up direction's scale is
-unknown. Every packet with ACK set, and a valid RST, updates its direction's advertised window
-field. The payload of
-direction d is checked against the window W of the other direction, which is that direction's
-latest window field shifted by its scale, or 65,535 x 2^14 when its scale is unknown or it has no
-state.
+by a picked-up direction when its first packet carried one. Both are settled by the second SYN of
+the connection, which is the SYN+ACK or, in a simultaneous open, the peer's SYN. A picked-up
+direction's scale is unknown. Every packet with ACK set, and a valid RST, updates its direction's
+advertised window field. The payload of direction d is checked against the window W of the other
+direction. W is 65,535 x 2^14 when that direction has no state. Otherwise W is its latest window
+field as it stands when the field came from a SYN or SYN+ACK, which is never scaled (RFC 7323,
+2.2), 65,535 x 2^14 when its scale is unknown, and the field shifted by its scale in every other
+case.
 
 With n the in-order point of direction d, a packet with sequence number s and payload length L
 (a FIN counts as one more sequence number after the payload) is classed with 32-bit serial

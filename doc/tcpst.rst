@@ -90,9 +90,14 @@ the first packet of a picked-up flow. The record field ``initiator`` holds the c
 bit (``desc.dir``) of that endpoint. The sender of a packet therefore owns record direction
 d = ``desc.dir`` XOR ``initiator``, and its peer owns direction r, the other one.
 
-Payload of direction d is checked against the receive window of r. The window of r is
-``r.window`` shifted left by ``r.wscale``. It is 65,535 x 2^14 (0x3FFF_C000) when ``r.wscale`` is
-``WSCALE_UNKNOWN`` or r is still in ``TCP_NONE``.
+Payload of direction d is checked against the receive window of r, which is the first that
+applies of:
+
+* 65,535 x 2^14 (0x3FFF_C000) when r is still in ``TCP_NONE``,
+* ``r.window`` unshifted when ``r.syn_window`` is set, because the field came from a SYN or
+  SYN+ACK (RFC 7323, 2.2),
+* 65,535 x 2^14 when ``r.wscale`` is ``WSCALE_UNKNOWN``,
+* ``r.window`` shifted left by ``r.wscale``.
 
 All sequence arithmetic is modulo 2^32. "Before" and "after" compare two sequence numbers by the
 sign of their 32-bit difference, and the window test compares the distance from the in-order point
@@ -110,17 +115,21 @@ Handshake
 ~~~~~~~~~
 
 A SYN without ACK from a direction in ``TCP_NONE`` opens that direction. The direction records
-``isn`` = seq, ``next_seq`` = seq + 1, the raw window, ``wscale_offered`` from the option's
-presence, ``wscale`` from the option field limited to 14, ``ts_enabled`` from the presence of the
-timestamp option and ``ts_recent`` = TSval, and enters ``TCP_SYN``.
+``isn`` = seq, ``next_seq`` = seq + 1, the raw window with ``syn_window`` set, ``wscale`` from the
+option field limited to 14 (``WSCALE_UNKNOWN`` when the option is absent), ``ts_enabled`` from the
+presence of the timestamp option and ``ts_recent`` = TSval, and enters ``TCP_SYN``.
 
 A SYN+ACK from a direction in ``TCP_NONE`` whose peer is in ``TCP_SYN`` opens its direction in the
-same way. Both directions then use scale 0 unless both SYNs offered the option, and both have
-timestamps disabled unless both SYNs carried them. The peer enters ``TCP_OPEN`` when the ACK
-number equals the peer's ISN + 1.
+same way. A direction opened while its peer is in ``TCP_SYN``, by this SYN+ACK or by the second SYN
+of a simultaneous open, settles the options of both. Both directions then use scale 0 unless
+neither ``wscale`` is ``WSCALE_UNKNOWN``, and both have timestamps disabled unless both SYNs
+carried them.
 
-An ACK without SYN makes the peer ``TCP_OPEN`` when the peer is in ``TCP_SYN`` and the ACK number
-equals the peer's ISN + 1. A SYN or SYN+ACK from a direction already in ``TCP_SYN`` with the same
+The ACK of a packet acknowledges the peer's SYN when (ack - ``r.isn`` - 1) mod 2^32 is at most
+(``r.next_seq`` - ``r.isn`` - 1) mod 2^32, that is from ISN + 1 up to the peer's in-order point,
+which lies beyond ISN + 1 when the SYN carried data (RFC 9293, 3.10.7.3). A SYN+ACK that opens its
+direction, or an ACK without SYN, makes the peer ``TCP_OPEN`` when the peer is in ``TCP_SYN`` and
+its SYN is acknowledged. A SYN or SYN+ACK from a direction already in ``TCP_SYN`` with the same
 sequence number as its ISN is a retransmission and passes on with nothing changed. Every other SYN
 gets ``REASON_OUT_OF_WINDOW``, ``EVENT_OUT_OF_WINDOW`` and ``CLASS_OUTSIDE``.
 
@@ -131,8 +140,9 @@ Window and sequence class
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every packet with ACK that reaches this point, or is a valid RST, copies its raw window field into
-``d.window``. This is done before the sequence class is known, so a packet that is later found
-old, outside the window or failing PAWS still updates the window.
+``d.window`` and its SYN flag into ``d.syn_window``. This is done before the sequence class is
+known, so a packet that is later found old, outside the window or failing PAWS still updates the
+window.
 
 With n = ``d.next_seq``, s the sequence number of the first payload byte, L the payload length
 and F = 1 for a FIN (the FIN takes one sequence number after the payload), the packet is classed
@@ -260,7 +270,7 @@ Midstream pickup
 
 In a flow with ``picked_up`` set, a packet without SYN from a direction in ``TCP_NONE`` picks the
 direction up. It records ``next_seq`` = seq, ``isn`` = seq - 1, ``wscale`` = ``WSCALE_UNKNOWN``,
-the raw window, ``ts_enabled`` from the timestamp option's presence and ``ts_recent`` = TSval, and
+the raw window with ``syn_window`` clear, ``ts_enabled`` from the timestamp option's presence and ``ts_recent`` = TSval, and
 enters ``TCP_PICKED``. The packet is then in order, and its first byte has stream offset 0.
 Because the scale is unknown, the payload of the peer is checked against the largest window,
 65,535 x 2^14.
@@ -365,11 +375,11 @@ register (``cro_tcpst_pkg::stage2_t``) to the decision stages in ``cro_tcpst``.
      - Work
    * - 1
      - Sender and peer directions, age of the record and its timeout, s and s + L + F, seq -
-       ``d.next_seq`` for the RST test, window of r (barrel shift up to 14), ACK against the peer's
-       ISN + 1, TSval against ``d.ts_recent``
+       ``d.next_seq`` for the RST test, window of r (barrel shift up to 14), ACK and the peer's
+       ``next_seq`` relative to its ISN + 1, TSval against ``d.ts_recent``
    * - 2
      - Expiry compare, distances of s and s + L + F from ``d.next_seq``, their sign, zero and
-       window compares, RST window compare, ``trim``
+       window compares, RST window compare, ACK of the peer's SYN, ``trim``
    * - 3
      - Lookup outcome, expiry and reset handling, handshake and pickup decisions, RST outcome,
        sequence class, PAWS, reason and event, kept bytes
@@ -399,7 +409,8 @@ the result.
      - ``write_back`` matches a change of the record, and absent or refused lookups never write
        back or delete
    * - ``a_wscale_dir0``, ``a_wscale_dir1``
-     - A scale written by the stage is at most 14, or unknown in a picked-up flow
+     - A scale written by the stage is at most 14, or unknown in a picked-up flow or for the
+       sender of a SYN without the option
    * - ``a_cut_advance``, ``a_cut_from_next_seq``, ``a_next_seq_held``, ``a_peer_next_seq_held``
      - ``next_seq`` moves only on a cut or a FIN without a lane, from the first kept byte by the
        kept bytes plus an in-order FIN, and the peer's ``next_seq`` never moves

@@ -36,6 +36,7 @@ module cro_tcpst_chk
   dir_state_t               send_new;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     lane_less_fin;
+  logic                     syn_without_scale;
 
   // request delayed by the pipeline depth
   always_ff @(posedge clk) begin
@@ -107,17 +108,21 @@ module cro_tcpst_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.recreate |-> out_data.delete_flow);
 
-  // a written scale is at most 14, or unknown on a picked-up flow
+  // a written scale is at most 14, or unknown on a picked-up flow or from the sender's syn
+  // without the option
+  assign syn_without_scale = packet && out_data.req.desc.flags.syn &&
+      !out_data.req.desc.wscale_present;
+
   a_wscale_dir0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.record.fields.dir0.wscale != in_seen.record.fields.dir0.wscale
       |-> out_data.record.fields.dir0.wscale <= WSCALE_TOP ||
-          out_data.record.fields.picked_up);
+          out_data.record.fields.picked_up || (syn_without_scale && !out_data.dir));
   a_wscale_dir1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.record.fields.dir1.wscale != in_seen.record.fields.dir1.wscale
       |-> out_data.record.fields.dir1.wscale <= WSCALE_TOP ||
-          out_data.record.fields.picked_up);
+          out_data.record.fields.picked_up || (syn_without_scale && out_data.dir));
 
   // next_seq moves only by the bytes cut, plus an in-order fin
   a_cut_advance :

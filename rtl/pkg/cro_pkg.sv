@@ -135,7 +135,7 @@ package cro_pkg;
     seq_t                isn;
     logic [WINDOW_W-1:0] window;
     logic [WSCALE_W-1:0] wscale;
-    logic                wscale_offered;
+    logic                syn_window;
     ts_t                 ts_recent;
     logic                ts_enabled;
     tcp_state_e          state;

@@ -225,9 +225,11 @@ module cro_tcpst (
 
     // handshake and pickup
     if (has_record) begin
+      // the options are settled by whichever syn finds the peer's syn, also in a simultaneous open
       if (s2.syn_only) begin
         if (send_state == TCP_NONE) begin
-          s3_next.capture = 1'b1;
+          s3_next.capture   = 1'b1;
+          s3_next.negotiate = recv_state == TCP_SYN;
         end else if (!(send_state == TCP_SYN && s2.retransmit)) begin
           syn_reject = 1'b1;
         end
@@ -376,14 +378,18 @@ module cro_tcpst (
       send.isn            = desc.seq;
       send.next_seq       = s3.data_seq;
       send.window         = desc.window;
-      send.wscale_offered = desc.wscale_present;
-      send.wscale         = desc.wscale > WSCALE_TOP ? WSCALE_TOP : desc.wscale;
+      send.syn_window     = 1'b1;
+      if (!desc.wscale_present) begin
+        send.wscale = WSCALE_UNKNOWN;
+      end else begin
+        send.wscale = desc.wscale > WSCALE_TOP ? WSCALE_TOP : desc.wscale;
+      end
       send.ts_enabled     = desc.ts_present;
       send.ts_recent      = desc.ts_value;
       send.state          = TCP_SYN;
     end
     if (s3.negotiate) begin
-      if (!(desc.wscale_present && recv.wscale_offered)) begin
+      if (!(desc.wscale_present && recv.wscale != WSCALE_UNKNOWN)) begin
         send.wscale = '0;
         recv.wscale = '0;
       end
@@ -402,6 +408,7 @@ module cro_tcpst (
       send.isn        = s3.seq_before;
       send.wscale     = WSCALE_UNKNOWN;
       send.window     = desc.window;
+      send.syn_window = 1'b0;
       send.ts_enabled = desc.ts_present;
       send.ts_recent  = desc.ts_value;
       send.state      = TCP_PICKED;
@@ -421,7 +428,8 @@ module cro_tcpst (
       fields.reset_seen = 1'b1;
     end
     if (s3.window_update) begin
-      send.window = desc.window;
+      send.window     = desc.window;
+      send.syn_window = desc.flags.syn;
     end
     if (s3.ts_update) begin
       send.ts_recent = desc.ts_value;

@@ -28,7 +28,8 @@ module cro_tcpst_seq
     seq_t         send_next;
     seq_t         rst_rel;
     seq_t         recv_window;
-    logic         peer_acked;
+    seq_t         ack_rel;
+    seq_t         sent_rel;
     logic         retransmit;
     logic         ts_behind;
     time_t        age;
@@ -84,13 +85,20 @@ module cro_tcpst_seq
     s1_next.send_next = send.next_seq;
     s1_next.rst_rel = desc.seq - send.next_seq;
 
-    if (recv.state == TCP_NONE || recv.wscale == WSCALE_UNKNOWN) begin
+    // the window field of a syn is never scaled
+    if (recv.state == TCP_NONE) begin
+      s1_next.recv_window = MAX_WINDOW;
+    end else if (recv.syn_window) begin
+      s1_next.recv_window = SEQ_W'(recv.window);
+    end else if (recv.wscale == WSCALE_UNKNOWN) begin
       s1_next.recv_window = MAX_WINDOW;
     end else begin
       s1_next.recv_window = SEQ_W'(recv.window) << recv.wscale;
     end
 
-    s1_next.peer_acked = desc.ack == recv.isn + seq_t'(1);
+    // ack - isn - 1 and next_seq - isn - 1, so an ack of the syn may reach the peer's next_seq
+    s1_next.ack_rel = desc.ack + ~recv.isn;
+    s1_next.sent_rel = recv.next_seq + ~recv.isn;
     s1_next.retransmit = desc.seq == send.isn;
     s1_next.ts_behind = (desc.ts_value - send.ts_recent) >= 32'h8000_0000;
 
@@ -125,7 +133,7 @@ module cro_tcpst_seq
     s2_next.data_seq = s1.data_seq;
     s2_next.seq_before = s1.seq_before;
     s2_next.end_seq = s1.end_seq;
-    s2_next.peer_acked = s1.peer_acked;
+    s2_next.peer_acked = s1.ack_rel <= s1.sent_rel;
     s2_next.retransmit = s1.retransmit;
     s2_next.ts_behind = s1.ts_behind;
     s2_next.closed = s1.closed;

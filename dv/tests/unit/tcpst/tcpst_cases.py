@@ -797,9 +797,103 @@ def stream_ends():
     return stream
 
 
+def syn_windows():
+    stream = Stream(make_cfg(), seed=23)
+    conn = open_connection(stream, client_ws=7, server_ws=7)
+    assert record_dir(conn.flow, 1)["syn_window"] == 1
+    conn.data(0, 100)
+
+    # the responder's window is still the field of its syn-ack
+    result = conn.data(0, 100, offset=3000, advance_counter=False)
+    assert result.out["pkt_class"] == L.CLASS_OUTSIDE
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    result = conn.data(0, 100, offset=900, advance_counter=False)
+    assert result.out["pkt_class"] == L.CLASS_FUTURE
+    result = conn.send(0, "R", offset=2000)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+
+    # the responder's next ack brings the scale in
+    conn.send(1, "A", window=1000)
+    assert record_dir(conn.flow, 1)["syn_window"] == 0
+    result = conn.data(0, 100, offset=3000, advance_counter=False)
+    assert result.out["pkt_class"] == L.CLASS_FUTURE
+
+    # a retransmitted syn-ack takes back an unscaled window
+    other = open_connection(stream, client_ws=7, server_ws=7)
+    other.send(1, "A", window=1000)
+    stream.send(other.flow, 1, "SA", seq=other.isn[1], ack=other.next[0], window=1000)
+    result = other.data(0, 100, offset=3000, advance_counter=False)
+    assert result.out["pkt_class"] == L.CLASS_FUTURE
+    return stream
+
+
+def simultaneous_open():
+    stream = Stream(make_cfg(), seed=24)
+    conn = Connection(stream, client_isn=0x10000, server_isn=0x90000)
+    stream.send(conn.flow, 0, "S", seq=conn.isn[0], wscale=7, timestamp=conn.timestamp[0])
+    stream.send(conn.flow, 1, "S", seq=conn.isn[1])
+    assert record_dir(conn.flow, 0)["wscale"] == 0 and record_dir(conn.flow, 1)["wscale"] == 0
+    assert record_dir(conn.flow, 0)["ts_enabled"] == 0
+    stream.send(conn.flow, 0, "SA", seq=conn.isn[0], ack=conn.next[1], wscale=7,
+                timestamp=conn.timestamp[0])
+    result = stream.send(conn.flow, 1, "SA", seq=conn.isn[1], ack=conn.next[0])
+    assert result.out["reason"] == L.REASON_NONE
+    conn.send(0, "A", timestamp=conn.timestamp[0])
+    conn.send(1, "A")
+    assert record_dir(conn.flow, 0)["state"] == L.TCP_OPEN
+    assert record_dir(conn.flow, 1)["state"] == L.TCP_OPEN
+
+    result = conn.data(1, 100, offset=4900, advance_counter=False)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    conn.data(0, 100, timestamp=conn.timestamp[0] + 2000)
+    result = conn.data(0, 100, timestamp=conn.timestamp[0] + 1000)
+    assert result.out["reason"] == L.REASON_NONE
+    assert result.out["pkt_class"] == L.CLASS_IN_ORDER
+
+    # with both options the scale and timestamps hold from the second syn
+    conn = Connection(stream, client_isn=0x20000, server_isn=0xA0000)
+    stream.send(conn.flow, 0, "S", seq=conn.isn[0], wscale=3, timestamp=conn.timestamp[0])
+    stream.send(conn.flow, 1, "S", seq=conn.isn[1], wscale=4, timestamp=conn.timestamp[1])
+    assert record_dir(conn.flow, 0)["wscale"] == 3 and record_dir(conn.flow, 1)["wscale"] == 4
+    assert record_dir(conn.flow, 1)["ts_enabled"] == 1
+    return stream
+
+
+def syn_data():
+    cfg = make_cfg(idle=300000, half_open=30)
+    cfg["tick_cycles"] = 16
+    stream = Stream(cfg, seed=25)
+    conn = Connection(stream, client_isn=0xFFFFFFC0, server_isn=0x3000)
+    result = stream.send(conn.flow, 0, "S", seq=conn.isn[0], length=100)
+    assert result.out["action"] == L.ACTION_CUT and result.out["length"] == 100
+    conn.next[0] = (conn.next[0] + 100) & MASK32
+    result = stream.send(conn.flow, 1, "SA", seq=conn.isn[1], ack=conn.next[0], length=60)
+    assert result.out["action"] == L.ACTION_CUT
+    assert record_dir(conn.flow, 0)["state"] == L.TCP_OPEN
+    conn.next[1] = (conn.next[1] + 60) & MASK32
+    conn.send(0, "A")
+    assert record_dir(conn.flow, 1)["state"] == L.TCP_OPEN
+    conn.data(0, 200)
+    conn.data(1, 300)
+
+    result = conn.data(0, 100, advance=75)
+    assert result.out["reason"] == L.REASON_NONE and result.out["delete_flow"] == 0
+    assert result.out["action"] == L.ACTION_CUT
+
+    # an ack between the isn and the peer's in-order point opens it, one past it does not
+    conn = Connection(stream, client_isn=0x5000, server_isn=0x6000)
+    stream.send(conn.flow, 0, "S", seq=conn.isn[0], length=100)
+    stream.send(conn.flow, 1, "SA", seq=conn.isn[1], ack=conn.isn[0] + 102)
+    assert record_dir(conn.flow, 0)["state"] == L.TCP_SYN
+    conn.send(1, "A", seq=conn.isn[1] + 1, ack=conn.isn[0] + 50)
+    assert record_dir(conn.flow, 0)["state"] == L.TCP_OPEN
+    return stream
+
+
 SCENARIOS = [handshake_variants, data_classes, fin_handling, rst_handling, expiry_classes, paws,
              midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes,
-             records_without_flow, paws_precedence, stream_ends]
+             records_without_flow, paws_precedence, stream_ends, syn_windows, simultaneous_open,
+             syn_data]
 
 
 # steps of a stream that exercise the lane rules: a fin closing a direction without a lane,
