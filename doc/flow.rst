@@ -483,12 +483,13 @@ counts. Every request is released, whether or not it had a record.
        result's for ``ACTION_STORE`` and zero otherwise. ``end_of_stream`` is also set by a cut
        FIN that cro_seg reports.
    * - Event
-     - The event of cro_tcpst. A packet refused for want of a handle raises
-       ``EVENT_HANDLES_EMPTY`` in place of ``EVENT_TABLE_FULL``, once until a deleted flow
-       returns a handle. Later refusals in that time raise no event. ``EVENT_PRESSURE_FLUSH``
-       carries in ``detail`` the blocks that cro_seg found in the direction when it flushed it
-       (``detail`` of the result's ``event_data``), which includes stores reported after the
-       tracker chose the direction.
+     - The event of cro_tcpst, or else the event of a ``SEG_DATA`` or ``SEG_DATAGRAM`` result,
+       which then carries the packet's sequence number and payload length. A packet refused for
+       want of a handle raises ``EVENT_HANDLES_EMPTY`` in place of ``EVENT_TABLE_FULL``, once
+       until a deleted flow returns a handle. Later refusals in that time raise no event.
+       ``EVENT_PRESSURE_FLUSH`` carries in ``detail`` the blocks that cro_seg found in the
+       direction when it flushed it (``detail`` of the result's ``event_data``), which includes
+       stores reported after the tracker chose the direction.
    * - Notice
      - Packets with ``ACTION_CUT``, on the lane of the direction, one cycle after dispatch.
        ``ctx_valid`` comes from the record as cro_tcpst received it. Each lane counts its

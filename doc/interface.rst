@@ -987,8 +987,8 @@ other code is decided by the lookup.
    * - 10
      - REASON_OUT_OF_WINDOW
      - 1
-     - The packet's last byte lies beyond the right edge of the window, or a SYN arrives on an
-       established direction, or a RST lies outside the window
+     - The packet's last byte lies beyond the right edge of the window or reaches a FIN of its
+       direction, or a SYN arrives on an established direction, or a RST lies outside the window
    * - 11
      - REASON_PAWS
      - 1
@@ -1092,7 +1092,11 @@ nothing, and any other RST gets ``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WIND
 
 A FIN ends its direction. When the FIN is reached in order the stream ends with end_of_stream and
 the direction is closed. A FIN that arrives out of order is held with the buffered data until the
-in-order point reaches it. A flow is closed when both directions have ended at their FIN.
+in-order point reaches it. A flow is closed when both directions have ended at their FIN. Once a
+direction has reached or holds a FIN at sequence number f, a packet with payload or FIN whose
+s + L lies after f (a byte at f or later, or a later FIN) gets ``REASON_OUT_OF_WINDOW`` and
+``EVENT_OUT_OF_WINDOW``, and nothing of it is stored or delivered. A FIN retransmitted at f, with
+or without bytes before it, is not refused for this reason.
 
 Buffering and overlaps
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -152,6 +152,11 @@ longer names returns the record's own fields.
        bytes in one packet)
    * - ``REASON_OLD_DATA``
      - Every byte of the packet lies before the in-order point that its quota flush set
+   * - ``REASON_OUT_OF_WINDOW``
+     - The array holds a FIN at f, and the kept bytes end after f (a byte at f or later, or a
+       FIN after f). Nothing is stored, and the result has ``event_valid`` set with
+       ``EVENT_OUT_OF_WINDOW``, which dispatch raises with the packet's own fields. A FIN
+       retransmitted at f is handled as before.
 
 Cut-through counts
 ~~~~~~~~~~~~~~~~~~

@@ -158,6 +158,9 @@ as follows. The first matching row applies.
    * - ``CLASS_CONTROL``
      - L = 0 and no FIN
      - Reason ``REASON_NONE``, action none
+   * - ``CLASS_OUTSIDE``
+     - d is ``TCP_CLOSED`` and s + L is not before n
+     - ``REASON_OUT_OF_WINDOW``, ``EVENT_OUT_OF_WINDOW``, not stored
    * - ``CLASS_IN_ORDER``
      - s = n
      - Kept bytes L
@@ -176,6 +179,11 @@ as follows. The first matching row applies.
 
 The first payload byte of a SYN or SYN+ACK has sequence number seq + 1, because the SYN itself
 takes seq. For every other packet s = seq.
+
+A closed direction has n one past its FIN, so the second row refuses every byte at or after the
+FIN and every later FIN, while a FIN retransmitted at its own sequence number is old. A FIN held
+out of order is known only to cro_seg, which refuses bytes beyond it in the same way
+(:doc:`seg`).
 
 Timestamps
 ~~~~~~~~~~

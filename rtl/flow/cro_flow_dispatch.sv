@@ -871,6 +871,12 @@ module cro_flow_dispatch
         event_data.detail <= cur_res.event_data.detail;
       end
 
+      // an event cro_seg raises for a packet names the packet, not the bytes kept after trim
+      if (packet && cur_has_res && cur_res.event_valid) begin
+        event_data.seq    <= cur.out.event_data.seq;
+        event_data.detail <= cur.out.event_data.detail;
+      end
+
       // an event of a packet without a flow names neither flow nor direction
       if (!record.fields.valid) begin
         event_data.flow_id <= '0;

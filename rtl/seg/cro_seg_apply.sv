@@ -283,6 +283,14 @@ module cro_seg_apply
             end else if (!request.op.seg_valid || (stale && !cut)) begin
               hand_over = 1'b1;
               answer    = 1'b0;
+            end else if (!stale && line_header.fin_valid && seq_lt(line_header.fin_seq, pkt_stop))
+            begin
+              // payload at or after a held fin, or a later fin, lies outside the stream
+              answer_res.reason      = REASON_OUT_OF_WINDOW;
+              answer_res.event_valid = 1'b1;
+              raise_event.kind       = EVENT_OUT_OF_WINDOW;
+              raise_event.seq        = request.op.seq;
+              raise_event.detail     = 26'(request.op.length);
             end else if (!stale && request.op.length != '0 && !seq_lt(
                     line_header.next_seq, pkt_stop
                 )) begin

@@ -849,7 +849,7 @@ module cro_seg_front
     end
     res.count_needed <= settle_created && !settle_counted;
     res.hold_handle <= s2_req.carry_hold || pass_dying != '0;
-    res.event_valid <= 1'b0;
+    res.event_valid <= answer_res.event_valid;
     res.event_data  <= raise_event;
 
     build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;

@@ -285,6 +285,8 @@ module cro_tcpst (
     if (accepted) begin
       if (s2.no_data) begin
         s3_next.pkt_class = CLASS_CONTROL;
+      end else if (send_state == TCP_CLOSED && s2.beyond_fin) begin
+        s3_next.pkt_class = CLASS_OUTSIDE;
       end else if (s3_next.capture || s3_next.pickup || s2.rel_zero) begin
         s3_next.pkt_class = CLASS_IN_ORDER;
       end else if (s2.rel_behind) begin

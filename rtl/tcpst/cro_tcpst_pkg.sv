@@ -33,6 +33,7 @@ package cro_tcpst_pkg;
     logic         fits_window;
     logic         rst_exact;
     logic         rst_in_window;
+    logic         beyond_fin;
     frame_len_t   trim;
   } stage2_t;
 

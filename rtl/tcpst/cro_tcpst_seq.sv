@@ -149,6 +149,9 @@ module cro_tcpst_seq
     s2_next.partly_new = !end_rel[SEQ_W-1] && end_rel != '0;
     s2_next.fits_window = end_rel <= s1.recv_window;
 
+    // s + L at or after n, which for a closed direction is one past its fin
+    s2_next.beyond_fin = s1.req.desc.flags.fin ? s2_next.partly_new : !end_rel[SEQ_W-1];
+
     s2_next.rst_exact = s1.rst_rel == '0;
     s2_next.rst_in_window = !s1.rst_rel[SEQ_W-1] && s1.rst_rel != '0 && s1.rst_rel < s1.recv_window;
 

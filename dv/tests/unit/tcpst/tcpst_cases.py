@@ -797,6 +797,46 @@ def stream_ends():
     return stream
 
 
+def payload_beyond_fin():
+    stream = Stream(make_cfg(), seed=22)
+    conn = open_connection(stream)
+    conn.data(0, 100, port=1)
+    result = conn.send(0, "FA", port=1)
+    assert result.out["action"] == L.ACTION_CUT and result.out["end_of_stream"] == 1
+    fin = conn.next[0]
+    conn.next[0] = (fin + 1) & MASK32
+
+    # bytes after the fin, at its own sequence number, or straddling it are refused
+    for seq, length in ((fin + 1, 30), (fin, 30), (fin - 50, 60), (fin + 5000, 10)):
+        result = conn.send(0, "PA", seq=seq & MASK32, length=length, port=1)
+        assert result.out["pkt_class"] == L.CLASS_OUTSIDE
+        assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+        assert result.out["event_valid"] and result.out["action"] == L.ACTION_NONE
+        assert result.out["event_data"]["kind"] == L.EVENT_OUT_OF_WINDOW
+
+    # a second fin after the first is refused, the fin itself and bytes before it are old
+    result = conn.send(0, "FA", seq=(fin + 1) & MASK32, port=1)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW and result.out["end_of_stream"] == 0
+    result = conn.send(0, "FA", seq=fin, port=1)
+    assert result.out["pkt_class"] == L.CLASS_OLD and result.out["event_valid"] == 0
+    result = conn.send(0, "FPA", seq=(fin - 40) & MASK32, length=40, port=1)
+    assert result.out["pkt_class"] == L.CLASS_OLD
+    result = conn.send(0, "PA", seq=(fin - 40) & MASK32, length=40, port=1)
+    assert result.out["reason"] == L.REASON_OLD_DATA
+    assert record_dir(conn.flow, 0)["next_seq"] == conn.next[0]
+
+    # a direction closed by a fin without a lane, and a datagram beyond a fin
+    conn.send(1, "FA")
+    other = open_connection(stream, client_isn=0x7FFFFFF0)
+    other.send(0, "FA")
+    result = other.send(0, "PA", offset=1, length=20)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    assert record_dir(other.flow, 0)["lane_valid"] == 1
+    result = other.send(0, "PA", offset=1, length=20, source=L.SOURCE_FRAG)
+    assert result.out["reason"] == L.REASON_OUT_OF_WINDOW
+    return stream
+
+
 def syn_windows():
     stream = Stream(make_cfg(), seed=23)
     conn = open_connection(stream, client_ws=7, server_ws=7)
@@ -892,8 +932,8 @@ def syn_data():
 
 SCENARIOS = [handshake_variants, data_classes, fin_handling, rst_handling, expiry_classes, paws,
              midstream_pickup, lane_binding, wrap_at_scale_14, lookup_outcomes,
-             records_without_flow, paws_precedence, stream_ends, syn_windows, simultaneous_open,
-             syn_data]
+             records_without_flow, paws_precedence, stream_ends, payload_beyond_fin, syn_windows,
+             simultaneous_open, syn_data]
 
 
 # steps of a stream that exercise the lane rules: a fin closing a direction without a lane,
