@@ -84,9 +84,10 @@ the ring write, the frame length and the frame-end pointer are computed from tha
 next cycle. ``tready`` depends on registered state and ``cfg.enable`` only, never on ``tkeep`` or
 ``tdata``.
 
-Every cycle with ``tvalid`` high and ``tready`` low is counted as backpressure. Bytes of a beat
-are counted from ``tkeep``, which must be contiguous from byte 0, and only the last beat of a frame
-may be partial. Byte 0 of the frame is ``tdata[7:0]``.
+A cycle with ``tvalid`` high and ``tready`` low is counted as backpressure while ``cfg.enable``
+is 1, so a pause is not counted. Bytes of a beat are counted from ``tkeep``, which must be
+contiguous from byte 0, and only the last beat of a frame may be partial. Byte 0 of the frame is
+``tdata[7:0]``.
 
 Clearing ``cfg.enable`` pauses ingress at the next frame boundary. When no frame is in progress,
 ``tready`` falls in the same cycle. Otherwise the remaining beats of the frame are accepted and

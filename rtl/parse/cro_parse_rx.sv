@@ -364,6 +364,6 @@ module cro_parse_rx
   assign stat_packet = accept && beat_last;
   assign stat_bytes_valid = accept;
   assign stat_bytes = 16'(beat_bytes);
-  assign stat_backpressure = rst_n && rx_valid && !rx_ready;
+  assign stat_backpressure = rst_n && enable && rx_valid && !rx_ready;
 
 endmodule
