@@ -118,7 +118,7 @@ module cro_buf_own_chk
     // a number is handed out only while no client holds it
     a_pop_unheld :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pop[c] |-> ptr[c] < block_ptr_t'(size) && !pop_held[c] && !pop_freeing[c] &&
+        pop[c] |-> int'(ptr[c]) < int'(size) && !pop_held[c] && !pop_freeing[c] &&
         (!pop[RESERVERS-1-c] || ptr[0] != ptr[1]));
 
     // staging queues hold reserved numbers only, and grants never exceed reservations
