@@ -473,9 +473,11 @@ counts. Every request is released, whether or not it had a record.
    * - Record
      - The record of cro_tcpst, with the flow ID and segment result applied. When the packet
        has a record and its payload was cut through, or stored at the in-order point, the
-       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``. The
-       action read here is the segment result's, so a store that cro_seg refused leaves both
-       fields as they were.
+       sender's direction gets ``ctx_valid`` set and ``ctx_replay`` = ``cfg.replay_mode``. So
+       does a result of ``SEG_DATA``, ``SEG_DATAGRAM`` or ``SEG_FLUSH`` with ``stream_begun``,
+       which covers stored bytes reached by a fill, a refusal or a flush. The action read here
+       is the segment result's, so a store that cro_seg refused leaves both fields as they were.
+       ``ctx_valid`` is also what marks the stream as begun for a deletion or valid RST.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

@@ -124,17 +124,19 @@ returned before. ``delivered`` starts at n, so the marker adds no bytes to the d
 notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
-action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``
-and ``fin_reached``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array (``seg_valid``
-0, not cut) sets ``gap`` when the direction owes a marker afterwards: the operation brought one,
-or its refusal skipped in-order bytes. Any other result that returns the array named by the record
-while a marker is owed sets ``gap`` with ``seg_valid`` 0 as well. Dispatch keeps that marker in the
-record. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the reason of a
-``SEG_DATA`` packet or a ``SEG_DATAGRAM`` with the result's. ``fin_reached`` is set when the in-order point
-has passed a held FIN, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
-for a FIN that is cut through. An offered operation keeps its tag and ``cut_count`` until
-cro_seg takes it. A ``SEG_DRAIN_END`` for an array that the record no
-longer names returns the record's own fields.
+action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``,
+``fin_reached`` and ``stream_begun``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array
+(``seg_valid`` 0, not cut) sets ``gap`` when the direction owes a marker afterwards: the operation
+brought one, or its refusal skipped in-order bytes. Any other result that returns the array named
+by the record while a marker is owed sets ``gap`` with ``seg_valid`` 0 as well. Dispatch keeps that
+marker in the record. Dispatch replaces ``action`` and, when cro_tcpst gave ``REASON_NONE``, the
+reason of a ``SEG_DATA`` packet or a ``SEG_DATAGRAM`` with the result's. ``fin_reached`` is set
+when the in-order point has passed a FIN, held or cut through here, also for an array that the
+record no longer names, and dispatch then closes the direction (``TCP_CLOSED``) as cro_tcpst does
+for a FIN that it cuts through. ``stream_begun`` is set when the direction's own array has a drain
+after the request, and dispatch then marks the stream as begun (``ctx_valid``). An offered
+operation keeps its tag and ``cut_count`` until cro_seg takes it. A ``SEG_DRAIN_END`` for an array
+that the record no longer names returns the record's own fields.
 
 .. list-table:: Reasons of a SEG_DATA result
    :header-rows: 1

@@ -515,11 +515,14 @@ module cro_flow_dispatch
     end
 
     // The lane saves a context or replay bytes once the direction has had a burst. A cut or an
-    // in-order store has its burst ahead of any later payload of the direction, but a store
-    // beyond the in-order point waits for the packet that fills the hole. The action is the
-    // segment result's, so a store that cro_seg refused leaves the flag as it was.
+    // in-order store has its burst ahead of any later payload of the direction, and so does an
+    // array that cro_seg reports with a drain, whichever request reached its stored bytes. A
+    // store beyond the in-order point waits for that. The action is the segment result's, so a
+    // store that cro_seg refused leaves the flag as it was.
     if (holds_line && record.fields.valid && (action == ACTION_CUT ||
-        (action == ACTION_STORE && cur.out.pkt_class != CLASS_FUTURE))) begin
+        (action == ACTION_STORE && cur.out.pkt_class != CLASS_FUTURE) ||
+        (cur_has_res && cur_res.stream_begun &&
+         cur.out.seg_op inside {SEG_DATA, SEG_DATAGRAM, SEG_FLUSH}))) begin
       dir_state.ctx_valid  = 1'b1;
       dir_state.ctx_replay = replay_mode;
     end

@@ -488,6 +488,7 @@ package cro_pkg;
     logic     count_needed;
     logic     hold_handle;
     logic     fin_reached;
+    logic     stream_begun;
     logic     event_valid;
     event_t   event_data;
   } seg_res_t;

@@ -826,8 +826,9 @@ module cro_seg_front
       res.seg_valid <= !settle_free && !stale;
       res.next_seq  <= (stale && !stores_payload(s2_req.op.op)) ? s2_req.op.next_seq :
           settled_header.next_seq;
-      res.fin_reached <= !stale && settled_header.fin_valid &&
-          !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
+      res.fin_reached <= (!stale || stores_payload(s2_req.op.op)) &&
+          settled_header.fin_valid && !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
+      res.stream_begun <= !stale && settled_header.drain != DRAIN_NONE;
     end
     if (s2_req.kind == REQ_OP && s2_req.peer) begin
       res.seg_ptr   <= s2_req.carry_seg_ptr;

@@ -552,6 +552,7 @@ seg_res_t = L.Struct("seg_res_t", [
     ("count_needed", 1),
     ("hold_handle", 1),
     ("fin_reached", 1),
+    ("stream_begun", 1),
     ("event_valid", 1),
     ("event_data", L.event_t),
 ])
