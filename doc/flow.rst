@@ -150,7 +150,7 @@ Pipeline
      - 2 or more
      - Queue, then write-back, hazard release, verdict register, notice and event
 
-A hit with the verdict port ready takes 18 cycles from the descriptor handshake to the verdict
+A hit with the verdict port ready takes 16 cycles from the descriptor handshake to the verdict
 (``hit_passes_miss`` in ``dv/tests/unit/lookup/test_lookup.py::test_lookup``).
 Every stage takes a new request every cycle. A request that misses leaves the pipeline at the
 decision stage of cro_fcache, and requests of other flows pass it.
@@ -425,7 +425,9 @@ Dispatch
 
 The results of cro_tcpst enter the 16-entry main queue in cro_tcpst order. cro_fcache sends a
 request to cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so
-the queue never overflows. Drain-done reports (``SOURCE_DRAIN``) need no record and are not
+the queue never overflows. A result that finds the queue empty is held in a one-entry register
+ahead of it and is the head in the next cycle, because the queue RAM takes three cycles from push
+to head. Results that arrive while the register is full go through the queue behind it. Drain-done reports (``SOURCE_DRAIN``) need no record and are not
 ordered with their flow's packets, so they do not enter the lookup. The two drain-done request
 slots are taken round robin into a 16-entry drain-done queue of their own, which holds the
 ``ctl`` of each report and is read as an item with ``seg_op`` ``SEG_DRAIN_END`` and lookup

@@ -315,7 +315,8 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
        length, header length and TCP data offset, in a ``cro_ram_1r1w``
    * - Verdict FIFO
      - 128 x 122 bits
-     - Verdicts in arrival order, in a ``cro_fifo`` on a RAM
+     - Verdicts in arrival order, in a ``cro_fifo`` on a RAM, and one more in a register ahead of
+       it
    * - Slot flags
      - 128 x 12 bits
      - Read-out done, descriptor pending, ring end pointer, in flops
@@ -375,10 +376,10 @@ length (preamble, start delimiter and gap), and a cycle of 2.604 ns carries 32.5
    * - Ring of 512 beats
      - 668 cycles of 65-byte frames
 
-A cached flow's slot lives about 44 cycles past its last beat (``test_latency`` of
-``dv/tests/top/test_top.py`` measures 44 cycles to the first payload byte at the scanner against a
-target of 48), which needs about 18 slots and 36 beats, so the miss sets the size of the slot
-table. A verdict latency of up to about 300 cycles (330 cycles less the parse and the read-out)
+A cached flow's slot lives at most about 46 cycles past its last beat (``test_latency`` of
+``dv/tests/top/test_top.py`` measures 41 cycles to the first payload byte at the scanner for a
+500-byte payload, and payloads of 200 bytes or fewer take 46, against a target of 48), which needs
+about 18 slots and 36 beats, so the miss sets the size of the slot table. A verdict latency of up to about 300 cycles (330 cycles less the parse and the read-out)
 is held without backpressure, about 120 cycles more than a miss takes at the 120-cycle DRAM
 model.
 
@@ -391,6 +392,10 @@ none with 512 beats and 128 slots, so the ring keeps 512 beats. It holds one fra
 Read-out picks the next frame from the oldest bypass frame and the head of the verdict FIFO,
 alternating when both are waiting, so neither kind waits behind the other. Bypass frames leave in
 arrival order among themselves, and verdict frames in verdict order.
+
+A verdict that arrives while the FIFO is empty is held in the register and is the head in the
+next cycle, because the RAM of the FIFO takes three cycles from push to head. Verdicts that arrive
+while the register is full go through the FIFO behind it.
 
 Read-out and realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -472,7 +477,7 @@ With a single frame and an idle pipeline, ``latency_test`` of ``dv/tests/unit/pa
 measures the cycles from the clock edge that accepts a beat or a verdict to the edge that raises
 the next valid. The descriptor is valid on ``desc`` 15 cycles after the last beat of a 65-byte
 frame, 10 cycles after that of a 554-byte frame and 9 cycles after that of a 1,454-byte frame.
-The first pass-through beat is valid 7 cycles after the verdict is accepted.
+The first pass-through beat is valid 5 cycles after the verdict is accepted.
 
 Statistics
 ----------
