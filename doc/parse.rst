@@ -496,7 +496,7 @@ Each index of ``stat.inc`` pulses for one cycle per event, with the amount in th
    * - 1
      - Bytes received, amount the bytes of the accepted beat
    * - 2
-     - Cycles with ``rx.tvalid`` high and ``rx.tready`` low, amount 1
+     - Cycles with ``rx.tvalid`` high and ``rx.tready`` low while ``cfg.enable`` is 1, amount 1
    * - 3 + r
      - Frames given reason r by the parser (r from 1 to 18, only the parser's codes occur), amount
        1. Index 3 is unused.

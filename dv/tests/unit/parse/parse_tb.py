@@ -236,7 +236,9 @@ class ParseBench:
                 self.accepted_frames += 1
                 self.last_beats.append(self.cycle)
         if tvalid and not tready:
-            self.backpressure_cycles += 1
+            # a pause with cfg.enable low is not counted as backpressure
+            if self.cfg["enable"]:
+                self.backpressure_cycles += 1
             if self.watch_tready:
                 self.tready_drops += 1
 
