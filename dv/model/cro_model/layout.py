@@ -265,7 +265,7 @@ dir_state_t = Struct("dir_state_t", [
     ("isn", SEQ_W),
     ("window", WINDOW_W),
     ("wscale", WSCALE_W),
-    ("wscale_offered", 1),
+    ("syn_window", 1),
     ("ts_recent", TS_W),
     ("ts_enabled", 1),
     ("state", 3),

@@ -14,10 +14,20 @@ def signed32(value):
     return value - (1 << 32) if value & 0x80000000 else value
 
 
+# the window field of a syn or syn-ack is never scaled (rfc 7323, 2.2)
 def window_of(direction):
-    if direction["state"] == L.TCP_NONE or direction["wscale"] == L.WSCALE_UNKNOWN:
+    if direction["state"] == L.TCP_NONE:
+        return MAX_WINDOW
+    if direction["syn_window"]:
+        return direction["window"]
+    if direction["wscale"] == L.WSCALE_UNKNOWN:
         return MAX_WINDOW
     return direction["window"] << direction["wscale"]
+
+
+# an ack of a syn is taken from isn + 1 up to the peer's in-order point (rfc 9293, 3.10.7.3)
+def acks_syn(ack, peer):
+    return ((ack - peer["isn"] - 1) & MASK32) <= ((peer["next_seq"] - peer["isn"] - 1) & MASK32)
 
 
 def timeout_of(fields, cfg):
@@ -268,23 +278,33 @@ def packet_request(tcpst_in, cfg):
     seq = desc["seq"]
     length = desc["payload_len"]
     fin = flags["fin"]
-    wscale = min(desc["wscale"], L.WSCALE_MAX)
+    wscale = min(desc["wscale"], L.WSCALE_MAX) if desc["wscale_present"] else L.WSCALE_UNKNOWN
 
-    def take_syn(direction):
+    # the second syn of a connection settles the options of both directions
+    def take_syn(direction, peer):
         direction["isn"] = seq
         direction["next_seq"] = (seq + 1) & MASK32
         direction["window"] = desc["window"]
-        direction["wscale_offered"] = desc["wscale_present"]
+        direction["syn_window"] = 1
         direction["wscale"] = wscale
         direction["ts_enabled"] = desc["ts_present"]
         direction["ts_recent"] = desc["ts_value"]
         direction["state"] = L.TCP_SYN
+        if peer["state"] != L.TCP_SYN:
+            return
+        if L.WSCALE_UNKNOWN in (direction["wscale"], peer["wscale"]):
+            direction["wscale"] = 0
+            peer["wscale"] = 0
+        if not (direction["ts_enabled"] and peer["ts_enabled"]):
+            direction["ts_enabled"] = 0
+            peer["ts_enabled"] = 0
 
     def out_of_window():
         expected.event(L.EVENT_OUT_OF_WINDOW, fields)
         return refuse(L.REASON_OUT_OF_WINDOW)
 
     # syn handling
+    syn_acked = flags["ack"] and r["state"] == L.TCP_SYN and acks_syn(desc["ack"], r)
     if flags["syn"]:
         if created and flags["ack"]:
             expected.ambiguous = "syn-ack creating a flow"
@@ -292,20 +312,14 @@ def packet_request(tcpst_in, cfg):
         if d["state"] == L.TCP_SYN and d["isn"] == seq:
             pass
         elif not flags["ack"] and d["state"] == L.TCP_NONE:
-            take_syn(d)
+            take_syn(d, r)
         elif flags["ack"] and d["state"] == L.TCP_NONE and r["state"] == L.TCP_SYN:
-            take_syn(d)
-            if not (d["wscale_offered"] and r["wscale_offered"]):
-                d["wscale"] = 0
-                r["wscale"] = 0
-            if not (d["ts_enabled"] and r["ts_enabled"]):
-                d["ts_enabled"] = 0
-                r["ts_enabled"] = 0
-            if desc["ack"] == (r["isn"] + 1) & MASK32:
+            take_syn(d, r)
+            if syn_acked:
                 r["state"] = L.TCP_OPEN
         else:
             return out_of_window()
-    elif flags["ack"] and r["state"] == L.TCP_SYN and desc["ack"] == (r["isn"] + 1) & MASK32:
+    elif syn_acked:
         r["state"] = L.TCP_OPEN
         if flags["rst"]:
             expected.ambiguous = "rejected rst whose ack opens the peer"
@@ -318,6 +332,7 @@ def packet_request(tcpst_in, cfg):
         d["isn"] = (seq - 1) & MASK32
         d["wscale"] = L.WSCALE_UNKNOWN
         d["window"] = desc["window"]
+        d["syn_window"] = 0
         d["ts_enabled"] = desc["ts_present"]
         d["ts_recent"] = desc["ts_value"]
         d["state"] = L.TCP_PICKED
@@ -347,6 +362,7 @@ def packet_request(tcpst_in, cfg):
     # window update
     if flags["ack"]:
         d["window"] = desc["window"]
+        d["syn_window"] = flags["syn"]
 
     if reset:
         fields["last_seen"] = now
@@ -372,6 +388,11 @@ def packet_request(tcpst_in, cfg):
     elif ((seq + span - d["next_seq"]) & MASK32) <= window_of(r):
         pkt_class = L.CLASS_FUTURE
     else:
+        pkt_class = L.CLASS_OUTSIDE
+
+    # a closed direction has its in-order point one past its fin, so a byte at the fin's
+    # sequence number or later, or a second fin, lies beyond it
+    if d["state"] == L.TCP_CLOSED and span and signed32(seq + length - d["next_seq"]) >= 0:
         pkt_class = L.CLASS_OUTSIDE
 
     # paws

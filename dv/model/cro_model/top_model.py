@@ -345,11 +345,20 @@ class TopModel:
 
         direction = flow.direction(d)
         side = flow.sides[d]
+        start = out["offset"]
+
+        # cro_seg holds the sequence number of a fin out of order and refuses bytes beyond it
+        if (side.fin_offset is not None and direction["state"] != L.TCP_CLOSED
+                and tcpst_model.signed32(start + len(kept) - side.fin_offset) > 0):
+            outcome.reason = L.REASON_OUT_OF_WINDOW
+            self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
+                        packet_detail(desc))
+            return
+
         if kept and not direction["lane_valid"]:
             # the lane is that of the first payload-carrying packet, in order or not
             direction["lane"] = port
             direction["lane_valid"] = 1
-        start = out["offset"]
         point = flow.offset_of(d, direction["next_seq"])
         if in_order:
             if not self._store_in_order(flow, d, start, kept, desc, outcome):

@@ -161,10 +161,11 @@ def test_fragments_in_full_design():
     model = TopModel(FULL_DESIGN, digest_key=rng.getrandbits(384))
     for ipv6 in (False, True):
         talk = Conversation(rng, "t", ipv6=ipv6, client_port=0, server_port=0)
-        items = talk.handshake() + [talk.data(0, 10)] + talk.fragments(0, 1400, 400)
+        opening = talk.handshake() + [talk.data(0, 10)]
+        items = opening + talk.fragments(0, 1400, 400)
         items.append(talk.data(0, 30))
         outcomes = feed(model, items)
-        assert {outcome.reason for outcome in outcomes[4:-1]} == {L.REASON_FRAGMENT}
+        assert {outcome.reason for outcome in outcomes[len(opening):-1]} == {L.REASON_FRAGMENT}
         assert stream_bytes(outcomes[0].flow, 0) == bytes(talk.sent[0])
 
 

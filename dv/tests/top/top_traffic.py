@@ -104,28 +104,34 @@ class Conversation:
 
     # handshake
 
-    def syn(self, side=0):
+    def syn(self, side=0, length=0, window=None):
         options = []
         if self.wscale[side] is not None:
             options.append(("WScale", self.wscale[side]))
         if self.timestamps:
             options.append(("Timestamp", (self.ts[side], 0)))
-        data = self.frame(side, "S", ack=0, options=options)
-        self.next[side] = (self.next[side] + 1) & MASK32
+        payload = self.payload(length) if length else b""
+        data = self.frame(side, "S", ack=0, options=options, payload=payload, window=window)
+        self.sent[side] += payload
+        self.next[side] = (self.next[side] + 1 + len(payload)) & MASK32
         return self.item(side, data, "syn")
 
-    def syn_ack(self, side=1):
+    def syn_ack(self, side=1, length=0, window=None):
         options = []
         if self.wscale[side] is not None:
             options.append(("WScale", self.wscale[side]))
         if self.timestamps:
             options.append(("Timestamp", (self.ts[side], self.ts[side ^ 1])))
-        data = self.frame(side, "SA", seq=self.isn[side], options=options)
-        self.next[side] = (self.isn[side] + 1) & MASK32
+        payload = self.payload(length) if length else b""
+        data = self.frame(side, "SA", seq=self.isn[side], options=options, payload=payload,
+                          window=window)
+        self.sent[side] += payload
+        self.next[side] = (self.isn[side] + 1 + len(payload)) & MASK32
         return self.item(side, data, "syn-ack")
 
+    # the responder's ack brings its scale in, because the window of its syn-ack is unscaled
     def handshake(self):
-        return [self.syn(0), self.syn_ack(1), self.ack(0)]
+        return [self.syn(0), self.syn_ack(1), self.ack(0), self.ack(1)]
 
     def ack(self, side):
         return self.item(side, self.frame(side, "A"), "ack")
