@@ -548,6 +548,12 @@ pytest tests: the case and the check of those categories.
    * - ``pool_context_datagram``
      - Context mode. A direction's first payload is a reassembled datagram, followed by two
        packets. Its first burst must start with a fresh context beat.
+   * - ``pool_flushed_streams_end``
+     - POOL_BLOCKS 256, LOW_WATERMARK 64, HIGH_WATERMARK 128. Eight directions store six
+       segments of 1,000 bytes behind a hole (seven for the first), and the last store of the
+       eighth raises pressure.
+       A valid RST from the other direction ends one flushed flow and the rest expire. Every
+       stream that a flush began must end with abort.
    * - ``pool_reset``
      - Resets of 3 cycles during the clear sweep, 1 cycle while pressure flushes drain and 8
        cycles while the sweep deletes flows. In each cycle of reset and the two after it every
@@ -1551,6 +1557,33 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
        nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
        ``::test_pool_arrays``
+   * - C10
+     - An in-order FIN after a drain has returned the direction's segment array
+     - test: ``top/test_top.py::test_fin_after_drain_closes`` (the other direction's FIN closes
+       the flow and an ACK gets ``REASON_FLOW_RESET``), ``::test_fin_after_drain_expires``
+       (nothing of the direction follows its end_of_stream when the flow expires)
+   * - C11
+     - Streams that only a pressure flush delivered, ended by a valid RST or by expiry
+     - test: ``top/test_top_pool.py::test_pool_flushed_streams_end`` (eight directions of 24 to
+       28 blocks behind a hole with POOL_BLOCKS 256, flushed directions aborted on an empty data
+       beat at the end of their delivered bytes)
+   * - C12
+     - Payload beyond a FIN that was reached or is held
+     - test: ``top/test_top.py::test_payload_beyond_reached_fin``,
+       ``::test_payload_beyond_held_fin`` (``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WINDOW``,
+       nothing stored or delivered after end_of_stream)
+   * - C13
+     - The window of a SYN+ACK is not scaled
+     - test: ``top/test_top.py::test_syn_window_unscaled`` (scale 7 both ways, window 1,000,
+       a segment 3,000 bytes ahead refused before the responder's next ACK and stored after it)
+   * - C14
+     - A simultaneous open in which one SYN carries window scale and timestamps
+     - test: ``top/test_top.py::test_simultaneous_open_options`` (the peer's payload checked
+       against an unscaled window, an older TSval passed)
+   * - C15
+     - Data on the SYN and SYN+ACK, acknowledged past ISN + 1
+     - test: ``top/test_top.py::test_syn_data_established`` (both directions established, so
+       the flow outlives the half-open timeout)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

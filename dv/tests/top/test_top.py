@@ -352,3 +352,33 @@ def test_recreate_with_buffered_data():
 
 def test_owed_gap():
     run_checked("owed_gap")
+
+
+# stream ends and connection rules
+
+def test_fin_after_drain_closes():
+    run_checked("fin_after_drain_closes")
+
+
+def test_fin_after_drain_expires():
+    run_checked("fin_after_drain_expires")
+
+
+def test_payload_beyond_reached_fin():
+    run_checked("payload_beyond_reached_fin")
+
+
+def test_payload_beyond_held_fin():
+    run_checked("payload_beyond_held_fin")
+
+
+def test_syn_window_unscaled():
+    run_checked("syn_window_unscaled")
+
+
+def test_simultaneous_open_options():
+    run_checked("simultaneous_open_options")
+
+
+def test_syn_data_established():
+    run_checked("syn_data_established")

@@ -70,3 +70,13 @@ def test_pool_reset_gate():
 
 def test_pool_reset_stale():
     expect("pool_reset", RESET_CHECKS, "pool_reset_stale", MODULE)
+
+
+def test_pool_flushed_streams_end():
+    expect("pool_flushed_streams_end", "pool_flushed_streams_end_flush",
+           "pool_flushed_streams_end", MODULE)
+
+
+def test_pool_flushed_streams_end_flush():
+    expect("pool_flushed_streams_end", "pool_flushed_streams_end_flush",
+           "pool_flushed_streams_end_flush", MODULE)

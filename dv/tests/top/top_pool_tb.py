@@ -840,3 +840,77 @@ async def pool_reset_gate(dut):
 @cocotb.test()
 async def pool_reset_stale(dut):
     B.check_known("stale_read")
+
+
+# streams that only a pressure flush delivered, ended by a valid rst or an expiry
+
+FLUSHED_HOLE = 1000
+FLUSHED_PIECE = 1000
+FLUSHED_STRIDE = 1100
+
+
+def flow_of(bench, conversation):
+    for item in bench.items:
+        if item.conversation is conversation and item.outcome.flow is not None:
+            return item.outcome.flow
+    return None
+
+
+@cocotb.test()
+async def pool_flushed_streams_end(dut):
+    bench = await setup(dut, SEED + 67, "pool_flushed_streams_end",
+                        known=("double_flush", "flush_choice"))
+    timeout = 1000
+    await bench.bring_up(pool=256, tick_cycles=64, timeouts={"idle_timeout": timeout})
+    await bench.write(B.LOW_WATERMARK, 64)
+    await bench.write(B.HIGH_WATERMARK, 128)
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"flushed{index}", index, client_port=index & 1,
+                                     server_port=index & 1) for index in range(8)]
+    await bench.run([conversation.handshake() for conversation in conversations])
+    await bench.quiesce()
+
+    # six segments of 24 blocks behind a hole, seven for the first direction, so the largest
+    # is tracked long before the eighth direction's last store takes the free blocks below the
+    # low mark
+    holders = []
+    for index, conversation in enumerate(conversations):
+        conversation.clean = False
+        count = 7 if index == 0 else 6
+        body = conversation.payload(FLUSHED_HOLE + FLUSHED_STRIDE * count)
+        conversation.body = [body, b""]
+        starts = [FLUSHED_HOLE + FLUSHED_STRIDE * position for position in range(count)]
+        holders.append([conversation.at(0, start, body[start:start + FLUSHED_PIECE], "held")
+                        for start in starts])
+    await bench.run(holders[:7])
+    await bench.quiesce()
+    await bench.no_pressure_yet("the eighth direction's stores")
+    await bench.run(holders[7:])
+    await bench.quiesce()
+    events = await bench.pop_events()
+    chosen, _ = bench.choose(events)
+    bench.compare_events(events)
+    if not chosen:
+        bench.error("no EVENT_PRESSURE_FLUSH after the eighth direction's stores")
+    await bench.check_gauges()
+    await bench.pressure_clear("the eighth direction's stores")
+
+    # a valid rst from the other direction of one flushed flow, expiry for the rest
+    flushed = {flow.number for flow, _ in chosen}
+    reset = next((conversation for conversation in conversations
+                  if flow_of(bench, conversation) is not None
+                  and flow_of(bench, conversation).number in flushed), None)
+    if reset is not None:
+        await bench.run([[reset.rst(1)]])
+        await bench.quiesce()
+    await bench.wait_ticks(timeout + 4)
+    await bench.run([[conversation.ack(0)] for conversation in conversations
+                     if conversation is not reset])
+    bench.finish_checks()
+    await bench.finish()
+
+
+@cocotb.test()
+async def pool_flushed_streams_end_flush(dut):
+    B.check_known("double_flush")
+    B.check_known("flush_choice")

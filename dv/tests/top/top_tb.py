@@ -1,4 +1,5 @@
 import os
+from collections import Counter
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -1436,3 +1437,183 @@ async def recreate_with_buffered_data(dut):
     await settle(bench)
     await bench.check_gauges()
     await bench.finish()
+
+
+# stream ends and connection rules
+
+async def fin_after_drain(dut, seed, name, ending):
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=name)
+    await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": 40})
+    rng = bench.rng
+    conversation = with_body(Conversation(rng, name, client_port=0, server_port=0), (700, 100))
+    script = conversation.handshake() + spans(conversation, 1, [(0, 100)])
+    script += spans(conversation, 0, [(400, 700), (0, 400)])
+    await bench.run([script])
+    await settle(bench)
+
+    # the array that the drain returned is gone, and the fin must still close the direction
+    finish_body(conversation, 0)
+    finish_body(conversation, 1)
+    await bench.run([[conversation.fin(0, 40)]])
+    await settle(bench)
+    if ending == "fin":
+        await bench.run([[conversation.fin(1), conversation.ack(0)]])
+        await bench.finish([conversation])
+        return
+    conversation.clean = False
+    await ClockCycles(dut.clk, 64 * 60)
+    await bench.run([[conversation.data(1, 50)]])
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_after_drain_closes(dut):
+    await fin_after_drain(dut, SEED + 80, "fin_drained", "fin")
+
+
+@cocotb.test()
+async def fin_after_drain_expires(dut):
+    await fin_after_drain(dut, SEED + 81, "fin_drained_expiry", "expiry")
+
+
+@cocotb.test()
+async def payload_beyond_reached_fin(dut):
+    bench = await setup(dut, SEED + 82, features=FULL_DESIGN, name="beyond_reached_fin")
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = Conversation(rng, "beyond_reached", client_port=1, server_port=1)
+    conversation.clean = False
+    script = conversation.handshake() + [conversation.data(0, 100), conversation.fin(0)]
+    script.append(conversation.raw(0, payload=rng.randbytes(30), note="beyond the fin"))
+    script += [conversation.data(1, 60), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    beyond = [event for event in bench.model.events if event.kind == L.EVENT_OUT_OF_WINDOW]
+    if len(beyond) != 1:
+        bench.error(f"the model raises {len(beyond)} EVENT_OUT_OF_WINDOW, the stimulus asks "
+                    f"for 1")
+    await bench.finish()
+
+
+@cocotb.test()
+async def payload_beyond_held_fin(dut):
+    bench = await setup(dut, SEED + 83, features=FULL_DESIGN, name="beyond_held_fin")
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = with_body(Conversation(rng, "beyond_held", client_port=0, server_port=0),
+                             (400, 0))
+    conversation.clean = False
+    script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+    script.append(conversation.at(0, 400, b"", "held fin", flags="FA"))
+    script += spans(conversation, 0, [(300, 400)])
+    script.append(conversation.at(0, 420, rng.randbytes(30), "beyond the held fin"))
+    script += spans(conversation, 0, [(100, 300)], "fill")
+    await bench.run([script])
+    await settle(bench)
+
+    # both fins close the flow, and a syn on its 5-tuple deletes it
+    finish_body(conversation, 0)
+    conversation.next[0] = (conversation.next[0] + 1) & 0xFFFFFFFF
+    await bench.run([[conversation.data(1, 50), conversation.fin(1)]])
+    await settle(bench)
+    reconnect = Conversation(rng, "after_held", client=conversation.endpoints[0],
+                             server=conversation.endpoints[1], client_port=0, server_port=0)
+    reconnect.clean = False
+    await bench.run([reconnect.handshake() + [reconnect.data(0, 200)]])
+    beyond = [event for event in bench.model.events if event.kind == L.EVENT_OUT_OF_WINDOW]
+    if len(beyond) != 1:
+        bench.error(f"the model raises {len(beyond)} EVENT_OUT_OF_WINDOW, the stimulus asks "
+                    f"for 1")
+    await bench.finish()
+
+
+@cocotb.test()
+async def syn_window_unscaled(dut):
+    bench = await setup(dut, SEED + 84, features=FULL_DESIGN, name="syn_window")
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = with_body(Conversation(rng, "syn_window", client_port=0, server_port=1,
+                                          wscale=(7, 7)), (3300, 0))
+    conversation.clean = False
+    script = [conversation.syn(), conversation.syn_ack(window=1000), conversation.ack(0)]
+    script += spans(conversation, 0, [(0, 100), (3100, 3200)])
+
+    # the responder's first ack after its syn-ack scales its window
+    script.append(conversation.item(1, conversation.frame(1, "A", window=1000), "ack"))
+    script += spans(conversation, 0, [(3100, 3200)], "scaled")
+    script += spans(conversation, 0, [(start, min(start + 1400, 3100))
+                                      for start in range(100, 3100, 1400)] + [(3200, 3300)])
+    finish_body(conversation, 0)
+    script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+    await bench.run([script])
+    outside = [event for event in bench.model.events if event.kind == L.EVENT_OUT_OF_WINDOW]
+    if len(outside) != 1:
+        bench.error(f"the model raises {len(outside)} EVENT_OUT_OF_WINDOW, the stimulus asks "
+                    f"for 1")
+    await bench.finish()
+
+
+@cocotb.test()
+async def simultaneous_open_options(dut):
+    bench = await setup(dut, SEED + 85, features=FULL_DESIGN, name="simultaneous_open")
+    await bench.bring_up()
+    rng = bench.rng
+    conversation = Conversation(rng, "simultaneous", client_port=0, server_port=0,
+                                wscale=(7, None), window=1000)
+    conversation.clean = False
+    stamp = conversation.ts[0]
+
+    def frame(side, flags, note, options=(), **fields):
+        return conversation.item(side, conversation.frame(side, flags, options=list(options),
+                                                          **fields), note)
+
+    # only the first syn carries the scale and timestamp options
+    isn0, isn1 = conversation.isn
+    script = [frame(0, "S", "syn", [("WScale", 7), ("Timestamp", (stamp, 0))], seq=isn0, ack=0),
+              frame(1, "S", "syn", seq=isn1, ack=0)]
+    conversation.next = [(isn0 + 1) & 0xFFFFFFFF, (isn1 + 1) & 0xFFFFFFFF]
+    script += [frame(0, "SA", "syn-ack", [("WScale", 7), ("Timestamp", (stamp + 1, 0))],
+                     seq=isn0),
+               frame(1, "SA", "syn-ack", seq=isn1),
+               frame(0, "A", "ack", [("Timestamp", (stamp + 2, 0))]),
+               frame(1, "A", "ack")]
+    script.append(conversation.raw(1, seq_delta=4900, payload=rng.randbytes(100),
+                                   note="beyond an unscaled window", options=[]))
+
+    # timestamps were not agreed, so an older TSval is no PAWS failure
+    for value in (stamp + 3000, stamp + 2000):
+        payload = rng.randbytes(100)
+        script.append(frame(0, "PA", "data", [("Timestamp", (value, 0))], payload=payload))
+        conversation.sent[0] += payload
+        conversation.next[0] = (conversation.next[0] + len(payload)) & 0xFFFFFFFF
+    script += [frame(0, "FA", "fin", [("Timestamp", (stamp + 3001, 0))]),
+               frame(1, "FA", "fin", ack=conversation.next[0] + 1)]
+    await bench.run([script])
+    kinds = Counter(event.kind for event in bench.model.events)
+    if kinds[L.EVENT_OUT_OF_WINDOW] != 1 or kinds[L.EVENT_PAWS]:
+        bench.error(f"the model raises {kinds[L.EVENT_OUT_OF_WINDOW]} EVENT_OUT_OF_WINDOW and "
+                    f"{kinds[L.EVENT_PAWS]} EVENT_PAWS, the stimulus asks for 1 and 0")
+    await bench.finish()
+
+
+@cocotb.test()
+async def syn_data_established(dut):
+    bench = await setup(dut, SEED + 86, features=FULL_DESIGN, name="syn_data")
+    await bench.bring_up(tick_cycles=16,
+                         timeouts={"idle_timeout": 300000, "half_open_timeout": 30})
+    rng = bench.rng
+    conversation = Conversation(rng, "syn_data", client_port=0, server_port=1)
+    script = [conversation.syn(length=100), conversation.syn_ack(length=60),
+              conversation.ack(0), conversation.data(0, 200), conversation.data(1, 300)]
+    await bench.run([script])
+    await bench.quiesce()
+
+    # past the half-open timeout, well inside the idle one
+    await ClockCycles(dut.clk, 16 * 75)
+    await bench.run([[conversation.data(0, 100), conversation.fin(0), conversation.fin(1),
+                      conversation.ack(0)]])
+    states = [bench.model.flows[key].direction(index)["state"]
+              for key in bench.model.flows for index in (0, 1)]
+    if len(bench.model.all_flows) != 1 or bench.model.counters["flows_deleted"]:
+        bench.error(f"the model deletes the flow (directions {states}), the stimulus asks for "
+                    f"both directions established")
+    await bench.finish([conversation])
