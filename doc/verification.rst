@@ -182,9 +182,10 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        reset_test, enable_test, spec_cases_test, send_fairness_test
    * - cro_tcpst
      - ``tb_cro_tcpst``
-     - ``unit/tcpst/test_tcpst.py::test_tcpst``, ``::test_tcpst_random``
-     - directed_scenarios, reset_in_traffic, random_stream (``::test_tcpst_random``, a strict
-       expected failure until a datagram on an expired flow that holds segments is stored)
+     - ``unit/tcpst/test_tcpst.py::test_tcpst``, ``::test_tcpst_random``,
+       ``::test_tcpst_random_strict``
+     - directed_scenarios, reset_in_traffic, random_stream (``::test_tcpst_random``),
+       random_stream_strict (``::test_tcpst_random_strict``)
    * - cro_age, cro_age_sweep, cro_age_track
      - ``tb_cro_age``
      - ``unit/age/test_age.py::test_age``
@@ -232,6 +233,15 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        counters_cross_high_word, gauges_and_status, event_queue, event_threshold_interrupt,
        interrupt_clear_races, bus_corner_cases, reset_in_mid_traffic, random_register_traffic,
        random_raw_traffic
+
+The random stream of cro_tcpst has 6,000 steps over up to 24 connections: handshakes with
+scales 0 to 15, sequence numbers across the 2^32 wrap, RST validation, PAWS, data in and far out
+of the window, and drain, probe and flush requests. random_stream checks every step against the
+model except the datagrams whose lookup deletes the flow and creates it again (internal rule 5 of
+:doc:`interface`, 12 steps), which it counts and logs. It fails on any other mismatch, on a
+latency that changes or lies outside 1 to 6 cycles, and when fewer than 5,001 steps are checked.
+random_stream_strict runs the same stream with those datagrams checked as well and is a strict
+expected failure until a datagram on an expired flow that holds segments is stored.
 
 The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
 store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected
@@ -1353,7 +1363,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - F15
      - cro_tcpst: 32-bit wrap-around sequence checks against scaled windows up to 1 GB, PAWS
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: data_classes,
-       wrap_at_scale_14, paws, paws_precedence), ``::test_tcpst_random`` (random_stream)
+       wrap_at_scale_14, paws, paws_precedence), ``::test_tcpst_random`` (random_stream,
+       the rule-5 datagrams set apart), ``::test_tcpst_random_strict`` (random_stream_strict)
    * - F16
      - cro_tcpst: RST validation
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling);

@@ -26,6 +26,9 @@ class TcpstBench:
         self.failures = []
         self.checked = 0
         self.skipped = 0
+        self.set_apart = None
+        self.apart = 0
+        self.apart_failures = []
         self.cfg = None
         self.in_reset = False
 
@@ -68,8 +71,13 @@ class TcpstBench:
         if step.expected.ambiguous:
             self.skipped += 1
             return
-        self.checked += 1
         errors = step.expected.mismatches(seen)
+        if self.set_apart is not None and self.set_apart(step):
+            self.apart += 1
+            if errors:
+                self.apart_failures.append(describe(step, errors))
+            return
+        self.checked += 1
         if errors:
             self.failures.append(describe(step, errors))
 
@@ -116,11 +124,23 @@ class TcpstBench:
             path.write_text("\n\n".join(self.failures) + "\n")
         self.dut._log.info("%s: %d checked, %d skipped as open in the rules, latencies %s",
                            self.name, self.checked, self.skipped, sorted(self.latencies))
+        if self.set_apart is not None:
+            self.dut._log.info("%s: %d steps set apart, %d of them differ from the model",
+                               self.name, self.apart, len(self.apart_failures))
+            for text in self.apart_failures:
+                self.dut._log.info("set apart: %s", text)
         assert len(self.latencies) <= 1, f"latency not fixed: {sorted(self.latencies)}"
         assert all(0 < latency <= MAX_LATENCY for latency in self.latencies), \
             f"latency {sorted(self.latencies)} out of range"
         assert not self.failures, (f"{len(self.failures)} mismatches, first ones:\n"
                                    + "\n\n".join(self.failures[:REPORT_LIMIT]))
+
+
+def recreating_datagram(step):
+    # internal rule 5: a datagram whose lookup deletes the flow and creates it again
+    out = step.expected.out
+    return (step.tcpst_in["req"]["source"] == L.SOURCE_FRAG and out["delete_flow"]
+            and out["recreate"])
 
 
 def describe(step, errors):
@@ -175,9 +195,11 @@ async def reset_in_traffic(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def random_stream(dut):
+async def run_random_stream(dut, name, set_apart):
+    # both variants draw their idle cycles from the bench seeded by "random"
     bench = await start(dut, "random")
+    bench.name = name
+    bench.set_apart = set_apart
     stream = tcpst_cases.random_stream(6000, seed=31)
     quiet_fins, other_binds = tcpst_cases.lane_rule_counts(stream)
     dut._log.info("lane-less fins %d, lanes bound outside in-order data %d", quiet_fins,
@@ -186,3 +208,14 @@ async def random_stream(dut):
     await bench.run(stream.steps, gap_rate=0.05)
     assert bench.checked > 5000
     bench.finish()
+
+
+# the stream without a check of the rule-5 datagrams, which random_stream_strict keeps
+@cocotb.test()
+async def random_stream(dut):
+    await run_random_stream(dut, "random", recreating_datagram)
+
+
+@cocotb.test()
+async def random_stream_strict(dut):
+    await run_random_stream(dut, "random_strict", None)

@@ -38,27 +38,32 @@ def test_tcpst():
                 testcase=["directed_scenarios", "reset_in_traffic"])
 
 
-# the random stream sends datagrams on expired flows that hold segments
+def test_tcpst_random():
+    cro_sim.run("tcpst_random", "tb_cro_tcpst", SOURCES, "tcpst_tb", module_dir=HERE,
+                testcase=["random_stream"])
+
+
+# the same stream with its datagrams on expired flows that hold segments checked as well
 @pytest.mark.xfail(strict=True, raises=AssertionError,
                    reason="rule 5: a datagram that deletes and recreates a flow holding segments "
                           "is not yet stored")
-def test_tcpst_random():
-    # its own build folder, so that under xdist it never shares results.xml with test_tcpst
-    results = cro_sim.BUILD / "sim" / "tcpst_random" / "results.xml"
+def test_tcpst_random_strict():
+    # its own build folder, so that under xdist it never shares results.xml with another test
+    results = cro_sim.BUILD / "sim" / "tcpst_random_strict" / "results.xml"
     if results.exists():
         results.unlink()
     try:
-        cro_sim.run("tcpst_random", "tb_cro_tcpst", SOURCES, "tcpst_tb", module_dir=HERE,
-                    testcase=["random_stream"])
+        cro_sim.run("tcpst_random_strict", "tb_cro_tcpst", SOURCES, "tcpst_tb",
+                    module_dir=HERE, testcase=["random_stream_strict"])
     except SystemExit as failure:
         # the runner exits on a failed cocotb test, and only a failed check may count as the
         # expected failure
         if not results.exists():
-            raise RuntimeError("random_stream left no results") from failure
+            raise RuntimeError("random_stream_strict left no results") from failure
         for case in ElementTree.parse(results).iter("testcase"):
             found = case.find("failure")
             if found is None:
                 found = case.find("error")
             if found is not None and found.get("type", "") == "AssertionError":
                 raise AssertionError(found.get("message", "")) from failure
-        raise RuntimeError("random_stream failed without a failed check") from failure
+        raise RuntimeError("random_stream_strict failed without a failed check") from failure
