@@ -70,6 +70,13 @@ buffering switched on, the blocks built so far, and the tests of blocks not yet 
 ``FULL_DESIGN``. When traffic reaches behaviour the model does not cover, it raises
 ``NotModelled`` instead of guessing.
 
+When a test gives it the hash keys, ``TopModel`` places every new flow in the cuckoo table of
+``lookup_model`` (bucket 1, then bucket 2, then the shortest displacement chain, then the stash)
+and predicts ``STAT_STASH_OCCUPANCY`` and the refusals of a full stash (``REASON_TABLE_FULL`` with
+``EVENT_TABLE_FULL``). A deleted flow whose home is the stash frees its slot at the deletion. A
+deleted flow in a bucket keeps its way until its line is written back, so a creation that depends
+on that write-back raises ``NotModelled``.
+
 The out-of-order store keeps each direction's segments with their blocks and the entry count
 of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``,
 ``EVENT_NINTH_HOLE``, quota flushes, flushes at a full root node (cause 1), refusals for want of
@@ -1256,9 +1263,10 @@ failed in that run), reached 98.3% of the lines (8,853 of 9,002) and 94.1% of th
 of 32,343). By unit, lines range from 96.0% (cro_fcache) to 100%, and branches from 88.4%
 (cro_flow) to 100%; the per-unit table is part of the report. 62 of the 65 cover properties were
 hit. The three that were not, ``cro_fcache_chk.c_miss_entries_busy``,
-``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, and the
-bench bin of event kind 3 (``EVENT_TABLE_FULL``) are declared in ``expected_shortfall.txt``, because
-no test aims at them. Building with coverage did not slow the simulations measurably: ``unit/emit``
+``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, are
+declared in ``expected_shortfall.txt``, because no test aims at them. The bench bin of event kind 3
+(``EVENT_TABLE_FULL``), which that run did not reach either, is raised by
+``top/test_top.py::test_stash_slot_of_deleted_flow`` and is no longer declared. Building with coverage did not slow the simulations measurably: ``unit/emit``
 and five top-level tests (``-n 2``) took 544 s without coverage and 525 s with it, both under the
 same load from other runs on the machine.
 
@@ -1562,6 +1570,26 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
        nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
        ``::test_pool_arrays``
+   * - C6
+     - A new flow whose two buckets are full while the displacement engine retries a stash
+       record over the same buckets
+     - test: ``top/test_top.py::test_new_flow_beside_full_buckets`` (keys solved from the model's
+       hash so that every key's two buckets are two of three, twelve flows filling them, SYNs one
+       at a time, the 13th and 14th flow created in the stash and ``STAT_STASH_OCCUPANCY`` 2)
+   * - C7
+     - Ingress held during a pause (``CTRL.ENABLE`` 0) is not counted as backpressure
+     - test: ``top/test_top.py::test_backpressure_while_paused`` (a frame held valid at
+       ``s0_rx`` for 200 cycles of a pause, ``STAT_BACKPRESSURE0`` and ``1`` against the cycles
+       the bench counts while ``STATUS.READY`` is 1)
+   * - C8
+     - A deleted flow whose home is a stash slot frees the slot
+     - test: ``top/test_top.py::test_stash_slot_of_deleted_flow`` (zero hash keys, 72 flows in
+       buckets 0 and 1 and the stash, four refused, the last four deleted on access after they
+       expired, ``STAT_STASH_OCCUPANCY`` 60, then four new flows created)
+   * - C9
+     - The largest pool (``POOL_BLOCKS`` 8,388,608)
+     - test: ``top/test_top.py::test_largest_pool`` (four flows, one segment stored behind a hole
+       and drained, gauges at quiescence, bound checkers on)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
@@ -1881,7 +1909,8 @@ The bins are decided as follows:
   ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.
 
 In one run of the top-level suite (``python -m pytest -n 3 dv/tests/top``, ``CRO_SEED`` 12345)
-every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``), which needs a
-full stash that ``TopModel`` does not predict. Reason 18, the crossing bins of scale 0, 1 to 13
+every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``). That run
+predates ``test_stash_slot_of_deleted_flow``, the only top-level test that fills the stash. Reason
+18, the crossing bins of scale 0, 1 to 13
 and unknown, and a full root node are reached only by the directed cases of
 ``top/test_top_cover.py``.

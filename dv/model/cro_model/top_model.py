@@ -4,6 +4,7 @@ from dataclasses import dataclass
 from . import layout as L
 from . import tcpst_model
 from .flows import MASK32, Flow, NotModelled, end_streams, flush_side, fresh_fields
+from .lookup_model import Hasher, Table
 from .parse_model import parse_frame
 from .segments import FILL, NARROW, NEW, ROOT_ENTRIES, SEGMENT_LIMIT
 from .streams import ABORT, END_OF_STREAM
@@ -115,6 +116,9 @@ def default_config():
         "pool_blocks": 4096,
         "node_count": 4096,
         "seg_arrays": 1024,
+        # bucket and index hash keys; with them the model places each flow in the table
+        "hash_keys": None,
+        "bucket_log2": 10,
     }
 
 
@@ -142,12 +146,69 @@ class TopModel:
         self.pristine = {}
         # a store that races a flush freeing its resource: "grant" or "refuse" as observed
         self.decision = None
+        self.table = self._new_table()
+
+    def _new_table(self):
+        if self.cfg["hash_keys"] is None:
+            return None
+        key1, key2, index = self.cfg["hash_keys"]
+        hasher = Hasher({"hash_key1": key1, "hash_key2": key2, "hash_key_index": index,
+                         "bucket_log2": self.cfg["bucket_log2"]})
+        return Table(self.cfg, hasher)
 
     def configure(self, **changes):
         unknown = set(changes) - set(self.cfg)
         if unknown:
             raise KeyError(f"unknown model settings {sorted(unknown)}")
         self.cfg.update(changes)
+        if {"hash_keys", "bucket_log2"} & set(changes):
+            if self.flows:
+                raise NotModelled("hash keys changed with flows in the table")
+            self.table = self._new_table()
+
+    # flow table, where the hash keys are known
+
+    def _room(self, key):
+        table = self.table
+        if table is None:
+            return "created"
+        value = L.flow_key_t.pack(key)
+        # a record deleted in its line is created again there and keeps its home
+        if value in table.ghosts:
+            return "created"
+        room = table.room(value)
+        if room == "either":
+            raise NotModelled("a creation that depends on when a deleted bucket record is "
+                              "written back")
+        return room
+
+    def _place(self, key):
+        table = self.table
+        if table is None:
+            return
+        value = L.flow_key_t.pack(key)
+        home = table.ghosts.pop(value, None)
+        if home is None:
+            table.place(value)
+            return
+        table.home[value] = home
+        if home == ("stash",):
+            table.stash.add(value)
+        else:
+            table.ways.setdefault(home[1], set()).add(value)
+
+    def _release(self, key):
+        table = self.table
+        if table is None:
+            return
+        value = L.flow_key_t.pack(key)
+        if value not in table.home:
+            return
+        table.remove(value)
+        # a deleted stash record is written back at its deletion, and the invalid record frees
+        # its slot, while a deleted bucket record stays in DRAM until its line is written back
+        if table.ghosts[value] == ("stash",):
+            del table.ghosts[value]
 
     # frames
 
@@ -191,6 +252,7 @@ class TopModel:
         else:
             fields["flow_id"] = {"gen": 0, "handle": self.numbers & ((1 << L.HANDLE_W) - 1)}
         flow = Flow(self.numbers, key_tuple(key), fields)
+        self._place(key)
         self.flows[flow.key] = flow
         self.all_flows.append(flow)
         self.counters["flows_created"] += 1
@@ -203,6 +265,7 @@ class TopModel:
         flow.alive = False
         if self.flows.get(flow.key) is flow:
             del self.flows[flow.key]
+            self._release(flow.fields["key"])
         self.counters["flows_deleted"] += 1
         self.handles_empty_raised = False
 
@@ -215,6 +278,7 @@ class TopModel:
         key = key_tuple(desc["key"])
         flow = self.flows.get(key)
         self.lookups += 1
+        table_full = False
 
         if flow is not None:
             lookup = L.LOOKUP_FOUND
@@ -222,6 +286,9 @@ class TopModel:
         elif syn_only or self.cfg["midstream_pickup"]:
             if len(self.flows) >= self.cfg["handle_count"]:
                 lookup = L.LOOKUP_REFUSED
+            elif self._room(desc["key"]) == "refused":
+                lookup = L.LOOKUP_REFUSED
+                table_full = True
             else:
                 lookup = L.LOOKUP_CREATED
             fields = fresh_fields(desc["key"], 0)
@@ -242,9 +309,12 @@ class TopModel:
         if expected.classed:
             self._cover_class(desc, out)
 
+        if lookup == L.LOOKUP_REFUSED and table_full:
+            self._event(outcome, L.EVENT_TABLE_FULL, None, 0, desc["seq"], packet_detail(desc))
+            return
         if lookup == L.LOOKUP_REFUSED:
-            # the model refuses only for want of a handle, the stash never fills here, and the
-            # event is raised once until a deleted flow returns a handle
+            # a refusal for want of a handle raises its event once until a deleted flow
+            # returns a handle
             if not self.handles_empty_raised:
                 self._event(outcome, L.EVENT_HANDLES_EMPTY, None, 0, desc["seq"],
                             packet_detail(desc))
@@ -663,4 +733,6 @@ class TopModel:
                 counters[f"cut_bytes{index}"] = self.counters[f"cut_bytes{index}"]
         counters["flows_created"] = self.counters["flows_created"]
         counters["flows_deleted"] = self.counters["flows_deleted"]
+        if self.table is not None:
+            counters["stash_occupancy"] = self.table.stash_used()
         return counters

@@ -352,3 +352,21 @@ def test_recreate_with_buffered_data():
 
 def test_owed_gap():
     run_checked("owed_gap")
+
+
+# flow table, stash and pool limits
+
+def test_new_flow_beside_full_buckets():
+    run_checked("new_flow_beside_full_buckets")
+
+
+def test_backpressure_while_paused():
+    run_checked("backpressure_while_paused")
+
+
+def test_stash_slot_of_deleted_flow():
+    run_checked("stash_slot_of_deleted_flow")
+
+
+def test_largest_pool():
+    run_checked("largest_pool")

@@ -171,6 +171,9 @@ class Bench:
         self.offered = [0, 0]
         self.accepted_beats = [0, 0]
         self.walked = 0
+        self.hash_keys = None
+        # cleared where stash records the engine cannot move keep it reading buckets
+        self.dram_quiet = True
         self._reset_tracking()
         top_cover.register(self)
 
@@ -434,7 +437,8 @@ class Bench:
 
     async def bring_up(self, table_log2=10, handles=4096, pool=4096, nodes=4096, seg_log2=10,
                        midstream=0, replay=0, replay_length=64, tick_cycles=384000,
-                       timeouts=None, sweep_interval=0, wait=True):
+                       timeouts=None, sweep_interval=0, wait=True, hash_keys=None,
+                       table=False):
         rng = self.rng
         await self.write(TABLE_SIZE, table_log2)
         await self.write(SEG_ARRAYS, seg_log2)
@@ -451,9 +455,11 @@ class Bench:
             address += (size + 0xFFFF) & ~0xFFFF
         self.shadow.configure(regions, {"block": pool, "node": nodes, "array": 1 << seg_log2})
         digest_key = rng.getrandbits(L.DIGEST_KEY_W)
-        await self.write_key(HASH_KEY1, rng.getrandbits(L.HASH_KEY_W), 6)
-        await self.write_key(HASH_KEY2, rng.getrandbits(L.HASH_KEY_W), 6)
-        await self.write_key(INDEX_KEY, rng.getrandbits(L.HASH_KEY_W), 6)
+        if hash_keys is None:
+            hash_keys = tuple(rng.getrandbits(L.HASH_KEY_W) for _ in range(3))
+        self.hash_keys = tuple(hash_keys)
+        for offset, value in zip((HASH_KEY1, HASH_KEY2, INDEX_KEY), self.hash_keys):
+            await self.write_key(offset, value, 6)
         await self.write_key(DIGEST_KEY, digest_key, 12)
         await self.write(TICK_CYCLES, tick_cycles)
         timeouts = timeouts or {}
@@ -468,6 +474,8 @@ class Bench:
         self.model.configure(digest_key=digest_key, handle_count=handles,
                              midstream_pickup=midstream, pool_blocks=pool, node_count=nodes,
                              seg_arrays=1 << seg_log2, **timeouts)
+        if table:
+            self.model.configure(hash_keys=self.hash_keys, bucket_log2=table_log2)
         self.tick_cycles = max(tick_cycles, 1)
         await self.write(CTRL, 1 | (midstream << 1))
         if wait:
@@ -571,6 +579,16 @@ class Bench:
                 return
             await RisingEdge(self.dut.clk)
 
+    async def wait_verdicts(self, limit):
+        """True once every frame sent has left on pass-through, False after limit cycles."""
+        start = self.cycle
+        while self.pending_pt() or any(source.queue_occupancy_frames or source.active
+                                       for source in self.sources):
+            if self.cycle - start > limit:
+                return False
+            await RisingEdge(self.dut.clk)
+        return True
+
     def pending_pt(self):
         return sum(len(queue) for port in (0, 1) for queue in self.expected_pt[port].values())
 
@@ -584,7 +602,8 @@ class Bench:
         while True:
             await RisingEdge(self.dut.clk)
             activity = (self.pt_frames, sum(lane.beats for lane in self.lanes),
-                        sum(lane.returns for lane in self.lanes), self.dram_activity())
+                        sum(lane.returns for lane in self.lanes),
+                        self.dram_activity() if self.dram_quiet else 0)
             if activity != seen:
                 seen = activity
                 last_activity = self.cycle

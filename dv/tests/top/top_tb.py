@@ -1,9 +1,12 @@
+import ipaddress
 import os
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from cro_model import layout as L
+from cro_model.lookup_model import Hasher
+from cro_model.toeplitz import toeplitz
 from cro_model.top_model import FULL_DESIGN, Features
 
 import top_bench as B
@@ -1436,3 +1439,220 @@ async def recreate_with_buffered_data(dut):
     await settle(bench)
     await bench.check_gauges()
     await bench.finish()
+
+
+# flow table, stash and pool limits
+
+def key_hasher(bench, table_log2=10):
+    key1, key2, index = bench.hash_keys
+    return Hasher({"hash_key1": key1, "hash_key2": key2, "hash_key_index": index,
+                   "bucket_log2": table_log2})
+
+
+def key_of(item):
+    # the key the model parsed from the frame when it was sent
+    return L.flow_key_t.pack(item.outcome.desc["key"])
+
+
+def bucket_bits(bench, value, table_log2=10):
+    mask = (1 << table_log2) - 1
+    first, second = (toeplitz(key, L.HASH_KEY_W, value, L.flow_key_t.width, 32) & mask
+                     for key in bench.hash_keys[:2])
+    return first | (second << table_log2)
+
+
+def endpoints_in_buckets(bench, rng, bucket1, bucket2, table_log2=10):
+    """IPv4 endpoints whose flow key has the two buckets given, solved over the port bits.
+
+    The Toeplitz hash is linear in its input, so the ports that give the wanted bucket bits are
+    found by elimination over GF(2) with the addresses held fixed."""
+    wanted = bucket1 | (bucket2 << table_log2)
+    rows = [[bucket_bits(bench, 1 << bit, table_log2), 1 << bit] for bit in range(32)]
+    pivots = {}
+    for position in range(2 * table_log2):
+        found = next((index for index, row in enumerate(rows)
+                      if index not in pivots.values() and row[0] >> position & 1), None)
+        if found is None:
+            continue
+        pivots[position] = found
+        for index, row in enumerate(rows):
+            if index != found and row[0] >> position & 1:
+                row[0] ^= rows[found][0]
+                row[1] ^= rows[found][1]
+    spare = [row[1] for row in rows if not row[0]]
+    while True:
+        low, high = sorted(rng.sample(range(1, 1 << 24), 2))
+        base = (((10 << 24) | low) << 64) | (((10 << 24) | high) << 32)
+        target = wanted ^ bucket_bits(bench, base, table_log2)
+        solution = 0
+        for position, index in pivots.items():
+            if target >> position & 1:
+                target ^= rows[index][0]
+                solution ^= rows[index][1]
+        if target:
+            continue
+        for combination in spare:
+            if rng.random() < 0.5:
+                solution ^= combination
+        client_port, server_port = solution >> 16, solution & 0xFFFF
+        if client_port and server_port:
+            client = str(ipaddress.IPv4Address((10 << 24) | low))
+            server = str(ipaddress.IPv4Address((10 << 24) | high))
+            return (client, client_port), (server, server_port)
+
+
+@cocotb.test()
+async def new_flow_beside_full_buckets(dut):
+    # three buckets A, B and C hold twelve flows, and every key has two of them as its buckets
+    bench = await setup(dut, SEED + 43, name="full_buckets")
+    await bench.bring_up(table=True)
+    bench.dram_quiet = False
+    rng = bench.rng
+    hasher = key_hasher(bench)
+    first, second, third = rng.sample(range(1024), 3)
+    pairs = ([(first, second)] * 4 + [(second, third)] * 4 + [(third, first)] * 4
+             + [(first, second), (first, third)])
+    table = bench.model.table
+    for number, (bucket1, bucket2) in enumerate(pairs):
+        client, server = endpoints_in_buckets(bench, rng, bucket1, bucket2)
+        conversation = Conversation(rng, f"k{number}", client=client, server=server)
+        item = conversation.syn()
+        await bench.run([[item]])
+        value = key_of(item)
+        if hasher(value)[:2] != (bucket1, bucket2):
+            bench.error(f"flow {number}: key hashes to buckets {hasher(value)[:2]}, "
+                        f"{(bucket1, bucket2)} asked for")
+        home = table.home.get(value)
+        wanted = ("stash",) if number >= 12 else ("bucket", bucket1)
+        if home != wanted:
+            bench.error(f"flow {number}: the model places it in {home}, the case needs {wanted}")
+        if not await bench.wait_verdicts(10000):
+            occupancy = await bench.read_counter("stash_occupancy")
+            bench.error(f"SYN {number + 1} (buckets {bucket1} and {bucket2}) has no verdict "
+                        f"10,000 cycles after it was sent, STAT_STASH_OCCUPANCY {occupancy}")
+            raise AssertionError("; ".join(bench.errors[:8]))
+    await bench.finish()
+
+
+@cocotb.test()
+async def backpressure_while_paused(dut):
+    bench = await setup(dut, SEED + 44, name="paused")
+    await bench.bring_up()
+    await bench.write(B.CTRL, 0)
+    if await bench.read(B.STATUS) & B.STATUS_READY:
+        bench.error("STATUS.READY reads 1 with CTRL.ENABLE 0")
+
+    # a frame held at s0_rx for 200 cycles of the pause
+    conversation = Conversation(bench.rng, "paused", client_port=0, server_port=0)
+    accepted = bench.accepted_beats[0]
+    bench.send(conversation.syn())
+    await ClockCycles(dut.clk, 200)
+    if bench.accepted_beats[0] != accepted:
+        bench.error("s0_rx took a beat while CTRL.ENABLE was 0")
+
+    # the bench counts only from the end of the write, so up to two cycles in which the write
+    # was performed but not yet answered may count as well
+    await bench.write(B.CTRL, 1)
+    bench.measuring = True
+    await bench.run([[conversation.syn_ack(1), conversation.ack(0)]])
+    await bench.quiesce()
+    bench.measuring = False
+    for port in (0, 1):
+        seen = await bench.read_counter(f"backpressure{port}")
+        if seen > bench.backpressure[port] + 2:
+            bench.error(f"STAT_BACKPRESSURE{port}: {seen}, the bench saw "
+                        f"{bench.backpressure[port]} cycles of s{port}_rx_tvalid high and "
+                        f"tready low while STATUS.READY was 1")
+    await bench.finish([conversation])
+
+
+@cocotb.test()
+async def stash_slot_of_deleted_flow(dut):
+    # zero keys put every flow in buckets 0 and 1, so flows 9 to 72 go to the stash
+    bench = await setup(dut, SEED + 45, name="stash_delete")
+    quick = {"idle_timeout": 4, "half_open_timeout": 4, "close_timeout": 4}
+    await bench.bring_up(handles=128, tick_cycles=16, timeouts=quick, hash_keys=(0, 0, 0),
+                         table=True)
+    bench.dram_quiet = False
+    rng = bench.rng
+    table = bench.model.table
+    conversations = [Conversation(rng, f"s{number}", client_port=number & 1,
+                                  server_port=number & 1) for number in range(76)]
+    created = []
+    for conversation in conversations:
+        item = conversation.syn()
+        await bench.run([[item]])
+        if item.outcome.reason == L.REASON_NONE:
+            created.append((conversation, key_of(item)))
+        if not await bench.wait_verdicts(10000):
+            bench.error(f"{conversation.name}: no verdict for its SYN within 10,000 cycles")
+            raise AssertionError("; ".join(bench.errors[:8]))
+    if len(created) != 72 or table.stash_used() != 64:
+        bench.error(f"the model creates {len(created)} flows with {table.stash_used()} in the "
+                    f"stash, the case needs 72 and 64")
+
+    # the last four flows created are touched after they expired, which deletes them
+    await ClockCycles(dut.clk, 200)
+    last = created[-4:]
+    for conversation, value in last:
+        if table.home.get(value) != ("stash",):
+            bench.error(f"{conversation.name}: not in the stash in the model")
+    await bench.run([[conversation.ack(0)] for conversation, _ in last])
+    if not await bench.wait_verdicts(10000):
+        bench.error("no verdict for the ACKs of the expired flows within 10,000 cycles")
+    for name in ("idle_timeout", "half_open_timeout", "close_timeout"):
+        quick[name] = 300000
+    await bench.write(B.IDLE_TIMEOUT, 300000)
+    await bench.write(B.HALF_OPEN_TIMEOUT, 300000)
+    await bench.write(B.CLOSE_TIMEOUT, 300000)
+    bench.model.configure(**quick)
+    await ClockCycles(dut.clk, 1000)
+    occupancy = await bench.read_counter("stash_occupancy")
+    if occupancy != table.stash_used():
+        bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after four stash flows were deleted, "
+                    f"expected {table.stash_used()}")
+
+    # four new keys find the freed slots
+    for number in range(4):
+        conversation = Conversation(rng, f"n{number}", client_port=0, server_port=0)
+        await bench.run([[conversation.syn()]])
+        if not await bench.wait_verdicts(10000):
+            bench.error(f"{conversation.name}: no verdict for its SYN within 10,000 cycles")
+            raise AssertionError("; ".join(bench.errors[:8]))
+    await bench.finish()
+
+
+@cocotb.test()
+async def largest_pool(dut):
+    bench = await setup(dut, SEED + 46, features=FULL_DESIGN, name="largest_pool")
+    await bench.bring_up(pool=1 << 23)
+    rng = bench.rng
+    conversations = []
+    scripts = []
+    for number in range(4):
+        conversation = with_body(Conversation(rng, f"p{number}", client_port=number & 1,
+                                              server_port=number & 1), (3000, 600))
+        conversations.append(conversation)
+        script = conversation.handshake() + spans(conversation, 0, [(0, 1000)])
+        if number == 0:
+            # one segment stored behind a hole
+            script += spans(conversation, 0, [(2000, 3000)])
+        scripts.append(script)
+    await bench.run(scripts)
+    await settle(bench)
+    await bench.check_gauges()
+    held = (1 << 23) - await bench.read_counter("free_blocks")
+    if held != bench.model.held_blocks() or not held:
+        bench.error(f"{held} blocks held with a segment behind a hole, the model holds "
+                    f"{bench.model.held_blocks()}")
+
+    scripts = []
+    for number, conversation in enumerate(conversations):
+        script = spans(conversation, 0, [(1000, 2000)] if number == 0 else [(1000, 3000)])
+        finish_body(conversation, 0)
+        script += spans(conversation, 1, [(0, 600)])
+        finish_body(conversation, 1)
+        script += [conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+        scripts.append(script)
+    await bench.run(scripts)
+    await bench.finish(conversations)
