@@ -200,10 +200,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        tracker_choice, tracker_random, reset_mid_sweep
    * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
      - ``tb_cro_lookup``
-     - ``unit/lookup/test_lookup.py::test_lookup``
+     - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_full_buckets``
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
-       expiry_and_age_probe, recreate_after_reset, reset_in_traffic
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic;
+       new_flow_beside_full_buckets (``::test_lookup_full_buckets``)
    * - cro_mem
      - ``tb_cro_mem``
      - ``unit/mem/test_mem.py::test_mem``
@@ -1575,7 +1576,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        record over the same buckets
      - test: ``top/test_top.py::test_new_flow_beside_full_buckets`` (keys solved from the model's
        hash so that every key's two buckets are two of three, twelve flows filling them, SYNs one
-       at a time, the 13th and 14th flow created in the stash and ``STAT_STASH_OCCUPANCY`` 2)
+       at a time, the 13th and 14th flow created in the stash and ``STAT_STASH_OCCUPANCY`` 2);
+       ``unit/lookup/test_lookup.py::test_lookup_full_buckets`` (the same keys from the unit's
+       key solver, each verdict within 10,000 cycles, ``stash_used`` against the model)
    * - C7
      - Ingress held during a pause (``CTRL.ENABLE`` 0) is not counted as backpressure
      - test: ``top/test_top.py::test_backpressure_while_paused`` (a frame held valid at

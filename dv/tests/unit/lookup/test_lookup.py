@@ -89,3 +89,7 @@ def test_table_fill():
     cases = None if os.environ.get("CRO_MEASURE") else ["table_fill_1k"]
     cro_sim.run("lookup_fill", "tb_cro_lookup", SOURCES, "lookup_fill_tb", module_dir=HERE,
                 testcase=cases)
+
+
+def test_lookup_full_buckets():
+    cro_sim.run("lookup_buckets", "tb_cro_lookup", SOURCES, "lookup_buckets_tb", module_dir=HERE)
