@@ -1609,7 +1609,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - planned: the memory report of ``make synth``
    * - T5
      - First payload byte at the scanner within 48 cycles on a cached flow
-     - test: ``top/test_top.py::test_latency`` (also reports the figure with a context-slot miss)
+     - test: ``top/test_top.py::test_latency`` (context mode, payloads of 1 to 1,460 bytes with
+       those around every ingress and scanner beat boundary, each packet after the block went
+       quiet, the worst per length written to ``latency.txt``; also reports the figure with a
+       context-slot miss)
    * - T6
      - One direction drains at the lane rate (design figure)
      - test: ``top/test_top.py::test_scattered_pool_single_connection`` (reported only)

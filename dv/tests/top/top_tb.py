@@ -567,17 +567,41 @@ async def measure(bench, conversation, length):
     return delivered - arrived
 
 
+def latency_lengths():
+    """Payload lengths from one byte to a full frame, with those around every beat boundary.
+
+    A data frame has 54 header bytes, so a payload of 64k - 54 bytes ends exactly at the end
+    of ingress beat k, and one of 64k bytes fills scanner data beat k."""
+    lengths = {1, 5, 53, 64, 168, 300, 500, 982, 1460}
+    for beat in range(1, 24):
+        lengths |= {64 * beat - 55, 64 * beat - 54, 64 * beat - 53}
+        lengths |= {64 * beat - 1, 64 * beat, 64 * beat + 1}
+    return sorted(length for length in lengths if 1 <= length <= 1460)
+
+
 @cocotb.test()
 async def latency(dut):
-    bench = await setup(dut, SEED + 11, name="latency", ctx_latency=20)
+    bench = await setup(dut, SEED + 11, name="latency", ctx_latency=8)
     await bench.bring_up()
     rng = bench.rng
     target = Conversation(rng, "target", client_port=0, server_port=0)
     await bench.run([target.handshake() + [target.data(0, 200)]])
     await bench.quiesce()
+
+    # every length on the cached flow, each packet after the block went quiet
+    samples = 5 if MEASURE else 3
+    lengths = latency_lengths()
+    worst = {}
     hits_before = await bench.read_counter("fcache_hits")
-    cached = [await measure(bench, target, 500) for _ in range(5)]
+    for _ in range(samples):
+        for length in lengths:
+            value = await measure(bench, target, length)
+            if value is not None:
+                worst[length] = max(worst.get(length, value), value)
     hits = await bench.read_counter("fcache_hits") - hits_before
+    measured = samples * len(lengths)
+    if hits != measured:
+        bench.error(f"record cache hits {hits} of {measured} packets, the flow was not cached")
 
     others = [Conversation(rng, f"o{index}", client_port=0, server_port=0) for index in range(320)]
     await bench.run([conversation.handshake() + [conversation.data(0, 100)]
@@ -587,22 +611,31 @@ async def latency(dut):
     missing = [await measure(bench, target, 500)]
     hits_missing = await bench.read_counter("fcache_hits") - hits_before
 
-    cached_ok = [value for value in cached if value is not None]
+    missed = {length: value for length, value in worst.items() if value > 48}
+    figures = ", ".join(f"{length} {value}" for length, value in sorted(worst.items()))
     lines = [
-        "latency, last beat at s0_rx to first data byte at m0_scan, scanner ready",
-        f"record and context slot cached: {cached_ok} cycles "
-        f"(record cache hits {hits} of {len(cached)})",
-        f"context slot missing (320 other directions in between): {missing} cycles "
+        "latency, last beat at s0_rx to first data byte at m0_scan, context mode, scanner "
+        "ready, context returned 8 cycles after each burst",
+        f"record and context slot cached, worst of {samples} per payload length "
+        f"(bytes cycles): {figures}",
+        f"worst over {len(lengths)} lengths from 1 to 1,460 bytes: "
+        f"{max(worst.values()) if worst else None} cycles "
+        f"(record cache hits {hits} of {measured})",
+        f"context slot missing (320 other directions in between), 500 bytes: {missing} cycles "
         f"(record cache hits {hits_missing} of 1)",
-        "target: 48 cycles cached, "
-        + ("met" if cached_ok and max(cached_ok) <= 48 else "MISSED"),
+        "target: 48 cycles cached at every length, "
+        + ("met" if worst and len(worst) == len(lengths) and not missed else
+           "MISSED at " + ", ".join(f"{length} bytes ({value})"
+                                    for length, value in sorted(missed.items()))),
         B.rerun_command("test_latency"),
     ]
     results_file("latency.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         cocotb.log.info(line)
-    if not cached_ok or max(cached_ok) > 48:
-        bench.error(f"latency target missed: {cached_ok} cycles with record and context cached")
+    if missed:
+        bench.error(f"latency target of 48 cycles missed with record and context cached: "
+                    + ", ".join(f"{length} bytes {value}" for length, value in
+                                sorted(missed.items())))
     await bench.finish([target])
 
 
