@@ -70,6 +70,13 @@ buffering switched on, the blocks built so far, and the tests of blocks not yet 
 ``FULL_DESIGN``. When traffic reaches behaviour the model does not cover, it raises
 ``NotModelled`` instead of guessing.
 
+When a test gives it the hash keys, ``TopModel`` places every new flow in the cuckoo table of
+``lookup_model`` (bucket 1, then bucket 2, then the shortest displacement chain, then the stash)
+and predicts ``STAT_STASH_OCCUPANCY`` and the refusals of a full stash (``REASON_TABLE_FULL`` with
+``EVENT_TABLE_FULL``). A deleted flow whose home is the stash frees its slot at the deletion. A
+deleted flow in a bucket keeps its way until its line is written back, so a creation that depends
+on that write-back raises ``NotModelled``.
+
 The out-of-order store keeps each direction's segments with their blocks and the entry count
 of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``,
 ``EVENT_NINTH_HOLE``, quota flushes, flushes at a full root node (cause 1), refusals for want of
@@ -182,9 +189,10 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        reset_test, enable_test, spec_cases_test, send_fairness_test
    * - cro_tcpst
      - ``tb_cro_tcpst``
-     - ``unit/tcpst/test_tcpst.py::test_tcpst``, ``::test_tcpst_random``
-     - directed_scenarios, reset_in_traffic, random_stream (``::test_tcpst_random``, a strict
-       expected failure until a datagram on an expired flow that holds segments is stored)
+     - ``unit/tcpst/test_tcpst.py::test_tcpst``, ``::test_tcpst_random``,
+       ``::test_tcpst_random_strict``
+     - directed_scenarios, reset_in_traffic, random_stream (``::test_tcpst_random``),
+       random_stream_strict (``::test_tcpst_random_strict``)
    * - cro_age, cro_age_sweep, cro_age_track
      - ``tb_cro_age``
      - ``unit/age/test_age.py::test_age``
@@ -192,10 +200,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        tracker_choice, tracker_random, reset_mid_sweep
    * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
      - ``tb_cro_lookup``
-     - ``unit/lookup/test_lookup.py::test_lookup``
+     - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_full_buckets``
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
-       expiry_and_age_probe, recreate_after_reset, reset_in_traffic
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic;
+       new_flow_beside_full_buckets (``::test_lookup_full_buckets``)
    * - cro_mem
      - ``tb_cro_mem``
      - ``unit/mem/test_mem.py::test_mem``
@@ -232,6 +241,15 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        counters_cross_high_word, gauges_and_status, event_queue, event_threshold_interrupt,
        interrupt_clear_races, bus_corner_cases, reset_in_mid_traffic, random_register_traffic,
        random_raw_traffic
+
+The random stream of cro_tcpst has 6,000 steps over up to 24 connections: handshakes with
+scales 0 to 15, sequence numbers across the 2^32 wrap, RST validation, PAWS, data in and far out
+of the window, and drain, probe and flush requests. random_stream checks every step against the
+model except the datagrams whose lookup deletes the flow and creates it again (internal rule 5 of
+:doc:`interface`, 12 steps), which it counts and logs. It fails on any other mismatch, on a
+latency that changes or lies outside 1 to 6 cycles, and when fewer than 5,001 steps are checked.
+random_stream_strict runs the same stream with those datagrams checked as well and is a strict
+expected failure until a datagram on an expired flow that holds segments is stored.
 
 The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
 store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected
@@ -1252,9 +1270,10 @@ failed in that run), reached 98.3% of the lines (8,853 of 9,002) and 94.1% of th
 of 32,343). By unit, lines range from 96.0% (cro_fcache) to 100%, and branches from 88.4%
 (cro_flow) to 100%; the per-unit table is part of the report. 62 of the 65 cover properties were
 hit. The three that were not, ``cro_fcache_chk.c_miss_entries_busy``,
-``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, and the
-bench bin of event kind 3 (``EVENT_TABLE_FULL``) are declared in ``expected_shortfall.txt``, because
-no test aims at them. Building with coverage did not slow the simulations measurably: ``unit/emit``
+``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, are
+declared in ``expected_shortfall.txt``, because no test aims at them. The bench bin of event kind 3
+(``EVENT_TABLE_FULL``), which that run did not reach either, is raised by
+``top/test_top.py::test_stash_slot_of_deleted_flow`` and is no longer declared. Building with coverage did not slow the simulations measurably: ``unit/emit``
 and five top-level tests (``-n 2``) took 544 s without coverage and 525 s with it, both under the
 same load from other runs on the machine.
 
@@ -1359,7 +1378,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
    * - F15
      - cro_tcpst: 32-bit wrap-around sequence checks against scaled windows up to 1 GB, PAWS
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: data_classes,
-       wrap_at_scale_14, paws, paws_precedence), ``::test_tcpst_random`` (random_stream)
+       wrap_at_scale_14, paws, paws_precedence), ``::test_tcpst_random`` (random_stream,
+       the rule-5 datagrams set apart), ``::test_tcpst_random_strict`` (random_stream_strict)
    * - F16
      - cro_tcpst: RST validation
      - test: ``unit/tcpst/test_tcpst.py::test_tcpst`` (directed_scenarios: rst_handling);
@@ -1584,6 +1604,28 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - Data on the SYN and SYN+ACK, acknowledged past ISN + 1
      - test: ``top/test_top.py::test_syn_data_established`` (both directions established, so
        the flow outlives the half-open timeout)
+   * - C6
+     - A new flow whose two buckets are full while the displacement engine retries a stash
+       record over the same buckets
+     - test: ``top/test_top.py::test_new_flow_beside_full_buckets`` (keys solved from the model's
+       hash so that every key's two buckets are two of three, twelve flows filling them, SYNs one
+       at a time, the 13th and 14th flow created in the stash and ``STAT_STASH_OCCUPANCY`` 2);
+       ``unit/lookup/test_lookup.py::test_lookup_full_buckets`` (the same keys from the unit's
+       key solver, each verdict within 10,000 cycles, ``stash_used`` against the model)
+   * - C7
+     - Ingress held during a pause (``CTRL.ENABLE`` 0) is not counted as backpressure
+     - test: ``top/test_top.py::test_backpressure_while_paused`` (a frame held valid at
+       ``s0_rx`` for 200 cycles of a pause, ``STAT_BACKPRESSURE0`` and ``1`` against the cycles
+       the bench counts while ``STATUS.READY`` is 1)
+   * - C8
+     - A deleted flow whose home is a stash slot frees the slot
+     - test: ``top/test_top.py::test_stash_slot_of_deleted_flow`` (zero hash keys, 72 flows in
+       buckets 0 and 1 and the stash, four refused, the last four deleted on access after they
+       expired, ``STAT_STASH_OCCUPANCY`` 60, then four new flows created)
+   * - C9
+     - The largest pool (``POOL_BLOCKS`` 8,388,608)
+     - test: ``top/test_top.py::test_largest_pool`` (four flows, one segment stored behind a hole
+       and drained, gauges at quiescence, bound checkers on)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
@@ -1600,7 +1642,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - planned: the memory report of ``make synth``
    * - T5
      - First payload byte at the scanner within 48 cycles on a cached flow
-     - test: ``top/test_top.py::test_latency`` (also reports the figure with a context-slot miss)
+     - test: ``top/test_top.py::test_latency`` (context mode, payloads of 1 to 1,460 bytes with
+       those around every ingress and scanner beat boundary, each packet after the block went
+       quiet, the worst per length written to ``latency.txt``; also reports the figure with a
+       context-slot miss)
    * - T6
      - One direction drains at the lane rate (design figure)
      - test: ``top/test_top.py::test_scattered_pool_single_connection`` (reported only)
@@ -1903,7 +1948,8 @@ The bins are decided as follows:
   ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.
 
 In one run of the top-level suite (``python -m pytest -n 3 dv/tests/top``, ``CRO_SEED`` 12345)
-every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``), which needs a
-full stash that ``TopModel`` does not predict. Reason 18, the crossing bins of scale 0, 1 to 13
+every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``). That run
+predates ``test_stash_slot_of_deleted_flow``, the only top-level test that fills the stash. Reason
+18, the crossing bins of scale 0, 1 to 13
 and unknown, and a full root node are reached only by the directed cases of
 ``top/test_top_cover.py``.

@@ -382,3 +382,21 @@ def test_simultaneous_open_options():
 
 def test_syn_data_established():
     run_checked("syn_data_established")
+
+
+# flow table, stash and pool limits
+
+def test_new_flow_beside_full_buckets():
+    run_checked("new_flow_beside_full_buckets")
+
+
+def test_backpressure_while_paused():
+    run_checked("backpressure_while_paused")
+
+
+def test_stash_slot_of_deleted_flow():
+    run_checked("stash_slot_of_deleted_flow")
+
+
+def test_largest_pool():
+    run_checked("largest_pool")
