@@ -1747,6 +1747,7 @@ async def syn_data_established(dut):
     await bench.finish([conversation])
 
 
+@cocotb.test()
 async def backpressure_while_paused(dut):
     bench = await setup(dut, SEED + 44, name="paused")
     await bench.bring_up()
