@@ -827,7 +827,8 @@ module cro_seg_front
       res.next_seq  <= (stale && !stores_payload(s2_req.op.op)) ? s2_req.op.next_seq :
           settled_header.next_seq;
       res.fin_reached <= (!stale || stores_payload(s2_req.op.op)) &&
-          settled_header.fin_valid && !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
+          settled_header.fin_valid &&
+          !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
       res.stream_begun <= !stale && settled_header.drain != DRAIN_NONE;
     end
     if (s2_req.kind == REQ_OP && s2_req.peer) begin
