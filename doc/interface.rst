@@ -1559,8 +1559,10 @@ unit chapters as those are written.
    the one the flag is read for, so the direction's context slot in DRAM holds data of the flow
    (the record's ``ctx_valid``, with ``ctx_replay`` equal to ``SCAN.MODE``). A cut-through
    packet and an in-order store set the record's flag, because their bursts come before any
-   later payload of the direction. A store beyond the in-order point does not, because the
-   packet that fills its hole is delivered first. A segment array keeps its own flag, set by a
+   later payload of the direction. So does a segment result that leaves a drain in the
+   direction's array (after a refused in-order packet, a pressure flush or a quota flush). A
+   store beyond the in-order point does not, because the packet that fills its hole is delivered
+   first. A segment array keeps its own flag, set by a
    cut-through packet and by a drain's pop. cro_emit treats a flagged slot as data of the flow
    and reads it only when the direction's entry is not in its context cache.
    A present entry decides by its own tag, so a packet decided before a mode change and sent after

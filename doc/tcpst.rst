@@ -290,7 +290,8 @@ of the packet itself.
 Payload on a RST is never delivered, so every RST has action none.
 
 A direction's stream is open when its ``ctx_valid`` is set, which dispatch does for every packet
-that is cut through or stored, and the direction is neither ``TCP_CLOSED`` nor ``TCP_RESET``. An
+that is cut through or stored at the in-order point and for every segment result that leaves a
+drain in the direction's array, and the direction is neither ``TCP_CLOSED`` nor ``TCP_RESET``. An
 open stream must still end with abort, also when nothing of it is buffered, so a deletion or
 valid RST goes to cro_seg whenever either direction is open. The flag is taken from the record
 before the request. When the same packet deletes
