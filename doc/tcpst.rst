@@ -278,8 +278,9 @@ Midstream pickup
 
 In a flow with ``picked_up`` set, a packet without SYN from a direction in ``TCP_NONE`` picks the
 direction up. It records ``next_seq`` = seq, ``isn`` = seq - 1, ``wscale`` = ``WSCALE_UNKNOWN``,
-the raw window with ``syn_window`` clear, ``ts_enabled`` from the timestamp option's presence and ``ts_recent`` = TSval, and
-enters ``TCP_PICKED``. The packet is then in order, and its first byte has stream offset 0.
+the raw window with ``syn_window`` clear, ``ts_enabled`` from the timestamp option's presence and
+``ts_recent`` = TSval, and enters ``TCP_PICKED``. The packet is then in order, and its first byte
+has stream offset 0.
 Because the scale is unknown, the payload of the peer is checked against the largest window,
 65,535 x 2^14.
 
