@@ -251,7 +251,10 @@ A miss from cro_fcache takes one of 8 lookup slots. The slot reads both candidat
 one 4-beat read each (address ``base_flow_table`` + 256 x bucket) once neither bucket is locked
 by a displacement or claimed by a creation. The beats are compared with the key as they arrive,
 and invalid records mark free ways. When a claim or a lock is taken on a bucket, every slot that
-has read, or is reading, that bucket is marked stale and reads both buckets again.
+has read, or is reading, that bucket is marked stale and reads both buckets again. A slot still
+waiting to read a bucket is not marked for it. A slot made stale by a lock of the displacement
+engine holds back the engine's next attempt until the slot is resolved, so its new reads meet no
+lock of that engine.
 
 One resolver settles the slots whose reads are complete, one at a time:
 
@@ -318,8 +321,8 @@ The search runs as follows:
    recorded, and the other probe locks are released. The search continues from that bucket with
    step 2.
 5. The attempt ends with nothing changed when no probe bucket can be locked or when the eighth
-   victim's probes have no free way. The next attempt starts 256 cycles later, which gives the
-   lookups held by the locks time to complete their reads.
+   victim's probes have no free way. The next attempt starts 256 cycles later, and only once
+   every lookup that the locks made stale has been resolved.
 
 Every bucket of the chain stays locked until the chain ends. Victim ``k`` sits in slot ``k`` of
 the chain and moves to slot ``k`` + 1, the last slot being the free way found, and the mover

@@ -41,6 +41,7 @@ module cro_flow_slots
     input  logic                           resolve_read,
     input  logic                           resolve_restart,
     input  logic                           resolve_done,
+    output logic                           held,
     output logic         [     MISS_W-1:0] slot_entry,
     output flow_key_t                      slot_key,
     output bucket_t                        slot_bucket1,
@@ -73,6 +74,7 @@ module cro_flow_slots
   logic                            lookup_create   [LOOKUPS];
   logic          [    LOOKUPS-1:0] lookup_stale;
   logic          [    LOOKUPS-1:0] lookup_issued;
+  logic          [    LOOKUPS-1:0] lookup_held;
   logic          [            1:0] lookup_got      [LOOKUPS];
   logic                            lookup_found    [LOOKUPS];
   logic          [BUCKET_WAYS-1:0] lookup_free1    [LOOKUPS];
@@ -80,6 +82,11 @@ module cro_flow_slots
   logic          [   LOOKUP_W-1:0] intake_slot;
   logic                            lookup_rd_found;
   logic          [   LOOKUP_W-1:0] lookup_rd_slot;
+  logic          [    LOOKUPS-1:0] issuing;
+  logic          [    LOOKUPS-1:0] read1;
+  logic          [    LOOKUPS-1:0] read2;
+  logic          [    LOOKUPS-1:0] locked_now;
+  logic          [    LOOKUPS-1:0] claimed_now;
   logic                            found_write;
   found_t                          found_data;
   found_t                          found_read;
@@ -154,6 +161,26 @@ module cro_flow_slots
   );
   assign rd_tag = mem_tag_t'({lookup_rd_slot, lookup_issued[lookup_rd_slot]});
 
+  // a slot has read bucket 1 from its first read on, bucket 2 from its second
+  always_comb begin
+    for (int l = 0; l < LOOKUPS; l++) begin
+      issuing[l] = rd_take && lookup_rd_slot == LOOKUP_W'(unsigned'(l));
+      read1[l] = lookup_state[l] == L_READ ||
+          (lookup_state[l] == L_WAIT && (lookup_issued[l] || issuing[l]));
+      read2[l] = lookup_state[l] == L_READ ||
+          (lookup_state[l] == L_WAIT && lookup_issued[l] && issuing[l]);
+      locked_now[l] = (read1[l] && taken(lookup_bucket1[l], take_valid, take_bucket)) ||
+          (read2[l] && taken(lookup_bucket2[l], take_valid, take_bucket));
+      claimed_now[l] = claim_take && LOOKUP_W'(unsigned'(l)) != resolve_slot &&
+          ((read1[l] && lookup_bucket1[l] == claim_target) ||
+           (read2[l] && lookup_bucket2[l] == claim_target));
+    end
+  end
+
+  // A slot made stale by a lock stays held until it is resolved, and the displacement engine
+  // starts no new attempt meanwhile. Its restarted round then meets no lock.
+  assign held = lookup_held != '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int l = 0; l < LOOKUPS; l++) begin
@@ -161,22 +188,21 @@ module cro_flow_slots
       end
       lookup_stale  <= '0;
       lookup_issued <= '0;
+      lookup_held   <= '0;
     end else begin
       for (int l = 0; l < LOOKUPS; l++) begin
-        // a claim or lock on a bucket being read makes the read stale
-        if (lookup_state[l] != L_FREE && (taken(
-                lookup_bucket1[l], take_valid, take_bucket
-            ) || taken(
-                lookup_bucket2[l], take_valid, take_bucket
-            ) || (claim_take && LOOKUP_W'(unsigned'(l)) != resolve_slot &&
-                  (lookup_bucket1[l] == claim_target || lookup_bucket2[l] == claim_target)))) begin
+        if (locked_now[l] || claimed_now[l]) begin
           lookup_stale[l] <= 1'b1;
+        end
+        if (locked_now[l]) begin
+          lookup_held[l] <= 1'b1;
         end
       end
       if (intake) begin
         lookup_state[intake_slot]  <= L_WAIT;
         lookup_stale[intake_slot]  <= 1'b0;
         lookup_issued[intake_slot] <= 1'b0;
+        lookup_held[intake_slot]   <= 1'b0;
       end
       if (rd_take) begin
         lookup_issued[lookup_rd_slot] <= !lookup_issued[lookup_rd_slot];
@@ -190,6 +216,7 @@ module cro_flow_slots
         lookup_issued[resolve_slot] <= 1'b0;
       end else if (resolve_done) begin
         lookup_state[resolve_slot] <= L_FREE;
+        lookup_held[resolve_slot]  <= 1'b0;
       end
     end
   end

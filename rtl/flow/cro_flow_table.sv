@@ -136,6 +136,7 @@ module cro_flow_table
   home_t                              fill_home;
   logic                               resolve_done;
   logic                               resolve_restart;
+  logic                               slots_held;
   logic                               free1_any;
   logic                               free2_any;
   logic           [        WAY_W-1:0] free1_way;
@@ -465,6 +466,7 @@ module cro_flow_table
       .resolve_read   (resolve_state == R_SEARCH),
       .resolve_restart(resolve_restart),
       .resolve_done   (resolve_done),
+      .held           (slots_held),
       .slot_entry     (slot_entry),
       .slot_key       (slot_key),
       .slot_bucket1   (slot_bucket1),
@@ -506,7 +508,7 @@ module cro_flow_table
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
-      .enable           (table_ready),
+      .enable           (table_ready && !slots_held),
       .claim_valid      (claim_valid),
       .claim_bucket     (claim_bucket),
       .resolver_deciding(resolve_state == R_DECIDE || resolve_state == R_SEARCH),

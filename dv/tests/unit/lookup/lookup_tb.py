@@ -395,6 +395,47 @@ async def displacement_chain(dut):
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
+async def lookup_beside_stuck_mover(dut):
+    # every key has two of buckets A, B and C, so the mover in the stash never finds a chain
+    bench = await fresh_bench(dut, 161)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    a, b, c = rng.sample(range(1 << bench.cfg["bucket_log2"]), 3)
+    pairs = [(a, b), (b, c), (c, a)] * 4 + [(a, b), (a, c)]
+    keys = [solver.with_buckets(T.random_key(rng), x, y, rng)[0] for x, y in pairs]
+
+    # one SYN at a time, each after the verdict of the one before
+    waits = []
+    for key in keys:
+        start = bench.cycle
+        bench.send(T.Connection(key, rng, ports=(0, 0)).desc(0, "S"))
+        await bench.drain(settle=20, timeout=10000)
+        waits.append(bench.cycle - start)
+    stash_single = int(dut.stash_used.value)
+
+    # then four at once on both ports, while the engine keeps locking A and B
+    burst = [solver.with_buckets(T.random_key(rng), x, y, rng)[0]
+             for x, y in ((a, c), (c, b), (b, a), (c, a))]
+    for index, key in enumerate(burst):
+        bench.send(T.Connection(key, rng, ports=(index & 1, index & 1)).desc(0, "S"))
+    await bench.drain(settle=600, timeout=10000)
+    stash_burst = int(dut.stash_used.value)
+
+    created = [outcome for outcome in bench.verdict_log
+               if outcome.verdict["reason"] == L.REASON_NONE]
+    if len(created) != len(keys) + len(burst):
+        bench.failures.add(f"{len(created)} of {len(keys) + len(burst)} SYNs created a flow")
+    if (stash_single, stash_burst) != (2, 6):
+        bench.failures.add(f"stash_used {stash_single} after the single SYNs and {stash_burst} "
+                           f"after the burst, expected 2 and 6")
+    bench.check_all()
+    bench.check_table()
+    report("lookup_beside_stuck_mover", f"verdict waits of the single SYNs {waits}, stash_used "
+           f"{stash_single} then {stash_burst}")
+    bench.assert_clean("lookup_beside_stuck_mover")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def dirty_victim_rehome(dut):
     bench = await fresh_bench(dut, 91)
     rng = bench.rng
