@@ -92,7 +92,7 @@ Storage
      - 8 records with key and home
      - Registers
    * - Lines in use
-     - 32 entries of set and way
+     - 32 entries of set, way, a stash-home bit and a drop bit
      - Registers
 
 The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
@@ -187,7 +187,7 @@ Pipeline
    * - Stage
      - Work
    * - Admission
-     - Takes one operation: a held rehome, then an install, then a lookup
+     - Takes one operation: a held rehome, then a drop, then an install, then a lookup
    * - A
      - Holds the admitted operation, whose set is the read address of the home and set-state
        RAMs
@@ -272,7 +272,8 @@ A request may create when it is a port or frag packet and either is a SYN withou
 queue.
 
 Every request sent to cro_tcpst with a line is entered in the list of lines in use, and its
-write-back from dispatch removes the entry of the written set and way. Dispatch completes requests
+write-back from dispatch removes the entry of the written set and way, unless it deletes a record
+with a stash home (`Install and write-back`_). Dispatch completes requests
 that wait for cro_seg out of order, so write-backs may come in any order. The write-back queues
 the line's data. The line was marked dirty when the request was sent.
 
@@ -323,6 +324,16 @@ later. The installed line is clean and is pinned if a rehome reached the fill be
 The write-back buffer sends one entry at a time: a DRAM home as a 64-byte write to
 ``base_flow_table`` + 256 x bucket + 64 x way, a stash home through ``stash_wb``. An entry that is
 offered stays offered until it is taken.
+
+A line whose home is a stash slot is evicted as soon as dispatch writes back its deletion, so that
+the invalid record frees the stash slot at once. The deletion's entry in the list of lines in use
+is kept, marked for a drop, until a drop operation for its set and way is admitted. At stage D
+the drop evicts the line like an install would, when the line is still valid and not pinned, not
+in use and not held by a replaying miss entry, its home is still a stash slot and its record is
+still deleted. Otherwise it does nothing, because the line then keeps its slot until a later
+write-back or eviction. No lookup is admitted while an entry waits for its drop, so the list of
+lines in use cannot overflow and the next request of the flow meets the line already evicted.
+A deleted line whose home is a bucket stays cached until it is replaced.
 
 Data RAM conflicts
 ~~~~~~~~~~~~~~~~~~
@@ -383,9 +394,8 @@ Checks
 
 ``cro_fcache_chk`` asserts that no lookup is taken in reset, that replays, misses and stash
 write-backs hold until taken, that a replay with a record finds its line, that every record sent
-to cro_tcpst as found is valid, that an install never picks a pinned victim or a line in use,
+to cro_tcpst as found is valid, that an install or a drop never takes a pinned line or a line in use,
 that a pin is never added to a full pin list, that the operations in stages A to D name different
 sets, and that the offered install still needs its install. ``cro_fcache_data_chk`` asserts that
-no write queue holds more than its eight entries. ``cro_fcache_inflight_chk`` asserts that a line is
-never in use by two requests, that every write-back finds a line in use, and that the list of
+no write queue holds more than its eight entries. ``cro_fcache_inflight_chk`` asserts that a line is never in use by two requests, that every write-back finds a line in use, and that the list of
 lines in use never overflows.

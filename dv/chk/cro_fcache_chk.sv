@@ -89,14 +89,14 @@ module cro_fcache_chk
   // a pinned line is never replaced or evicted, and a line in use never leaves
   a_pinned_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
+      t_valid && t_op.kind inside {OP_INSTALL, OP_DROP} && t_victim_found && tag_valid[t_victim]
       |-> !tag_pin[t_victim]);
   // a pin is never added to a full list, because the list is the only record of a pin
   a_pin_room :
   assert property (@(posedge clk) disable iff (!rst_n) pin_add |-> !(&pin_used));
   a_busy_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      t_valid && t_op.kind == OP_INSTALL && t_victim_found && tag_valid[t_victim]
+      t_valid && t_op.kind inside {OP_INSTALL, OP_DROP} && t_victim_found && tag_valid[t_victim]
       |-> !busy[t_victim]);
 
   // record cache

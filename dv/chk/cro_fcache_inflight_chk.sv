@@ -9,6 +9,7 @@ module cro_fcache_inflight_chk
     input way_t                         push_way,
     input logic                         pop,
     input logic        [  INFLIGHT-1:0] used,
+    input logic        [  INFLIGHT-1:0] dropping,
     input fcache_set_t                  line_set[INFLIGHT],
     input way_t                         line_way[INFLIGHT],
     input logic        [  INFLIGHT-1:0] pop_match
@@ -19,7 +20,7 @@ module cro_fcache_inflight_chk
   always_comb begin
     present = 1'b0;
     for (int i = 0; i < INFLIGHT; i++) begin
-      if (used[i] && line_set[i] == push_set && line_way[i] == push_way) begin
+      if (used[i] && !dropping[i] && line_set[i] == push_set && line_way[i] == push_way) begin
         present = 1'b1;
       end
     end
@@ -45,6 +46,7 @@ bind cro_fcache_inflight cro_fcache_inflight_chk u_cro_fcache_inflight_chk (
     .push_way(push_way),
     .pop     (pop),
     .used    (used),
+    .dropping(dropping),
     .line_set(line_set),
     .line_way (line_way),
     .pop_match(pop_match)

@@ -87,6 +87,11 @@ module cro_fcache
   op_t                        op_in;
   pipe_req_t                  req_in;
   logic                       take_maint;
+  logic                       take_drop;
+  logic                       drop_valid;
+  fcache_set_t                drop_set;
+  way_t                       drop_way;
+  logic                       dropping_any;
   logic                       admit;
 
   logic         [   PIPE_W:0] misses_in_pipe;
@@ -202,6 +207,11 @@ module cro_fcache
       .info_set      (info_set),
       .info_home     (info_home),
       .take_maint    (take_maint),
+      .drop_valid    (drop_valid),
+      .drop_set      (drop_set),
+      .drop_way      (drop_way),
+      .dropping_any  (dropping_any),
+      .take_drop     (take_drop),
       .lookup_valid  (lookup.valid),
       .lookup_req    (lookup.req),
       .lookup_replay (lookup_replay),
@@ -275,16 +285,23 @@ module cro_fcache
 
   // lines in use by a request in flight, written back in launch order
   cro_fcache_inflight u_inflight (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .push    (launch && launch_line),
-      .push_set(d_op.set),
-      .push_way(d_way),
-      .pop     (writeback.valid),
-      .pop_set (writeback.set),
-      .pop_way (writeback.way),
-      .busy_set(t_op.set),
-      .busy    (busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (launch && launch_line),
+      .push_set    (d_op.set),
+      .push_way    (d_way),
+      .push_stash  (d_home.in_stash),
+      .pop         (writeback.valid),
+      .pop_set     (writeback.set),
+      .pop_way     (writeback.way),
+      .pop_delete  (writeback.delete_flow),
+      .busy_set    (t_op.set),
+      .busy        (busy),
+      .drop_valid  (drop_valid),
+      .drop_set    (drop_set),
+      .drop_way    (drop_way),
+      .drop_taken  (take_drop),
+      .dropping_any(dropping_any)
   );
 
   always_ff @(posedge clk) begin
@@ -332,7 +349,7 @@ module cro_fcache
         c_hit_way = way_t'(unsigned'(w));
       end
     end
-    c_sel_way = (c_op.kind == OP_INSTALL) ? c_victim : c_hit_way;
+    c_sel_way = (c_op.kind == OP_INSTALL || c_op.kind == OP_DROP) ? c_victim : c_hit_way;
   end
 
   assign fill_read = c_valid && (c_op.kind == OP_INSTALL || (c_op.kind == OP_REHOME && c_miss_hit));
@@ -570,7 +587,7 @@ module cro_fcache
   /* verilator lint_off UNUSEDSIGNAL */
   // the line is found by its set and way, and writes ask for no completion
   logic unused;
-  assign unused = writeback.delete_flow ^ (^writeback.key) ^ mem_wr.rsp_valid ^ (^mem_wr.rsp_tag) ^
+  assign unused = (^writeback.key) ^ mem_wr.rsp_valid ^ (^mem_wr.rsp_tag) ^
       mem_rd.req_ready ^ mem_rd.rsp_valid ^ (^mem_rd.rsp_data) ^ (^mem_rd.rsp_tag) ^
       mem_rd.rsp_last;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -37,6 +37,12 @@ module cro_fcache_admit
     input  fcache_set_t               info_set,
     input  home_t                     info_home,
     output logic                      take_maint,
+    // evictions of deleted stash records
+    input  logic                      drop_valid,
+    input  fcache_set_t               drop_set,
+    input  way_t                      drop_way,
+    input  logic                      dropping_any,
+    output logic                      take_drop,
     // lookups from cro_flow
     input  logic                      lookup_valid,
     input  pipe_req_t                 lookup_req,
@@ -69,7 +75,7 @@ module cro_fcache_admit
     return (av && as == set) || (tv && ts == set) || (cv && cs == set) || (dv && ds == set);
   endfunction
 
-  // admission: rehome, then install, then lookups
+  // admission: rehome, then drop, then install, then lookups
   assign ops_in_pipe = (PIPE_W + 1)'(a_valid) + (PIPE_W + 1)'(t_valid) +
       (PIPE_W + 1)'(c_valid) + (PIPE_W + 1)'(d_valid);
   assign lookups_to_tcpst = (PIPE_W + 1)'(a_valid && a_op.kind == OP_LOOKUP) +
@@ -85,14 +91,20 @@ module cro_fcache_admit
   assign take_rehome = common_ok && rehome_held && !wb_offering && !same_set(
       rehome_set_q, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
-  assign take_maint = common_ok && !take_rehome && install_valid && !same_set(
+  assign take_drop = common_ok && !take_rehome && drop_valid && !same_set(
+      drop_set, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
+  );
+  assign take_maint = common_ok && !take_rehome && !take_drop && install_valid && !same_set(
       info_set, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
-  assign take_lookup = common_ok && !take_rehome && !take_maint && lookup_valid &&
+  // Lookups wait while a line waits to be dropped, because its entry in the list of lines in use
+  // is only freed when the drop is admitted.
+  assign take_lookup = common_ok && !take_rehome && !take_drop && !take_maint && !dropping_any &&
+      lookup_valid &&
       ({1'b0, lookups_to_tcpst} + 1'b1 < dispatch_space) && !same_set(
       lookup_req.set, a_valid, a_op.set, t_valid, t_op.set, c_valid, c_op.set, d_valid, d_op.set
   );
-  assign admit = take_rehome || take_maint || take_lookup;
+  assign admit = take_rehome || take_drop || take_maint || take_lookup;
 
   always_comb begin
     op_in  = '0;
@@ -103,6 +115,10 @@ module cro_fcache_admit
       op_in.key       = rehome_key_q;
       op_in.home_from = rehome_from_q;
       op_in.home_to   = rehome_to_q;
+    end else if (take_drop) begin
+      op_in.kind = OP_DROP;
+      op_in.set  = drop_set;
+      op_in.way  = drop_way;
     end else if (take_maint) begin
       op_in.kind    = OP_INSTALL;
       op_in.set     = info_set;

@@ -199,6 +199,14 @@ module cro_fcache_decide
             pin_on_line  = 1'b0;
           end
         end
+        OP_DROP: begin
+          // a line in use or replaying keeps its slot until its own write-back or eviction
+          if (victim_found && line_valid && home.in_stash && !record.fields.valid) begin
+            wb_push        = dirty;
+            line_update    = 1'b1;
+            line_valid_new = 1'b0;
+          end
+        end
         default: ;
       endcase
     end

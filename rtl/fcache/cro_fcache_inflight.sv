@@ -8,24 +8,39 @@ module cro_fcache_inflight
     input  logic        push,
     input  fcache_set_t push_set,
     input  way_t        push_way,
+    input  logic        push_stash,
     // write-backs may come in any order, so each names its line
     input  logic        pop,
     input  fcache_set_t pop_set,
     input  way_t        pop_way,
+    input  logic        pop_delete,
     input  fcache_set_t busy_set,
-    output way_mask_t   busy
+    output way_mask_t   busy,
+    // lines of deleted stash records, offered for eviction
+    output logic        drop_valid,
+    output fcache_set_t drop_set,
+    output way_t        drop_way,
+    input  logic        drop_taken,
+    output logic        dropping_any
 );
 
   logic        [  INFLIGHT-1:0] used;
-  fcache_set_t                  line_set[INFLIGHT];
-  way_t                         line_way[INFLIGHT];
+  logic        [  INFLIGHT-1:0] stash;
+  logic        [  INFLIGHT-1:0] dropping;
+  fcache_set_t                  line_set      [INFLIGHT];
+  way_t                         line_way      [INFLIGHT];
   logic        [INFLIGHT_W-1:0] free_index;
   logic        [  INFLIGHT-1:0] pop_match;
+  logic        [  INFLIGHT-1:0] drop_start;
+  logic        [  INFLIGHT-1:0] drop_wait;
+  logic                         drop_found;
+  logic        [INFLIGHT_W-1:0] drop_next;
+  logic        [INFLIGHT_W-1:0] drop_index;
 
   always_comb begin
     busy = '0;
     for (int i = 0; i < INFLIGHT; i++) begin
-      if (used[i] && line_set[i] == busy_set) begin
+      if (used[i] && !dropping[i] && line_set[i] == busy_set) begin
         busy[line_way[i]] = 1'b1;
       end
     end
@@ -40,17 +55,48 @@ module cro_fcache_inflight
       end
     end
     for (int i = 0; i < INFLIGHT; i++) begin
-      pop_match[i] = pop && used[i] && line_set[i] == pop_set && line_way[i] == pop_way;
+      pop_match[i] = pop && used[i] && !dropping[i] && line_set[i] == pop_set &&
+          line_way[i] == pop_way;
+      drop_start[i] = pop_match[i] && pop_delete && stash[i];
     end
   end
 
+  // A deleted record launched from a stash home keeps its entry until the line is offered for
+  // eviction, so that its slot is freed now rather than when the set next replaces the line.
+  always_comb begin
+    drop_wait = dropping;
+    if (drop_valid) begin
+      drop_wait[drop_index] = 1'b0;
+    end
+    drop_found = 1'b0;
+    drop_next  = '0;
+    for (int i = INFLIGHT - 1; i >= 0; i--) begin
+      if (drop_wait[i]) begin
+        drop_found = 1'b1;
+        drop_next  = INFLIGHT_W'(unsigned'(i));
+      end
+    end
+  end
+
+  assign dropping_any = dropping != '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used <= '0;
+      used       <= '0;
+      dropping   <= '0;
+      drop_valid <= 1'b0;
     end else begin
-      used <= used & ~pop_match;
+      used     <= used & ~(pop_match & ~drop_start);
+      dropping <= dropping | drop_start;
       if (push) begin
         used[free_index] <= 1'b1;
+      end
+      if (drop_valid && drop_taken) begin
+        used[drop_index]     <= 1'b0;
+        dropping[drop_index] <= 1'b0;
+      end
+      if (!drop_valid || drop_taken) begin
+        drop_valid <= drop_found;
       end
     end
   end
@@ -59,6 +105,12 @@ module cro_fcache_inflight
     if (push) begin
       line_set[free_index] <= push_set;
       line_way[free_index] <= push_way;
+      stash[free_index]    <= push_stash;
+    end
+    if (!drop_valid || drop_taken) begin
+      drop_index <= drop_next;
+      drop_set   <= line_set[drop_next];
+      drop_way   <= line_way[drop_next];
     end
   end
 

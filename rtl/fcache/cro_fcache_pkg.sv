@@ -43,7 +43,8 @@ package cro_fcache_pkg;
   typedef enum logic [1:0] {
     OP_LOOKUP,
     OP_INSTALL,
-    OP_REHOME
+    OP_REHOME,
+    OP_DROP
   } op_kind_e;
 
   // one operation in the tag and data pipeline

@@ -184,6 +184,7 @@ module cro_fcache_tags
           read_mask[w] = valid[w] && home[w] == pick_op.home_from;
         end
         OP_INSTALL: ;
+        OP_DROP: ;
         default: ;
       endcase
     end
@@ -198,6 +199,12 @@ module cro_fcache_tags
         end
       end
       read_mask[victim] = victim_found && valid[victim];
+    end
+    if (pick_op.kind == OP_DROP) begin
+      victim_found = valid[pick_op.way] && !pin[pick_op.way] && !busy[pick_op.way] &&
+          !held[pick_op.way];
+      victim = pick_op.way;
+      read_mask[victim] = victim_found;
     end
     if (!pick_valid) begin
       read_mask = '0;

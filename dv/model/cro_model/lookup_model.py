@@ -365,7 +365,7 @@ class LookupModel:
         old_ident = flow.ident if flow is not None else None
         ident = old_ident
         if out["delete_flow"] and flow is not None:
-            self.delete(flow)
+            self.delete(flow, recreate=out["recreate"])
             outcome.deleted = old_ident
             ident = None
             if out["recreate"]:
@@ -495,10 +495,13 @@ class LookupModel:
         self.created += 1
         return flow
 
-    def delete(self, flow):
+    def delete(self, flow, recreate=False):
         self.handles_empty_raised = False
         self.flows.pop(flow.key)
         self.table.remove(flow.key)
+        # a stash slot is freed at the deletion, unless the record is created again in its line
+        if not recreate and self.table.ghosts.get(flow.key) == ("stash",):
+            del self.table.ghosts[flow.key]
         self.handles.release(flow.ident)
         self.deleted += 1
 

@@ -349,6 +349,49 @@ async def stash_fill_refused(dut):
     bench.assert_clean("stash_fill_refused")
 
 
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def deleted_stash_slot_freed(dut):
+    # the flows past the eight ways of one bucket pair fill the stash
+    bench = await fresh_bench(dut, 171)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    keys = solver.same_buckets(T.random_key(rng), 80, rng)
+    connections = [T.Connection(key, rng, ports=(0, 1)) for key in keys]
+    for connection in connections[:76]:
+        bench.send(connection.desc(0, "S"))
+        await bench.drain(settle=20)
+    full = int(dut.stash_used.value)
+
+    # four flows of the stash expire and are deleted by age probes while their lines stay cached
+    bench.set_now(bench.now + bench.cfg["idle_timeout"] + 1)
+    await bench.cycles(4)
+    for connection in connections[68:72]:
+        bench.control(L.SOURCE_AGE_PROBE, connection.key)
+        await bench.cycles(40)
+    await bench.cycles(1000)
+    after_delete = int(dut.stash_used.value)
+    deleted = bench.model.deleted
+
+    for connection in connections[76:]:
+        bench.send(connection.desc(0, "S"))
+        await bench.drain(settle=20)
+    fresh = [outcome.verdict["reason"] for outcome in bench.verdict_log[-4:]]
+    refilled = int(dut.stash_used.value)
+
+    if deleted != 4:
+        bench.failures.add(f"{deleted} flows deleted by the age probes, expected 4")
+    if (full, after_delete, refilled) != (64, 60, 64):
+        bench.failures.add(f"stash_used {full} when full, {after_delete} after four deletions, "
+                           f"{refilled} after four new SYNs, expected 64, 60 and 64")
+    if fresh != [L.REASON_NONE] * 4:
+        bench.failures.add(f"reasons of the four new SYNs {fresh}, expected four flows created")
+    bench.check_all()
+    bench.check_table()
+    report("deleted_stash_slot_freed", f"stash_used {full}, {after_delete} after four deletions, "
+           f"{refilled} after four new SYNs")
+    bench.assert_clean("deleted_stash_slot_freed")
+
+
 def chain_keys(solver, rng, buckets):
     """Bucket x holds four flows whose other buckets are full, so a new flow must displace."""
     x, z = buckets[0], buckets[1]
