@@ -330,9 +330,11 @@ the invalid record frees the stash slot at once. The deletion's entry in the lis
 is kept, marked for a drop, until a drop operation for its set and way is admitted. At stage D
 the drop evicts the line like an install would, when the line is still valid and not pinned, not
 in use and not held by a replaying miss entry, its home is still a stash slot and its record is
-still deleted. Otherwise it does nothing, because the line then keeps its slot until a later
-write-back or eviction. No lookup is admitted while an entry waits for its drop, so the list of
-lines in use cannot overflow and the next request of the flow meets the line already evicted.
+still deleted. Otherwise it does nothing, and the line keeps its slot. A line that was held by
+a replaying miss entry is evicted at the decision stage of the entry's last replay instead, when
+that replay finds the record deleted and does not create it again. No lookup is admitted while
+an entry waits for its drop, so the list of lines in use cannot overflow and the next request of
+the flow meets the line already evicted.
 A deleted line whose home is a bucket stays cached until it is replaced.
 
 Data RAM conflicts

@@ -135,6 +135,7 @@ module cro_fcache
   logic                       refusal_no_handle;
   logic                       join_valid;
   logic                       pop;
+  logic                       pop_last;
   logic                       installed;
   logic                       install_failed;
   logic                       rehomed;
@@ -415,6 +416,7 @@ module cro_fcache
       .alloc_state      (alloc_state),
       .join_valid       (join_valid),
       .pop              (pop),
+      .pop_last         (pop_last),
       .installed        (installed),
       .install_failed   (install_failed),
       .install_write    (install_write),
@@ -490,6 +492,7 @@ module cro_fcache
       .token            (token),
       .pop              (pop),
       .pop_index        (d_miss_index),
+      .pop_last         (pop_last),
       .installed        (installed),
       .install_failed   (install_failed),
       .install_index    (d_op.entry),

@@ -39,6 +39,7 @@ module cro_fcache_decide
     output miss_state_e             alloc_state,
     output logic                    join_valid,
     output logic                    pop,
+    input  logic                    pop_last,
     output logic                    installed,
     output logic                    install_failed,
     output logic                    install_write,
@@ -138,6 +139,11 @@ module cro_fcache_decide
               // the request ahead deleted the flow, so this one finds it absent
               {launch_status, launch_line, launch_fresh, launch_record} =
                   deleted_record(create, handle_room, op.key);
+              // the last replay frees a stash slot whose drop found the line still replaying
+              if (!launch_line && pop_last && hit && line_valid && home.in_stash) begin
+                wb_push     = dirty;
+                line_update = 1'b1;
+              end
             end else if (op.status == LOOKUP_FOUND || op.status == LOOKUP_CREATED) begin
               launch_line = 1'b1;
             end else begin

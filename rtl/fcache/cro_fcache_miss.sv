@@ -29,6 +29,7 @@ module cro_fcache_miss
     input  queued_t                    token,
     input  logic                       pop,
     input  logic         [ MISS_W-1:0] pop_index,
+    output logic                       pop_last,
     input  logic                       installed,
     input  logic                       install_failed,
     input  logic         [ MISS_W-1:0] install_index,
@@ -437,6 +438,8 @@ module cro_fcache_miss
       end
     end
   end
+
+  assign pop_last = count[pop_index] == COUNT_W'(1'b1);
 
   // free entries and queue slots
   always_ff @(posedge clk) begin
