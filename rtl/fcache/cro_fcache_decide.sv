@@ -39,6 +39,7 @@ module cro_fcache_decide
     output miss_state_e             alloc_state,
     output logic                    join_valid,
     output logic                    pop,
+    input  logic                    pop_last,
     output logic                    installed,
     output logic                    install_failed,
     output logic                    install_write,
@@ -138,6 +139,11 @@ module cro_fcache_decide
               // the request ahead deleted the flow, so this one finds it absent
               {launch_status, launch_line, launch_fresh, launch_record} =
                   deleted_record(create, handle_room, op.key);
+              // the last replay frees a stash slot whose drop found the line still replaying
+              if (!launch_line && pop_last && hit && line_valid && home.in_stash) begin
+                wb_push     = dirty;
+                line_update = 1'b1;
+              end
             end else if (op.status == LOOKUP_FOUND || op.status == LOOKUP_CREATED) begin
               launch_line = 1'b1;
             end else begin
@@ -197,6 +203,14 @@ module cro_fcache_decide
             rehomed      = 1'b1;
             pin_add      = 1'b1;
             pin_on_line  = 1'b0;
+          end
+        end
+        OP_DROP: begin
+          // a line in use or replaying keeps its slot until its own write-back or eviction
+          if (victim_found && line_valid && home.in_stash && !record.fields.valid) begin
+            wb_push        = dirty;
+            line_update    = 1'b1;
+            line_valid_new = 1'b0;
           end
         end
         default: ;
