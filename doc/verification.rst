@@ -339,6 +339,7 @@ conversations that end with FINs or stay open: ``test_out_of_order_delivery``,
 ``test_reorder``, ``test_fill_cases``, ``test_merge_racing_drain``,
 ``test_wrap_hole_scale_14``, ``test_fill_steps_aside``,
 ``test_scattered_pool_single_connection``, ``test_latency_during_drains``,
+``test_drain_root_other_port``, ``test_drain_root_own_port``,
 ``test_line_rate_out_of_order`` (the first 40 conversations) and ``test_block_fill`` (the first
 48 flows). ``test_top_mixed.py`` runs it as described below. The tests that send differing
 bytes, are refused or flushed, or reconnect on the same 5-tuple are compared with the model
@@ -457,6 +458,16 @@ Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE
      - An ACK deletes an expired half-open or established flow, and a SYN datagram then creates
        the flow again in the cache line of the deleted record. Its bytes must reach the scanner
        under the new flow's ID from offset 0. 2 (4) flows.
+
+The model takes a datagram at its completing fragment, while the design may process it after
+packets of its direction sent later. The cases of items C6 and C7 therefore send only stimuli
+whose streams, reasons, events and gauges are the same in every processing order: no bytes
+overlap, packets with payload that follow a datagram arrive on the direction's lane, where a
+stored and a cut packet both get ``REASON_NONE``, a direction has at most eight datagrams
+outstanding, so no order opens a ninth hole, and nothing stays buffered at the end, because the
+blocks of buffered segments depend on the order in which they were stored. ``test_frag_random_split`` sends its frames without holding a flow
+for its frames on the other port, and a port that stops reading out fails the case after 30,000
+cycles without quiescence.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
@@ -1551,6 +1562,31 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
        nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
        ``::test_pool_arrays``
+   * - C6
+     - A reassembled datagram and the packets of its direction that arrive after its completing
+       fragment, in either processing order
+     - test: ``top/test_top_frag.py::test_frag_next_segment_close`` (an in-order datagram of
+       1,779 bytes in two fragments, then 400 bytes on the same port 0 to 200 cycles after the
+       last fragment's pass-through frame, the flows then deleted by expiry, abort at 2,179 and
+       every block, node and array free), ``::test_frag_extended_behind_hole`` (a datagram of
+       40 to 1,460 bytes behind a hole in 2 to 4 fragments on either port, two segments that
+       continue it sent once ``STAT_FRAG_DATAGRAMS`` shows it offered, then the fill)
+   * - C7
+     - Datagrams of one direction completed in a random order on both ports
+     - test: ``top/test_top_frag.py::test_frag_sixteen_last_shuffled`` (16 datagrams of
+       consecutive ranges, first fragments on random ports with three of 8 or 16 bytes dropped
+       as tiny, then the last fragments and four ACKs in a random order on random ports 0 to 40
+       cycles apart, then four segments on the lane that continue the ranges while the
+       datagrams are copied, and the open datagrams' ranges sent whole, up to six flows one
+       after another), ``::test_frag_random_split`` (pieces of two connections sent in stream
+       order 1 to 120 cycles apart, half of them as datagrams of 2 to 4 fragments over both
+       ports, at most eight datagrams per direction and phase, three phases)
+   * - C8
+     - A draining head segment extended by in-order bytes past the 961 blocks of one root
+     - test: ``top/test_top.py::test_drain_root_other_port`` (186 in-order segments of 1,460
+       bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
+       ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
+       scanner ready 40% of cycles keeps running)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

@@ -352,3 +352,12 @@ def test_recreate_with_buffered_data():
 
 def test_owed_gap():
     run_checked("owed_gap")
+
+
+# a draining head segment extended past the 961 blocks of its root
+def test_drain_root_other_port():
+    run_checked("drain_root_other_port")
+
+
+def test_drain_root_own_port():
+    run_checked("drain_root_own_port")

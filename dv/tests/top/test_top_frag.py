@@ -115,3 +115,21 @@ def test_frag_recreate_reset():
 
 def test_frag_recreate_in_line():
     run_checked("frag_recreate_in_line", module=MODULE)
+
+
+# datagrams against the packets that follow them, in any processing order
+
+def test_frag_next_segment_close():
+    run_checked("frag_next_segment_close", module=MODULE)
+
+
+def test_frag_extended_behind_hole():
+    run_checked("frag_extended_behind_hole", module=MODULE)
+
+
+def test_frag_sixteen_last_shuffled():
+    run_checked("frag_sixteen_last_shuffled", module=MODULE)
+
+
+def test_frag_random_split():
+    run_checked("frag_random_split", module=MODULE)

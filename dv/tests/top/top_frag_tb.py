@@ -1,9 +1,10 @@
 import logging
 import os
 import shutil
+from collections import deque
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from cro_model import layout as L
 from cro_model.fragments import FRAG_COUNTERS, Reassembly, row_sharing_keys, segment_blocks
@@ -1463,3 +1464,237 @@ async def frag_recreate_in_line(dut):
     for new in news:
         check_body(bench, new, new.sent[0])
     await finish(bench, datagrams)
+
+
+# datagrams against the packets of their direction that follow them. Their processing order is
+# free, so every stimulus here gives the same streams in any order
+
+async def passed(bench):
+    while bench.pending_pt():
+        await RisingEdge(bench.dut.clk)
+
+
+async def offered(bench, limit=20000):
+    """Waits until STAT_FRAG_DATAGRAMS reaches the datagrams the model has offered."""
+    wanted = bench.model.counters["frag_datagrams"]
+    start = bench.cycle
+    while await bench.read(B.STATS + 8 * FRAG_COUNTERS["frag_datagrams"]) < wanted:
+        if bench.cycle - start > limit:
+            bench.error(f"STAT_FRAG_DATAGRAMS short of {wanted} after {limit} cycles")
+            return
+
+
+def split(rng, datagram, count, port=None):
+    """The datagram in count fragments, the first holding at least the TCP header."""
+    cuts = sorted(rng.sample(range(24, len(datagram), 8), count - 1))
+    bounds = zip([0] + cuts, cuts + [len(datagram)])
+    return [datagram.piece(start, stop, port=rng.randint(0, 1) if port is None else port)
+            for start, stop in bounds]
+
+
+async def stuck(bench, limit=30000):
+    # a deadlocked port never quiesces, so give up long before the default limit
+    if not await bench.quiesce(limit=limit):
+        raise AssertionError(f"{len(bench.errors)} errors, first: " + "; ".join(bench.errors[:8]))
+
+
+@cocotb.test()
+async def frag_next_segment_close(dut):
+    bench = await setup(dut, SEED + 64, "frag_next_segment_close")
+    timeout = 100
+    await bench.bring_up(tick_cycles=64, timeouts={"idle_timeout": timeout})
+    rng = bench.rng
+    conversations = []
+    datagrams = []
+
+    # direction 0 starts with 1,779 bytes in two fragments, and 400 bytes follow the datagram
+    # on the same port a set number of cycles after its last fragment has passed through
+    for delay in (0, 40, 70, 100, 130, 200):
+        conversation = Conversation(rng, f"close{delay}", client_port=1, server_port=1)
+        conversations.append(conversation)
+        await phases(bench, [conversation.handshake()])
+        datagram = Datagram(conversation, 0, 0, conversation.payload(1779), rng.getrandbits(16))
+        datagrams.append(datagram)
+        for item in (datagram.piece(0, 368), datagram.piece(368, len(datagram))):
+            bench.send(item)
+        send_datagram(conversation, 0, datagram)
+        await passed(bench)
+        await ClockCycles(dut.clk, delay)
+        bench.send(conversation.data(0, 400))
+        await stuck(bench)
+
+    # an ack finds each flow expired, so the deletion ends direction 0 with abort at 2,179
+    await expire_all(bench, timeout)
+    await phases(bench, [[conversation.ack(1)] for conversation in conversations])
+    aborted = [flow_of(bench, conversation).sides[0].stream for conversation in conversations]
+    if any(stream.end != ABORT or stream.end_offset != 2179 for stream in aborted):
+        bench.error("the model does not end every direction 0 with abort at 2,179")
+    check_all_free(bench)
+    await finish(bench, datagrams, conversations)
+
+
+@cocotb.test()
+async def frag_extended_behind_hole(dut):
+    bench = await setup(dut, SEED + 65, "frag_extended_behind_hole")
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = []
+    datagrams = []
+    for index in range(8):
+        hole = rng.randint(8, 1400)
+        length = rng.randint(40, 1460)
+        follow = (rng.randint(100, 1460), rng.randint(100, 1460))
+        start = 1000 + hole
+        end = start + length
+        conversation = conversation_at(rng, f"extend{index}", index)
+        conversation.body = [conversation.payload(end + sum(follow)), b""]
+        conversations.append(conversation)
+        await phases(bench, [conversation.handshake() + [part(conversation, 0, 1000)]])
+
+        # the datagram behind the hole in 2 to 4 fragments on either port, and as soon as it is
+        # offered two segments that continue it on the lane's port, then the fill
+        datagram = Datagram(conversation, 0, start, conversation.body[0][start:end],
+                            rng.getrandbits(16))
+        datagrams.append(datagram)
+        pieces = split(rng, datagram, rng.randint(2, 4))
+        rng.shuffle(pieces)
+        cocotb.log.info(f"{conversation.name}: datagram at {start} to {end} in {len(pieces)} "
+                        f"fragments on ports {[item.port for item in pieces]}, segments to "
+                        f"{end + sum(follow)}")
+        for item in pieces:
+            bench.send(item)
+        await offered(bench)
+        middle = end + follow[0]
+        for low, high in ((end, middle), (middle, middle + follow[1]), (1000, start)):
+            bench.send(part(conversation, low, high))
+        await stuck(bench)
+        await bench.run([finished(conversation)])
+    for conversation in conversations:
+        check_body(bench, conversation, conversation.body[0])
+    await finish(bench, datagrams, conversations)
+
+
+@cocotb.test()
+async def frag_sixteen_last_shuffled(dut):
+    bench = await setup(dut, SEED + 66, "frag_sixteen_last_shuffled")
+    await bench.bring_up()
+    rng = bench.rng
+    rounds = 6
+    datagrams = []
+    for round_index in range(rounds):
+        conversation = Conversation(rng, f"sixteen{round_index}", client_port=round_index & 1,
+                                    server_port=round_index & 1)
+        await phases(bench, [conversation.handshake() + [conversation.data(0, 100)]])
+
+        # sixteen datagrams of consecutive ranges, some with a tiny first fragment that is
+        # dropped, so their datagram stays open and leaves a hole
+        tiny = set(rng.sample(range(16), 3))
+        offset = conversation.offset(0)
+        lasts = []
+        holes = []
+        for index in range(16):
+            datagram = Datagram(conversation, 0, offset,
+                                conversation.payload(rng.randint(60, 1400)), rng.getrandbits(16))
+            datagrams.append(datagram)
+            offset += len(datagram.payload)
+            if index in tiny:
+                holes.append(datagram)
+                datagram.clean = False
+                first = rng.choice((8, 16))
+                bench.send(datagram.piece(0, first, port=rng.randint(0, 1), good=False,
+                                          note="tiny"))
+            else:
+                first = 8 * rng.randint(3, 8)
+                bench.send(datagram.piece(0, first, port=rng.randint(0, 1)))
+            lasts.append(datagram.piece(first, len(datagram), port=rng.randint(0, 1)))
+        await passed(bench)
+
+        # the last fragments in any order on either port with acks of the direction among
+        # them, then, while the datagrams are still being copied, segments on the direction's
+        # lane that continue the sixteen ranges
+        for _ in range(4):
+            ack = conversation.ack(0)
+            ack.port = rng.randint(0, 1)
+            lasts.append(ack)
+        rng.shuffle(lasts)
+        for item in lasts:
+            bench.send(item)
+            await ClockCycles(dut.clk, rng.randint(0, 40))
+        conversation.next[0] = (conversation.isn[0] + 1 + offset) & MASK32
+        await ClockCycles(dut.clk, rng.randint(100, 600))
+        for _ in range(4):
+            bench.send(conversation.data(0, rng.randint(100, 1460)))
+            await ClockCycles(dut.clk, rng.randint(20, 200))
+        await stuck(bench)
+
+        # the open datagrams' ranges sent whole, so nothing stays buffered in any order
+        for datagram in holes:
+            bench.send(conversation.at(0, datagram.offset, datagram.payload, "hole"))
+        await stuck(bench)
+    tiny = [event for event in bench.model.events if event.kind == L.EVENT_FRAG_TINY]
+    if len(tiny) != 3 * rounds:
+        bench.error(f"the model drops {len(tiny)} tiny first fragments, the stimulus sends "
+                    f"{3 * rounds}")
+    await finish(bench, datagrams)
+
+
+async def spray(bench, scripts, gap, depth=4):
+    """Sends the scripts interleaved without holding a flow's frames for the other port."""
+    rng = bench.rng
+    queues = [deque(script) for script in scripts if script]
+    while queues:
+        queue = rng.choice(queues)
+        item = queue[0]
+        if bench.sources[item.port].queue_occupancy_frames < depth:
+            bench.send(item)
+            queue.popleft()
+            if not queue:
+                queues.remove(queue)
+        await ClockCycles(bench.dut.clk, rng.randint(1, gap))
+
+
+@cocotb.test()
+async def frag_random_split(dut):
+    bench = await setup(dut, SEED + 67, "frag_random_split", scan_ready=0.9)
+    await bench.bring_up()
+    rng = bench.rng
+    conversations = [conversation_at(rng, f"split{index}", index + 2) for index in range(2)]
+    await phases(bench, [conversation.handshake() + [conversation.data(0, 100),
+                                                     conversation.data(1, 100)]
+                         for conversation in conversations])
+
+    # Every piece is sent in stream order, plain ones on the direction's lane. A datagram's
+    # fragments go in any order over both ports, and a direction has at most eight datagrams
+    # a phase, so no processing order can open a ninth hole.
+    datagrams = []
+    for _ in range(3):
+        scripts = []
+        for conversation in conversations:
+            # data frames acknowledge only what the other side had sent when the phase began,
+            # because tshark takes bytes acknowledged before it saw them as lost
+            begun = list(conversation.next)
+            for side in (0, 1):
+                ended = conversation.next[side ^ 1]
+                conversation.next[side ^ 1] = begun[side ^ 1]
+                script = []
+                grams = 0
+                for _ in range(rng.randint(6, 14)):
+                    payload = conversation.payload(rng.randint(100, 1460))
+                    if grams < 8 and rng.random() < 0.5:
+                        grams += 1
+                        datagram = Datagram(conversation, side, conversation.offset(side),
+                                            payload, rng.getrandbits(16))
+                        datagrams.append(datagram)
+                        pieces = split(rng, datagram, rng.randint(2, 4))
+                        rng.shuffle(pieces)
+                        script += pieces
+                        send_datagram(conversation, side, datagram)
+                    else:
+                        script.append(conversation.data(side, payload=payload))
+                conversation.next[side ^ 1] = ended
+                scripts.append(script)
+        await spray(bench, scripts, 120)
+        await stuck(bench)
+    await phases(bench, [[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                         for conversation in conversations])
+    await finish(bench, datagrams, conversations)

@@ -1436,3 +1436,41 @@ async def recreate_with_buffered_data(dut):
     await settle(bench)
     await bench.check_gauges()
     await bench.finish()
+
+
+# in-order bytes that extend a draining head segment, well past the 961 blocks of one root
+
+async def long_drain(dut, seed, name, own_port):
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=name,
+                        scan_ready=0.4 if own_port else 1.0)
+    await bench.bring_up()
+    lane = int(own_port)
+    conversation = Conversation(bench.rng, name, client_port=lane, server_port=lane,
+                                timestamps=False)
+
+    # The first segment goes to the other port and starts a drain. On the lane's own port the
+    # later ones are stored behind it, because a scanner ready 40% of cycles keeps it running.
+    script = conversation.handshake() + [conversation.data(0, 100)]
+    script += [conversation.data(0, 1460, port=lane ^ 1)]
+    segments = 360 if MEASURE else 186
+    script += [conversation.data(0, 1460, port=lane if own_port else lane ^ 1)
+               for _ in range(segments - 1)]
+    await bench.run([script])
+    await settle(bench)
+    delivered = 100 + 1460 * segments
+    _, _, stream = next(bench.model.streams())
+    if len(stream.runs) != 1 or stream.delivered_end != delivered or bench.model.events:
+        bench.error(f"the model delivers {stream.summary()} and raises {bench.model.events}, "
+                    f"the stimulus asks for {delivered} bytes without a gap or an event")
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]])
+    await bench.finish([conversation])
+
+
+@cocotb.test()
+async def drain_root_other_port(dut):
+    await long_drain(dut, SEED + 43, "drain_root_other_port", own_port=False)
+
+
+@cocotb.test()
+async def drain_root_own_port(dut):
+    await long_drain(dut, SEED + 44, "drain_root_own_port", own_port=True)
