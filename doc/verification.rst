@@ -460,7 +460,7 @@ Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE
        under the new flow's ID from offset 0. 2 (4) flows.
 
 The model takes a datagram at its completing fragment, while the design may process it after
-packets of its direction sent later. The cases of items C6 and C7 therefore send only stimuli
+packets of its direction sent later. The cases of items C16 and C17 therefore send only stimuli
 whose streams, reasons, events and gauges are the same in every processing order: no bytes
 overlap, packets with payload that follow a datagram arrive on the direction's lane, where a
 stored and a cut packet both get ``REASON_NONE``, a direction has at most eight datagrams
@@ -1562,7 +1562,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        refused, outcome counts logged); ``top/test_top_age.py::test_age_eviction_race``; index
        nodes and segment arrays running out under pressure in ``::test_pool_nodes`` and
        ``::test_pool_arrays``
-   * - C6
+   * - C16
      - A reassembled datagram and the packets of its direction that arrive after its completing
        fragment, in either processing order
      - test: ``top/test_top_frag.py::test_frag_next_segment_close`` (an in-order datagram of
@@ -1571,7 +1571,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        every block, node and array free), ``::test_frag_extended_behind_hole`` (a datagram of
        40 to 1,460 bytes behind a hole in 2 to 4 fragments on either port, two segments that
        continue it sent once ``STAT_FRAG_DATAGRAMS`` shows it offered, then the fill)
-   * - C7
+   * - C17
      - Datagrams of one direction completed in a random order on both ports
      - test: ``top/test_top_frag.py::test_frag_sixteen_last_shuffled`` (16 datagrams of
        consecutive ranges, first fragments on random ports with three of 8 or 16 bytes dropped
@@ -1581,7 +1581,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        after another), ``::test_frag_random_split`` (pieces of two connections sent in stream
        order 1 to 120 cycles apart, half of them as datagrams of 2 to 4 fragments over both
        ports, at most eight datagrams per direction and phase, three phases)
-   * - C8
+   * - C18
      - A draining head segment extended by in-order bytes past the 961 blocks of one root
      - test: ``top/test_top.py::test_drain_root_other_port`` (186 in-order segments of 1,460
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
