@@ -461,13 +461,14 @@ Where two flow counts are given, the one in parentheses runs under ``CRO_MEASURE
 
 The model takes a datagram at its completing fragment, while the design may process it after
 packets of its direction sent later. The cases of items C16 and C17 therefore send only stimuli
-whose streams, reasons, events and gauges are the same in every processing order: no bytes
-overlap, packets with payload that follow a datagram arrive on the direction's lane, where a
-stored and a cut packet both get ``REASON_NONE``, a direction has at most eight datagrams
-outstanding, so no order opens a ninth hole, and nothing stays buffered at the end, because the
-blocks of buffered segments depend on the order in which they were stored. ``test_frag_random_split`` sends its frames without holding a flow
-for its frames on the other port, and a port that stops reading out fails the case after 30,000
-cycles without quiescence.
+whose streams, reasons, events and gauges are the same in every processing order: no bytes overlap,
+packets with payload that follow a datagram arrive on the direction's lane, where a stored and a
+cut packet both get ``REASON_NONE``, no order opens a ninth hole (a direction has at most eight
+datagrams outstanding, or sixteen of consecutive ranges, which leave at most eight segments), and
+nothing stays buffered at the end, because the blocks of buffered segments depend on the order in
+which they were stored. ``test_frag_random_split`` sends its frames without holding a flow for its
+frames on the other port, and a port that stops reading out fails the case after 30,000 cycles
+without quiescence.
 
 Top-level tests of blocks that are not built yet run against ``FULL_DESIGN`` and carry a strict
 ``xfail`` mark that accepts only an ``AssertionError``. A failed check is then the expected outcome,
