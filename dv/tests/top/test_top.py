@@ -400,3 +400,12 @@ def test_stash_slot_of_deleted_flow():
 
 def test_largest_pool():
     run_checked("largest_pool")
+
+
+# a draining head segment extended past the 961 blocks of its root
+def test_drain_root_other_port():
+    run_checked("drain_root_other_port")
+
+
+def test_drain_root_own_port():
+    run_checked("drain_root_own_port")
