@@ -256,8 +256,9 @@ frame to ``TopModel`` as it is sent.
      - A cocotbext-axi ``AxiStreamSource`` on ``s0_rx`` and ``s1_rx``. Frames are built with scapy
        by ``top_traffic.Conversation``: handshakes, data, FIN, RST, segments at any sequence
        offset and IP fragments, over IPv4 or IPv6, with zero to two VLAN tags, window scale and
-       timestamp options. Cycles with ``tvalid`` high and ``tready`` low are counted while a
-       target is measured.
+       timestamp options. A handshake ends with an ACK of the responder, because the window of
+       its SYN+ACK is not scaled. Cycles with ``tvalid`` high and ``tready`` low are counted
+       while a target is measured.
    * - Pass-through sinks
      - Random ``tready`` on ``m0_pt`` and ``m1_pt``. Each frame is compared with the frame sent,
        and its reason, flow_valid, flow ID and direction with the model. Order is checked per
@@ -339,13 +340,15 @@ conversations that end with FINs or stay open: ``test_out_of_order_delivery``,
 ``test_reorder``, ``test_fill_cases``, ``test_merge_racing_drain``,
 ``test_wrap_hole_scale_14``, ``test_fill_steps_aside``,
 ``test_scattered_pool_single_connection``, ``test_latency_during_drains``,
-``test_line_rate_out_of_order`` (the first 40 conversations) and ``test_block_fill`` (the first
-48 flows). ``test_top_mixed.py`` runs it as described below. The tests that send differing
-bytes, are refused or flushed, or reconnect on the same 5-tuple are compared with the model
-only (``test_retransmission_differs``, ``::test_retransmission_differs_deep``,
+``test_line_rate_out_of_order`` (the first 40 conversations), ``test_block_fill`` (the first
+48 flows) and ``test_fin_after_drain_closes``, and in ``test_syn_data_established``.
+``test_top_mixed.py`` runs it as described below. The tests that send differing bytes, are
+refused or flushed, expire, or reconnect on the same 5-tuple are compared with the model only
+(``test_retransmission_differs``, ``::test_retransmission_differs_deep``,
 ``::test_overlap_waits_for_store``, ``::test_rst_with_eight_segments``,
-``::test_quota_and_pool``, ``::test_owed_gap``, ``::test_recreate_with_buffered_data`` and the
-pool tests). Each run logs how many conversations tshark followed.
+``::test_quota_and_pool``, ``::test_owed_gap``, ``::test_recreate_with_buffered_data``, the
+cases of C10 to C15 other than those two, and the pool tests). Each run logs how many
+conversations tshark followed.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
 ``line_rate_ooo5.txt``, ``line_rate_ooo10.txt``, ``block_fill.txt``, ``drain_rate.txt``,
