@@ -256,9 +256,8 @@ frame to ``TopModel`` as it is sent.
      - A cocotbext-axi ``AxiStreamSource`` on ``s0_rx`` and ``s1_rx``. Frames are built with scapy
        by ``top_traffic.Conversation``: handshakes, data, FIN, RST, segments at any sequence
        offset and IP fragments, over IPv4 or IPv6, with zero to two VLAN tags, window scale and
-       timestamp options. A handshake ends with an ACK of the responder, because the window of
-       its SYN+ACK is not scaled. Cycles with ``tvalid`` high and ``tready`` low are counted
-       while a target is measured.
+       timestamp options. Cycles with ``tvalid`` high and ``tready`` low are counted while a
+       target is measured.
    * - Pass-through sinks
      - Random ``tready`` on ``m0_pt`` and ``m1_pt``. Each frame is compared with the frame sent,
        and its reason, flow_valid, flow ID and direction with the model. Order is checked per

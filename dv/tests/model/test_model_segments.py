@@ -236,7 +236,8 @@ def test_leaves_of_appends_prepends_and_merges():
 def test_root_full_flushes_with_cause_1():
     # descending one-block packets fill every leaf, and the root check comes before the quota
     model, talk, flow = opened(12, dir_quota_blocks=961)
-    feed(model, [talk.data(0, 50)])
+    # the responder's ack scales its window, which its syn-ack left at 65,535 bytes
+    feed(model, [talk.ack(1), talk.data(0, 50)])
     top = 100 + 256 * 962
     feed(model, [at(talk, top - 256 * count, bytes(256)) for count in range(1, 962)])
     assert flow.sides[0].array.segments[0].leaves == [31] * 31

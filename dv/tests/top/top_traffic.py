@@ -129,9 +129,8 @@ class Conversation:
         self.next[side] = (self.isn[side] + 1 + len(payload)) & MASK32
         return self.item(side, data, "syn-ack")
 
-    # the responder's ack brings its scale in, because the window of its syn-ack is unscaled
     def handshake(self):
-        return [self.syn(0), self.syn_ack(1), self.ack(0), self.ack(1)]
+        return [self.syn(0), self.syn_ack(1), self.ack(0)]
 
     def ack(self, side):
         return self.item(side, self.frame(side, "A"), "ack")
