@@ -1590,9 +1590,10 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        buckets 0 and 1 and the stash, four refused, the last four deleted on access after they
        expired, ``STAT_STASH_OCCUPANCY`` 60, then four new flows created)
    * - C9
-     - The largest pool (``POOL_BLOCKS`` 8,388,608)
+     - The largest pool (``POOL_BLOCKS`` 8,388,608) and the largest sizes
      - test: ``top/test_top.py::test_largest_pool`` (four flows, one segment stored behind a hole
-       and drained, gauges at quiescence, bound checkers on)
+       and drained, gauges at quiescence, bound checkers on), ``::test_largest_sizes`` (the same
+       with ``NODE_COUNT`` 2,097,152, ``HANDLE_COUNT`` 4,194,304 and ``SEG_ARRAYS`` 18 as well)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

@@ -370,3 +370,7 @@ def test_stash_slot_of_deleted_flow():
 
 def test_largest_pool():
     run_checked("largest_pool")
+
+
+def test_largest_sizes():
+    run_checked("largest_sizes")

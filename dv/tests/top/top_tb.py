@@ -1655,11 +1655,10 @@ async def stash_slot_of_deleted_flow(dut):
     await bench.finish()
 
 
-@cocotb.test()
-async def largest_pool(dut):
-    bench = await setup(dut, SEED + 46, features=FULL_DESIGN, name="largest_pool")
-    await bench.bring_up(pool=1 << 23)
+async def run_largest(bench, **sizes):
+    await bench.bring_up(**sizes)
     rng = bench.rng
+    pool = sizes["pool"]
     conversations = []
     scripts = []
     for number in range(4):
@@ -1674,7 +1673,7 @@ async def largest_pool(dut):
     await bench.run(scripts)
     await settle(bench)
     await bench.check_gauges()
-    held = (1 << 23) - await bench.read_counter("free_blocks")
+    held = pool - await bench.read_counter("free_blocks")
     if held != bench.model.held_blocks() or not held:
         bench.error(f"{held} blocks held with a segment behind a hole, the model holds "
                     f"{bench.model.held_blocks()}")
@@ -1689,3 +1688,17 @@ async def largest_pool(dut):
         scripts.append(script)
     await bench.run(scripts)
     await bench.finish(conversations)
+
+
+@cocotb.test()
+async def largest_pool(dut):
+    bench = await setup(dut, SEED + 46, features=FULL_DESIGN, name="largest_pool")
+    await run_largest(bench, pool=1 << 23)
+
+
+# every size register at the top of its range but TABLE_SIZE, whose clear sweep would take
+# 2^22 cycles
+@cocotb.test()
+async def largest_sizes(dut):
+    bench = await setup(dut, SEED + 47, features=FULL_DESIGN, name="largest_sizes")
+    await run_largest(bench, pool=1 << 23, nodes=1 << 21, handles=1 << 22, seg_log2=18)
