@@ -409,3 +409,7 @@ def test_drain_root_other_port():
 
 def test_drain_root_own_port():
     run_checked("drain_root_own_port")
+
+
+def test_largest_sizes():
+    run_checked("largest_sizes")
