@@ -169,7 +169,7 @@ entries.
      - 68,512
    * - ``u_flow.u_table`` (10,304 of them stash keys)
      - 16,115
-     - 16,115
+     - 16,123
    * - ``u_flow`` in all
      - 50,614
      - 50,614
