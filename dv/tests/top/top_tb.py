@@ -1499,6 +1499,7 @@ async def fin_after_drain(dut, seed, name, ending):
     conversation.clean = False
     await ClockCycles(dut.clk, 64 * 60)
     await bench.run([[conversation.data(1, 50)]])
+    await bench.finish()
 
 
 # flow table, stash and pool limits
