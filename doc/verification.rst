@@ -1264,12 +1264,13 @@ failed in that run), reached 98.3% of the lines (8,853 of 9,002) and 94.1% of th
 of 32,343). By unit, lines range from 96.0% (cro_fcache) to 100%, and branches from 88.4%
 (cro_flow) to 100%; the per-unit table is part of the report. 62 of the 65 cover properties were
 hit. The three that were not, ``cro_fcache_chk.c_miss_entries_busy``,
-``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, are
-declared in ``expected_shortfall.txt``, because no test aims at them. The bench bin of event kind 3
+``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, are declared
+in ``expected_shortfall.txt``, because no test aims at them. The bench bin of event kind 3
 (``EVENT_TABLE_FULL``), which that run did not reach either, is raised by
-``top/test_top.py::test_stash_slot_of_deleted_flow`` and is no longer declared. Building with coverage did not slow the simulations measurably: ``unit/emit``
-and five top-level tests (``-n 2``) took 544 s without coverage and 525 s with it, both under the
-same load from other runs on the machine.
+``top/test_top.py::test_stash_slot_of_deleted_flow`` and is no longer declared. Building with
+coverage did not slow the simulations measurably: ``unit/emit`` and five top-level tests (``-n 2``)
+took 544 s without coverage and 525 s with it, both under the same load from other runs on the
+machine.
 
 Not yet in place
 ~~~~~~~~~~~~~~~~
@@ -1916,8 +1917,7 @@ The bins are decided as follows:
   ``end_of_stream`` and ``abort`` are counted in addition to the kind of their beat.
 
 In one run of the top-level suite (``python -m pytest -n 3 dv/tests/top``, ``CRO_SEED`` 12345)
-every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``). That run
-predates ``test_stash_slot_of_deleted_flow``, the only top-level test that fills the stash. Reason
-18, the crossing bins of scale 0, 1 to 13
-and unknown, and a full root node are reached only by the directed cases of
-``top/test_top_cover.py``.
+every bin of these points was reached except event kind 3 (``EVENT_TABLE_FULL``). That run predates
+``test_stash_slot_of_deleted_flow``, the only top-level test that fills the stash. Reason 18, the
+crossing bins of scale 0, 1 to 13 and unknown, and a full root node are reached only by the
+directed cases of ``top/test_top_cover.py``.
