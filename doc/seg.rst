@@ -4,7 +4,7 @@ cro_seg
 ``cro_seg`` holds the out-of-order state of every TCP direction that has buffered data. A
 direction with buffered data owns a segment array, a 256-byte entry in the segment-array region
 with up to eight segments behind holes and the head segment being drained, kept sorted, disjoint
-and non-adjacent (see `Closed segments`_ for the one exception). The payload
+and non-adjacent. The payload
 of a segment is held in 256-byte pool blocks from ``cro_buf``, listed in leaf index nodes of 31
 block entries below one root node per segment (internal rules 2 and 3 of :doc:`interface`).
 
@@ -172,8 +172,7 @@ Cases
 The case of a ``SEG_DATA`` packet [s, e) is decided against the in-order point n and the
 segments, all compared relative to n. A segment is touched when it overlaps the packet or is
 adjacent to it. Segments wholly before n (queued for a drain) are never touched, except the
-segment that ends exactly at n, which in-order bytes extend unless its root is full (see `Closed
-segments`_).
+segment that ends exactly at n, which in-order bytes extend.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +234,7 @@ the blocks of the segments that start after the in-order point. Segments that ar
 or flushed do not count, because the pool pressure flush bounds them. The counts are exact: the plan
 builder pops exactly the reserved pointers. A refusal stores nothing.
 
-``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves (other than the root of
-the segment that ends at the in-order point, see `Closed segments`_), flushes the direction
+``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves, flushes the direction
 (``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is raised
 only when the flush moved the in-order point. A packet that ends after the new in-order point then
 goes through the array pipe again as a new operation and is decided against the flushed array, whose
@@ -983,8 +981,7 @@ merge copies the next root behind the last word, or, when it packs the next segm
 onto the last word, which is then rewritten with the packed tail leaf.
 
 A root fills when a store would make it list more than 31 leaves, and the direction is then
-flushed (``EVENT_QUOTA_FLUSH``, cause 1), except for the root of the segment that ends at the
-in-order point (`Closed segments`_). The decision is made before the reservation, so a store
+flushed (``EVENT_QUOTA_FLUSH``, cause 1). The decision is made before the reservation, so a store
 that both fills the root and exceeds the quota raises cause 1. Appends fill every leaf but the
 last, a prepend packs into the first leaf whenever the entries fit, and a merge packs at every hole
 whenever they fit. Every two neighbouring leaves of a segment therefore hold at least 32 entries,
@@ -992,26 +989,6 @@ whatever the arrival order, and a root of 31 leaves lists at least 481 blocks. A
 descending packets of one block each fills every leaf, so its root lists 961 blocks when it is
 full. The bound is met by segments of a one-entry leaf ahead of a full one, merged through holes
 that fit in the room of the last block, which give leaves of 1, 31, 1, 31 and so on.
-
-Closed segments
-~~~~~~~~~~~~~~~
-
-The segment that ends at the in-order point (the draining head, or the last flushed segment while
-a flush drains) takes in-order bytes until its root is full. Its root is never read again, because
-every byte it lists lies before n, but it still counts every leaf and block the segment has held,
-including those that its drain has already freed. A store whose first touched segment ends at n
-and whose root would list more than 31 leaves is therefore not flushed. It goes through the array
-pipe again with ``close`` set in its request, and the case decision then passes over that segment,
-which is closed. The bytes start a new segment at n, or are prepended to the next segment when they
-reach it, and n moves to the end of that segment.
-
-A segment that starts where a closed one ends is the only case of two adjacent segments, and it
-always starts at or before n. It is queued behind the closed segment and drains without a gap once
-the closed segment's drain has finished, which lowers the block count by the closed segment's
-blocks. One segment therefore never lists more than 961 blocks, and in-order bytes are never
-refused for a full root, however long the stream. A closed segment keeps its entry of the array,
-so a direction with eight holes has no entry for a new segment, and in-order bytes that reach none
-of its segments are then refused as a ninth hole.
 
 Checkers
 --------
@@ -1023,8 +1000,7 @@ Checkers
    * - Checker
      - Properties
    * - ``cro_seg_front_chk``
-     - Every written array is sorted, disjoint and non-adjacent except behind a closed segment,
-       with no empty segment; only entry 0
+     - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry 0
        drains and a drain state other than none has it; a pop takes a queued drain; a request
        answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
        stop and exactly one of abort and end_of_stream set; every stream end was counted when its
@@ -1117,11 +1093,6 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
        the index image built from the plans has 31 leaves of 31 entries in a chain that matches the
        root. A prepend of one more block is flushed with cause 1 and answered with
        ``REASON_OLD_DATA``.
-   * - ``long_head_drain``
-     - 250 in-order packets of 1,460 bytes on the other port, and 250 on the lane's own port
-       behind a running drain, with drain-done reports 3,000 cycles late: each stream passes 961
-       blocks, every packet is stored, the drains cover every byte without a gap and the block
-       counts end at zero
    * - ``three_segment_merge``
      - Segments of 3, 32 (a leaf of one entry ahead of a full one) and 2 blocks, and one packet
        over both holes: the index image has leaves of 5, 31 and 3 entries. The lost packet then

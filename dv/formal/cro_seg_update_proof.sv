@@ -136,12 +136,10 @@ module cro_seg_update_proof
 
   assign written = !stale && on_line && !settle_free;
 
-  // The in-order point is free here and may wrap the low bits, so adjacent segments are judged
-  // against the point the request found. No request moves it back.
   always_comb begin
     a_line_ordered :
     assert (!written || ordered_at(settled_entries, settled_header.count, ENTRIES, SEQ_BITS,
-                                   line_header.next_seq));
+                                   settled_header.next_seq));
     a_line_owned : assert (!written || owned_once(settled_entries, settled_header.count, ENTRIES));
     a_drain_head :
     assert (!written || settled_header.drain == DRAIN_NONE || settled_header.count != '0);
