@@ -170,15 +170,7 @@ module cro_seg_apply
               answer_res.reason = REASON_OTHER_LANE;
             end
           end
-          // In-order bytes that would fill the root of the segment ending at the in-order point
-          // go round again and start a new segment behind it, because no flush can make room for
-          // bytes at that point.
-          STORE_FLUSHED: if (commit.close_point) begin
-            answer      = 1'b0;
-            again_valid = 1'b1;
-            again       = rerun_req;
-            again.close = 1'b1;
-          end else begin
+          STORE_FLUSHED: begin
             head = flushed(head, ent);
             old_after_flush = !seq_lt(head.next_seq, commit.op.seq + seq_t'(commit.op.length));
             if (head.next_seq != line_header.next_seq) begin

@@ -10,7 +10,6 @@ module cro_seg_decide
     input  frame_len_t                         length,
     input  logic       [        SEG_COUNT_W-1:0] count,
     input  seg_entry_t [      ARRAY_ENTRIES-1:0] entries,
-    input  logic                               close,
     output decide_t                            decision
 );
 
@@ -26,7 +25,6 @@ module cro_seg_decide
   rel_t       [ENTRIES-1:0]             rel_stop;
   logic       [ENTRIES-1:0]             present;
   logic       [ENTRIES-1:0]             behind;
-  logic       [ENTRIES-1:0]             closed;
   logic       [ENTRIES-1:0]             touched;
   logic       [ENTRIES-1:0]             preceding;
   logic       [ENTRIES-1:0][8:0]        room;
@@ -86,14 +84,11 @@ module cro_seg_decide
         (to_rel(seg_stop(entries[k])) != '0);
     assign seg_start[k] = to_rel(entries[k].start)[SEQ_BITS-1] ? '0 : to_rel(entries[k].start);
     assign rel_stop[k] = behind[k] ? '0 : to_rel(seg_stop(entries[k]));
-    // A closed segment ends at the in-order point and is passed over, so in-order bytes start a
-    // new segment behind it. Its root may still list leaves that its drain has freed.
-    assign closed[k] = close && present[k] && to_rel(seg_stop(entries[k])) == '0;
-    assign touched[k] = present[k] && !behind[k] && !closed[k] && seg_start[k] <= pkt_stop &&
+    assign touched[k] = present[k] && !behind[k] && seg_start[k] <= pkt_stop &&
         rel_stop[k] >= pkt_start;
     assign overlap_lo[k] = (seg_start[k] > pkt_start) ? seg_start[k] : pkt_start;
     assign overlap_hi[k] = (rel_stop[k] < pkt_stop) ? rel_stop[k] : pkt_stop;
-    assign preceding[k] = present[k] && (behind[k] || closed[k] || rel_stop[k] < pkt_start);
+    assign preceding[k] = present[k] && (behind[k] || rel_stop[k] < pkt_start);
 
     // free room of the tail block, and new blocks of a run appended to this segment
     assign room[k] = 9'(unsigned'(BLOCK_BYTES)) - (9'(entries[k].tail_first) + entries[k].tail_bytes);
@@ -236,7 +231,6 @@ module cro_seg_decide
     decision.blocks    = RESERVE_BLOCKS_W'(blocks_sum);
     decision.nodes     = RESERVE_NODES_W'(nodes_sum);
     decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES));
-    decision.at_point  = touch_any && rel_stop[first] == '0;
     // in-order bytes that start a segment become its drain and are no hole
     decision.pre_pack   = touch_any && pre_pack;
     decision.merge_pack = '0;

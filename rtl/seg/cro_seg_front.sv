@@ -431,7 +431,6 @@ module cro_seg_front
       .length  (s2_req.op.length),
       .count   (image.header.count),
       .entries (image.entries),
-      .close   (s2_req.close),
       .decision(decision)
   );
 
