@@ -154,7 +154,8 @@ module cro_seg_apply
           STORE_DONE: begin
             ent         = commit.entries;
             head.count  = commit.count;
-            head.blocks = head.blocks + (BLOCK_PTR_W + 1)'(commit.blocks);
+            head.blocks = head.blocks + (BLOCK_PTR_W + 1)'(commit.blocks) -
+                (BLOCK_PTR_W + 1)'(commit.dropped);
             if (commit.plan_valid) begin
               head.last_plan_valid = 1'b1;
               head.last_plan       = commit.plan_seq;

@@ -341,7 +341,7 @@ module cro_seg_back
       end
       G_LINK_COPY: begin
         root_free_valid = 1'b1;
-        emit            = root_free_ready;
+        emit            = root_free_ready && !g.decision.at_point;
         emit_item.kind  = ITEM_COPY;
         emit_item.body.copy.from  = n.root;
         emit_item.body.copy.to    = m.root;
@@ -364,7 +364,7 @@ module cro_seg_back
       end
       G_PACK_ROOTS: begin
         // the next segment's head leaf entry lands on the tail leaf's word and is then replaced
-        emit                      = 1'b1;
+        emit                      = !g.decision.at_point;
         emit_item.kind            = ITEM_COPY;
         emit_item.body.copy.from  = n.root;
         emit_item.body.copy.to    = m.root;
@@ -372,7 +372,7 @@ module cro_seg_back
         emit_item.body.copy.count = n.root_count;
       end
       G_PACK_ROOT: begin
-        emit      = 1'b1;
+        emit      = !g.decision.at_point;
         emit_item = word_item(m.root, node_word_t'(m.root_count),
                               root_word(m.tail_leaf, seg_stop(m) - seq_t'(m.tail_span),
                                         m.tail_count + n.head_count));
@@ -454,6 +454,32 @@ module cro_seg_back
     end
   end
 
+  // A running drain reads the leaf chain on its own, so the head segment it drains keeps only its
+  // tail leaf after an in-order store, once that leaf starts at or before the in-order point. The
+  // blocks of the earlier leaves leave the count, otherwise a long stream would overflow the
+  // length and block fields.
+  seg_entry_t                   kept;
+  logic                         rebase;
+  logic [SEG_BLOCKS_W-1:0]      dropped;
+
+  assign rebase = g.decision.at_point && g.decision.first == '0 && g.entries[0].draining &&
+      g.header.drain == DRAIN_RUNNING && m.tail_span != '0 &&
+      SEG_LENGTH_W'(m.tail_span) < m.length && SEG_BLOCKS_W'(m.tail_count) < m.blocks &&
+      !seq_lt(g.header.next_seq, seg_stop(m) - seq_t'(m.tail_span));
+  assign dropped = rebase ? m.blocks - SEG_BLOCKS_W'(m.tail_count) : '0;
+
+  always_comb begin
+    kept = m;
+    if (rebase) begin
+      kept.start      = seg_stop(m) - seq_t'(m.tail_span);
+      kept.length     = SEG_LENGTH_W'(m.tail_span);
+      kept.blocks     = SEG_BLOCKS_W'(m.tail_count);
+      kept.head_leaf  = m.tail_leaf;
+      kept.head_count = m.tail_count;
+      kept.root_count = leaf_entry_index_t'(1);
+    end
+  end
+
   // the array after the store: the new segment inserted, or the touched ones merged into one
   always_comb begin
     final_entries = g.entries;
@@ -473,7 +499,7 @@ module cro_seg_back
     end else begin
       for (int i = 0; i < ARRAY_ENTRIES; i++) begin
         if (SEG_INDEX_W'(unsigned'(i)) == g.decision.first) begin
-          final_entries[i] = m;
+          final_entries[i] = kept;
         end else if (i > int'(g.decision.first)) begin
           if (i + int'(g.decision.last) - int'(g.decision.first) < ARRAY_ENTRIES) begin
             final_entries[i] = g.entries[i+int'(g.decision.last)-int'(g.decision.first)];
@@ -598,6 +624,10 @@ module cro_seg_back
         tail_moved   <= 1'b0;
         k            <= {1'b0, fifo_head.decision.first};
         m            <= fifo_head.entries[fifo_head.decision.first];
+        // the root of a segment at the in-order point lists its tail leaf and later leaves only
+        if (fifo_head.decision.at_point) begin
+          m.root_count <= leaf_entry_index_t'(1);
+        end
       end
       G_ALLOC: begin
         g_plan       <= alloc_plan;
@@ -745,7 +775,7 @@ module cro_seg_back
           m.tail_block     <= n.tail_block;
           m.tail_first     <= n.tail_first;
           m.tail_bytes     <= n.tail_bytes;
-          m.root_count     <= m.root_count + n.root_count;
+          m.root_count     <= g.decision.at_point ? m.root_count : m.root_count + n.root_count;
           m.length         <= SEG_LENGTH_W'(seg_stop(n) - m.start);
           m.blocks         <= m.blocks + n.blocks;
           root_dirty       <= 1'b1;
@@ -780,7 +810,8 @@ module cro_seg_back
         m.tail_block <= n.tail_block;
         m.tail_first <= n.tail_first;
         m.tail_bytes <= n.tail_bytes;
-        m.root_count <= m.root_count + n.root_count - 1'b1;
+        m.root_count <= g.decision.at_point ? m.root_count :
+            m.root_count + n.root_count - 1'b1;
         m.length     <= SEG_LENGTH_W'(seg_stop(n) - m.start);
         m.blocks     <= m.blocks + n.blocks;
         root_dirty   <= 1'b1;
@@ -829,12 +860,14 @@ module cro_seg_back
     commit.entries    = final_entries;
     commit.count      = final_count;
     commit.blocks     = g_blocks;
+    commit.dropped    = dropped;
     commit.plan_valid = g_plan_valid;
     commit.plan       = g_plan;
     commit.plan_seq   = g_plan_seq;
     commit.trim       = g.trim;
     if (g.op.length == '0) begin
       commit.entries = g.entries;
+      commit.dropped = '0;
       commit.count   = g.header.count;
     end
   end

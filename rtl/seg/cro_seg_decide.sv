@@ -230,7 +230,10 @@ module cro_seg_decide
         nodes_sum > 4'(unsigned'(2 ** RESERVE_NODES_W - 1)) || items_sum > 9'(unsigned'(PLAN_ITEMS_MAX));
     decision.blocks    = RESERVE_BLOCKS_W'(blocks_sum);
     decision.nodes     = RESERVE_NODES_W'(nodes_sum);
-    decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES));
+    // Every byte of a segment that ends at the in-order point lies before it, so no look-up reads
+    // its root again. A store that extends it restarts the root listing instead of filling it.
+    decision.at_point  = touch_any && rel_stop[first] == '0;
+    decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES)) && !decision.at_point;
     // in-order bytes that start a segment become its drain and are no hole
     decision.pre_pack   = touch_any && pre_pack;
     decision.merge_pack = '0;

@@ -278,6 +278,8 @@ package cro_seg_pkg;
     logic [RESERVE_BLOCKS_W-1:0]             blocks;
     logic [RESERVE_NODES_W-1:0]              nodes;
     logic                                    root_full;
+    // the first touched segment ends at the in-order point, so its root restarts
+    logic                                    at_point;
     logic                                    too_long;
     logic                                    ninth;
     logic                                    pre_pack;
@@ -337,6 +339,8 @@ package cro_seg_pkg;
     seg_entry_t [ARRAY_ENTRIES-1:0] entries;
     logic [SEG_COUNT_W-1:0]       count;
     logic [RESERVE_BLOCKS_W-1:0]  blocks;
+    // blocks of a running drain's earlier leaves, no longer counted
+    logic [SEG_BLOCKS_W-1:0]      dropped;
     logic                         plan_valid;
     plan_t                        plan;
     plan_seq_t                    plan_seq;

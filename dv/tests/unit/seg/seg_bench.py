@@ -563,6 +563,7 @@ class SegBench:
             self.running[key] = drain
             self.report_done(key, drain)
         for extend in seen["extends"]:
+            extend["cycle"] = self.cycle
             self.extends.append(extend)
             key = (extend["flow"], extend["dir"])
             self.check_published(L.flow_id_t.unpack(extend["flow"]), extend["dir"], 0,

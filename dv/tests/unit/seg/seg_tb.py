@@ -809,3 +809,63 @@ async def three_segment_merge(dut):
     await bench.quiet(timeout=60000)
     check_drains(bench, [{"start": BASE + block, "stop": BASE + block * 40, "gap": 0}])
     finish(bench)
+
+
+async def long_stream(bench, direction, first, packets, length, port, reason, what):
+    """Sends in-order packets from first on and checks that every one is stored."""
+    for index in range(packets):
+        seq = BASE + first + length * index
+        result = await bench.data(direction, seq, length, port=port)
+        if (result["action"], result["reason"], result["next_seq"]) != (
+                ACTION_STORE, reason, seq + length):
+            bench.check(False, f"{what}: packet at {seq - BASE} answered {result}")
+            return
+
+
+def check_delivered(bench, flow, start, stop, what):
+    """The drains of a direction and their extensions cover start to stop in order, without a gap,
+    and every drain has finished."""
+    drains = [d for d in bench.drains if L.flow_id_t.pack(d["flow_id"]) == flow]
+    reach = start
+    for index, drain in enumerate(drains):
+        until = drains[index + 1]["cycle"] if index + 1 < len(drains) else bench.cycle + 1
+        bench.check(drain["start"] == reach and not drain["gap"],
+                    f"{what}: drain from {drain['start'] - BASE} with gap {drain['gap']} after "
+                    f"bytes up to {reach - BASE}")
+        reach = max([drain["stop"]] + [e["stop"] for e in bench.extends if e["flow"] == flow
+                                       and drain["cycle"] <= e["cycle"] < until])
+    bench.check(reach == stop, f"{what}: delivered up to {reach - BASE}, expected {stop - BASE}")
+    finished = [f for f in bench.finishes if f["flow"] == flow]
+    bench.check(len(finished) == len(drains),
+                f"{what}: {len(drains)} drains, {len(finished)} finishes")
+    blocks = [track[2] for track in bench.tracks if track[0] == flow]
+    bench.check(blocks and blocks[-1] == 0, f"{what}: block counts end at {blocks[-3:]}")
+
+
+@cocotb.test()
+async def long_head_drain(dut):
+    # A drain-done report comes long after each extension, so the head drain runs on while
+    # in-order bytes extend it. Both streams pass the 961 blocks that one root lists.
+    bench = await setup(dut, drain_delay=3000)
+    length = 1460
+    packets = 250
+
+    # in order on the other port from the first byte
+    other = bench.direction(flow=0xB0, dir=0, isn=ISN, lane=0)
+    await long_stream(bench, other, 0, packets, length, 1, L.REASON_OTHER_LANE, "other port")
+
+    # on the lane's own port, behind the drain that a fill started
+    own = bench.direction(flow=0xB1, dir=1, isn=ISN, lane=1)
+    result = await bench.data(own, BASE + length, length)
+    bench.check(result["action"] == ACTION_STORE, f"out-of-order packet answered {result}")
+    result = await bench.data(own, BASE, length)
+    bench.check(result["action"] == ACTION_CUT, f"fill answered {result}")
+    while not any(L.flow_id_t.pack(d["flow_id"]) == 0xB1 for d in bench.drains):
+        await bench.cycles(1)
+    await long_stream(bench, own, 2 * length, packets, length, 1, L.REASON_NONE, "own port")
+
+    await bench.quiet(timeout=200000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_delivered(bench, 0xB0, BASE, BASE + length * packets, "other port")
+    check_delivered(bench, 0xB1, BASE + length, BASE + length * (packets + 2), "own port")
+    finish(bench)
