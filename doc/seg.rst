@@ -234,8 +234,8 @@ the blocks of the segments that start after the in-order point. Segments that ar
 or flushed do not count, because the pool pressure flush bounds them. The counts are exact: the plan
 builder pops exactly the reserved pointers. A refusal stores nothing.
 
-``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves, flushes the direction
-(``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is raised
+``RESERVE_QUOTA``, or a merged root that would list more than 31 leaves (`Root at the in-order
+point`_ excepted), flushes the direction (``EVENT_QUOTA_FLUSH``, cause 0 or 1 in detail bits 25:24, blocks in bits 23:0). The event is raised
 only when the flush moved the in-order point. A packet that ends after the new in-order point then
 goes through the array pipe again as a new operation and is decided against the flushed array, whose
 quota count is now zero. A packet that straddles the new point goes round without its bytes before
@@ -843,7 +843,8 @@ The first ``count`` entries are valid, in ascending sequence order. A segment en
      - Valid entries, including a draining head segment
    * - 205:182
      - ``blocks``
-     - Blocks holding buffered or queued bytes, reported to cro_age
+     - Blocks holding buffered or queued bytes, without the earlier leaves of a running drain
+       (`Root at the in-order point`_), reported to cro_age
    * - 181
      - ``fin_valid``
      - A FIN is held
@@ -981,7 +982,7 @@ merge copies the next root behind the last word, or, when it packs the next segm
 onto the last word, which is then rewritten with the packed tail leaf.
 
 A root fills when a store would make it list more than 31 leaves, and the direction is then
-flushed (``EVENT_QUOTA_FLUSH``, cause 1). The decision is made before the reservation, so a store
+flushed (``EVENT_QUOTA_FLUSH``, cause 1). This applies to segments after the in-order point only. The decision is made before the reservation, so a store
 that both fills the root and exceeds the quota raises cause 1. Appends fill every leaf but the
 last, a prepend packs into the first leaf whenever the entries fit, and a merge packs at every hole
 whenever they fit. Every two neighbouring leaves of a segment therefore hold at least 32 entries,
@@ -989,6 +990,28 @@ whatever the arrival order, and a root of 31 leaves lists at least 481 blocks. A
 descending packets of one block each fills every leaf, so its root lists 961 blocks when it is
 full. The bound is met by segments of a one-entry leaf ahead of a full one, merged through holes
 that fit in the room of the last block, which give leaves of 1, 31, 1, 31 and so on.
+
+Root at the in-order point
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every byte of the segment that ends at n (the draining head, or the last flushed segment while a
+flush drains) lies before n, so no overlap walk reads its root again. A store whose first touched
+segment ends at n therefore restarts that root. ``root_count`` starts again at 1 with the tail leaf
+in word 1, leaves added by the store follow it, and the roots of segments merged into it are freed
+without being copied. Such a store fills the root, and flushes the direction with cause 1,
+only when the restarted listing and the roots of the segments it merges would pass 31 leaves,
+which also keeps the segment's length and block fields in range. In-order bytes that only extend
+the segment never fill it.
+
+When the segment is the head of a running drain (``DRAIN_RUNNING``), the slot follows the leaf chain
+on its own and needs nothing more from the entry than its stop. After such a store, once the tail
+leaf starts at or before n, entry 0 describes the tail leaf alone: ``start``, ``length``,
+``blocks``, ``head_leaf`` and ``head_count`` are those of the tail leaf. The blocks of the earlier
+leaves leave the header's ``blocks`` with the commit, whether or not the slot has freed them yet,
+and the finish lowers it by the blocks of the tail leaf only. A segment's length and block count
+thereby stay within two leaves however long the stream, and the header's count returns to zero
+when its drains are done. A drain that waits or is queued keeps its whole segment, because
+its pop reads the segment's start and first leaf.
 
 Checkers
 --------
@@ -1093,6 +1116,11 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
        the index image built from the plans has 31 leaves of 31 entries in a chain that matches the
        root. A prepend of one more block is flushed with cause 1 and answered with
        ``REASON_OLD_DATA``.
+   * - ``long_head_drain``
+     - 250 in-order packets of 1,460 bytes on the other port, and 250 on the lane's own port
+       behind a running drain, with drain-done reports 3,000 cycles late: each stream passes 961
+       blocks, every packet is stored, the drains cover every byte without a gap and the block
+       counts end at zero
    * - ``three_segment_merge``
      - Segments of 3, 32 (a leaf of one entry ahead of a full one) and 2 blocks, and one packet
        over both holes: the index image has leaves of 5, 31 and 3 entries. The lost packet then

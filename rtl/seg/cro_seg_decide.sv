@@ -96,7 +96,9 @@ module cro_seg_decide
         blocks_for(append_len[k] - FRAME_LEN_W'(room[k])) : '0;
     assign append_leaves[k] = (append_fill[k] > 7'(unsigned'(LEAF_LIMIT))) ?
         ((append_fill[k] > 7'(unsigned'(2 * LEAF_LIMIT))) ? 2'd2 : 2'd1) : 2'd0;
-    assign roots[k] = touched[k] ? 6'(entries[k].root_count) - 6'(merge_pack[k]) : '0;
+    // the root of the segment ending at the in-order point restarts from its tail leaf
+    assign roots[k] = !touched[k] ? '0 : rel_stop[k] == '0 ? 6'd1 :
+        6'(entries[k].root_count) - 6'(merge_pack[k]);
   end
 
   always_comb begin
@@ -233,7 +235,7 @@ module cro_seg_decide
     // Every byte of a segment that ends at the in-order point lies before it, so no look-up reads
     // its root again. A store that extends it restarts the root listing instead of filling it.
     decision.at_point  = touch_any && rel_stop[first] == '0;
-    decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES)) && !decision.at_point;
+    decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES));
     // in-order bytes that start a segment become its drain and are no hole
     decision.pre_pack   = touch_any && pre_pack;
     decision.merge_pack = '0;
