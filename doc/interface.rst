@@ -1553,9 +1553,11 @@ unit chapters as those are written.
    stack.
 3. Each segment has a root node of up to 31 leaf pointers keyed by the start sequence number of
    each leaf, so the block under any byte is found with at most two dependent reads. Overlap walks
-   have no depth bound and last-wins applies at any depth. A segment therefore holds at most 961
-   blocks, which caps ``DIR_QUOTA``. A direction whose root node is full is flushed as if it had
-   reached its quota. A prepend goes in front of the entries of the segment's first leaf, and a
+   have no depth bound and last-wins applies at any depth. A segment after the in-order point
+   therefore holds at most 961 blocks, which caps ``DIR_QUOTA``. A direction whose root node of
+   such a segment is full is flushed as if it had reached its quota. The segment that ends at the
+   in-order point is never read through its root again, so a store that extends it restarts its
+   root at its tail leaf, and in-order bytes are never refused or flushed for a full root. A prepend goes in front of the entries of the segment's first leaf, and a
    merge packs the next segment's first leaf behind the tail leaf at every hole, whenever the
    entries fit in 31. Every two neighbouring leaves then hold at least 32 entries, so a root fills
    at no fewer than 481 blocks for any arrival order. Descending packets of one block fill every
