@@ -110,7 +110,8 @@ async def root_node_full(dut):
     first = hole + BLOCK
     top = first + stride * chunks
     with_body(conversation, (top + 2000, 0))
-    await bench.run([conversation.handshake() + spans(conversation, 0, [(0, hole // 2)])])
+    await bench.run([conversation.handshake() + [conversation.ack(1)]
+                     + spans(conversation, 0, [(0, hole // 2)])])
 
     # chunks of one 16-block leaf, one block apart. Each filler adds a block to the tail leaf,
     # so the next chunk's leaf no longer fits behind it and every merge links one leaf

@@ -305,7 +305,7 @@ async def race_trial(bench, trial, delay, other_port, orders):
     conversation = Conversation(rng, f"race{trial}", ipv6=bool(trial & 4), client_port=lane,
                                 server_port=lane)
     conversation.clean = False
-    await bench.run([conversation.handshake()])
+    await bench.run([conversation.handshake() + [conversation.ack(1)]])
     await bench.quiesce()
 
     # one direction takes the whole pool in two segments behind a hole at the in-order point
@@ -581,8 +581,8 @@ async def fill_pool(bench, conversation):
     pool = bench.model.cfg["pool_blocks"]
     body = conversation.payload(100 + 256 * pool)
     conversation.body = [body, b""]
-    await bench.run([conversation.handshake() + segment_pieces(conversation, body, 100,
-                                                               len(body))])
+    await bench.run([conversation.handshake() + [conversation.ack(1)]
+                     + segment_pieces(conversation, body, 100, len(body))])
     await bench.quiesce()
 
 

@@ -914,7 +914,7 @@ async def retransmission_differs_deep(dut):
     with_body(conversation, (stop + 1000, 0))
     conversation.clean = False
     body = conversation.body[0]
-    script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+    script = conversation.handshake() + [conversation.ack(1)] + spans(conversation, 0, [(0, 100)])
     script += spans(conversation, 0, [(low, min(low + 1400, stop))
                                       for low in range(start, stop, 1400)])
     await bench.run([script])
@@ -1070,7 +1070,7 @@ async def scattered_pool_single_connection(dut):
 
     # one connection paced at 10 Gb/s, a tenth of its frames late
     single = Conversation(rng, "single", client_port=0, server_port=0, timestamps=False)
-    await bench.run([single.handshake()])
+    await bench.run([single.handshake() + [single.ack(1)]])
     frames = reordered(rng, single, 0, scaled(300), 0.10, sizes=(1400, 1460), delay=(1, 8))
     bench.sources[0].set_pause_generator(
         wire_rate_pauses([len(item.data) for item in frames], line_bps=10e9))
@@ -1141,7 +1141,8 @@ async def latency_during_drains(dut):
               for index in range(32)]
     scripts = []
     for conversation in long:
-        script = conversation.handshake() + spans(conversation, 0, [(0, 100)])
+        script = conversation.handshake() + [conversation.ack(1)]
+        script += spans(conversation, 0, [(0, 100)])
         script += spans(conversation, 0, [(low, min(low + 1400, length + 200))
                                           for low in range(200, length + 200, 1400)])
         scripts.append(script)
@@ -1338,7 +1339,7 @@ async def quota_and_pool(dut):
     await bench.set_quota(961)
     pool = with_body(Conversation(rng, "pool", client_port=0, server_port=0), (90000, 0))
     pool.clean = False
-    script = pool.handshake() + spans(pool, 0, [(0, 100)])
+    script = pool.handshake() + [pool.ack(1)] + spans(pool, 0, [(0, 100)])
     for index in range(8):
         low = 10000 * (index + 1)
         script += spans(pool, 0, [(start, min(start + 1400, low + 8192))
@@ -1370,7 +1371,7 @@ async def owed_gap(dut):
     # eight segments of 32 full blocks take the whole pool
     pool = with_body(Conversation(rng, "pool", client_port=0, server_port=0), (90000, 0))
     pool.clean = False
-    script = pool.handshake() + spans(pool, 0, [(0, 100)])
+    script = pool.handshake() + [pool.ack(1)] + spans(pool, 0, [(0, 100)])
     for index in range(8):
         low = 10000 * (index + 1)
         script += spans(pool, 0, [(start, min(start + 1400, low + 8192))
