@@ -264,9 +264,10 @@ end_of_stream in place of abort, and its result has action none.
 
 The plan head of a datagram names its port and its chain (``datagram``, ``port``, ``chain``,
 ``chain_blocks``), and the plan table hands each such head, with ``length`` and ``after``, to the
-store engine of that port through a queue of 8 (``gram_job_t``). The queue has no ready toward the
-plan builder, so a ``SEG_DATAGRAM`` is admitted only while the datagram operations between
-admission and answer and the queued heads together number fewer than 8.
+store engine of that port through a queue of 8 per port (``gram_job_t``), so a datagram never
+waits behind one of the other port. The queues have no ready toward the plan builder, so a
+``SEG_DATAGRAM`` is admitted only while the datagram operations between admission and answer and
+the heads in both queues together number fewer than 8.
 
 The store engine turns the chain into the plan's store payload, which then runs as that of a
 packet:
@@ -284,6 +285,14 @@ packet:
    read, every other block once its last beat has returned, and each leaf once its blocks are
    done.
 5. It hands the packet to the head stage with the plan's index and releases the stream.
+
+The plans of a port must reach its run stage in creation order, whatever carries their payload,
+because the run stage starts a plan whose ``after`` it has taken without waiting. A datagram's
+payload is ready long after its plan was created, so while a datagram of the port has not been
+handed to the head stage, a packet on the store stream whose plan is younger than that datagram's
+waits at its first beat. Older packets go on, including the one the datagram's step 1 may wait
+for. Plans are ordered by their ring distance from ``plan_oldest``, which is exact because both
+are live.
 
 Every block and leaf of a stored datagram's chain is therefore freed by the store engine, and
 the datagram's bytes are written to the blocks its plan reserved. A plan of a datagram differs
@@ -676,10 +685,11 @@ read is issued.
 Order and waits
 ~~~~~~~~~~~~~~~
 
-``after`` names the direction's previous plan. Plans of one port are handed to cro_mem in stream
-order, and cro_mem keeps the order of one client's writes and puts a read behind every write it
-has accepted, so only a previous plan of the other port, or writes that are still queued, can be
-missed. The engine therefore waits as follows:
+``after`` names the direction's previous plan. Plans of one port are taken in creation order,
+datagrams included (`Reassembled datagrams`_), and handed to cro_mem in that order. cro_mem keeps
+the order of one client's writes and puts a read behind every write it has accepted, so only a
+previous plan of the other port, or writes that are still queued, can be missed. The engine
+therefore waits as follows:
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +711,9 @@ The waiting plan holds the run stage of its port, so later stored packets of tha
 direction, wait behind it. The port's store stream keeps taking beats while the payload buffer has
 room for 256 beats and the packet queue for 16 packets, and the ring read-out of other packets
 stalls only once these are full. A wait lasts until the other engine has issued one older plan,
-and that engine never waits for a younger one, so waits cannot form a cycle.
+and that engine never waits for a younger one, so waits cannot form a cycle. A packet held behind
+a datagram of its port waits only for that older datagram, whose chain read waits for an older
+plan and for buffer room that older plans release.
 
 A plan is reported on ``issued_valid`` once all its items have run, every write beat has been
 accepted by cro_mem and every block read has returned. Plans are reported in the order the engine
@@ -778,7 +790,8 @@ Checks and testbench
 ``cro_seg_store_chk`` is bound to every engine. It asserts that requests and reports hold until
 taken, that a read stays within one block, that plans are reported in the order the engine took
 them and only by that engine, that a plan runs only after its wait and writes only while it runs
-(a pending node beat of the plan before excepted), that node reads wait for ``after``, that block
+(a pending node beat of the plan before excepted), that node reads wait for ``after``, that every plan starts only once its ``after`` is done or has
+started in the same engine (so the plans of one direction start in creation order), that block
 returns match a read in flight, that the write queue never overflows, that no count drops below
 zero and that a reset leaves every plan slot empty with no count or flag set.
 
@@ -791,7 +804,8 @@ mostly stalled), ``compare_and_overwrite`` (equal and differing compares and ove
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
 ``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
-``stream_rate``, ``overlap_after_new_segment``, ``datagram_chains`` and ``fresh_nodes``.
+``stream_rate``, ``overlap_after_new_segment``, ``datagram_chains``, ``fresh_nodes`` and
+``datagram_order``.
 ``overlap_after_new_segment`` stores new segments as the plan
 builder writes them, each behind a long store and followed by a store of another direction on the
 same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
@@ -805,7 +819,11 @@ new segments of 1 to 9,000 bytes (one or two leaves) in the item order of the pl
 ``fresh`` on the first item of every new node, between stream packets of both ports and with
 writes accepted on 40% of cycles. Besides the DRAM image, in which the unused words of every new
 node must read zero, it checks that all four lines of each new node were written with full
-strobes before its plan was reported.
+strobes before its plan was reported. ``datagram_order`` sends 15 datagrams, each followed on its
+port by one or two packets of its direction, and every third by a datagram of the other port
+between them. Every plan of a direction rewrites one leaf header, and the packets reach the stream
+while the chain reads (60 to 200 cycles each) are still running, so the DRAM image holds the
+last plan's header only if the plans ran in creation order.
 
 Segment array
 -------------

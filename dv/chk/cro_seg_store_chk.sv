@@ -25,6 +25,8 @@ module cro_seg_store_chk
     input logic                          node_read,
     input logic                          after_valid,
     input logic                          after_done,
+    input plan_seq_t                     after,
+    input plan_t                         run_plan,
     input logic                          rd_req_valid,
     input logic                          rd_req_ready,
     input mem_addr_t                     rd_req_addr,
@@ -165,6 +167,26 @@ module cro_seg_store_chk
   ) && $past(
       go
   ));
+  // plans of one direction start in creation order: the previous plan is done or has started
+  // here, so a plan never overtakes one that reaches this port later
+  logic [PLANS-1:0] started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= '0;
+    end else begin
+      if (waiting && go) begin
+        started[run_plan] <= 1'b1;
+      end
+      if (issued_valid && issued_ready) begin
+        started[issued_plan] <= 1'b0;
+      end
+    end
+  end
+
+  a_start_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting && go |-> !after_valid || after_done || started[after[PLAN_W-1:0]]);
   a_node_read_after :
   assert property (@(posedge clk) disable iff (!rst_n) node_read |-> !after_valid || after_done);
   a_write_while_running :
@@ -220,6 +242,8 @@ bind cro_seg_store_port cro_seg_store_chk u_cro_seg_store_chk (
     .node_read     (rd.req_valid && rd.req_tag == TAG_NODE),
     .after_valid   (head.after_valid),
     .after_done    (after_done),
+    .after         (head.after),
+    .run_plan      (u_slots.slot_plan[current]),
     .rd_req_valid  (rd.req_valid),
     .rd_req_ready  (rd.req_ready),
     .rd_req_addr   (rd.req_addr),

@@ -100,6 +100,9 @@ module tb_cro_seg
   cfg_t cfg;
   logic pressure;
 
+  logic      [PORTS-1:0] gram_port_valid;
+  gram_job_t [PORTS-1:0] gram_port_job;
+
   cro_seg_if seg ();
   cro_buf_if seg_buf ();
   cro_buf_if frag_buf ();
@@ -157,10 +160,14 @@ module tb_cro_seg
       .issued_plan    (issued_plan),
       .plan_issued    (plan_issued),
       .plan_oldest    (plan_oldest),
-      .gram_valid     (gram_valid),
-      .gram_ready     (1'b1),
-      .gram_job       (gram_job)
+      .gram_valid     (gram_port_valid),
+      .gram_ready     ('1),
+      .gram_job       (gram_port_job)
   );
+
+  // jobs are pushed one a cycle and taken at once, so the two ports are never valid together
+  assign gram_valid = |gram_port_valid;
+  assign gram_job   = gram_port_valid[1] ? gram_port_job[1] : gram_port_job[0];
 
   cro_buf u_buf (
       .clk            (clk),

@@ -43,9 +43,9 @@ module cro_seg
   cro_free_if control_free ();
 
   // datagram plans and the chains they free
-  logic       gram_valid;
-  logic       gram_ready;
-  gram_job_t  gram_job;
+  logic       [PORTS-1:0] gram_valid;
+  logic       [PORTS-1:0] gram_ready;
+  gram_job_t  [PORTS-1:0] gram_job;
   logic       chain_free_valid;
   logic       chain_free_ready;
   free_kind_e chain_free_kind;

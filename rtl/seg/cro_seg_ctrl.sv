@@ -31,10 +31,10 @@ module cro_seg_ctrl
     input  plan_t                    issued_plan,
     output logic       [PLANS-1:0]   plan_issued,
     output plan_seq_t                plan_oldest,
-    // datagram plans for the store engine
-    output logic                     gram_valid,
-    input  logic                     gram_ready,
-    output gram_job_t                gram_job
+    // datagram plans for the store engine of each port
+    output logic       [PORTS-1:0]   gram_valid,
+    input  logic       [PORTS-1:0]   gram_ready,
+    output gram_job_t  [PORTS-1:0]   gram_job
 );
 
   // array pipe

@@ -49,10 +49,10 @@ module cro_seg_plan
     input  plan_t                   issued_plan,
     output logic       [PLANS-1:0]  plan_issued,
     output plan_seq_t               plan_oldest,
-    // datagram plans, whose bytes the store engine reads from their chains
-    output logic                    gram_valid,
-    input  logic                    gram_ready,
-    output gram_job_t               gram_job,
+    // datagram plans of each port, whose bytes its store engine reads from their chains
+    output logic      [PORTS-1:0]   gram_valid,
+    input  logic      [PORTS-1:0]   gram_ready,
+    output gram_job_t [PORTS-1:0]   gram_job,
     output logic [GRAM_COUNT_W-1:0] gram_count
 );
 
@@ -240,13 +240,14 @@ module cro_seg_plan
 
   assign free_valid = root_valid && plan_done(root_plan, plan_oldest, plan_issued);
 
-  // datagram plans, in creation order
+  // datagram plans, in creation order within each port
   gram_job_t gram_in;
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      gram_in_ready;
+  logic [PORTS-1:0] gram_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
+  logic [PORTS-1:0][GRAM_COUNT_W-1:0] gram_port_count;
 
   always_comb begin
     gram_in              = '0;
@@ -259,20 +260,25 @@ module cro_seg_plan
     gram_in.after        = head.after;
   end
 
-  // admission keeps the queue from overflowing
-  cro_fifo #(
-      .WIDTH($bits(gram_job_t)),
-      .DEPTH(GRAM_JOBS)
-  ) u_grams (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_valid && head.datagram),
-      .in_ready (gram_in_ready),
-      .in_data  (gram_in),
-      .out_valid(gram_valid),
-      .out_ready(gram_ready),
-      .out_data (gram_job),
-      .count    (gram_count)
-  );
+  // One queue per port, so a datagram never waits behind one of the other port. Admission bounds
+  // the sum of both, so neither overflows.
+  for (genvar p = 0; p < PORTS; p++) begin : g_gram
+    cro_fifo #(
+        .WIDTH($bits(gram_job_t)),
+        .DEPTH(GRAM_JOBS)
+    ) u_grams (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (head_valid && head.datagram && head.port == 1'(unsigned'(p))),
+        .in_ready (gram_in_ready[p]),
+        .in_data  (gram_in),
+        .out_valid(gram_valid[p]),
+        .out_ready(gram_ready[p]),
+        .out_data (gram_job[p]),
+        .count    (gram_port_count[p])
+    );
+  end
+
+  assign gram_count = gram_port_count[0] + gram_port_count[1];
 
 endmodule

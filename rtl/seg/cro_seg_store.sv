@@ -7,10 +7,10 @@ module cro_seg_store
     input  mem_addr_t                       base_block_pool,
     input  mem_addr_t                       base_link_table,
            cro_pay_if.sink                  store          [PORTS],
-    // datagram plans, each read from its chain by the engine of its port
-    input  logic                            gram_valid,
-    output logic                            gram_ready,
-    input  gram_job_t                       gram_job,
+    // datagram plans of each port, read from their chains by its engine
+    input  logic                [PORTS-1:0] gram_valid,
+    output logic                [PORTS-1:0] gram_ready,
+    input  gram_job_t           [PORTS-1:0] gram_job,
     output logic                            free_valid,
     input  logic                            free_ready,
     output free_kind_e                      free_kind,
@@ -49,27 +49,21 @@ module cro_seg_store
   logic        [PORTS-1:0] port_event_valid;
   logic        [PORTS-1:0] port_event_ready;
   event_t      [PORTS-1:0] port_event_data;
-  logic        [PORTS-1:0] port_gram_valid;
-  logic        [PORTS-1:0] port_gram_ready;
   logic        [PORTS-1:0] port_free_valid;
   logic        [PORTS-1:0] port_free_ready;
   free_kind_e  [PORTS-1:0] port_free_kind;
   block_ptr_t  [PORTS-1:0] port_free_ptr;
 
-  assign gram_ready = port_gram_ready[gram_job.port];
-
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assign port_gram_valid[p] = gram_valid && gram_job.port == 1'(unsigned'(p));
-
     cro_seg_store_port u_port (
         .clk            (clk),
         .rst_n          (rst_n),
         .base_block_pool(base_block_pool),
         .base_link_table(base_link_table),
         .store          (store[p]),
-        .gram_valid     (port_gram_valid[p]),
-        .gram_ready     (port_gram_ready[p]),
-        .gram_job       (gram_job),
+        .gram_valid     (gram_valid[p]),
+        .gram_ready     (gram_ready[p]),
+        .gram_job       (gram_job[p]),
         .free_valid     (port_free_valid[p]),
         .free_ready     (port_free_ready[p]),
         .free_kind      (port_free_kind[p]),

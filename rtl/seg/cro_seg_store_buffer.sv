@@ -8,6 +8,8 @@ module cro_seg_store_buffer
     input  logic                            clk,
     input  logic                            rst_n,
            cro_pay_if.sink                  store,
+    // a packet that must follow a datagram still being read waits at its first beat
+    input  logic                            order_hold,
     // a datagram read from its chain, written while the store stream is held between packets
     input  logic                            gram_hold,
     output logic                            gram_granted,
@@ -53,7 +55,7 @@ module cro_seg_store_buffer
 
   // a beat is taken only with room for it and for its packet's descriptor
   assign store.ready = rst_n && fifo_ready && (used < (BUFFER_PTR_W + 1)'(unsigned'(BUFFER_BEATS)))
-      && !gram_granted;
+      && !gram_granted && (in_packet || !order_hold);
   assign accept = store.valid && store.ready;
   assign push = (accept && store.last) || gram_push;
 

@@ -11,6 +11,8 @@ module cro_seg_store_gram
     input  logic                           job_valid,
     output logic                           job_ready,
     input  gram_job_t                      job,
+    output logic                           pending,
+    output plan_t                          pending_plan,
     input  logic          [     PLANS-1:0] plan_issued,
     input  plan_seq_t                      plan_oldest,
     // payload buffer, held from the store stream between its packets
@@ -113,6 +115,10 @@ module cro_seg_store_gram
   assign chain_done = block == count;
 
   assign job_ready = state == G_IDLE;
+
+  // oldest datagram of the port not yet handed to the head stage
+  assign pending = state != G_IDLE || job_valid;
+  assign pending_plan = state == G_IDLE ? job.plan : plan;
 
   // reads
   always_comb begin

@@ -86,6 +86,9 @@ module cro_seg_store_port
   data_t                          read_data;
 
   // datagram loader
+  logic                           gram_pending;
+  plan_t                          gram_pending_plan;
+  logic                           order_hold;
   logic                           gram_hold;
   logic                           gram_granted;
   logic          [BUFFER_PTR_W:0] gram_space;
@@ -110,6 +113,7 @@ module cro_seg_store_port
       .clk            (clk),
       .rst_n          (rst_n),
       .store          (store),
+      .order_hold     (order_hold),
       .gram_hold      (gram_hold),
       .gram_granted   (gram_granted),
       .gram_space     (gram_space),
@@ -501,6 +505,8 @@ module cro_seg_store_port
       .job_valid      (gram_valid),
       .job_ready      (gram_ready),
       .job            (gram_job),
+      .pending        (gram_pending),
+      .pending_plan   (gram_pending_plan),
       .plan_issued    (plan_issued),
       .plan_oldest    (plan_oldest),
       .hold           (gram_hold),
@@ -524,6 +530,17 @@ module cro_seg_store_port
       .free_kind      (free_kind),
       .free_ptr       (free_ptr)
   );
+
+  // The plans of a port must reach its buffer in creation order, but a datagram's payload is
+  // read from its chain long after its plan was made. A packet whose plan is younger than the
+  // port's oldest waiting datagram is therefore held at its first beat until the datagram is in.
+  // Both plans are live, so their distances from plan_oldest order them.
+  plan_t order_rank;
+  plan_t packet_rank;
+
+  assign order_rank  = gram_pending_plan - plan_oldest[PLAN_W-1:0];
+  assign packet_rank = store.meta.plan - plan_oldest[PLAN_W-1:0];
+  assign order_hold  = gram_pending && packet_rank > order_rank;
 
   // a pending node beat goes out under the plan that wrote it
   store_slot_t x_slot;

@@ -19,6 +19,7 @@ META_BITS = 90
 PLAN_RING = 512
 ITEM_RING = 1024
 TAG_NODE = 0x80
+GRAM_JOB_BITS = 60
 
 
 def field(value, index, width):
@@ -59,7 +60,7 @@ class Bench:
         self.queues = [deque() for _ in range(PORTS)]
         self.beat = [None] * PORTS
         self.accepted_beats = [0] * PORTS
-        self.grams = deque()
+        self.grams = [deque() for _ in range(PORTS)]
         self.frees = []
 
     def error(self, text):
@@ -74,7 +75,7 @@ class Bench:
         after_valid = plan.after is not None
         job = pack([(plan.index, 8), (port, 1), (chain.leaves[0], 21), (len(chain.blocks), 6),
                     (len(payload), 14), (int(after_valid), 1), ((plan.after or 0) & 0x1FF, 9)])
-        self.grams.append((job, self.cycle + start))
+        self.grams[port].append((job, self.cycle + start))
         return plan
 
     def add_plan(self, port, payload, items, start=0, stream=True, **kwargs):
@@ -122,8 +123,14 @@ class Bench:
             dut.item_read_data.value = rng.getrandbits(127)
         dut.plan_issued.value = self.issued
         dut.plan_oldest.value = self.oldest
-        dut.gram_valid.value = int(bool(self.grams) and self.grams[0][1] <= self.cycle)
-        dut.gram_job.value = self.grams[0][0] if self.grams else 0
+        gram_valid = 0
+        gram_job = 0
+        for port, grams in enumerate(self.grams):
+            if grams:
+                gram_valid |= int(grams[0][1] <= self.cycle) << port
+                gram_job |= grams[0][0] << (GRAM_JOB_BITS * port)
+        dut.gram_valid.value = gram_valid
+        dut.gram_job.value = gram_job
         dut.free_ready.value = int(rng.random() < self.rates["issued"])
         dut.issued_ready.value = int(rng.random() < self.rates["issued"])
         dut.event_ready.value = int(rng.random() < self.rates["event"])
@@ -216,8 +223,9 @@ class Bench:
                 del self.plans[done.index]
                 self.oldest = (done.seq + 1) % PLAN_RING
 
-        if int(dut.gram_valid.value) and int(dut.gram_ready.value):
-            self.grams.popleft()
+        for port in range(PORTS):
+            if (int(dut.gram_valid.value) >> port) & 1 and (int(dut.gram_ready.value) >> port) & 1:
+                self.grams[port].popleft()
         if int(dut.free_valid.value) and int(dut.free_ready.value):
             self.frees.append((int(dut.free_kind.value), int(dut.free_ptr.value)))
 
@@ -285,7 +293,7 @@ class Bench:
 
     async def settle(self, limit=200000):
         start = self.cycle
-        while self.order or any(self.queues) or self.grams:
+        while self.order or any(self.queues) or any(self.grams):
             if self.cycle - start > limit:
                 self.error(f"watchdog: {len(self.order)} plans not reported")
                 return
@@ -875,3 +883,64 @@ async def fresh_nodes(dut):
                     bench.error(f"plan {plan.seq}: line {line} of node {node} not written whole "
                                 f"before the report")
     finish(bench, "fresh_nodes")
+
+
+@cocotb.test()
+async def datagram_order(dut):
+    """Datagrams and the later plans of their direction, each plan rewriting one leaf header:
+    a packet right behind a datagram on its port, two packets extending a datagram, and a packet
+    behind a datagram of the other port that itself follows a datagram of the packet's port.
+    The packets reach the stream long before the chains have been read."""
+    bench = Bench(dut, "datagram_order", rd_ready=0.6, wr_ready=0.5, latency=(60, 200))
+    await bench.start()
+    rng = bench.rng
+    alloc = Allocator(rng, first_block=70000, first_node=70000)
+    shapes = []
+    for n in range(15):
+        ports = [rng.randint(0, 1)]
+        if n % 3 == 2:
+            ports.append(1 - ports[0])
+        grams = []
+        for port in ports:
+            header = bytes(rng.getrandbits(8) for _ in range(rng.choice([20, 32])))
+            body = bytes(rng.getrandbits(8) for _ in range(rng.randint(200, 1800)))
+            grams.append((port, Chain(bench.image, alloc, header, body), body))
+        shapes.append(grams)
+    preload = bench.image.copy()
+    plans = []
+
+    def items_with_header(payload, leaf, count):
+        items = write_plan_items(rng, alloc, payload)
+        while len(items) > 62:
+            items = write_plan_items(rng, alloc, payload, [(0, 256)] * 40)
+        return items + [Item(KIND_WORD, node=leaf, word=0, value=leaf_header(count))]
+
+    def keep(plan):
+        plan.order = len(plans)
+        plans.append(plan)
+        return plan
+
+    for flow, grams in enumerate(shapes):
+        leaf = alloc.new_node()
+        count = 1
+        after = None
+        for port, chain, body in grams:
+            count += 1
+            after = keep(bench.add_datagram(port, chain, body,
+                                            items_with_header(body, leaf, count),
+                                            flow_id=flow, after=after)).seq
+        for _ in range(1 + flow % 2):
+            count += 1
+            payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 400)))
+            after = keep(bench.add_plan(grams[0][0], payload,
+                                        items_with_header(payload, leaf, count),
+                                        flow_id=flow, after=after)).seq
+        start = bench.cycle
+        while len(bench.order) > 8 and bench.cycle - start < 30000:
+            await RisingEdge(dut.clk)
+        if len(bench.order) > 8:
+            bench.error(f"watchdog: flow {flow}, {len(bench.order)} plans not reported")
+            break
+    await bench.settle(limit=60000)
+    check_result(bench, plans, preload)
+    finish(bench, "datagram_order")
