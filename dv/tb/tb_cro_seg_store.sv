@@ -86,6 +86,8 @@ module tb_cro_seg_store
     assign wr[p].rsp_tag   = '0;
   end
 
+  typedef gram_job_t [PORTS-1:0] gram_jobs_t;
+
   cro_seg_store u_store (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -94,7 +96,7 @@ module tb_cro_seg_store
       .store          (store),
       .gram_valid     (gram_valid),
       .gram_ready     (gram_ready),
-      .gram_job       (gram_job),
+      .gram_job       (gram_jobs_t'(gram_job)),
       .free_valid     (free_valid),
       .free_ready     (free_ready),
       .free_kind      (free_kind),
