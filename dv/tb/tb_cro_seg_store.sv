@@ -24,9 +24,9 @@ module tb_cro_seg_store
     input  logic [       PLANS-1:0]                  plan_issued,
     input  logic [  PLAN_SEQ_W-1:0]                  plan_oldest,
     // datagram plans and the frees of their chains
-    input  logic                                     gram_valid,
-    output logic                                     gram_ready,
-    input  logic [$bits(gram_job_t)-1:0]             gram_job,
+    input  logic [PORTS-1:0]                         gram_valid,
+    output logic [PORTS-1:0]                         gram_ready,
+    input  logic [PORTS-1:0][$bits(gram_job_t)-1:0]  gram_job,
     output logic                                     free_valid,
     input  logic                                     free_ready,
     output free_kind_e                               free_kind,
@@ -86,6 +86,8 @@ module tb_cro_seg_store
     assign wr[p].rsp_tag   = '0;
   end
 
+  typedef gram_job_t [PORTS-1:0] gram_jobs_t;
+
   cro_seg_store u_store (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -94,7 +96,7 @@ module tb_cro_seg_store
       .store          (store),
       .gram_valid     (gram_valid),
       .gram_ready     (gram_ready),
-      .gram_job       (gram_job_t'(gram_job)),
+      .gram_job       (gram_jobs_t'(gram_job)),
       .free_valid     (free_valid),
       .free_ready     (free_ready),
       .free_kind      (free_kind),
