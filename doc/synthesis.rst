@@ -186,7 +186,10 @@ Control, memory and aging units
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_emit cro_seg cro_buf cro_frag"``
 synthesizes cro_tcpst, cro_mem, cro_csr and the three aging modules together. It took about 25
 minutes, and Yosys peaked at 2.8 GB. Every endpoint meets the clock, so none of these units was
-changed for timing.
+changed for timing. The cro_tcpst row is from a later run of cro_tcpst alone
+(``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_emit cro_seg cro_buf cro_frag cro_mem
+cro_csr cro_age cro_age_sweep cro_age_track"``) on the cro_tcpst that leaves the window of a SYN
+unscaled and refuses payload beyond a FIN.
 
 .. list-table::
    :header-rows: 1
@@ -197,9 +200,9 @@ changed for timing.
      - Worst slack (ps)
      - Failing endpoints
    * - cro_tcpst
-     - 15,023
-     - 1,943.0
-     - 0 of 6,794
+     - 16,904
+     - 1,978.1
+     - 0 of 6,772
    * - cro_mem
      - 167,444
      - 673.0

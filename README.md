@@ -119,11 +119,14 @@ a group of small units, and leaves every other unit of `cro_parse cro_flow cro_f
 cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag` out as a
 black box. No run was made on the final tree. The cro_parse and cro_buf runs were made on an earlier
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
-cro_tcpst, cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
-tree with the same cro_emit, cro_mem and cro_csr as this release; cro_tcpst and cro_age_track have
-changed since. The cro_flow run was made before drain-done reports went straight to dispatch,
-and the cro_fcache run on the tree before its last change (see Known issues) (`doc/synthesis.rst`,
-Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
+cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
+tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
+changed since. The cro_tcpst run was made on this release's cro_tcpst alone. The cro_flow run was
+made before drain-done reports went straight to dispatch, the cro_fcache run on the tree before
+its last two changes (see Known issues), and neither cro_flow nor cro_fcache nor cro_parse was
+synthesized after this release's changes to them: the one-entry head registers of the dispatch
+queue and of the read-out verdict queue, the hold that stale lookup slots put on the displacement
+engine, and the stash-slot drop of cro_fcache (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
 ways and free list were narrowed, and the cro_seg run on the previous release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
 counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
@@ -141,7 +144,7 @@ macros of the elaborated design as `make synth` does.
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
-| cro_tcpst | 15,023 | 0 | 0 | 1,943.0 | 0 of 6,794 |
+| cro_tcpst | 16,904 | 0 | 0 | 1,978.1 | 0 of 6,772 |
 | cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
 | cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
 | cro_age_sweep | 4,821 | 6 | 8,832 | 1,643.0 | 0 of 1,156 |
@@ -163,12 +166,24 @@ their stimulus in the unit and top-level tests named.
 |---|---|
 | A stored reassembled datagram is copied, not linked: the store engine of its port reads the chain into its payload buffer, the plan writes the bytes to newly reserved blocks and the chain is freed (`doc/seg.rst`, Reassembled datagrams). Internal rule 6 asks for the chain to be linked into the segment array, with buffered bytes copied into the datagram's blocks under first-wins | not yet built, because the commit writes the segment array's entry before the store engine reads the chain, and the entry's tail fields need the chain's second leaf, its last block and the TCP header length, which neither `seg_op_t` nor the plan builder has. A link needs either a read of the chain's leaves by the plan builder or more chain fields in the request from cro_frag and dispatch (`doc/seg.rst`, Limitations). Until then a stored datagram needs its blocks twice and can be refused where a link would need none. The top-level cases of rule 6 (`test_top_frag.py::test_frag_bridges_first_wins`, `test_frag_bridges_last_wins`, `test_frag_surrounds_*`) check the delivered bytes and events, which a copy also gives |
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
-| A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random`, expected failures) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
+| A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random_strict`, expected failures; `test_tcpst_random` runs the same stream with the rule-5 steps set apart and must pass) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
+| A FIN without payload that arrives while bytes beyond it are already buffered does not end the stream: in a run outside the suite (30 bytes at offset 420 stored, then a FIN at 400, then the fill from 100) no end_of_stream came and the 30 bytes were neither delivered nor covered by a gap marker | the check that refuses payload beyond a held FIN covers bytes that arrive after the FIN only; no test in the suite sends this order, and the cause was not traced |
+| A packet that cro_seg refuses because its bytes end beyond a held FIN still refreshes its flow's last-seen time and can bind its direction's lane | cro_tcpst classes it as out of order before cro_seg, which holds the FIN's sequence number, refuses it |
+| A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
+| `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
+| An in-order cut without a FIN that brings the in-order point exactly onto a held FIN, with no segment left, may close the direction without end_of_stream | found by reading cro_seg only, not run |
+| A segment that in-order bytes extend while its drain waits or is queued keeps its whole entry, so past about 1,023 blocks (262,143 bytes) its block and length fields wrap | only the head of a running drain keeps just its tail leaf (`doc/seg.rst`, Root at the in-order point); no test builds this case |
+| The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
+| `cro_buf_free_chk` `m_free_stable` fired in `test_block_fill_seed_2024` in a run whose handshakes all ended with the responder's ACK: a client of the block free port changed a free request that was still waiting | seen with that stimulus only, which the suite does not use; not traced |
+| One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | the streams matched the model; the stimulus was changed and the case is no longer reached, and the cause was not traced |
+| The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
+| A stash slot freed at a deletion is taken back by evicting the deleted line, which waits while the line is pinned, in use or held by a replaying miss entry; no test builds a deletion replayed from merged requests | the replaying case is handled at the miss entry's last replay (`doc/fcache.rst`) |
+| Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
 | Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
 | On-chip SRAM is 7,105,536 bits in macros, 1,105,536 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
-| cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last change, which stops admission at three queued writes of a data bank instead of two and makes stage A wait while a queue is long; that change has not been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
+| cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last two changes, which stop admission at three queued writes of a data bank instead of two and make stage A wait while a queue is long, and add the drop operation that evicts a deleted line whose home is a stash slot; neither change has been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
