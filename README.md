@@ -212,7 +212,7 @@ their stimulus in the unit and top-level tests named.
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
-| Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) and the bench bin of event kind 3 (`EVENT_TABLE_FULL`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, every park slot taken, or a full flow table at the top level, whose fill the model does not predict |
+| Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, or every park slot taken |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
 | `.ci/run` takes about half an hour on 8 cores: `make test` took 701 s with every simulation built for coverage in a `.ci/run` of this release, `make formal` about 4 to 6 minutes alone with `JOBS=4`, and the mutants about 6 minutes on the previous tree | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
