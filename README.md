@@ -84,14 +84,14 @@ this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
-| First payload byte at the scanner after an in-order packet's last beat, record and context slot cached | 48 cycles | 45 cycles | `dv/tests/top/test_top.py::test_latency` |
-| The same with the context slot missing | reported only | 162 cycles | `dv/tests/top/test_top.py::test_latency` |
-| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.506 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
+| First payload byte at the scanner after an in-order packet's last beat, record and context slot cached, payloads of 1 to 1,460 bytes (143 lengths, three packets each) | 48 cycles | 46 cycles worst (1 to 202 bytes), 41 at 500 bytes, 40 from 523 bytes | `dv/tests/top/test_top.py::test_latency` |
+| The same with the context slot missing, 500 bytes | reported only | 160 cycles | `dv/tests/top/test_top.py::test_latency` |
+| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.505 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | The same with 5% of the data frames sent late (120 of 2,400, 157 classed out of order) | none | none (0.515 and 0.486 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
 | The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.758 beats per cycle (1,202 beats in 1,585 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
-| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 130 cycles (median 53 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.740 beats per cycle (1,202 beats in 1,625 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 110 cycles (median 49 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 20.1 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
@@ -191,7 +191,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.758 beats per cycle at the top level from a scattered pool after two attempts (0.747 before them), 1,202 beats in 1,585 cycles where the lane rate within 5% plus 300 cycles allows 1,562 (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.740 beats per cycle at the top level from a scattered pool on this release (0.758 on the previous release after two attempts, 0.747 before them), 1,202 beats in 1,625 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; stale DRAM copies of deleted flows are probed until their line is written back, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
