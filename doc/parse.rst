@@ -315,8 +315,8 @@ Ring space is freed with its slot, so the ring is also reclaimed in arrival orde
        length, header length and TCP data offset, in a ``cro_ram_1r1w``
    * - Verdict FIFO
      - 128 x 122 bits
-     - Verdicts in arrival order, in a ``cro_fifo`` on a RAM, and one more in a register ahead of
-       it
+     - Verdicts in arrival order, in a ``cro_fifo_direct`` (a ``cro_fifo`` on a RAM, and one more
+       in a register ahead of it)
    * - Slot flags
      - 128 x 12 bits
      - Read-out done, descriptor pending, ring end pointer, in flops

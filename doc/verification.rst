@@ -168,10 +168,11 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - Harness
      - Pytest nodes
      - cocotb tests
-   * - cro_fifo, cro_skid, cro_arb_rr, cro_arb_pri, cro_ram_1rw, cro_ram_1r1w, cro_rst_sync
+   * - cro_fifo, cro_fifo_direct, cro_skid, cro_arb_rr, cro_arb_pri, cro_ram_1rw, cro_ram_1r1w,
+       cro_rst_sync
      - the module itself
-     - ``unit/common/test_common.py`` ``::test_fifo``, ``test_skid``, ``test_arb_rr``,
-       ``test_arb_pri``, ``test_ram_1rw``, ``test_ram_1r1w``, ``test_rst_sync``,
+     - ``unit/common/test_common.py`` ``::test_fifo``, ``test_fifo_direct``, ``test_skid``,
+       ``test_arb_rr``, ``test_arb_pri``, ``test_ram_1rw``, ``test_ram_1r1w``, ``test_rst_sync``,
        ``test_ram_1rw_macro``, ``test_ram_1r1w_macro`` (the macro tiling of :doc:`synthesis`)
      - random_traffic, full_throughput, reset_mid_traffic, ordering, throughput,
        fixed_priority, round_robin_random, round_robin_fairness, one_port_against_dict,

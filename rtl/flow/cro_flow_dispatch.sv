@@ -197,7 +197,6 @@ module cro_flow_dispatch
   // slang lint_off unused-but-set-variable
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                queue_in_ready;
-  logic [$clog2(DISPATCH_DEPTH+1)-1:0] queue_count;
   logic                                drains_in_ready;
   logic [$clog2(DISPATCH_DEPTH+1)-1:0] drains_count;
   logic [                         2:0] free_count_fifo;
@@ -234,50 +233,19 @@ module cro_flow_dispatch
     drain_head.lookup     = LOOKUP_ABSENT;
   end
 
-  // An item that finds the queue empty waits in a register of its own, because the queue ram
-  // takes three cycles from push to head and a cut-through verdict would wait for them. Items
-  // that come while the register is full go through the queue, behind it.
-  logic  direct_valid;
-  logic  direct_take;
-  item_t direct_item;
-  logic  queue_valid;
-  item_t queue_head;
-
-  assign direct_take = tcpst_out_valid && !direct_valid && queue_count == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      direct_valid <= 1'b0;
-    end else if (direct_take) begin
-      direct_valid <= 1'b1;
-    end else if (pop_head) begin
-      direct_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (direct_take) begin
-      direct_item <= push_item;
-    end
-  end
-
-  cro_fifo #(
+  cro_fifo_direct #(
       .WIDTH(ITEM_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tcpst_out_valid && !direct_take),
+      .in_valid (tcpst_out_valid),
       .in_ready (queue_in_ready),
       .in_data  (push_item),
-      .out_valid(queue_valid),
-      .out_ready(pop_head && !direct_valid),
-      .out_data (queue_head),
-      .count    (queue_count)
+      .out_valid(head_valid),
+      .out_ready(pop_head),
+      .out_data (head)
   );
-
-  assign head_valid = direct_valid || queue_valid;
-  assign head = direct_valid ? direct_item : queue_head;
 
   cro_fifo #(
       .WIDTH(CTL_REQ_W),

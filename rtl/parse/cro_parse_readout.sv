@@ -102,52 +102,20 @@ module cro_parse_readout
   logic head_valid;
   logic head_pop;
   verdict_t head_verdict;
-  logic [PORT_SLOT_W:0] verdict_count;
 
-  // A verdict that finds the queue empty waits in a register of its own, because the queue ram
-  // takes three cycles from push to head and a cut-through packet would wait for them. Verdicts
-  // that come while the register is full go through the queue, behind it.
-  logic direct_valid;
-  logic direct_take;
-  verdict_t direct_verdict;
-  logic queue_valid;
-  verdict_t queue_verdict;
-
-  assign direct_take = verdict_valid && !direct_valid && verdict_count == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      direct_valid <= 1'b0;
-    end else if (direct_take) begin
-      direct_valid <= 1'b1;
-    end else if (head_pop) begin
-      direct_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (direct_take) begin
-      direct_verdict <= verdict;
-    end
-  end
-
-  cro_fifo #(
+  cro_fifo_direct #(
       .WIDTH(VERDICT_W),
       .DEPTH(PORT_SLOTS)
   ) u_verdict_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (verdict_valid && !direct_take),
+      .in_valid (verdict_valid),
       .in_ready (verdict_ready),
       .in_data  (verdict),
-      .out_valid(queue_valid),
-      .out_ready(head_pop && !direct_valid),
-      .out_data (queue_verdict),
-      .count    (verdict_count)
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head_verdict)
   );
-
-  assign head_valid = direct_valid || queue_valid;
-  assign head_verdict = direct_valid ? direct_verdict : queue_verdict;
 
   // stage r0: pick the next packet and read its slot facts
   logic [CTX_COUNT_W-1:0] ctx_count;

@@ -15,6 +15,10 @@ class FifoBench:
         self.dut = dut
         self.rng = rng
         self.width, self.depth = params(dut)
+        # cro_fifo_direct has no count and holds one more entry in its head register
+        self.direct = not hasattr(dut, "count")
+        self.capacity = self.depth + int(self.direct)
+        self.head_due = False
         self.model = deque()
         self.pushes = 0
         self.pops = 0
@@ -41,10 +45,17 @@ class FifoBench:
         if in_reset:
             assert in_ready == 0, "in_ready high in reset"
             assert out_valid == 0 or cycle == 0, "out_valid high in reset"
+            self.head_due = False
             return
-        count = int(dut.count.value)
-        assert count == len(self.model), f"count {count}, model {len(self.model)}"
-        assert in_ready == int(len(self.model) < self.depth), "in_ready disagrees with occupancy"
+        if self.direct:
+            assert in_ready or len(self.model) >= self.depth, "push refused below the depth"
+            assert not self.head_due or out_valid, "entry pushed into an empty fifo not at the head"
+        else:
+            count = int(dut.count.value)
+            assert count == len(self.model), f"count {count}, model {len(self.model)}"
+            assert in_ready == int(len(self.model) < self.depth), "in_ready disagrees with occupancy"
+        self.head_due = False
+        was_empty = not self.model
         if out_valid:
             assert self.model, "out_valid on an empty fifo"
             got = int(dut.out_data.value)
@@ -53,6 +64,7 @@ class FifoBench:
             self.model.popleft()
             self.pops += 1
         if int(dut.in_valid.value) and in_ready:
+            self.head_due = was_empty
             self.model.append(int(dut.in_data.value))
             self.pushes += 1
 
@@ -77,7 +89,7 @@ async def random_traffic(dut):
 async def full_throughput(dut):
     bench = await start(dut, "full_throughput")
     await bench.run(bench.depth + 8, 1.0, 0.0)
-    assert len(bench.model) == bench.depth, "fifo did not fill"
+    assert len(bench.model) == bench.capacity, "fifo did not fill"
     before = bench.pops
     await bench.run(200, 1.0, 1.0)
     if bench.depth >= 2:

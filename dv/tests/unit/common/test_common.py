@@ -21,6 +21,12 @@ def test_fifo(width, depth):
     run(f"common_fifo_w{width}_d{depth}", "cro_fifo", "fifo_tb", {"WIDTH": width, "DEPTH": depth})
 
 
+@pytest.mark.parametrize("width,depth", [(8, 2), (72, 100)])
+def test_fifo_direct(width, depth):
+    run(f"common_fifo_direct_w{width}_d{depth}", "cro_fifo_direct", "fifo_tb",
+        {"WIDTH": width, "DEPTH": depth})
+
+
 @pytest.mark.parametrize("width", [24])
 def test_skid(width):
     run(f"common_skid_w{width}", "cro_skid", "skid_tb", {"WIDTH": width})
