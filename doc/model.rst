@@ -669,3 +669,195 @@ What the model leaves out
 - The pipelines inside the control half and the store engine. The control half's read and write
   of a segment array fall inside the flow's hazard window, which ``flow_pipe`` checks.
 - Wrap of sequence numbers and of the cut-through count.
+
+Plan order model
+----------------
+
+``dv/murphi/seg_plan.m`` checks the order in which the plans of one direction reach the run
+stages of the two store engines. A plan's payload comes either with its packet on the store
+stream of its port or, for a reassembled datagram, late from the datagram job of its port, whose
+chain is read only once the plan named by ``after`` is done. Each plan writes the leaf header of
+the direction's tail leaf, which is the data the model checks. Plans are made one at a time in
+creation order, and each names the one before it as ``after``.
+
+Contents
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Agent
+     - State in the model
+   * - Plan builder
+     - plans of one direction, each a packet or a datagram on either port; a datagram's job is
+       queued in its port's queue of jobs when its plan is made
+   * - Store stream
+     - the packets of a port in creation order; the first enters the payload buffer while there
+       is room, and only if it is older than the port's pending datagram
+   * - Datagram loader
+     - one job at a time per port; once its ``after`` plan is done and the buffer has room, the
+       datagram is placed in the buffer in one step
+   * - Payload buffer and head stage
+     - a queue of plans per port; the head stage takes plans in buffer order, and a taken plan is
+       marked as held by the engine (``mine``)
+   * - Run stage
+     - starts the oldest taken plan once its ``after`` plan is done or held by the engine, writes
+       the leaf header in the same step and reports the plan issued later
+   * - Leaf header
+     - the plan that wrote it last
+
+The pending datagram of a port is the job in its loader or, if the loader is idle, the oldest job
+in its queue. Plans that have issued have their port undefined.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Plans
+     - 3 of one direction (6 in the long run), then all are issued and the model restarts
+   * - Ports
+     - 2
+   * - Payload buffer
+     - 2 plans per port
+
+Three plans on two ports are the smallest set in which a packet follows a datagram of the other
+port that itself follows a datagram of the packet's port.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Kind
+     - Meaning
+   * - the leaf header is written in creation order
+     - assertion
+     - a plan writes the leaf header only after its ``after`` plan has written it
+   * - a plan is in the buffer of its own port
+     - invariant
+     - no plan enters the other engine
+   * - deadlock
+     - rumur
+     - every state has a successor; the state in which every plan has issued restarts the model
+
+Cover properties confirm that a packet waits behind its port's datagram, that a datagram waits
+for a plan of the other port, and that a plan may start at once behind its ``after`` plan.
+
+Rules
+~~~~~
+
+The run stage starts a plan without overlap items at once when its ``after`` plan has been taken
+by the same engine. This is correct only while the plans of a port reach its buffer in creation
+order, which the following rules ensure.
+
+1. A packet on a port's store stream whose plan is younger than the port's pending datagram waits
+   at its first beat. Older packets go on, because the datagram may wait for one of them.
+2. Datagram jobs are queued per port. With one queue for both ports, a port cannot see its own
+   datagram while one of the other port is at the head, and a younger packet passes it.
+3. A datagram's job is in its port's queue before any younger plan's packet can reach the store
+   stream. The job is pushed when the plan builder writes the datagram's plan head, and a
+   younger packet's plan head is written later.
+
+With rule 1, a datagram whose ``after`` plan is done finds no plan of its direction in its port's
+buffer, so no run reaches a datagram that waits for buffer room.
+
+Results
+~~~~~~~
+
+The runs are made by ``dv/murphi/run.sh seg_plan``. Passing runs use two verifier threads and
+each old variant one thread. Every run takes less than a second except the long run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Variant
+     - Result
+     - States
+     - Time
+   * - seg_plan
+     - all rules
+     - passes
+     - 964
+     - below 1 s
+   * - seg_plan_long
+     - all rules, 6 plans
+     - passes
+     - 174,877
+     - 2 s
+   * - seg_plan_wait
+     - all rules, the run stage waits for every ``after`` plan to be done (``AT_ONCE`` false)
+     - passes
+     - 964
+     - below 1 s
+   * - seg_plan_noorder
+     - ``FIX_ORDER`` false
+     - fails "the leaf header is written in creation order"
+     - 1,046
+     - below 1 s
+   * - seg_plan_noorderwait
+     - ``FIX_ORDER`` and ``AT_ONCE`` false
+     - fails with a deadlock
+     - 1,163
+     - below 1 s
+   * - seg_plan_noqueue
+     - ``FIX_QUEUE`` false
+     - fails "the leaf header is written in creation order"
+     - 973
+     - below 1 s
+   * - seg_plan_latejob
+     - ``JOB_AT_HEAD`` false
+     - fails "the leaf header is written in creation order"
+     - 1,658
+     - below 1 s
+
+No counterexample was found against the rules as they stand.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+The cases are kept in ``dv/tests/cases/murphi/``. The first two shapes are those of the
+``datagram_order`` case of the cro_seg store engine testbench, which also places a packet behind
+a datagram of the other port that follows a datagram of the packet's port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Failing sequence
+     - Rule
+   * - ``seg_plan_packet_passes_datagram.txt``
+     - A packet behind a datagram of its port enters the buffer first, and starts at once when
+       both have been taken.
+     - 1
+   * - ``seg_plan_datagram_behind_packets.txt``
+     - Two packets behind a datagram fill their port's buffer and wait for it, while the datagram
+       waits for room.
+     - 1
+   * - ``seg_plan_shared_job_queue.txt``
+     - A packet on port 1 passes the datagram of its port, which is queued behind a datagram of
+       port 0.
+     - 2
+   * - ``seg_plan_late_job.txt``
+     - A packet enters the buffer before the job of the older datagram is queued.
+     - 3
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Other directions. Their plans share the buffers and run stages but name no plan of this
+  direction as ``after``.
+- Overlap items and ``ITEM_COPY``, whose plans always wait for ``after`` to be done.
+- Payload sizes, the buffer room in beats, the packet queue of 16 and the admission bound of 8
+  datagrams. The buffer holds whole plans.
+- The chain read, the skip of the first bytes and the freeing of the chain.
+- The write queue and cro_mem. A plan's leaf-header write is visible at its start, and the
+  engine's later writes keep their order.
+- Plan sequence numbers and their wrap. Ages are compared by creation index, which stands for the
+  ring distance from ``plan_oldest``.

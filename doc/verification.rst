@@ -733,13 +733,13 @@ uses them. No checker contains cover properties yet, and there is no checker for
 Murphi models
 -------------
 
-The flow-record protocol, the lookup pipeline and the segment and drain protocol are
-model-checked with rumur. ``make model`` runs ``dv/murphi/run.sh``, which translates each model
-with ``rumur --threads 2`` (one thread for the variants of ``seg_msg``), compiles it with
-``cc -O2 -mcx16`` and runs it under a 300-second limit. Besides the fixed models, it runs variants
-with one fix switched off (``FIX_CLAIM``, ``FIX_REHOME``, ``FIX_WINDOW`` and those of
-``seg_msg``), and each variant must fail with the property named in the script, so the run also
-shows that the property can fail. The
+The flow-record protocol, the lookup pipeline, the segment and drain protocol and the plan order of
+the store engines are model-checked with rumur. ``make model`` runs ``dv/murphi/run.sh``, which
+translates each model with ``rumur --threads 2`` (one thread for the variants of ``seg_msg`` and
+``seg_plan``), compiles it with ``cc -O2 -mcx16`` and runs it under a 300-second limit. Besides the
+fixed models, it runs variants with one fix switched off (``FIX_CLAIM``, ``FIX_REHOME``,
+``FIX_WINDOW`` and those of ``seg_msg`` and ``seg_plan``), and each variant must fail with the
+property named in the script, so the run also shows that the property can fail. The
 models, their sizes, their results and what they leave out are described in :doc:`model`. Each
 counterexample is kept in ``dv/tests/cases/murphi`` and mapped to a simulation test in the test
 plan. The models are not part of CI and need the rumur package.

@@ -1,5 +1,5 @@
 #!/bin/sh
-# usage: dv/murphi/run.sh [flow_msg|flow_pipe|seg_msg]...
+# usage: dv/murphi/run.sh [flow_msg|flow_pipe|seg_msg|seg_plan]...
 set -eu
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -57,7 +57,7 @@ variant() {
     echo "$out/$1_$2.m"
 }
 
-models=${*:-flow_msg flow_pipe seg_msg}
+models=${*:-flow_msg flow_pipe seg_msg seg_plan}
 for model in $models; do
     case $model in
     flow_msg)
@@ -120,6 +120,25 @@ for model in $models; do
             "$admit; s/^  FIX_DYING_ROOM : true;/  FIX_DYING_ROOM : false;/")" deadlock 1
         verify seg_msg_spillroom "$(variant seg_msg spillroom \
             "$admit; s/^  FIX_SPILL_ROOM : true;/  FIX_SPILL_ROOM : false;/")" deadlock 1
+        ;;
+    seg_plan)
+        verify seg_plan "$src/seg_plan.m" pass
+        verify seg_plan_long "$(variant seg_plan long \
+            's/^  PLANS : 3;/  PLANS : 6;/')" pass
+        verify seg_plan_wait "$(variant seg_plan wait \
+            's/^  AT_ONCE : true;/  AT_ONCE : false;/')" pass
+        verify seg_plan_noorder "$(variant seg_plan noorder \
+            's/^  FIX_ORDER : true;/  FIX_ORDER : false;/')" \
+            "the leaf header is written in creation order" 1
+        verify seg_plan_noorderwait "$(variant seg_plan noorderwait \
+            's/^  FIX_ORDER : true;/  FIX_ORDER : false;/; s/^  AT_ONCE : true;/  AT_ONCE : false;/')" \
+            deadlock 1
+        verify seg_plan_noqueue "$(variant seg_plan noqueue \
+            's/^  FIX_QUEUE : true;/  FIX_QUEUE : false;/')" \
+            "the leaf header is written in creation order" 1
+        verify seg_plan_latejob "$(variant seg_plan latejob \
+            's/^  JOB_AT_HEAD : true;/  JOB_AT_HEAD : false;/')" \
+            "the leaf header is written in creation order" 1
         ;;
     *)
         echo "unknown model $model"
