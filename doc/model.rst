@@ -822,9 +822,12 @@ No counterexample was found against the rules as they stand.
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-The cases are kept in ``dv/tests/cases/murphi/``. The first two shapes are those of the
-``datagram_order`` case of the cro_seg store engine testbench, which also places a packet behind
-a datagram of the other port that follows a datagram of the packet's port.
+The cases are kept in ``dv/tests/cases/murphi/``. In the cro_seg store engine testbench, the
+first two shapes are those of ``datagram_order``, which also places a packet behind a datagram of
+the other port that follows a datagram of the packet's port, and the shape of the third is that of
+``datagram_queue``. The job queues are played by the testbench, so ``datagram_queue`` checks the
+order hold of the engine while the port's datagram waits for the other port, and not the queues
+of the plan table.
 
 .. list-table::
    :header-rows: 1

@@ -811,8 +811,8 @@ mostly stalled), ``compare_and_overwrite`` (equal and differing compares and ove
 blocks and leaves of unsorted roots of up to 24 leaves, with new bytes in the same plan),
 ``rule4_wait`` (a plan waiting for a plan of the other port whose payload comes 300 cycles late),
 ``root_copy`` (root entries, and leaf entries whose span offsets move), ``reset_mid_traffic``,
-``stream_rate``, ``overlap_after_new_segment``, ``datagram_chains``, ``fresh_nodes`` and
-``datagram_order``.
+``stream_rate``, ``overlap_after_new_segment``, ``datagram_chains``, ``fresh_nodes``,
+``datagram_order`` and ``datagram_queue``.
 ``overlap_after_new_segment`` stores new segments as the plan
 builder writes them, each behind a long store and followed by a store of another direction on the
 same port and an overlap of the new segment, with writes accepted on 30% of cycles, and checks every
@@ -830,7 +830,9 @@ strobes before its plan was reported. ``datagram_order`` sends 15 datagrams, eac
 port by one or two packets of its direction, and every third by a datagram of the other port
 between them. Every plan of a direction rewrites one leaf header, and the packets reach the stream
 while the chain reads (60 to 200 cycles each) are still running, so the DRAM image holds the
-last plan's header only if the plans ran in creation order.
+last plan's header only if the plans ran in creation order. ``datagram_queue`` sends 15 pairs of
+datagrams of one direction on the two ports, each pair followed by one or two packets on the port
+of its second datagram, which waits for the first while the packets are on the stream.
 
 Segment array
 -------------

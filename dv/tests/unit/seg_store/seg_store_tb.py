@@ -944,3 +944,61 @@ async def datagram_order(dut):
     await bench.settle(limit=60000)
     check_result(bench, plans, preload)
     finish(bench, "datagram_order")
+
+
+@cocotb.test()
+async def datagram_queue(dut):
+    """A datagram, then a datagram of its direction on the other port, then one or two packets
+    on that second port. The packets reach the stream while the first datagram's job is still
+    waiting, so the second port must hold them for its own datagram."""
+    bench = Bench(dut, "datagram_queue", rd_ready=0.6, wr_ready=0.5, latency=(60, 200))
+    await bench.start()
+    rng = bench.rng
+    alloc = Allocator(rng, first_block=80000, first_node=80000)
+    shapes = []
+    for _ in range(15):
+        first = rng.randint(0, 1)
+        grams = []
+        for port in (first, 1 - first):
+            header = bytes(rng.getrandbits(8) for _ in range(rng.choice([20, 32])))
+            body = bytes(rng.getrandbits(8) for _ in range(rng.randint(200, 1800)))
+            grams.append((port, Chain(bench.image, alloc, header, body), body))
+        shapes.append(grams)
+    preload = bench.image.copy()
+    plans = []
+
+    def items_with_header(payload, leaf, count):
+        items = write_plan_items(rng, alloc, payload)
+        while len(items) > 62:
+            items = write_plan_items(rng, alloc, payload, [(0, 256)] * 40)
+        return items + [Item(KIND_WORD, node=leaf, word=0, value=leaf_header(count))]
+
+    def keep(plan):
+        plan.order = len(plans)
+        plans.append(plan)
+        return plan
+
+    for flow, grams in enumerate(shapes):
+        leaf = alloc.new_node()
+        count = 1
+        after = None
+        for port, chain, body in grams:
+            count += 1
+            after = keep(bench.add_datagram(port, chain, body,
+                                            items_with_header(body, leaf, count),
+                                            flow_id=flow, after=after)).seq
+        for _ in range(1 + flow % 2):
+            count += 1
+            payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 400)))
+            after = keep(bench.add_plan(grams[1][0], payload,
+                                        items_with_header(payload, leaf, count),
+                                        flow_id=flow, after=after)).seq
+        start = bench.cycle
+        while len(bench.order) > 8 and bench.cycle - start < 30000:
+            await RisingEdge(dut.clk)
+        if len(bench.order) > 8:
+            bench.error(f"watchdog: flow {flow}, {len(bench.order)} plans not reported")
+            break
+    await bench.settle(limit=60000)
+    check_result(bench, plans, preload)
+    finish(bench, "datagram_queue")
