@@ -762,7 +762,7 @@ order, which the following rules ensure.
    datagram while one of the other port is at the head, and a younger packet passes it.
 3. A datagram's job is in its port's queue before any younger plan's packet can reach the store
    stream. The job is pushed when the plan builder writes the datagram's plan head, and a
-   younger packet's plan head is written later.
+   younger packet is read out to the store stream only after its own plan has been committed.
 
 With rule 1, a datagram whose ``after`` plan is done finds no plan of its direction in its port's
 buffer, so no run reaches a datagram that waits for buffer room.
