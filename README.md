@@ -61,7 +61,7 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 | `make elab` | Yosys reads each build, and the proof configurations of `rtl/proof_builds.txt`, and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make coverage` | merges the coverage data of the last `make test` of this tree, counts the lines and branches of the RTL under `rtl/` less the exclusions of `dv/coverage/exclusions.tsv` against 90% each, and the hits of every cover property of the bound checkers and every bin the top-level bench counts, report in `build/results/coverage.txt`. A figure short of its target fails unless `dv/coverage/expected_shortfall.txt` declares it with a reason, and a declared shortfall that is met fails as well |
 | `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
-| `make model` | the Murphi models of the flow-record protocol and of the segment and drain protocol (`dv/murphi`, outside CI) |
+| `make model` | the Murphi models of the flow-record protocol, of the segment and drain protocol and of the store engine's plan order (`dv/murphi`, outside CI) |
 | `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
 | `make formal` | SymbiYosys tasks on cro_buf with 16 numbers per kind and on cro_seg with four segments and 8-bit sequence numbers (`dv/formal`), one line per task, failing on anything but PASS: cro_buf answers and decisions proved and block ownership bounded to 13 cycles, cro_seg line writes proved, the plan builder checked on arrays of one segment and its ownership bounded to 20 steps on two |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills), figures in `build/results/` (outside CI) |
@@ -181,7 +181,7 @@ their stimulus in the unit and top-level tests named.
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
 | A stash slot freed at a deletion is taken back by evicting the deleted line, which waits while the line is pinned, in use or held by a replaying miss entry; no test builds a deletion replayed from merged requests | the replaying case is handled at the miss entry's last replay (`doc/fcache.rst`) |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
-| The rule that a port's store engine takes its plans in creation order, datagrams included, is checked in simulation only (`unit/seg_store` `datagram_order`, `cro_seg_store_chk.a_start_order` and the datagram tests of `test_top_frag.py`), not in the Murphi model of the segment and drain protocol | `dv/murphi/seg_msg.m` has no datagram plan whose payload arrives late |
+| The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
 | Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
