@@ -87,8 +87,8 @@ this release.
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached, payloads of 1 to 1,460 bytes (143 lengths, three packets each) | 48 cycles | 46 cycles worst (1 to 202 bytes), 41 at 500 bytes, 40 from 523 bytes | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing, 500 bytes | reported only | 160 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.505 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
-| The same with 5% of the data frames sent late (120 of 2,400, 157 classed out of order) | none | none (0.515 and 0.486 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 303 classed out of order) | none | not met: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| The same with 5% of the data frames sent late (120 of 2,400, 163 classed out of order) | none | none (0.516 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 313 classed out of order) | none | not met: 231 and 678 backpressure cycles in 30,517 (0.514 and 0.504 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
 | One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.740 beats per cycle (1,202 beats in 1,625 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
 | Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 110 cycles (median 49 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
@@ -127,7 +127,7 @@ its last two changes (see Known issues), and neither cro_flow nor cro_fcache nor
 synthesized after this release's changes to them: the one-entry head registers of the dispatch
 queue and of the read-out verdict queue, the hold that stale lookup slots put on the displacement
 engine, and the stash-slot drop of cro_fcache (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
-ways and free list were narrowed, and the cro_seg run on the previous release's cro_seg, mapped
+ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
 counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
 period of 2,604 ps. Macros and SRAM bits come from `make sram` on this tree, which counts the
@@ -140,7 +140,7 @@ macros of the elaborated design as `make synth` does.
 | cro_flow | 362,247 | 88 | 171,520 | 187.6 | 0 of 51,302 |
 | cro_fcache | 492,655 | 144 | 4,548,096 | 172.6 | 0 of 91,267 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
-| cro_seg | 765,282 | 252 | 693,504 | -4,849.5 | 7,141 of 114,524 |
+| cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
@@ -184,7 +184,7 @@ their stimulus in the unit and top-level tests named.
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
-| Line rate is not met at 10% out of order: 729 and 883 backpressure cycles in 29,921 (0.509 and 0.503 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
+| Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on the previous release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
 | On-chip SRAM is 7,105,536 bits in macros, 1,105,536 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last two changes, which stop admission at three queued writes of a data bank instead of two and make stage A wait while a queue is long, and add the drop operation that evicts a deleted line whose home is a stash slot; neither change has been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
@@ -200,7 +200,7 @@ their stimulus in the unit and top-level tests named.
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
 | cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
-| cro_seg fails 2,604 ps before placement: worst slack -4,849.5 ps with 7,141 of 114,524 endpoints failing (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`, run on the RTL of cro_seg before this release's root packing, retry order and whole-node writes) | 7,130 of the failing endpoints lie in `cro_seg_front`, and all but 57 of the paths start at the request register of the array pipe's second stage: the array read, the ownership test, the case decision and its application run in one cycle, 184 cells deep. The stage must be split, with the pipe's line hazard covering the extra stage. The prepend and merge packing added to the case decision since has not been timed |
+| cro_seg fails 2,604 ps before placement: worst slack -9,072.6 ps with 7,111 of 115,214 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -10,510.8 ps with 7,065 of 114,639 on the previous release's cro_seg in the same flow and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 316 to 319 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
