@@ -270,17 +270,18 @@ cro_seg
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
 cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`` keeps cro_seg alone. Mapped as one
 netlist, abc was killed for want of memory after 39 minutes (the Yosys process held 10.5 GB).
-Mapped in parts, the run took about 20 minutes and 2.3 GB and gave 765,282 cells and a worst slack of
--4,849.5 ps, with 7,141 of 114,524 endpoints failing, on the RTL of cro_seg before the root
-packing, the retry order of the array pipe and the whole-node writes of this release.
+Mapped in parts, the run takes about 20 minutes and 2.3 GB. On this release's cro_seg it gives
+767,051 cells and a worst slack of -9,072.6 ps, with 7,111 of 115,214 endpoints failing. The
+previous release's cro_seg gave -10,510.8 ps (7,065 of 114,639) in the same flow, and the RTL
+before the root packing, the retry order of the array pipe and the whole-node writes gave
+-4,849.5 ps (7,141 of 114,524).
 
-All but eleven failing endpoints lie in ``cro_seg_front``, and all but 57 of the failing paths
-start at the request register of the array pipe's second stage. In that stage the array line is
-read, its owner compared, the case decided (``cro_seg_decide``) and applied (``cro_seg_apply``)
-and the line, the parking queues and the line flags written, in one cycle of up to 184 cells. The
-remaining endpoints are in the miss engine (worst -617.4 ps) and the plan builder's state
-(-594.4 ps). The second stage must be split in two, with the decision registered and the pipe's
-line hazard covering the extra stage.
+The worst paths start at the fill-select register of the array pipe's second stage in
+``cro_seg_front``. In that stage the array line is read, its owner compared, the case decided
+(``cro_seg_decide``, with the prepend and merge packing) and applied (``cro_seg_apply``) and the
+line, the parking queues and the line flags written, in one cycle of up to 319 cells. The second
+stage must be split in two, with the decision registered and the pipe's line hazard covering the
+extra stage.
 
 Units synthesized alone
 -----------------------
