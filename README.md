@@ -73,14 +73,15 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 ## Measured results
 
 The top-level figures of `make test` below (latency, line rate at 0%, the 48-flow block fill,
-the scattered-pool drain and the latency during drains) and the coverage figures were read from
-`build/results/` of a `.ci/run` of this release, seed 12345, made before the last change of a
-stimulus (the handle exhaustion of `test_bypass_reasons`, which failed in that run). The unit figures were read from the
-unit test runs, with the same seed, of the branch that last changed each unit before it was merged
-into this release. The two `make measure` rows of the out-of-order line rate were read from
-full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a full-length run
-on an earlier release with the same cro_buf and cro_emit. The rest of `make measure` was not run on
-this release.
+the scattered-pool drain and the latency during drains) were read from `build/results/` of runs of
+those tests, seed 12345, on this release's tree before its last RTL change (one shared module for
+the head registers of two queues, after which `test_latency` and `test_line_rate` gave the same
+figures). The coverage figures were read from a `.ci/run` of this release. The unit figures were
+read from the unit test runs, with the same seed, of the branch that last changed each unit before
+it was merged into an earlier release. The two `make measure` rows of the out-of-order line rate
+were read from full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a
+full-length run on an earlier release with the same cro_buf and cro_emit. The rest of `make
+measure` was not run on this release.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -97,8 +98,8 @@ this release.
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.4% of lines (9,092 of 9,243), 94.1% of branches (31,144 of 33,087) | `make coverage` |
-| Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin but event kind 3, the four misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
+| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.4% of lines (9,199 of 9,349), 94.6% of branches (31,705 of 33,503) | `make coverage` |
+| Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin, the three misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,105,536 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
