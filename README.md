@@ -73,10 +73,8 @@ the Python packages of `requirements-dv.txt` in a virtual environment under `bui
 ## Measured results
 
 The top-level figures of `make test` below (latency, line rate at 0%, the 48-flow block fill,
-the scattered-pool drain and the latency during drains) were read from `build/results/` of runs of
-those tests, seed 12345, on this release's tree before its last RTL change (one shared module for
-the head registers of two queues, after which `test_latency` and `test_line_rate` gave the same
-figures). The coverage figures were read from a `.ci/run` of this release. The unit figures were
+the scattered-pool drain and the latency during drains) and the coverage figures were read from
+`build/results/` of a `.ci/run` of this release, seed 12345. The unit figures were
 read from the unit test runs, with the same seed, of the branch that last changed each unit before
 it was merged into an earlier release. The two `make measure` rows of the out-of-order line rate
 were read from full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a
