@@ -1600,7 +1600,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        hash so that every key's two buckets are two of three, twelve flows filling them, SYNs one
        at a time, the 13th and 14th flow created in the stash and ``STAT_STASH_OCCUPANCY`` 2);
        ``unit/lookup/test_lookup.py::test_lookup_full_buckets`` (the same keys from the unit's
-       key solver, each verdict within 10,000 cycles, ``stash_used`` against the model)
+       key solver, each verdict within 10,000 cycles, ``stash_used`` against the model);
+       ``::test_lookup`` (lookup_beside_stuck_mover: single SYNs beside a stash record that the
+       displacement engine retries over their buckets)
    * - C7
      - Ingress held during a pause (``CTRL.ENABLE`` 0) is not counted as backpressure
      - test: ``top/test_top.py::test_backpressure_while_paused`` (a frame held valid at
@@ -1610,7 +1612,9 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - A deleted flow whose home is a stash slot frees the slot
      - test: ``top/test_top.py::test_stash_slot_of_deleted_flow`` (zero hash keys, 72 flows in
        buckets 0 and 1 and the stash, four refused, the last four deleted on access after they
-       expired, ``STAT_STASH_OCCUPANCY`` 60, then four new flows created)
+       expired, ``STAT_STASH_OCCUPANCY`` 60, then four new flows created);
+       ``unit/lookup/test_lookup.py::test_lookup`` (deleted_stash_slot_freed: ``stash_used`` 64,
+       then 60 after four deletions, then four flows created)
    * - C9
      - The largest pool (``POOL_BLOCKS`` 8,388,608) and the largest sizes
      - test: ``top/test_top.py::test_largest_pool`` (four flows, one segment stored behind a hole
