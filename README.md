@@ -214,4 +214,4 @@ their stimulus in the unit and top-level tests named.
 | Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, or every park slot taken |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
-| `.ci/run` takes about half an hour on 8 cores: `make test` took 701 s with every simulation built for coverage in a `.ci/run` of this release, `make formal` about 4 to 6 minutes alone with `JOBS=4`, and the mutants about 6 minutes on the previous tree | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
+| `.ci/run` takes about half an hour on 8 cores: a `.ci/run` of this release took 1,534 s, `make test` 924 s of it with every simulation built for coverage, while a synthesis and two full-length measurements ran on the same machine; `make formal` took 87 s with 8 jobs and the mutants about 6 minutes | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
