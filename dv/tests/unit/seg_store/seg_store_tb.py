@@ -885,23 +885,18 @@ async def fresh_nodes(dut):
     finish(bench, "fresh_nodes")
 
 
-@cocotb.test()
-async def datagram_order(dut):
-    """Datagrams and the later plans of their direction, each plan rewriting one leaf header:
-    a packet right behind a datagram on its port, two packets extending a datagram, and a packet
-    behind a datagram of the other port that itself follows a datagram of the packet's port.
-    The packets reach the stream long before the chains have been read."""
-    bench = Bench(dut, "datagram_order", rd_ready=0.6, wr_ready=0.5, latency=(60, 200))
+async def run_datagram_flows(dut, name, first_id, gram_ports, packet_gram):
+    """Fifteen flows of datagrams on the ports gram_ports(rng, flow) gives, each followed by one
+    or two packets on the port of its datagram packet_gram, every plan rewriting the flow's leaf
+    header. The packets reach the stream long before the chains have been read."""
+    bench = Bench(dut, name, rd_ready=0.6, wr_ready=0.5, latency=(60, 200))
     await bench.start()
     rng = bench.rng
-    alloc = Allocator(rng, first_block=70000, first_node=70000)
+    alloc = Allocator(rng, first_block=first_id, first_node=first_id)
     shapes = []
-    for n in range(15):
-        ports = [rng.randint(0, 1)]
-        if n % 3 == 2:
-            ports.append(1 - ports[0])
+    for flow in range(15):
         grams = []
-        for port in ports:
+        for port in gram_ports(rng, flow):
             header = bytes(rng.getrandbits(8) for _ in range(rng.choice([20, 32])))
             body = bytes(rng.getrandbits(8) for _ in range(rng.randint(200, 1800)))
             grams.append((port, Chain(bench.image, alloc, header, body), body))
@@ -932,7 +927,7 @@ async def datagram_order(dut):
         for _ in range(1 + flow % 2):
             count += 1
             payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 400)))
-            after = keep(bench.add_plan(grams[0][0], payload,
+            after = keep(bench.add_plan(grams[min(packet_gram, len(grams) - 1)][0], payload,
                                         items_with_header(payload, leaf, count),
                                         flow_id=flow, after=after)).seq
         start = bench.cycle
@@ -943,7 +938,19 @@ async def datagram_order(dut):
             break
     await bench.settle(limit=60000)
     check_result(bench, plans, preload)
-    finish(bench, "datagram_order")
+    finish(bench, name)
+
+
+@cocotb.test()
+async def datagram_order(dut):
+    """A packet right behind a datagram on its port, two packets extending a datagram, and a
+    packet behind a datagram of the other port that itself follows a datagram of the packet's
+    port."""
+    def ports(rng, flow):
+        first = rng.randint(0, 1)
+        return [first, 1 - first] if flow % 3 == 2 else [first]
+
+    await run_datagram_flows(dut, "datagram_order", 70000, ports, packet_gram=0)
 
 
 @cocotb.test()
@@ -951,54 +958,8 @@ async def datagram_queue(dut):
     """A datagram, then a datagram of its direction on the other port, then one or two packets
     on that second port. The packets reach the stream while the first datagram's job is still
     waiting, so the second port must hold them for its own datagram."""
-    bench = Bench(dut, "datagram_queue", rd_ready=0.6, wr_ready=0.5, latency=(60, 200))
-    await bench.start()
-    rng = bench.rng
-    alloc = Allocator(rng, first_block=80000, first_node=80000)
-    shapes = []
-    for _ in range(15):
+    def ports(rng, flow):
         first = rng.randint(0, 1)
-        grams = []
-        for port in (first, 1 - first):
-            header = bytes(rng.getrandbits(8) for _ in range(rng.choice([20, 32])))
-            body = bytes(rng.getrandbits(8) for _ in range(rng.randint(200, 1800)))
-            grams.append((port, Chain(bench.image, alloc, header, body), body))
-        shapes.append(grams)
-    preload = bench.image.copy()
-    plans = []
+        return [first, 1 - first]
 
-    def items_with_header(payload, leaf, count):
-        items = write_plan_items(rng, alloc, payload)
-        while len(items) > 62:
-            items = write_plan_items(rng, alloc, payload, [(0, 256)] * 40)
-        return items + [Item(KIND_WORD, node=leaf, word=0, value=leaf_header(count))]
-
-    def keep(plan):
-        plan.order = len(plans)
-        plans.append(plan)
-        return plan
-
-    for flow, grams in enumerate(shapes):
-        leaf = alloc.new_node()
-        count = 1
-        after = None
-        for port, chain, body in grams:
-            count += 1
-            after = keep(bench.add_datagram(port, chain, body,
-                                            items_with_header(body, leaf, count),
-                                            flow_id=flow, after=after)).seq
-        for _ in range(1 + flow % 2):
-            count += 1
-            payload = bytes(rng.getrandbits(8) for _ in range(rng.randint(1, 400)))
-            after = keep(bench.add_plan(grams[1][0], payload,
-                                        items_with_header(payload, leaf, count),
-                                        flow_id=flow, after=after)).seq
-        start = bench.cycle
-        while len(bench.order) > 8 and bench.cycle - start < 30000:
-            await RisingEdge(dut.clk)
-        if len(bench.order) > 8:
-            bench.error(f"watchdog: flow {flow}, {len(bench.order)} plans not reported")
-            break
-    await bench.settle(limit=60000)
-    check_result(bench, plans, preload)
-    finish(bench, "datagram_queue")
+    await run_datagram_flows(dut, "datagram_queue", 80000, ports, packet_gram=1)
