@@ -1021,10 +1021,10 @@ other code is decided by the lookup.
      - REASON_OTHER_LANE
      - 1
      - Handled as for code 0, but the packet arrived on the port that is not its direction's lane,
-       so its payload was stored and drained instead of cut through. Given only to a packet whose
-       payload, or whose FIN without payload, is in order and would otherwise be cut through. A
-       control packet, payload after the in-order point and a reassembled datagram on that port
-       get code 0.
+       so its payload was stored and drained rather than cut through. Given only to a packet whose
+       new payload, or whose FIN without payload, starts at the in-order point, also while a drain
+       of the direction is queued or running. A control packet, payload after the in-order point
+       and a reassembled datagram on that port get code 0.
    * - 17
      - REASON_RST_INEXACT
      - 1
