@@ -483,6 +483,11 @@ counts. Every request is released, whether or not it had a record.
        which covers stored bytes reached by a fill, a refusal or a flush. The action read here
        is the segment result's, so a store that cro_seg refused leaves both fields as they were.
        ``ctx_valid`` is also what marks the stream as begun for a deletion or valid RST.
+       A ``SEG_DATA`` or ``SEG_DATAGRAM`` result with ``REASON_OUT_OF_WINDOW`` (a refusal for a
+       held FIN) puts back ``last_seen`` and the sender's ``ts_recent``, ``lane``,
+       ``lane_valid`` and ``fin_seen`` from ``prior``, the values cro_tcpst found, so the packet
+       neither keeps its flow alive nor binds a lane. Its window field and the handshake step of
+       its ACK stay applied, as for a packet that cro_tcpst refuses itself.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

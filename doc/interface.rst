@@ -1215,8 +1215,9 @@ Aging
 ~~~~~
 
 A packet sets its flow's last-seen time to the current tick when it is classed (control, in order,
-partly old or out of order). Packets that are old, outside the window, fail PAWS or belong to a
-reset or closed flow do not refresh it, so such traffic cannot keep a flow alive. A flow expires
+partly old or out of order). Packets that are old, outside the window, refused for a FIN of their
+direction (see `Connection tracking`_), fail PAWS or belong to a reset or closed flow do not
+refresh it, so such traffic cannot keep a flow alive. A flow expires
 when more ticks than its timeout have passed since it was last seen, counted modulo 2^24. The
 close timeout applies to reset flows and flows with both directions closed, the half-open timeout
 to flows with no direction established or picked up, and the idle timeout to all others. An expired
@@ -1244,7 +1245,8 @@ Scanner streams
 ---------------
 
 Each direction is bound to one lane for its lifetime, the lane with the index of the port on which
-its first payload-carrying packet arrived. All its bursts use that lane. A direction that never
+its first payload-carrying packet arrived. A packet refused for a FIN that the direction holds out
+of order does not count. All its bursts use that lane. A direction that never
 carries payload has no bursts, even when it sends a FIN or RST.
 
 A burst is a run of beats ending with tlast, all of one direction. While the next data of its

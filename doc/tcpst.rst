@@ -81,6 +81,10 @@ the control request ``req.ctl``), the record, the lookup outcome ``lookup`` and 
        ``seg_valid``, ``next_seq``, ``isn``, ``lane``, ``open``, ``ctx_valid`` and
        ``ctx_replay``. Dispatch builds ``SEG_DELETE`` and ``SEG_FLUSH_ALL`` from them, because
        a recreate returns the new record.
+   * - ``prior``
+     - ``tcpst_prior_t``: ``last_seen`` and the sender's ``ts_recent``, ``lane``,
+       ``lane_valid`` and ``fin_seen`` as the request found them. Dispatch writes them back
+       when cro_seg refuses a store for a held FIN (:doc:`flow`).
 
 Directions
 ----------

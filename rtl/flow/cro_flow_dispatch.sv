@@ -110,6 +110,7 @@ module cro_flow_dispatch
   logic         [        WAITS-1:0]       wait_done;
   item_t                                  wait_item        [        WAITS];
   seg_res_t                               wait_res         [        WAITS];
+  logic         [        WAITS-1:0]       wait_window_refused;
   logic         [        WAITS-1:0]       wait_whole;
   logic         [        WAITS-1:0]       wait_delete;
   logic         [        WAITS-1:0]       wait_drain;
@@ -508,6 +509,18 @@ module cro_flow_dispatch
     if (!dir_state.seg_valid) begin
       dir_state.seg_ptr = seg_ptr_t'(gap_owed);
     end
+
+    // A store that cro_seg refuses as out of window must neither keep its flow alive nor bind a
+    // lane, so the fields that only an accepted packet changes go back to what the request found.
+    // The refusal is decoded when the result arrives, to keep it off the completion path.
+    if (cur_has_res && wait_window_refused[wait_index]) begin
+      record.fields.last_seen = cur.out.prior.last_seen;
+      dir_state.ts_recent     = cur.out.prior.ts_recent;
+      dir_state.lane          = cur.out.prior.lane;
+      dir_state.lane_valid    = cur.out.prior.lane_valid;
+      dir_state.fin_seen      = cur.out.prior.fin_seen;
+    end
+
     if (new_id) begin
       record.fields.flow_id = new_flow_id;
     end
@@ -607,6 +620,8 @@ module cro_flow_dispatch
     end
     if (seg_res_valid) begin
       wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
+      wait_window_refused[seg_res.tag[WAIT_W-1:0]] <= seg_res.reason == REASON_OUT_OF_WINDOW &&
+          wait_item[seg_res.tag[WAIT_W-1:0]].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
     end
     if (id_take) begin
       wait_id[id_index] <= flow_id_t'(alloc_id);

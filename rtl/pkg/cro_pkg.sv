@@ -415,6 +415,15 @@ package cro_pkg;
     time_t        now;
   } tcpst_in_t;
 
+  // record fields that only an accepted packet changes, as the request found them
+  typedef struct packed {
+    time_t last_seen;
+    ts_t   ts_recent;
+    logic  lane;
+    logic  lane_valid;
+    logic  fin_seen;
+  } tcpst_prior_t;
+
   typedef struct packed {
     pipe_req_t    req;
     flow_record_t record;
@@ -437,6 +446,7 @@ package cro_pkg;
     event_t       event_data;
     seg_dir_t     seg_dir0;
     seg_dir_t     seg_dir1;
+    tcpst_prior_t prior;
   } tcpst_out_t;
 
   // segment store request and result

@@ -70,6 +70,7 @@ module cro_tcpst (
     event_t       event_data;
     seg_dir_t     seg_dir0;
     seg_dir_t     seg_dir1;
+    tcpst_prior_t prior;
   } stage4_t;
 
   // a direction whose stream carried payload and has not ended at a fin or rst is open
@@ -369,6 +370,14 @@ module cro_tcpst (
 
     send                  = s3.fresh ? '0 : dir_of(fields.dir0, fields.dir1, s3.d);
     recv                  = s3.fresh ? '0 : dir_of(fields.dir0, fields.dir1, !s3.d);
+
+    // sender as found, for a store that cro_seg refuses
+    s4_next.prior.last_seen  = fields.last_seen;
+    s4_next.prior.ts_recent  = send.ts_recent;
+    s4_next.prior.lane       = send.lane;
+    s4_next.prior.lane_valid = send.lane_valid;
+    s4_next.prior.fin_seen   = send.fin_seen;
+
     if (s3.fresh) begin
       fields.reset_seen = 1'b0;
       fields.picked_up  = !s3.syn_only;
@@ -567,6 +576,7 @@ module cro_tcpst (
     out_next.event_data    = s4.event_data;
     out_next.seg_dir0      = s4.seg_dir0;
     out_next.seg_dir1      = s4.seg_dir1;
+    out_next.prior         = s4.prior;
 
     // seq - isn - 1
     out_next.offset        = (s4.packet && !s4.no_record) ? s4.seq + ~s4.isn : '0;

@@ -394,6 +394,14 @@ seg_dir_t = Struct("seg_dir_t", [
     ("ctx_replay", 1),
 ])
 
+tcpst_prior_t = Struct("tcpst_prior_t", [
+    ("last_seen", TIME_W),
+    ("ts_recent", TS_W),
+    ("lane", 1),
+    ("lane_valid", 1),
+    ("fin_seen", 1),
+])
+
 tcpst_out_t = Struct("tcpst_out_t", [
     ("req", pipe_req_t),
     ("record", flow_record_t),
@@ -416,6 +424,7 @@ tcpst_out_t = Struct("tcpst_out_t", [
     ("event_data", event_t),
     ("seg_dir0", seg_dir_t),
     ("seg_dir1", seg_dir_t),
+    ("prior", tcpst_prior_t),
 ])
 
 pay_meta_t = Struct("pay_meta_t", [

@@ -109,6 +109,9 @@ class Expected:
         for field in simple:
             if field not in self.free and seen[field] != out[field]:
                 errors.append(f"{field}: expected {out[field]}, seen {seen[field]}")
+        # the sender as found matters only to a store
+        if seen["seg_op"] in (L.SEG_DATA, L.SEG_DATAGRAM) and seen["prior"] != out["prior"]:
+            errors.append(f"prior: expected {out['prior']}, seen {seen['prior']}")
         # the old directions matter only to a deletion or a valid rst
         if seen["seg_op"] in (L.SEG_DELETE, L.SEG_FLUSH_ALL):
             for index in (0, 1):
@@ -274,6 +277,12 @@ def packet_request(tcpst_in, cfg):
     r = fields[f"dir{d_index ^ 1}"]
     expected.set(dir=d_index)
     expected.free.discard("dir")
+
+    # the sender as found, which a store refused by cro_seg keeps
+    before = L.dir_state_t.zero() if created else original[f"dir{d_index}"]
+    expected.set(prior={"last_seen": original["last_seen"], "ts_recent": before["ts_recent"],
+                        "lane": before["lane"], "lane_valid": before["lane_valid"],
+                        "fin_seen": before["fin_seen"]})
 
     seq = desc["seq"]
     length = desc["payload_len"]
