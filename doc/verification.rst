@@ -1672,6 +1672,14 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
        ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
        scanner ready 40% of cycles keeps running)
+   * - C19
+     - A packet refused for a FIN that its direction holds keeps the flow's last-seen time and
+       binds no lane
+     - test: ``unit/lookup/test_lookup.py::test_lookup`` (refused_beyond_held_fin: FINs held at
+       offset 400 by the bench's stand-in for cro_seg, an in-order packet on the other port and
+       out-of-order packets refused, the DRAM records compared with the model, the direction
+       without a lane bound by its next accepted packet, and the flow expired by the idle timeout
+       counted from its FIN)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

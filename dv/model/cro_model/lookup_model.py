@@ -262,6 +262,8 @@ class Outcome:
         self.ambiguous = ""
         self.pkt_class = None
         self.label = ""
+        # reason of a store that the stand-in for cro_seg must give, when it is not the default
+        self.seg_reason = None
 
     def check_verdict(self, seen, handles):
         errors = []
@@ -300,6 +302,8 @@ class LookupModel:
         self.reasons = {}
         self.created = 0
         self.deleted = 0
+        # fins that a testbench's stand-in for cro_seg holds, by key and record direction
+        self.held_fins = {}
 
     # helpers for testbenches
     def flow_of(self, key):
@@ -379,11 +383,24 @@ class LookupModel:
         input_fields = record["fields"] if not out["recreate"] else tcpst_model.fresh_record(
             record["fields"])
 
-        # context slot bits of the sender's direction, set once it has had a burst
         action = out["action"]
         d_name = f"dir{out['dir']}"
-        if has_record and (action == L.ACTION_CUT or (action == L.ACTION_STORE and
-                                                      out["pkt_class"] != L.CLASS_FUTURE)):
+
+        # a store whose bytes end beyond a held fin is refused, and the record keeps the fields
+        # that only an accepted packet changes
+        held = self.held_fins.get((key, out["dir"]))
+        window_refused = (has_record and action == L.ACTION_STORE and held is not None and
+                          tcpst_model.signed32(out["seq"] + out["length"] - held) > 0)
+        if window_refused:
+            fields["last_seen"] = out["prior"]["last_seen"]
+            for name in ("ts_recent", "lane", "lane_valid", "fin_seen"):
+                fields[d_name][name] = out["prior"][name]
+            outcome.seg_reason = L.REASON_OUT_OF_WINDOW
+
+        # context slot bits of the sender's direction, set once it has had a burst
+        if has_record and not window_refused and (
+                action == L.ACTION_CUT or (action == L.ACTION_STORE and
+                                           out["pkt_class"] != L.CLASS_FUTURE)):
             fields[d_name]["ctx_valid"] = 1
             fields[d_name]["ctx_replay"] = self.cfg["replay_mode"]
 
@@ -421,6 +438,12 @@ class LookupModel:
             free |= {"lane", "offset", "trim", "length", "end_of_stream"}
             if seg_op == L.SEG_DATA:
                 seg_op = L.SEG_NONE
+        if window_refused:
+            verdict["reason"] = L.REASON_OUT_OF_WINDOW
+            verdict["action"] = L.ACTION_NONE
+            free |= {"lane", "offset", "trim", "length", "end_of_stream"}
+            if seg_op == L.SEG_DATA:
+                seg_op = L.SEG_NONE
         outcome.verdict = verdict
         outcome.free = free
         outcome.seg_op = seg_op
@@ -444,6 +467,8 @@ class LookupModel:
         elif out["event_valid"]:
             kind = out["event_data"]["kind"]
             outcome.event = (kind, None if kind == L.EVENT_TABLE_FULL else ident, desc["seq"])
+        elif window_refused:
+            outcome.event = (L.EVENT_OUT_OF_WINDOW, ident, desc["seq"])
 
         reason = verdict["reason"]
         self.reasons[reason] = self.reasons.get(reason, 0) + 1

@@ -491,6 +491,12 @@ class LookupBench:
         if op["op"] in (L.SEG_DATA, L.SEG_DATAGRAM):
             in_order = op["seq"] == op["next_seq"]
             result["reason"] = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
+            outcome = self.pending[op["port"]].get(op["slot"]) if op["op"] == L.SEG_DATA else None
+            if getattr(outcome, "seg_reason", None) is not None:
+                result["reason"] = outcome.seg_reason
+                result["event_valid"] = 1
+                result["event_data"].update(kind=L.EVENT_OUT_OF_WINDOW, flow_id=op["flow_id"],
+                                            dir=op["dir"], seq=op["seq"])
             if self.skip_refused and in_order and not op["seg_valid"] and op["length"]:
                 result.update(next_seq=(op["seq"] + op["length"]) & 0xFFFFFFFF, gap=1)
             elif not op["seg_valid"]:

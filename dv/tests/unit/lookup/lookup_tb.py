@@ -1146,3 +1146,61 @@ async def owed_gap_on_cut(dut):
     bench.check_all()
     report("owed_gap_on_cut", "300 bytes skipped, gap on the next cut only")
     bench.assert_clean("owed_gap_on_cut")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def refused_beyond_held_fin(dut):
+    # the stand-in for cro_seg holds each client's fin at offset 400 and refuses what ends beyond
+    bench = await fresh_bench(dut, 163)
+    rng = bench.rng
+    start = bench.now
+    timed = T.Connection(T.random_key(rng), rng, ports=(0, 1))
+    laneless = T.Connection(T.random_key(rng), rng, ports=(0, 1))
+    await bench.feed(timed.handshake() + laneless.handshake() + [timed.data(0, 100)])
+    await bench.drain()
+
+    bench.set_now(start + 10)
+    fins = [connection.desc(0, "AF", offset=400) for connection in (timed, laneless)]
+    await bench.feed(fins)
+    await bench.drain()
+    for connection, fin in zip((timed, laneless), fins):
+        bench.model.held_fins[(connection.key, 0)] = fin["seq"]
+
+    # refused in order on the other port, refused out of order on either port
+    bench.set_now(start + 1010)
+    await bench.feed([timed.desc(0, "AP", offset=100, length=330, port=1),
+                      timed.desc(0, "AP", offset=420, length=30),
+                      laneless.desc(0, "AP", offset=420, length=30, port=1)])
+    await bench.drain()
+    bench.set_now(start + 3010)
+    await bench.feed([timed.desc(0, "AP", offset=420, length=30)])
+    await bench.drain()
+    refusals = [outcome.seen["reason"] for outcome in bench.verdict_log[-4:]]
+    await evict_sets(bench, [timed.key, laneless.key])
+    checked = check_dram_records(bench, [timed.key, laneless.key])
+    if checked != 2:
+        bench.failures.add(f"{checked} of 2 records written back to check")
+
+    # the first payload that cro_seg takes binds the lane, and the fin's tick ages the flow
+    bench.set_now(start + 4010)
+    await bench.feed([laneless.data(0, 100)])
+    await bench.drain()
+    cut = bench.verdict_log[-1].seen
+    bench.set_now(start + 10 + bench.cfg["idle_timeout"] + 1)
+    await bench.feed([timed.desc(0, "AP", offset=420, length=30)])
+    await bench.drain()
+    late = bench.verdict_log[-1].seen
+
+    if refusals != [L.REASON_OUT_OF_WINDOW] * 4:
+        bench.failures.add(f"reasons of the refused packets {refusals}")
+    if (cut["action"], cut["lane"]) != (L.ACTION_CUT, 0):
+        bench.failures.add(f"first accepted payload on port 0: action {cut['action']} lane "
+                           f"{cut['lane']}, expected a cut on lane 0")
+    if late["reason"] != L.REASON_NO_FLOW:
+        bench.failures.add(f"packet {bench.cfg['idle_timeout'] + 1} ticks after the fin: "
+                           f"reason {late['reason']}, expected REASON_NO_FLOW")
+    bench.check_all()
+    bench.check_reason_stats()
+    report("refused_beyond_held_fin", f"{checked} records checked in dram, reasons {refusals}, "
+           f"then action {cut['action']} lane {cut['lane']} and reason {late['reason']}")
+    bench.assert_clean("refused_beyond_held_fin")
