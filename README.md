@@ -98,7 +98,7 @@ measure` was not run on this release.
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
 | Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.4% of lines (9,199 of 9,349), 94.6% of branches (31,705 of 33,503) | `make coverage` |
 | Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin, the three misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
-| On-chip SRAM in RAM macros | at most 6 Mbit | 7,105,536 bits, not met (see Synthesis) | `make sram` |
+| On-chip SRAM in RAM macros | at most 6 Mbit | 7,107,008 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports and port 0 alone | 1 | 0.970 (both ports), 1.000 (port 0 alone) | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
@@ -120,12 +120,13 @@ black box. No run was made on the final tree. The cro_parse and cro_buf runs wer
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
 cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
 tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
-changed since. The cro_tcpst run was made on this release's cro_tcpst alone. The cro_flow run was
+changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow run was
 made before drain-done reports went straight to dispatch, the cro_fcache run on the tree before
 its last two changes (see Known issues), and neither cro_flow nor cro_fcache nor cro_parse was
 synthesized after this release's changes to them: the one-entry head registers of the dispatch
 queue and of the read-out verdict queue, the hold that stale lookup slots put on the displacement
-engine, and the stash-slot drop of cro_fcache (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
+engine, the fields that dispatch puts back for a store refused for a held FIN, and the stash-slot
+drop of cro_fcache (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
 ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
 counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
@@ -136,7 +137,7 @@ macros of the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 362,247 | 88 | 171,520 | 187.6 | 0 of 51,302 |
+| cro_flow | 362,247 | 89 | 172,992 | 187.6 | 0 of 51,302 |
 | cro_fcache | 492,655 | 144 | 4,548,096 | 172.6 | 0 of 91,267 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
@@ -148,9 +149,9 @@ macros of the elaborated design as `make synth` does.
 | cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
 | cro_age_sweep | 4,821 | 6 | 8,832 | 1,643.0 | 0 of 1,156 |
 | cro_age_track | 23,989 | 0 | 0 | 1,659.7 | 0 of 3,946 |
-| Total | | 853 | 7,105,536 | | |
+| Total | | 854 | 7,107,008 | | |
 
-The total SRAM is 1,105,536 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
+The total SRAM is 1,107,008 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
 budget by unit against the plan and the changes that would close the rest, with their figures. No
 run of the whole design has finished on this release.
 
@@ -169,7 +170,6 @@ their stimulus in the unit and top-level tests named.
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | A FIN without payload that arrives while bytes beyond it are already buffered does not end the stream: in a run outside the suite (30 bytes at offset 420 stored, then a FIN at 400, then the fill from 100) no end_of_stream came and the 30 bytes were neither delivered nor covered by a gap marker | the check that refuses payload beyond a held FIN covers bytes that arrive after the FIN only; no test in the suite sends this order, and the cause was not traced |
-| A packet that cro_seg refuses because its bytes end beyond a held FIN still refreshes its flow's last-seen time and can bind its direction's lane | cro_tcpst classes it as out of order before cro_seg, which holds the FIN's sequence number, refuses it |
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
 | An in-order cut without a FIN that brings the in-order point exactly onto a held FIN, with no segment left, may close the direction without end_of_stream | found by reading cro_seg only, not run |
@@ -184,7 +184,7 @@ their stimulus in the unit and top-level tests named.
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
 | Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on the previous release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
-| On-chip SRAM is 7,105,536 bits in macros, 1,105,536 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
+| On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last two changes, which stop admission at three queued writes of a data bank instead of two and make stage A wait while a queue is long, and add the drop operation that evicts a deleted line whose home is a stash slot; neither change has been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
