@@ -206,7 +206,8 @@ sequence class, whatever class it gets: in order, partly old, old, future, outsi
 dropped by PAWS. ``d.lane`` becomes the port of arrival (``desc.port``) and ``d.lane_valid`` is
 set, and the binding holds for the life of the flow. Packets refused before the class (lookup,
 expiry, reset or closed flow, handshake refusal, a direction without state, and every RST) bind
-nothing, and neither do packets without payload.
+nothing, and neither do packets without payload. Dispatch undoes the binding when cro_seg refuses
+the packet's store for a held FIN (:doc:`flow`).
 
 Payload action
 ~~~~~~~~~~~~~~
@@ -243,7 +244,8 @@ Last seen
 
 ``last_seen`` is set to ``now`` by every packet classed control, in order, partly old or future,
 and by a valid RST. Packets that are old, outside the window, dropped by PAWS or refused in an
-earlier step leave it unchanged, so such traffic cannot keep a flow alive.
+earlier step leave it unchanged, so such traffic cannot keep a flow alive. Dispatch puts it back
+when cro_seg refuses the packet's store for a held FIN.
 
 Special cases
 -------------
