@@ -204,7 +204,7 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_full_buckets``
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
-       expiry_and_age_probe, recreate_after_reset, reset_in_traffic;
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic, refused_beyond_held_fin;
        new_flow_beside_full_buckets (``::test_lookup_full_buckets``)
    * - cro_mem
      - ``tb_cro_mem``
@@ -1672,14 +1672,6 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
        ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
        scanner ready 40% of cycles keeps running)
-   * - C19
-     - A packet refused for a FIN that its direction holds keeps the flow's last-seen time and
-       binds no lane
-     - test: ``unit/lookup/test_lookup.py::test_lookup`` (refused_beyond_held_fin: FINs held at
-       offset 400 by the bench's stand-in for cro_seg, an in-order packet on the other port and
-       out-of-order packets refused, the DRAM records compared with the model, the direction
-       without a lane bound by its next accepted packet, and the flow expired by the idle timeout
-       counted from its FIN)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
