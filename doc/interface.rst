@@ -994,7 +994,8 @@ other code is decided by the lookup.
      - REASON_OUT_OF_WINDOW
      - 1
      - The packet's last byte lies beyond the right edge of the window or reaches a FIN of its
-       direction, or a SYN arrives on an established direction, or a RST lies outside the window
+       direction, or its FIN lies before bytes buffered for its direction, or a SYN arrives on an
+       established direction, or a RST lies outside the window
    * - 11
      - REASON_PAWS
      - 1
@@ -1108,7 +1109,10 @@ in-order point reaches it. A flow is closed when both directions have ended at t
 direction has reached or holds a FIN at sequence number f, a packet with payload or FIN whose
 s + L lies after f (a byte at f or later, or a later FIN) gets ``REASON_OUT_OF_WINDOW`` and
 ``EVENT_OUT_OF_WINDOW``, and nothing of it is stored or delivered. A FIN retransmitted at f, with
-or without bytes before it, is not refused for this reason.
+or without bytes before it, is not refused for this reason. In the same way, a packet whose FIN
+lies at f while its direction holds buffered bytes at f or later, or a FIN after f, is refused in
+whole, in order or not and with or without payload, because the stream would otherwise end
+before bytes that were accepted.
 
 Buffering and overlaps
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1345,7 +1349,8 @@ identification, zero-extended for IPv4.
    * - 0
      - EVENT_OUT_OF_WINDOW
      - Packet sequence number
-     - A packet or RST outside the window, or payload beyond a FIN. Packet fields.
+     - A packet or RST outside the window, payload beyond a FIN, or a FIN before buffered bytes.
+       Packet fields.
    * - 1
      - EVENT_RST_INEXACT
      - RST sequence number

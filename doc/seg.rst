@@ -156,9 +156,12 @@ that the record no longer names returns the record's own fields.
      - Every byte of the packet lies before the in-order point that its quota flush set
    * - ``REASON_OUT_OF_WINDOW``
      - The array holds a FIN at f, and the kept bytes end after f (a byte at f or later, or a
-       FIN after f). Nothing is stored, and the result has ``event_valid`` set with
-       ``EVENT_OUT_OF_WINDOW``, which dispatch raises with the packet's own fields. A FIN
-       retransmitted at f is handled as before.
+       FIN after f). Or the packet has a FIN at e, its end, and the array holds a byte at e or
+       later or a FIN after e. Nothing is stored or cut through, the array is unchanged, and the
+       result has ``event_valid`` set with ``EVENT_OUT_OF_WINDOW``, which dispatch raises with
+       the packet's own fields. Both checks come before the case decision, so they also refuse an
+       in-order FIN and a datagram, whose chain dispatch then returns. A FIN retransmitted at f
+       is handled like any other packet.
 
 Cut-through counts
 ~~~~~~~~~~~~~~~~~~
@@ -1124,6 +1127,22 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``stale_array``
      - Drain-done reports without a record, the emptied array freed, and a packet and then a
        payload-less FIN whose record still names it
+   * - ``fin_below_held``
+     - Bytes 420 to 449 held, a FIN at 400 carrying 350 to 399 refused with
+       ``REASON_OUT_OF_WINDOW`` and no plan, then 100 to 419 cut through without a stream end and
+       420 to 449 drained
+   * - ``fin_at_held_start``
+     - FINs without payload at 400 and at 420 while 420 to 449 is held, and at 400 while 400 to
+       429 is held, all refused
+   * - ``fin_inside_held``
+     - A FIN without payload at 430 and one on bytes 400 to 439, inside a held 420 to 449, both
+       refused. A FIN on 400 to 449 is stored and ends the stream on the drain after the fill.
+   * - ``fin_in_order_held``
+     - In-order FINs at 400, at 420 and at the in-order point while 420 to 449 is held, none cut
+       through, then the fill without a FIN
+   * - ``fin_datagram_held``
+     - Datagrams with a FIN below a held segment, out of order and in order, refused without a
+       plan
    * - ``murphi_push_before_issue``
      - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
    * - ``murphi_flush_push_order``

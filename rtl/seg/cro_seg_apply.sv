@@ -52,6 +52,7 @@ module cro_seg_apply
 
   logic matched;
   logic old_after_flush;
+  logic held_after;
 
   function automatic seg_entry_t [ARRAY_ENTRIES-1:0] drop_head(
       seg_entry_t [ARRAY_ENTRIES-1:0] entries);
@@ -98,6 +99,17 @@ module cro_seg_apply
     end
     return result;
   endfunction
+
+  // bytes or a fin held after the end of the request's bytes
+  always_comb begin
+    held_after = line_header.fin_valid && seq_lt(pkt_stop, line_header.fin_seq);
+    for (int k = 0; k < ARRAY_ENTRIES; k++) begin
+      if (SEG_COUNT_W'(unsigned'(k)) < line_header.count &&
+          seq_lt(pkt_stop, seg_stop(line_entries[k]))) begin
+        held_after = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     head                 = line_header;
@@ -284,9 +296,11 @@ module cro_seg_apply
             end else if (!request.op.seg_valid || (stale && !cut)) begin
               hand_over = 1'b1;
               answer    = 1'b0;
-            end else if (!stale && line_header.fin_valid && seq_lt(line_header.fin_seq, pkt_stop))
-            begin
-              // payload at or after a held fin, or a later fin, lies outside the stream
+            end else if (!stale && ((line_header.fin_valid &&
+                                     seq_lt(line_header.fin_seq, pkt_stop)) ||
+                                    (request.op.fin && held_after))) begin
+              // Payload at or after a held fin, or a later fin, lies outside the stream. So does a
+              // fin below held bytes, which would end the stream without them.
               answer_res.reason      = REASON_OUT_OF_WINDOW;
               answer_res.event_valid = 1'b1;
               raise_event.kind       = EVENT_OUT_OF_WINDOW;

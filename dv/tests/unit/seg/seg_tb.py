@@ -527,6 +527,140 @@ async def owed_gap(dut):
     finish(bench)
 
 
+def check_fin_refused(bench, result, seq, next_seq, what):
+    """A fin below bytes already held: refused out of window, nothing stored or ended."""
+    event = result["event_data"]
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_OUT_OF_WINDOW
+                and result["event_valid"] and event["kind"] == L.EVENT_OUT_OF_WINDOW
+                and event["seq"] == seq and not result["end_of_stream"]
+                and not result["fin_reached"] and result["next_seq"] == next_seq,
+                f"{what}: {result}")
+
+
+def stream_drains(bench, flow):
+    return [(d["entry"], d["start"] - BASE, d["stop"] - BASE, d["gap"], d["end_of_stream"],
+             d["abort"]) for d in bench.drains if d["flow_id"]["handle"] == flow]
+
+
+async def held_segment(bench, flow, offset, length, point=100):
+    """A direction whose first `point` bytes were cut through, with one segment held."""
+    direction = bench.direction(flow=flow, dir=0, isn=ISN, lane=0)
+    direction.next_seq = BASE + point
+    result = await bench.data(direction, BASE + offset, length)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                f"segment {offset}+{length} of {flow:#x} not stored: {result}")
+    await bench.quiet()
+    return direction
+
+
+@cocotb.test()
+async def fin_below_held(dut):
+    # a fin at 400 with bytes 420 to 449 held, then the fill: the stream goes on past 400
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC0, 420, 30)
+    plans = len(bench.plan_history)
+    result = await bench.data(direction, BASE + 350, 50, fin=1)
+    check_fin_refused(bench, result, BASE + 350, BASE + 100, "fin at 400 below 420")
+    result = await bench.data(direction, BASE + 100, 250)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                result["next_seq"] == BASE + 350, f"bytes 100 to 349: {result}")
+    result = await bench.data(direction, BASE + 350, 70)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + 450,
+                f"fill 350 to 419: {result}")
+    await bench.quiet()
+    bench.check(len(bench.plan_history) == plans, "the refused fin left a plan")
+    drains = stream_drains(bench, 0xC0)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_at_held_start(dut):
+    # fins without payload below a held segment and at its first byte
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC1, 420, 30)
+    for offset in (400, 420):
+        result = await bench.data(direction, BASE + offset, 0, fin=1)
+        check_fin_refused(bench, result, BASE + offset, BASE + 100, f"fin at {offset}")
+
+    # a segment from 400 to 429, the fin at its start
+    other = await held_segment(bench, 0xC2, 400, 30)
+    result = await bench.data(other, BASE + 400, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 400, BASE + 100, "fin at 400 before 400 to 429")
+
+    result = await bench.data(direction, BASE + 100, 320)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + 450 and
+                not result["fin_reached"], f"fill of {direction.flow:#x}: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC1)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_inside_held(dut):
+    # fins inside a held segment are refused, a fin at its end is kept
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC3, 420, 30)
+    result = await bench.data(direction, BASE + 430, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 430, BASE + 100, "fin without payload at 430")
+    result = await bench.data(direction, BASE + 400, 40, fin=1)
+    check_fin_refused(bench, result, BASE + 400, BASE + 100, "400 to 439 with a fin")
+    result = await bench.data(direction, BASE + 400, 50, fin=1)
+    bench.check(result["action"] == ACTION_STORE and result["reason"] == L.REASON_NONE and
+                not result["event_valid"], f"400 to 449 with a fin at the segment's end: {result}")
+    result = await bench.data(direction, BASE + 100, 300)
+    bench.check(result["action"] == ACTION_CUT and result["fin_reached"] and
+                result["next_seq"] == BASE + 451, f"fill: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC3)
+    bench.check(drains == [(1, 400, 450, 0, 1, 0)], f"drains {drains}, expected 400 to 450 "
+                "ending the stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_in_order_held(dut):
+    # in-order fins that would be cut through, narrow and as a fill, while 420 to 449 is held
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC4, 420, 30)
+    result = await bench.data(direction, BASE + 100, 300, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "narrow fin at 400")
+    result = await bench.data(direction, BASE + 100, 320, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "fill with a fin at 420")
+    result = await bench.data(direction, BASE + 100, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "fin at the in-order point")
+    result = await bench.data(direction, BASE + 100, 320)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + 450,
+                f"fill without a fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC4)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+def chain(first_leaf, length):
+    return first_leaf | 1 << 21 | min(36, -(-length // 256)) << 22
+
+
+@cocotb.test()
+async def fin_datagram_held(dut):
+    # datagrams with a fin below held bytes, out of order and in order, are refused
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC5, 420, 30)
+    plans = len(bench.plan_history)
+    for offset, length in ((350, 50), (100, 300)):
+        result = await bench.wait(bench.op(direction, L.SEG_DATAGRAM, BASE + offset, length,
+                                           fin=1, detail=chain(offset, length)))
+        check_fin_refused(bench, result, BASE + offset, BASE + 100,
+                          f"datagram {offset}+{length} with a fin")
+    await bench.quiet()
+    bench.check(len(bench.plan_history) == plans, "a refused datagram left a plan")
+    bench.check(not stream_drains(bench, 0xC5), "a refused datagram started a drain")
+    finish(bench)
+
+
 @cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port

@@ -168,7 +168,6 @@ their stimulus in the unit and top-level tests named.
 | A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random_strict`, expected failures; `test_tcpst_random` runs the same stream with the rule-5 steps set apart and must pass) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
-| A FIN without payload that arrives while bytes beyond it are already buffered does not end the stream: in a run outside the suite (30 bytes at offset 420 stored, then a FIN at 400, then the fill from 100) no end_of_stream came and the 30 bytes were neither delivered nor covered by a gap marker | the check that refuses payload beyond a held FIN covers bytes that arrive after the FIN only; no test in the suite sends this order, and the cause was not traced |
 | A packet that cro_seg refuses because its bytes end beyond a held FIN still refreshes its flow's last-seen time and can bind its direction's lane | cro_tcpst classes it as out of order before cro_seg, which holds the FIN's sequence number, refuses it |
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
