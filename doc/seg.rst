@@ -124,8 +124,8 @@ returned before. ``delivered`` starts at n, so the marker adds no bytes to the d
 notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
-action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``,
-``fin_reached`` and ``stream_begun``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array
+action and reason, the plan, ``end_of_stream`` for a cut that reaches a FIN, ``count_needed``,
+``hold_handle``, ``fin_reached`` and ``stream_begun``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array
 (``seg_valid`` 0, not cut) sets ``gap`` when the direction owes a marker afterwards: the operation
 brought one, or its refusal skipped in-order bytes. Any other result that returns the array named
 by the record while a marker is owed sets ``gap`` with ``seg_valid`` 0 as well. Dispatch keeps that
@@ -193,7 +193,8 @@ segment that ends exactly at n, which in-order bytes extend.
    * - Narrow
      - In order (s = n), no drain queued or running, the packet arrived on the lane's port, no
        gap is pending (``delivered`` = n) and e is at or before the first segment: cut through,
-       n moves to e.
+       n moves to e. A FIN held at e is reached, so the result carries end_of_stream for the
+       packet's notice and the stream ends.
    * - Fill
      - As narrow, with e equal to the first segment's start: cut through, then the first segment
        becomes the head drain and n moves to its end. A packet that overlaps the first segment is
@@ -375,12 +376,13 @@ Their drain-done report has ``leafless`` set and is answered with a finish at on
 array. A deletion or valid RST is admitted only while those queues have room for the two stream
 ends of every deletion or valid RST in flight.
 
-A ``SEG_DATA`` whose refused in-order bytes carry n past its own FIN, while the direction has no
-segment and no drain left, ends the stream in the same way, with end_of_stream in place of abort and
-no deletion bit, and so does a ``SEG_DATAGRAM`` whose FIN ends its stream (`Reassembled
-datagrams`_). The answer to such a packet is the only place where this stream end is made, so
-every ``SEG_DATA`` and ``SEG_DATAGRAM`` with ``fin`` set counts one stream end from its admission
-to its answer, and is admitted only while the queues have room for it as well.
+A ``SEG_DATA`` or ``SEG_DATAGRAM`` whose refused in-order bytes carry n past its own FIN, or onto a
+FIN held without payload, while the direction has no segment and no drain left, ends the stream in
+the same way, with end_of_stream in place of abort and no deletion bit, and so does a
+``SEG_DATAGRAM`` whose FIN ends its stream (`Reassembled datagrams`_). The answer to such a packet
+is the only place where this stream end is made. A held FIN is known only once the array is read,
+so every ``SEG_DATA`` and ``SEG_DATAGRAM`` counts one stream end from its admission to its answer,
+with or without ``fin``, and is admitted only while the queues have room for it as well.
 
 The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
 keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
@@ -429,7 +431,7 @@ extensions, finishes, frees and events. Stages 2 and 3 never stall, so each requ
 while the structures it can fill have room for everything in flight: the ready lists' spill queues,
 the park queue and the free queues for every operation, commit, count and report, the plan builder
 for ``SEG_DATA`` and ``SEG_DATAGRAM`` only, and the queues of stream ends for ``SEG_FLUSH_ALL``,
-``SEG_DELETE`` and a ``SEG_DATA`` or ``SEG_DATAGRAM`` with ``fin`` only. Links and unlinks, which empty the spill queues, and pops wait only
+``SEG_DELETE``, ``SEG_DATA`` and ``SEG_DATAGRAM`` only. Links and unlinks, which empty the spill queues, and pops wait only
 for the park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
 because it may go round again.
 
@@ -1143,6 +1145,21 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``fin_datagram_held``
      - Datagrams with a FIN below a held segment, out of order and in order, refused without a
        plan
+   * - ``fin_reached_cut``
+     - A FIN without payload held at 1,081, then bytes 100 to 1,080 without a FIN cut through
+       with end_of_stream, and the array returned
+   * - ``fin_reached_store``
+     - The same bytes on the other port, stored and drained with end_of_stream
+   * - ``fin_reached_refusal``
+     - A pool of nine blocks: the same bytes on the other port refused, with one stream end at
+       100 carrying end_of_stream
+   * - ``fin_reached_datagram``
+     - A datagram without a FIN stored up to a FIN held at 1,081 and drained with
+       end_of_stream, and on a pool of nine blocks one refused up to a FIN held at 1,600, ended by
+       a stream end
+   * - ``fin_reached_flush``
+     - A segment from 400 up to a FIN held at 600, then a pressure flush, and on another flow a
+       valid RST: each drains 400 to 600 with a gap and end_of_stream, without abort
    * - ``murphi_push_before_issue``
      - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
    * - ``murphi_flush_push_order``
@@ -1237,7 +1254,4 @@ Limitations
 * An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it
   stays until the next packet or pressure flush of its direction, because only such a result can
   hand the marker to the record.
-* A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
-  drain, ends no stream. The stream end would have to be counted at admission like that of a
-  packet with ``fin``, and the array stays until the deletion.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

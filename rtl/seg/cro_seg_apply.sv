@@ -338,7 +338,8 @@ module cro_seg_apply
               write_line     = 1'b1;
               head.next_seq  = pkt_stop;
               head.delivered = pkt_stop;
-              if (request.op.fin) begin
+              // the notice ends the stream at a fin of its own or one held where it ends
+              if (request.op.fin || (head.fin_valid && head.fin_seq == pkt_stop)) begin
                 head.fin_valid           = 1'b1;
                 head.fin_seq             = pkt_stop;
                 head.ended               = 1'b1;

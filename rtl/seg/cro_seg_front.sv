@@ -185,8 +185,9 @@ module cro_seg_front
     commit_req.array = commit.array;
   end
 
-  // Every deletion or valid rst in flight may still queue a stream end for each direction, so
-  // one is admitted only while the queues of stream ends have room for all of them.
+  // Every deletion or valid rst in flight may still queue a stream end for each direction, and
+  // every data operation one for its own, because its bytes may reach its own or a held fin.
+  // Each is admitted only while the queues of stream ends have room for all of them.
   logic       [5:0]        ends_owed;
   logic       [1:0]        ends_done;
   logic                    end_room;
@@ -198,7 +199,7 @@ module cro_seg_front
       ends_owed <= '0;
     end else begin
       ends_owed <= ends_owed + (op_ready && op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ? 6'd2 : '0) +
-          6'(op_ready && stores_payload(op.op) && op.fin) - 6'(ends_done);
+          6'(op_ready && stores_payload(op.op)) - 6'(ends_done);
     end
   end
 
@@ -259,7 +260,7 @@ module cro_seg_front
     end else if (op_valid && room && again_free && (back_room || !stores_payload(op.op)) &&
                  (gram_room || op.op != SEG_DATAGRAM) &&
                  (end_room || !(op.op inside {SEG_FLUSH_ALL, SEG_DELETE} ||
-                                (stores_payload(op.op) && op.fin))) &&
+                                stores_payload(op.op))) &&
                  (parked_room || op.op != SEG_DELETE)) begin
       pick     = op_req;
       op_ready = take;
@@ -534,12 +535,12 @@ module cro_seg_front
   );
 
   // A result that dispatch writes into the record can take over an owed gap marker. The answer
-  // to a packet with a fin may end its stream, because its stream end was counted at admission.
+  // to a data operation may end its stream, because its stream end was counted at admission.
   assign hand_gap = answer && !stale && (s2_req.kind == REQ_COMMIT ||
       (s2_req.kind == REQ_OP && s2_req.op.seg_valid && s2_req.op.seg_ptr == s2_req.array &&
        !s2_req.peer && !leafless_end && s2_req.op.op != SEG_DELETE));
   assign data_answer = s2_valid && answer && !bounce && stores_payload(s2_req.op.op) &&
-      s2_req.op.fin && (s2_req.kind == REQ_OP || s2_req.kind == REQ_COMMIT);
+      (s2_req.kind == REQ_OP || s2_req.kind == REQ_COMMIT);
 
   cro_seg_settle u_settle (
       .header_in    (head),

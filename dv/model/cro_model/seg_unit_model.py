@@ -221,8 +221,8 @@ class DirectionModel:
                 self._deliverable()
             if fin:
                 self.fin = end
-                if self._settle_fin():
-                    outcome.end_of_stream = 1
+            if self._settle_fin():
+                outcome.end_of_stream = 1
             outcome.next_offset = self.point
             outcome.seg_valid = self.record_seg_valid()
             return outcome
@@ -335,8 +335,8 @@ class DirectionModel:
         return entries > SEGMENT_LIMIT or (not in_order and holes >= SEGMENT_LIMIT)
 
     def _skip(self, offset, end, fin=0):
-        # Refused in-order bytes are skipped. The packet's fin ends the stream on the drain of
-        # the last segment, or on a stream end when nothing is left to drain.
+        # Refused in-order bytes are skipped. The packet's fin, or a fin held where they end, ends
+        # the stream on the drain of the last segment, or on a stream end when nothing is left.
         if not offset <= self.point < end:
             return
         self.point = end
@@ -347,7 +347,7 @@ class DirectionModel:
             self.point = max(self.point, end)
         was_ended = self.ended
         self._settle_fin()
-        if fin and self.ended and not was_ended and not self.drains:
+        if self.ended and not was_ended and not self.drains:
             stream_end = Drain(Segment(self.committed, b"", []), 0, leafless=True)
             stream_end.end_of_stream = 1
             self.drains.append(stream_end)

@@ -541,7 +541,8 @@ class SegBench:
             done["res"] = result
             done["cycle"] = self.cycle
             self.results.append((op, result))
-            if result["action"] == ACTION_STORE:
+            # a fin without payload is held without a plan
+            if result["action"] == ACTION_STORE and op["length"]:
                 self.plans.append((self.cycle + self.store_delay, result["plan"]))
                 self.plan_ranges[result["plan"]] = (op["flow_id"]["handle"], op["flow_id"]["gen"],
                                                      op["dir"], op["seq"],

@@ -661,6 +661,127 @@ async def fin_datagram_held(dut):
     finish(bench)
 
 
+async def held_fin(bench, flow, fin_offset, dir=0, lane=0, point=100):
+    """A direction whose first `point` bytes were cut through, with a fin without payload held."""
+    direction = bench.direction(flow=flow, dir=dir, isn=ISN, lane=lane)
+    direction.next_seq = BASE + point
+    result = await bench.data(direction, BASE + fin_offset, 0, fin=1)
+    bench.check(result["reason"] == L.REASON_NONE and result["seg_valid"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + point,
+                f"fin at {fin_offset} of {flow:#x} not held: {result}")
+    await bench.quiet()
+    return direction
+
+
+@cocotb.test()
+async def fin_reached_cut(dut):
+    # in-order bytes without a fin, cut through up to a fin held without payload
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xD0, 1081)
+    result = await bench.data(direction, BASE + 100, 981)
+    bench.check(result["action"] == ACTION_CUT and result["end_of_stream"] and
+                result["fin_reached"] and result["next_seq"] == BASE + 1082,
+                f"cut onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD0)
+    bench.check(not drains, f"drains {drains} after a cut that ended the stream")
+    bench.check(not direction.seg_valid, "the ended direction kept its array")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_store(dut):
+    # in-order bytes without a fin on the other port, stored up to a fin held without payload
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xD1, 1081)
+    result = await bench.data(direction, BASE + 100, 981, port=1)
+    bench.check(result["action"] == ACTION_STORE and result["reason"] == L.REASON_OTHER_LANE and
+                result["fin_reached"] and result["next_seq"] == BASE + 1082,
+                f"store onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD1)
+    bench.check(drains == [(1, 100, 1081, 0, 1, 0)], f"drains {drains}, expected 100 to 1081 "
+                "ending the stream")
+    bench.check(not direction.seg_valid, "the ended direction kept its array")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_refusal(dut):
+    # a pool of nine blocks: refused in-order bytes without a fin skip onto a held fin
+    bench = await setup(dut, pool_blocks=9)
+    direction = await held_fin(bench, 0xD2, 1081)
+    filler = bench.direction(flow=0xD3, dir=0, isn=ISN, lane=0)
+    result = await bench.data(filler, BASE + 1000, 6 * 256)
+    bench.check(result["action"] == ACTION_STORE, f"filling store: {result}")
+    result = await bench.data(direction, BASE + 100, 981, port=1)
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["fin_reached"] and not result["seg_valid"] and not result["gap"] and
+                result["next_seq"] == BASE + 1082, f"refusal onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD2)
+    bench.check(drains == [(0, 100, 100, 0, 1, 0)], f"drains {drains}, expected one stream end "
+                "at 100 with end_of_stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_datagram(dut):
+    # a pool of nine blocks: datagrams without a fin up to a held fin, one stored, one refused
+    bench = await setup(dut, pool_blocks=9)
+    stored = await held_fin(bench, 0xD4, 1081)
+    result = await bench.wait(bench.op(stored, L.SEG_DATAGRAM, BASE + 100, 981,
+                                       detail=chain(1, 981)))
+    bench.check(result["action"] == ACTION_STORE and result["fin_reached"] and
+                result["next_seq"] == BASE + 1082, f"datagram stored onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD4)
+    bench.check(drains == [(1, 100, 1081, 0, 1, 0)], f"drains {drains}, expected 100 to 1081 "
+                "ending the stream")
+
+    refused = await held_fin(bench, 0xD5, 1600)
+    result = await bench.wait(bench.op(refused, L.SEG_DATAGRAM, BASE + 100, 1500,
+                                       detail=chain(2, 1500)))
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["fin_reached"] and not result["seg_valid"] and
+                result["next_seq"] == BASE + 1601, f"datagram refused onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD5)
+    bench.check(drains == [(0, 100, 100, 0, 1, 0)], f"drains {drains}, expected one stream end "
+                "at 100 with end_of_stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_flush(dut):
+    # pressure flush and valid rst of a segment that ends at a fin held without payload
+    bench = await setup(dut)
+    flushed = await held_fin(bench, 0xD6, 600)
+    result = await bench.data(flushed, BASE + 400, 200)
+    bench.check(result["action"] == ACTION_STORE, f"segment before the fin: {result}")
+    await bench.quiet()
+    result = await bench.wait(bench.op(flushed, L.SEG_FLUSH))
+    bench.check(result["fin_reached"] and result["next_seq"] == BASE + 601,
+                f"pressure flush onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD6)
+    bench.check(drains == [(1, 400, 600, 1, 1, 0)], f"drains {drains}, expected 400 to 600 with "
+                "a gap, ending the stream")
+
+    reset = await held_fin(bench, 0xD7, 600)
+    peer = bench.direction(flow=0xD7, dir=1, isn=ISN, lane=0)
+    result = await bench.data(reset, BASE + 400, 200)
+    await bench.quiet()
+    result = await bench.wait(bench.op(reset, L.SEG_FLUSH_ALL, peer=peer))
+    bench.check(result["fin_reached"] and result["next_seq"] == BASE + 601,
+                f"valid rst onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD7)
+    bench.check(drains == [(1, 400, 600, 1, 1, 0)], f"drains {drains}, expected 400 to 600 with "
+                "a gap, ending the stream without abort")
+    finish(bench)
+
+
 @cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port

@@ -142,6 +142,23 @@ def test_model_fin_and_delete():
     assert [(d.start, d.gap, d.abort, d.dying) for d in model.drains] == [(300, 1, 1, 1)]
 
 
+def test_model_fin_reached():
+    # a fin without payload held at 1081, set directly because the model keeps no empty
+    # segment, then reached by a cut and by refused bytes without a fin
+    model = DirectionModel(quota=20, lane=0)
+    model.point = model.committed = 100
+    model.array = True
+    model.fin = 1081
+    outcomes = dict((o.label, (o, m)) for o, m in model.data(100, payload(100, 981), 0, 0, 0))
+    outcome, after = outcomes["cut"]
+    assert outcome.end_of_stream and outcome.next_offset == 1082 and after.ended
+    assert not after.drains
+    outcomes = dict((o.label, (o, m)) for o, m in model.data(100, payload(100, 981), 0, 1, 0))
+    outcome, after = outcomes["refused"]
+    assert outcome.next_offset == 1082 and after.ended
+    assert [(d.start, d.end_of_stream) for d in after.drains] == [(100, 1)]
+
+
 def test_model_gap_behind_drain():
     model = DirectionModel(quota=3, lane=0)
     outcome, model, _ = store(model, 100, 100)

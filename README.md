@@ -167,11 +167,10 @@ their stimulus in the unit and top-level tests named.
 | The chain of a datagram is read one block at a time while the port's store stream is held, so the stored packets of that port wait about one DRAM round trip per block of the datagram | not measured |
 | A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random_strict`, expected failures; `test_tcpst_random` runs the same stream with the rule-5 steps set apart and must pass) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
-| An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction, and a refusal without a FIN that carries the in-order point onto a FIN held without payload, with nothing left to drain, ends no stream and keeps the array until the deletion | only such a result is written into the record and can take the marker (drain-done reports carry no record fields), and only a packet with a FIN has its stream end counted at admission (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
+| An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction | only such a result is written into the record and can take the marker (drain-done reports carry no record fields) (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
 | A packet that cro_seg refuses because its bytes end beyond a held FIN still refreshes its flow's last-seen time and can bind its direction's lane | cro_tcpst classes it as out of order before cro_seg, which holds the FIN's sequence number, refuses it |
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
-| An in-order cut without a FIN that brings the in-order point exactly onto a held FIN, with no segment left, may close the direction without end_of_stream | found by reading cro_seg only, not run |
 | A segment that in-order bytes extend, or merge with the segments they reach, while its drain waits or is queued keeps its whole entry, so past 1,023 blocks (262,143 bytes) its block and length fields wrap and its bytes can be delivered wrongly. The restart of the root at the in-order point makes this reachable, where the previous release refused such bytes with a gap marker once the root held 961 blocks | only the head of a running drain keeps just its tail leaf (`doc/seg.rst`, Root at the in-order point); no test builds this case, and the refusal of in-order bytes that would pass the fields' range is not built |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
 | `cro_buf_free_chk` `m_free_stable` fired in `test_block_fill_seed_2024` in a run whose handshakes all ended with the responder's ACK: a client of the block free port changed a free request that was still waiting | seen with that stimulus only, which the suite does not use; not traced |
