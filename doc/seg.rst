@@ -1168,6 +1168,12 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - ``seg_done_generation``: a deleted flow's drain-done never touches the new flow
    * - ``murphi_dying_queued``
      - ``seg_dying_array``: a flow deleted while its drain is queued
+   * - ``murphi_fin_below_held``
+     - ``seg_fin_below_held``: byte 1 held, then byte 0 with a FIN at 1 refused, and byte 0
+       without a FIN as the fill
+   * - ``murphi_fin_reached_cut``
+     - ``seg_fin_reached_cut``: a FIN without payload held at 1, then byte 0 without a FIN cut
+       through with end_of_stream
    * - ``swapped_pairs``
      - A lost packet, then 62 adjacent pairs that arrive swapped (a prepend and 61 merges), then
        the lost packet: nothing is flushed and one drain covers every byte

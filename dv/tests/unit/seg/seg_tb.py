@@ -905,6 +905,38 @@ async def packed_root(bench, direction, order, length, what):
 
 
 @cocotb.test()
+async def murphi_fin_below_held(dut):
+    # seg_fin_below_held: byte 1 held, then byte 0 in order with a fin at 1
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xE0, 1, 1, point=0)
+    result = await bench.data(direction, BASE, 1, fin=1)
+    check_fin_refused(bench, result, BASE, BASE, "byte 0 with a fin at 1")
+    result = await bench.data(direction, BASE, 1)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + 2,
+                f"byte 0 without a fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xE0)
+    bench.check(drains == [(1, 1, 2, 0, 0, 0)], f"drains {drains}, expected byte 1 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_fin_reached_cut(dut):
+    # seg_fin_reached_cut: a fin without payload held at 1, then byte 0 cut through without one
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xE1, 1, point=0)
+    result = await bench.data(direction, BASE, 1)
+    bench.check(result["action"] == ACTION_CUT and result["end_of_stream"] and
+                result["fin_reached"] and result["next_seq"] == BASE + 2,
+                f"byte 0 onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xE1)
+    bench.check(not drains, f"drains {drains} after the cut that ended the stream")
+    finish(bench)
+
+
+@cocotb.test()
 async def swapped_pairs(dut):
     # every pair arrives swapped, so each first packet is a segment that the second one merges
     # into the segment before it; packed leaves keep the root far from full
