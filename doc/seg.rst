@@ -124,8 +124,8 @@ returned before. ``delivered`` starts at n, so the marker adds no bytes to the d
 notices of the peer's own lane), all taken from the record before the request.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
-action and reason, the plan, ``end_of_stream`` for a cut FIN, ``count_needed``, ``hold_handle``,
-``fin_reached`` and ``stream_begun``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array
+action and reason, the plan, ``end_of_stream`` for a cut that reaches a FIN, ``count_needed``,
+``hold_handle``, ``fin_reached`` and ``stream_begun``. A ``SEG_DATA`` or ``SEG_DATAGRAM`` result that gets no array
 (``seg_valid`` 0, not cut) sets ``gap`` when the direction owes a marker afterwards: the operation
 brought one, or its refusal skipped in-order bytes. Any other result that returns the array named
 by the record while a marker is owed sets ``gap`` with ``seg_valid`` 0 as well. Dispatch keeps that
@@ -156,9 +156,12 @@ that the record no longer names returns the record's own fields.
      - Every byte of the packet lies before the in-order point that its quota flush set
    * - ``REASON_OUT_OF_WINDOW``
      - The array holds a FIN at f, and the kept bytes end after f (a byte at f or later, or a
-       FIN after f). Nothing is stored, and the result has ``event_valid`` set with
-       ``EVENT_OUT_OF_WINDOW``, which dispatch raises with the packet's own fields. A FIN
-       retransmitted at f is handled as before.
+       FIN after f). Or the packet has a FIN at e, its end, and the array holds a byte at e or
+       later or a FIN after e. Nothing is stored or cut through, the array is unchanged, and the
+       result has ``event_valid`` set with ``EVENT_OUT_OF_WINDOW``, which dispatch raises with
+       the packet's own fields. Both checks come before the case decision, so they also refuse an
+       in-order FIN and a datagram, whose chain dispatch then returns. A FIN retransmitted at f
+       is handled like any other packet.
 
 Cut-through counts
 ~~~~~~~~~~~~~~~~~~
@@ -190,7 +193,8 @@ segment that ends exactly at n, which in-order bytes extend.
    * - Narrow
      - In order (s = n), no drain queued or running, the packet arrived on the lane's port, no
        gap is pending (``delivered`` = n) and e is at or before the first segment: cut through,
-       n moves to e.
+       n moves to e. A FIN held at e is reached, so the result carries end_of_stream for the
+       packet's notice and the stream ends.
    * - Fill
      - As narrow, with e equal to the first segment's start: cut through, then the first segment
        becomes the head drain and n moves to its end. A packet that overlaps the first segment is
@@ -372,12 +376,13 @@ Their drain-done report has ``leafless`` set and is answered with a finish at on
 array. A deletion or valid RST is admitted only while those queues have room for the two stream
 ends of every deletion or valid RST in flight.
 
-A ``SEG_DATA`` whose refused in-order bytes carry n past its own FIN, while the direction has no
-segment and no drain left, ends the stream in the same way, with end_of_stream in place of abort and
-no deletion bit, and so does a ``SEG_DATAGRAM`` whose FIN ends its stream (`Reassembled
-datagrams`_). The answer to such a packet is the only place where this stream end is made, so
-every ``SEG_DATA`` and ``SEG_DATAGRAM`` with ``fin`` set counts one stream end from its admission
-to its answer, and is admitted only while the queues have room for it as well.
+A ``SEG_DATA`` or ``SEG_DATAGRAM`` whose refused in-order bytes carry n past its own FIN, or onto a
+FIN held without payload, while the direction has no segment and no drain left, ends the stream in
+the same way, with end_of_stream in place of abort and no deletion bit, and so does a
+``SEG_DATAGRAM`` whose FIN ends its stream (`Reassembled datagrams`_). The answer to such a packet
+is the only place where this stream end is made. A held FIN is known only once the array is read,
+so every ``SEG_DATA`` and ``SEG_DATAGRAM`` counts one stream end from its admission to its answer,
+with or without ``fin``, and is admitted only while the queues have room for it as well.
 
 The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
 keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
@@ -426,7 +431,7 @@ extensions, finishes, frees and events. Stages 2 and 3 never stall, so each requ
 while the structures it can fill have room for everything in flight: the ready lists' spill queues,
 the park queue and the free queues for every operation, commit, count and report, the plan builder
 for ``SEG_DATA`` and ``SEG_DATAGRAM`` only, and the queues of stream ends for ``SEG_FLUSH_ALL``,
-``SEG_DELETE`` and a ``SEG_DATA`` or ``SEG_DATAGRAM`` with ``fin`` only. Links and unlinks, which empty the spill queues, and pops wait only
+``SEG_DELETE``, ``SEG_DATA`` and ``SEG_DATAGRAM`` only. Links and unlinks, which empty the spill queues, and pops wait only
 for the park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
 because it may go round again.
 
@@ -1124,6 +1129,37 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``stale_array``
      - Drain-done reports without a record, the emptied array freed, and a packet and then a
        payload-less FIN whose record still names it
+   * - ``fin_below_held``
+     - Bytes 420 to 449 held, a FIN at 400 carrying 350 to 399 refused with
+       ``REASON_OUT_OF_WINDOW`` and no plan, then 100 to 419 cut through without a stream end and
+       420 to 449 drained
+   * - ``fin_at_held_start``
+     - FINs without payload at 400 and at 420 while 420 to 449 is held, and at 400 while 400 to
+       429 is held, all refused
+   * - ``fin_inside_held``
+     - A FIN without payload at 430 and one on bytes 400 to 439, inside a held 420 to 449, both
+       refused. A FIN on 400 to 449 is stored and ends the stream on the drain after the fill.
+   * - ``fin_in_order_held``
+     - In-order FINs at 400, at 420 and at the in-order point while 420 to 449 is held, none cut
+       through, then the fill without a FIN
+   * - ``fin_datagram_held``
+     - Datagrams with a FIN below a held segment, out of order and in order, refused without a
+       plan
+   * - ``fin_reached_cut``
+     - A FIN without payload held at 1,081, then bytes 100 to 1,080 without a FIN cut through
+       with end_of_stream, and the array returned
+   * - ``fin_reached_store``
+     - The same bytes on the other port, stored and drained with end_of_stream
+   * - ``fin_reached_refusal``
+     - A pool of nine blocks: the same bytes on the other port refused, with one stream end at
+       100 carrying end_of_stream
+   * - ``fin_reached_datagram``
+     - A datagram without a FIN stored up to a FIN held at 1,081 and drained with
+       end_of_stream, and on a pool of nine blocks one refused up to a FIN held at 1,600, ended by
+       a stream end
+   * - ``fin_reached_flush``
+     - A segment from 400 up to a FIN held at 600, then a pressure flush, and on another flow a
+       valid RST: each drains 400 to 600 with a gap and end_of_stream, without abort
    * - ``murphi_push_before_issue``
      - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
    * - ``murphi_flush_push_order``
@@ -1132,6 +1168,12 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - ``seg_done_generation``: a deleted flow's drain-done never touches the new flow
    * - ``murphi_dying_queued``
      - ``seg_dying_array``: a flow deleted while its drain is queued
+   * - ``murphi_fin_below_held``
+     - ``seg_fin_below_held``: byte 1 held, then byte 0 with a FIN at 1 refused, and byte 0
+       without a FIN as the fill
+   * - ``murphi_fin_reached_cut``
+     - ``seg_fin_reached_cut``: a FIN without payload held at 1, then byte 0 without a FIN cut
+       through with end_of_stream
    * - ``swapped_pairs``
      - A lost packet, then 62 adjacent pairs that arrive swapped (a prepend and 61 merges), then
        the lost packet: nothing is flushed and one drain covers every byte
@@ -1218,7 +1260,4 @@ Limitations
 * An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it
   stays until the next packet or pressure flush of its direction, because only such a result can
   hand the marker to the record.
-* A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
-  drain, ends no stream. The stream end would have to be counted at admission like that of a
-  packet with ``fin``, and the array stays until the deletion.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

@@ -527,6 +527,261 @@ async def owed_gap(dut):
     finish(bench)
 
 
+def check_fin_refused(bench, result, seq, next_seq, what):
+    """A fin below bytes already held: refused out of window, nothing stored or ended."""
+    event = result["event_data"]
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_OUT_OF_WINDOW
+                and result["event_valid"] and event["kind"] == L.EVENT_OUT_OF_WINDOW
+                and event["seq"] == seq and not result["end_of_stream"]
+                and not result["fin_reached"] and result["next_seq"] == next_seq,
+                f"{what}: {result}")
+
+
+def stream_drains(bench, flow):
+    return [(d["entry"], d["start"] - BASE, d["stop"] - BASE, d["gap"], d["end_of_stream"],
+             d["abort"]) for d in bench.drains if d["flow_id"]["handle"] == flow]
+
+
+async def held_segment(bench, flow, offset, length, point=100):
+    """A direction whose first `point` bytes were cut through, with one segment held."""
+    direction = bench.direction(flow=flow, dir=0, isn=ISN, lane=0)
+    direction.next_seq = BASE + point
+    result = await bench.data(direction, BASE + offset, length)
+    bench.check(result["action"] == ACTION_STORE and result["seg_valid"],
+                f"segment {offset}+{length} of {flow:#x} not stored: {result}")
+    await bench.quiet()
+    return direction
+
+
+@cocotb.test()
+async def fin_below_held(dut):
+    # a fin at 400 with bytes 420 to 449 held, then the fill: the stream goes on past 400
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC0, 420, 30)
+    plans = len(bench.plan_history)
+    result = await bench.data(direction, BASE + 350, 50, fin=1)
+    check_fin_refused(bench, result, BASE + 350, BASE + 100, "fin at 400 below 420")
+    result = await bench.data(direction, BASE + 100, 250)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                result["next_seq"] == BASE + 350, f"bytes 100 to 349: {result}")
+    result = await bench.data(direction, BASE + 350, 70)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + 450,
+                f"fill 350 to 419: {result}")
+    await bench.quiet()
+    bench.check(len(bench.plan_history) == plans, "the refused fin left a plan")
+    drains = stream_drains(bench, 0xC0)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_at_held_start(dut):
+    # fins without payload below a held segment and at its first byte
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC1, 420, 30)
+    for offset in (400, 420):
+        result = await bench.data(direction, BASE + offset, 0, fin=1)
+        check_fin_refused(bench, result, BASE + offset, BASE + 100, f"fin at {offset}")
+
+    # a segment from 400 to 429, the fin at its start
+    other = await held_segment(bench, 0xC2, 400, 30)
+    result = await bench.data(other, BASE + 400, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 400, BASE + 100, "fin at 400 before 400 to 429")
+
+    result = await bench.data(direction, BASE + 100, 320)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + 450 and
+                not result["fin_reached"], f"fill of {direction.flow:#x}: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC1)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_inside_held(dut):
+    # fins inside a held segment are refused, a fin at its end is kept
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC3, 420, 30)
+    result = await bench.data(direction, BASE + 430, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 430, BASE + 100, "fin without payload at 430")
+    result = await bench.data(direction, BASE + 400, 40, fin=1)
+    check_fin_refused(bench, result, BASE + 400, BASE + 100, "400 to 439 with a fin")
+    result = await bench.data(direction, BASE + 400, 50, fin=1)
+    bench.check(result["action"] == ACTION_STORE and result["reason"] == L.REASON_NONE and
+                not result["event_valid"], f"400 to 449 with a fin at the segment's end: {result}")
+    result = await bench.data(direction, BASE + 100, 300)
+    bench.check(result["action"] == ACTION_CUT and result["fin_reached"] and
+                result["next_seq"] == BASE + 451, f"fill: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC3)
+    bench.check(drains == [(1, 400, 450, 0, 1, 0)], f"drains {drains}, expected 400 to 450 "
+                "ending the stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_in_order_held(dut):
+    # in-order fins that would be cut through, narrow and as a fill, while 420 to 449 is held
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC4, 420, 30)
+    result = await bench.data(direction, BASE + 100, 300, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "narrow fin at 400")
+    result = await bench.data(direction, BASE + 100, 320, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "fill with a fin at 420")
+    result = await bench.data(direction, BASE + 100, 0, fin=1)
+    check_fin_refused(bench, result, BASE + 100, BASE + 100, "fin at the in-order point")
+    result = await bench.data(direction, BASE + 100, 320)
+    bench.check(result["action"] == ACTION_CUT and result["next_seq"] == BASE + 450,
+                f"fill without a fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xC4)
+    bench.check(drains == [(1, 420, 450, 0, 0, 0)], f"drains {drains}, expected 420 to 450 only")
+    finish(bench)
+
+
+def chain(first_leaf, length):
+    return first_leaf | 1 << 21 | min(36, -(-length // 256)) << 22
+
+
+@cocotb.test()
+async def fin_datagram_held(dut):
+    # datagrams with a fin below held bytes, out of order and in order, are refused
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xC5, 420, 30)
+    plans = len(bench.plan_history)
+    for offset, length in ((350, 50), (100, 300)):
+        result = await bench.wait(bench.op(direction, L.SEG_DATAGRAM, BASE + offset, length,
+                                           fin=1, detail=chain(offset, length)))
+        check_fin_refused(bench, result, BASE + offset, BASE + 100,
+                          f"datagram {offset}+{length} with a fin")
+    await bench.quiet()
+    bench.check(len(bench.plan_history) == plans, "a refused datagram left a plan")
+    bench.check(not stream_drains(bench, 0xC5), "a refused datagram started a drain")
+    finish(bench)
+
+
+async def held_fin(bench, flow, fin_offset, dir=0, lane=0, point=100):
+    """A direction whose first `point` bytes were cut through, with a fin without payload held."""
+    direction = bench.direction(flow=flow, dir=dir, isn=ISN, lane=lane)
+    direction.next_seq = BASE + point
+    result = await bench.data(direction, BASE + fin_offset, 0, fin=1)
+    bench.check(result["reason"] == L.REASON_NONE and result["seg_valid"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + point,
+                f"fin at {fin_offset} of {flow:#x} not held: {result}")
+    await bench.quiet()
+    return direction
+
+
+@cocotb.test()
+async def fin_reached_cut(dut):
+    # in-order bytes without a fin, cut through up to a fin held without payload
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xD0, 1081)
+    result = await bench.data(direction, BASE + 100, 981)
+    bench.check(result["action"] == ACTION_CUT and result["end_of_stream"] and
+                result["fin_reached"] and result["next_seq"] == BASE + 1082,
+                f"cut onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD0)
+    bench.check(not drains, f"drains {drains} after a cut that ended the stream")
+    bench.check(not direction.seg_valid, "the ended direction kept its array")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_store(dut):
+    # in-order bytes without a fin on the other port, stored up to a fin held without payload
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xD1, 1081)
+    result = await bench.data(direction, BASE + 100, 981, port=1)
+    bench.check(result["action"] == ACTION_STORE and result["reason"] == L.REASON_OTHER_LANE and
+                result["fin_reached"] and result["next_seq"] == BASE + 1082,
+                f"store onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD1)
+    bench.check(drains == [(1, 100, 1081, 0, 1, 0)], f"drains {drains}, expected 100 to 1081 "
+                "ending the stream")
+    bench.check(not direction.seg_valid, "the ended direction kept its array")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_refusal(dut):
+    # a pool of nine blocks: refused in-order bytes without a fin skip onto a held fin
+    bench = await setup(dut, pool_blocks=9)
+    direction = await held_fin(bench, 0xD2, 1081)
+    filler = bench.direction(flow=0xD3, dir=0, isn=ISN, lane=0)
+    result = await bench.data(filler, BASE + 1000, 6 * 256)
+    bench.check(result["action"] == ACTION_STORE, f"filling store: {result}")
+    result = await bench.data(direction, BASE + 100, 981, port=1)
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["fin_reached"] and not result["seg_valid"] and not result["gap"] and
+                result["next_seq"] == BASE + 1082, f"refusal onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD2)
+    bench.check(drains == [(0, 100, 100, 0, 1, 0)], f"drains {drains}, expected one stream end "
+                "at 100 with end_of_stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_datagram(dut):
+    # a pool of nine blocks: datagrams without a fin up to a held fin, one stored, one refused
+    bench = await setup(dut, pool_blocks=9)
+    stored = await held_fin(bench, 0xD4, 1081)
+    result = await bench.wait(bench.op(stored, L.SEG_DATAGRAM, BASE + 100, 981,
+                                       detail=chain(1, 981)))
+    bench.check(result["action"] == ACTION_STORE and result["fin_reached"] and
+                result["next_seq"] == BASE + 1082, f"datagram stored onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD4)
+    bench.check(drains == [(1, 100, 1081, 0, 1, 0)], f"drains {drains}, expected 100 to 1081 "
+                "ending the stream")
+
+    refused = await held_fin(bench, 0xD5, 1600)
+    result = await bench.wait(bench.op(refused, L.SEG_DATAGRAM, BASE + 100, 1500,
+                                       detail=chain(2, 1500)))
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER and
+                result["fin_reached"] and not result["seg_valid"] and
+                result["next_seq"] == BASE + 1601, f"datagram refused onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD5)
+    bench.check(drains == [(0, 100, 100, 0, 1, 0)], f"drains {drains}, expected one stream end "
+                "at 100 with end_of_stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def fin_reached_flush(dut):
+    # pressure flush and valid rst of a segment that ends at a fin held without payload
+    bench = await setup(dut)
+    flushed = await held_fin(bench, 0xD6, 600)
+    result = await bench.data(flushed, BASE + 400, 200)
+    bench.check(result["action"] == ACTION_STORE, f"segment before the fin: {result}")
+    await bench.quiet()
+    result = await bench.wait(bench.op(flushed, L.SEG_FLUSH))
+    bench.check(result["fin_reached"] and result["next_seq"] == BASE + 601,
+                f"pressure flush onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD6)
+    bench.check(drains == [(1, 400, 600, 1, 1, 0)], f"drains {drains}, expected 400 to 600 with "
+                "a gap, ending the stream")
+
+    reset = await held_fin(bench, 0xD7, 600)
+    peer = bench.direction(flow=0xD7, dir=1, isn=ISN, lane=0)
+    result = await bench.data(reset, BASE + 400, 200)
+    await bench.quiet()
+    result = await bench.wait(bench.op(reset, L.SEG_FLUSH_ALL, peer=peer))
+    bench.check(result["fin_reached"] and result["next_seq"] == BASE + 601,
+                f"valid rst onto the fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xD7)
+    bench.check(drains == [(1, 400, 600, 1, 1, 0)], f"drains {drains}, expected 400 to 600 with "
+                "a gap, ending the stream without abort")
+    finish(bench)
+
+
 @cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port
@@ -647,6 +902,38 @@ async def packed_root(bench, direction, order, length, what):
     await bench.quiet(timeout=60000)
     check_drains(bench, [{"start": BASE + length, "stop": BASE + end, "gap": 0}])
     bench.check(not bench.events, f"{what}: events {bench.events}")
+
+
+@cocotb.test()
+async def murphi_fin_below_held(dut):
+    # seg_fin_below_held: byte 1 held, then byte 0 in order with a fin at 1
+    bench = await setup(dut)
+    direction = await held_segment(bench, 0xE0, 1, 1, point=0)
+    result = await bench.data(direction, BASE, 1, fin=1)
+    check_fin_refused(bench, result, BASE, BASE, "byte 0 with a fin at 1")
+    result = await bench.data(direction, BASE, 1)
+    bench.check(result["action"] == ACTION_CUT and not result["end_of_stream"] and
+                not result["fin_reached"] and result["next_seq"] == BASE + 2,
+                f"byte 0 without a fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xE0)
+    bench.check(drains == [(1, 1, 2, 0, 0, 0)], f"drains {drains}, expected byte 1 only")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_fin_reached_cut(dut):
+    # seg_fin_reached_cut: a fin without payload held at 1, then byte 0 cut through without one
+    bench = await setup(dut)
+    direction = await held_fin(bench, 0xE1, 1, point=0)
+    result = await bench.data(direction, BASE, 1)
+    bench.check(result["action"] == ACTION_CUT and result["end_of_stream"] and
+                result["fin_reached"] and result["next_seq"] == BASE + 2,
+                f"byte 0 onto the held fin: {result}")
+    await bench.quiet()
+    drains = stream_drains(bench, 0xE1)
+    bench.check(not drains, f"drains {drains} after the cut that ended the stream")
+    finish(bench)
 
 
 @cocotb.test()
