@@ -425,6 +425,13 @@ class TopModel:
                         packet_detail(desc))
             return
 
+        # a fin below held bytes or below a held fin would end the stream before them
+        if desc["flags"]["fin"] and self._held_after(side, start + len(kept)):
+            outcome.reason = L.REASON_OUT_OF_WINDOW
+            self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
+                        packet_detail(desc))
+            return
+
         if kept and not direction["lane_valid"]:
             # the lane is that of the first payload-carrying packet, in order or not
             direction["lane"] = port
@@ -450,6 +457,13 @@ class TopModel:
         if in_order and port != direction["lane"] and outcome.reason == L.REASON_NONE:
             outcome.reason = L.REASON_OTHER_LANE
         self._drain(flow, d)
+
+    @staticmethod
+    def _held_after(side, fin):
+        if any(tcpst_model.signed32(segment.end - fin) > 0 for segment in side.array.segments):
+            return True
+        return (side.fin_offset is not None
+                and tcpst_model.signed32(side.fin_offset - fin) > 0)
 
     def _store_in_order(self, flow, d, start, kept, desc, outcome):
         side = flow.sides[d]
@@ -502,12 +516,15 @@ class TopModel:
             if desc["flags"]["fin"] and side.fin_offset is None:
                 side.fin_offset = end & MASK32
             return
-        if desc["flags"]["fin"]:
+        if desc["flags"]["fin"] or side.fin_offset == end & MASK32:
             direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
             direction["state"] = L.TCP_CLOSED
             self._end_direction(flow, d, start)
             side.owed = 0
             direction["seg_ptr"] = 0
+            direction["seg_valid"] = 0
+        elif side.fin_offset is not None:
+            raise NotModelled("refused in-order bytes short of a FIN held without payload")
         else:
             side.owed += end - start
             direction["seg_ptr"] = 1
@@ -657,7 +674,10 @@ class TopModel:
             direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
             direction["state"] = L.TCP_CLOSED
             self._end_direction(flow, d, point)
-        direction["seg_valid"] = int(bool(side.array))
+
+        # the array stays while it holds a fin that has not been reached
+        held_fin = side.fin_offset is not None and direction["state"] != L.TCP_CLOSED
+        direction["seg_valid"] = int(bool(side.array) or held_fin)
 
     def held_blocks(self):
         held = sum(side.array.blocks for flow in self.flows.values() for side in flow.sides)

@@ -304,6 +304,78 @@ def test_fin_held_out_of_order():
     assert delivered(flow, 0) == bytes(talk.sent[0])
 
 
+
+def ended_at(flow, index):
+    stream = flow.sides[index].stream
+    return (stream.end, stream.end_offset) if stream.ended else None
+
+
+def test_fin_below_held_bytes_is_refused():
+    model, talk, flow = opened(30)
+    body = random.Random(31).randbytes(450)
+    feed(model, [at(talk, 0, body[:100]), at(talk, 420, body[420:])])
+    cases = [at(talk, 350, body[350:400], flags="FA"), at(talk, 400, b"", flags="FA"),
+             at(talk, 100, body[100:200], flags="FA"), at(talk, 380, body[380:425], flags="FA")]
+    outcomes = feed(model, cases)
+    assert [outcome.reason for outcome in outcomes] == [L.REASON_OUT_OF_WINDOW] * 4
+    assert [event.kind for event in model.events] == [L.EVENT_OUT_OF_WINDOW] * 4
+    assert delivered(flow, 0) == body[:100]
+
+    # the fill then reaches the held bytes, and the stream goes on past them
+    feed(model, [at(talk, 100, body[100:420])])
+    assert delivered(flow, 0) == body and ended_at(flow, 0) is None
+    feed(model, [at(talk, 450, b"", flags="FA")])
+    assert ended_at(flow, 0) == (END_OF_STREAM, 450)
+
+
+def test_fin_at_start_of_held_bytes_is_refused():
+    model, talk, flow = opened(32)
+    feed(model, [talk.data(0, 100), at(talk, 400, bytes(30))])
+    outcome = feed(model, [at(talk, 400, b"", flags="FA")])[0]
+    assert outcome.reason == L.REASON_OUT_OF_WINDOW
+    feed(model, [at(talk, 100, bytes(300))])
+    assert flow.offset_of(0, flow.direction(0)["next_seq"]) == 430
+    assert ended_at(flow, 0) is None
+
+
+def test_fin_below_held_fin_is_refused():
+    model, talk, flow = opened(33)
+    feed(model, [talk.data(0, 100), at(talk, 500, b"", flags="FA")])
+    below, again = feed(model, [at(talk, 400, b"", flags="FA"), at(talk, 500, b"", flags="FA")])
+    assert below.reason == L.REASON_OUT_OF_WINDOW and again.reason == L.REASON_NONE
+    feed(model, [at(talk, 100, bytes(400))])
+    assert ended_at(flow, 0) == (END_OF_STREAM, 500)
+
+
+@pytest.mark.parametrize("port", (0, 1))
+def test_in_order_bytes_reach_fin_held_without_payload(port):
+    model, talk, flow = opened(34 + port)
+    feed(model, [talk.data(0, 100), at(talk, 1081, b"", flags="FA")])
+    assert flow.direction(0)["seg_valid"] == 1
+    outcome = feed(model, [at(talk, 100, bytes(981), port=port)])[0]
+    assert outcome.reason == (L.REASON_OTHER_LANE if port else L.REASON_NONE)
+    assert ended_at(flow, 0) == (END_OF_STREAM, 1081)
+    assert flow.direction(0)["state"] == L.TCP_CLOSED and flow.direction(0)["seg_valid"] == 0
+
+
+def test_refused_bytes_reach_fin_held_without_payload():
+    model, talk, flow = opened(36, pool_blocks=1, dir_quota_blocks=961)
+    feed(model, [talk.data(1, 10), at(talk, 2000, bytes(10), side=1)])
+    feed(model, [talk.data(0, 100), at(talk, 600, b"", flags="FA")])
+    refused = feed(model, [at(talk, 100, bytes(500), port=1)])[0]
+    assert refused.reason == L.REASON_NO_BUFFER
+    assert ended_at(flow, 0) == (END_OF_STREAM, 100)
+
+
+def test_quota_flush_reaches_fin_held_without_payload():
+    model, talk, flow = opened(37, dir_quota_blocks=8)
+    feed(model, [talk.data(0, 100), at(talk, 1000, bytes(1024)), at(talk, 3000, bytes(1024)),
+                 at(talk, 4024, b"", flags="FA")])
+    outcome = feed(model, [at(talk, 2100, bytes(300))])[0]
+    assert model.events[-1].kind == L.EVENT_QUOTA_FLUSH
+    assert outcome.reason == L.REASON_OLD_DATA
+    assert ended_at(flow, 0) == (END_OF_STREAM, 4024)
+
 def test_hole_across_wrap_at_scale_14():
     rng = random.Random(15)
     model = TopModel(FULL_DESIGN)
