@@ -366,7 +366,7 @@ refused or flushed, expire, or reconnect on the same 5-tuple are compared with t
 (``test_retransmission_differs``, ``::test_retransmission_differs_deep``,
 ``::test_overlap_waits_for_store``, ``::test_rst_with_eight_segments``,
 ``::test_quota_and_pool``, ``::test_owed_gap``, ``::test_recreate_with_buffered_data``, the
-cases of C10 to C15 other than those two, and the pool tests). Each run logs how many
+cases of C10 to C15 other than those two, the cases of C20 and C21, and the pool tests). Each run logs how many
 conversations tshark followed.
 
 The measured targets are written to ``$CRO_BUILD/results/``: ``line_rate.txt``,
@@ -1672,6 +1672,36 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
        ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
        scanner ready 40% of cycles keeps running)
+   * - C20
+     - A FIN at f while its direction holds a byte at f or later, or a FIN after f
+     - test: ``top/test_top.py::test_fin_below_held`` on an IPv6 flow with both directions on
+       one port and 100 bytes cut through first. Each case sends a FIN that must get
+       ``REASON_OUT_OF_WINDOW`` and ``EVENT_OUT_OF_WINDOW`` with nothing stored, then the fill,
+       the end of the stream and the deletion of the closed flow by a SYN:
+
+       * ``payload``: 420 to 449 held, a FIN after 350 to 399, fill from 100
+       * ``fin_only``: 420 to 449 held, a FIN without payload at 400
+       * ``across``: 400 to 429 held, a FIN without payload at 400
+       * ``cut``: 420 to 449 held, an in-order FIN after 100 to 199 on the lane's port
+       * ``inside``: 400 to 449 held, a FIN after 380 to 419 and a FIN without payload at 420
+       * ``fin``: a FIN without payload held at 500, a FIN at 400, then the FIN at 500 again,
+         which gets code 0
+
+       ``dv/tests/model/test_model_segments.py`` checks the same rule in the model.
+   * - C21
+     - The in-order point reaching a FIN held without payload
+     - test: ``top/test_top.py::test_held_fin_reached`` on an IPv6 flow with both directions on
+       one port. Direction 0 has a FIN held at f, the in-order point reaches it, and the stream
+       must end with end_of_stream exactly once, with no abort at the deletion:
+
+       * ``cut``: f = 1,081, the bytes 100 to 1,080 on the lane's port
+       * ``other_lane``: the same bytes on the other port (``REASON_OTHER_LANE``)
+       * ``refused``: f = 600, the bytes 100 to 599 on the other port with every block of a
+         256-block pool held by another flow (``REASON_NO_BUFFER``, end at 100)
+       * ``quota``: f = 4,024 behind 1,000 to 2,023 and 3,000 to 4,023, then a store that
+         crosses a ``DIR_QUOTA`` of 8 and flushes the direction onto the FIN
+
+       ``dv/tests/model/test_model_segments.py`` checks each way in the model.
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

@@ -1656,6 +1656,182 @@ async def payload_beyond_held_fin(dut):
     await bench.finish()
 
 
+
+def model_stream(item, side):
+    return item.outcome.flow.sides[side].stream
+
+
+def check_end(bench, stream, offset, refusals, kind=L.EVENT_OUT_OF_WINDOW):
+    """Checks that the model ends the stream at offset and raises the refusals asked for."""
+    raised = sum(1 for event in bench.model.events if event.kind == kind)
+    if stream.end != "end_of_stream" or stream.end_offset != offset or raised != refusals:
+        bench.error(f"the model ends the stream with {stream.end} at {stream.end_offset} and "
+                    f"raises {raised} events {kind}, the stimulus asks for end_of_stream at "
+                    f"{offset} and {refusals}")
+
+
+async def delete_closed(bench, conversation):
+    # a syn on the 5-tuple of the closed flow deletes it
+    reconnect = Conversation(bench.rng, f"{conversation.name}_again",
+                             client=conversation.endpoints[0], server=conversation.endpoints[1],
+                             ipv6=conversation.ipv6, client_port=conversation.ports[0],
+                             server_port=conversation.ports[1])
+    reconnect.clean = False
+    await bench.run([reconnect.handshake() + [reconnect.data(0, 200)]])
+
+
+async def fin_below_held(dut, seed, name, port, held, refused, fills, length, held_fin=None):
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=name)
+    await bench.bring_up()
+    conversation = with_body(Conversation(bench.rng, name, ipv6=True, client_port=port,
+                                          server_port=port), (length, 60))
+    conversation.clean = False
+    first = spans(conversation, 0, [(0, 100)])
+    script = conversation.handshake() + [conversation.ack(1)] + first
+    script += spans(conversation, 0, held, "held")
+    if held_fin is not None:
+        script.append(conversation.at(0, held_fin, b"", "held fin", flags="FA"))
+    script += [conversation.at(0, start, bytes(conversation.body[0][start:end]),
+                               "fin below held", flags="FA") for start, end in refused]
+    if held_fin is not None:
+        script.append(conversation.at(0, held_fin, b"", "held fin again", flags="FA"))
+    script += spans(conversation, 0, fills, "fill")
+    await bench.run([script])
+    await settle(bench)
+
+    finish_body(conversation, 0)
+    ending = spans(conversation, 1, [(0, 60)])
+    finish_body(conversation, 1)
+    if held_fin is None:
+        ending.append(conversation.fin(0))
+    else:
+        conversation.next[0] = (conversation.next[0] + 1) & 0xFFFFFFFF
+    ending += [conversation.fin(1), conversation.ack(0)]
+    await bench.run([ending])
+    await settle(bench)
+    await delete_closed(bench, conversation)
+    check_end(bench, model_stream(first[0], 0), length, len(refused))
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_below_held_payload(dut):
+    await fin_below_held(dut, SEED + 90, "fin_below_payload", 0, [(420, 450)], [(350, 400)],
+                         [(100, 350), (350, 420)], 450)
+
+
+@cocotb.test()
+async def fin_below_held_fin_only(dut):
+    await fin_below_held(dut, SEED + 91, "fin_below_fin_only", 1, [(420, 450)], [(400, 400)],
+                         [(100, 420)], 450)
+
+
+@cocotb.test()
+async def fin_below_held_across(dut):
+    await fin_below_held(dut, SEED + 92, "fin_below_across", 0, [(400, 430)], [(400, 400)],
+                         [(100, 400)], 430)
+
+
+@cocotb.test()
+async def fin_below_held_cut(dut):
+    await fin_below_held(dut, SEED + 93, "fin_below_cut", 1, [(420, 450)], [(100, 200)],
+                         [(100, 420)], 450)
+
+
+@cocotb.test()
+async def fin_below_held_inside(dut):
+    await fin_below_held(dut, SEED + 94, "fin_below_inside", 0, [(400, 450)],
+                         [(380, 420), (420, 420)], [(100, 400)], 450)
+
+
+@cocotb.test()
+async def fin_below_held_fin(dut):
+    await fin_below_held(dut, SEED + 95, "fin_below_fin", 1, [], [(400, 400)], [(100, 500)],
+                         500, held_fin=500)
+
+
+async def held_fin_reached(dut, seed, name, port, way):
+    bench = await setup(dut, seed, features=FULL_DESIGN, name=name)
+    rng = bench.rng
+    fin, end, refusals, kind = 1081, 1081, 0, L.EVENT_OUT_OF_WINDOW
+    if way == "refused":
+        fin, end, refusals, kind = 600, 100, 1, L.EVENT_POOL_EMPTY
+    elif way == "quota":
+        fin, end, refusals, kind = 4024, 4024, 1, L.EVENT_QUOTA_FLUSH
+
+    # eight segments of 32 full blocks take the whole pool
+    pool = None
+    if way == "refused":
+        await bench.bring_up(pool=256)
+        await bench.write(B.LOW_WATERMARK, 0)
+        await bench.write(B.HIGH_WATERMARK, 0)
+        await bench.set_quota(961)
+        pool = with_body(Conversation(rng, "pool", client_port=port ^ 1,
+                                      server_port=port ^ 1), (90000, 0))
+        pool.clean = False
+        script = pool.handshake() + [pool.ack(1)] + spans(pool, 0, [(0, 100)])
+        for index in range(8):
+            low = 10000 * (index + 1)
+            script += spans(pool, 0, [(start, min(start + 1400, low + 8192))
+                                      for start in range(low, low + 8192, 1400)])
+        await bench.run([script])
+        await settle(bench)
+    else:
+        await bench.bring_up()
+    if way == "quota":
+        await bench.set_quota(8)
+
+    conversation = with_body(Conversation(rng, name, ipv6=True, client_port=port,
+                                          server_port=port), (fin, 10))
+    conversation.clean = False
+    first = spans(conversation, 0, [(0, 100)])
+    script = conversation.handshake() + [conversation.ack(1)] + spans(conversation, 1, [(0, 10)])
+    script += first
+    if way == "quota":
+        script += spans(conversation, 0, [(1000, 2024), (3000, 4024)], "held")
+    script.append(conversation.at(0, fin, b"", "held fin", flags="FA"))
+    if way in ("cut", "other_lane", "refused"):
+        lane = port ^ 1 if way in ("other_lane", "refused") else port
+        script.append(conversation.at(0, 100, bytes(conversation.body[0][100:fin]), way,
+                                      port=lane))
+    else:
+        script += spans(conversation, 0, [(2100, 2400)], "over the quota")
+    await bench.run([script])
+    await settle(bench)
+
+    finish_body(conversation, 0)
+    finish_body(conversation, 1)
+    conversation.next[0] = (conversation.next[0] + 1) & 0xFFFFFFFF
+    await bench.run([[conversation.fin(1), conversation.ack(0)]])
+    await settle(bench)
+    if pool is not None:
+        pool.next[0] = (pool.isn[0] + 1 + 100) & 0xFFFFFFFF
+        await bench.run([[pool.rst(0)]])
+        await settle(bench)
+    await delete_closed(bench, conversation)
+    check_end(bench, model_stream(first[0], 0), end, refusals, kind)
+    await bench.finish()
+
+
+@cocotb.test()
+async def held_fin_reached_cut(dut):
+    await held_fin_reached(dut, SEED + 96, "held_fin_cut", 0, "cut")
+
+
+@cocotb.test()
+async def held_fin_reached_other_lane(dut):
+    await held_fin_reached(dut, SEED + 97, "held_fin_other_lane", 1, "other_lane")
+
+
+@cocotb.test()
+async def held_fin_reached_refused(dut):
+    await held_fin_reached(dut, SEED + 98, "held_fin_refused", 0, "refused")
+
+
+@cocotb.test()
+async def held_fin_reached_quota(dut):
+    await held_fin_reached(dut, SEED + 99, "held_fin_quota", 1, "quota")
+
 @cocotb.test()
 async def syn_window_unscaled(dut):
     bench = await setup(dut, SEED + 84, features=FULL_DESIGN, name="syn_window")
