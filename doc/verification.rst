@@ -1700,6 +1700,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
          256-block pool held by another flow (``REASON_NO_BUFFER``, end at 100)
        * ``quota``: f = 4,024 behind 1,000 to 2,023 and 3,000 to 4,023, then a store that
          crosses a ``DIR_QUOTA`` of 8 and flushes the direction onto the FIN
+       * ``datagram``: f = 1,081, the bytes 100 to 1,080 as a datagram of three fragments on
+         the lane's port
 
        ``dv/tests/model/test_model_segments.py`` checks each way in the model.
    * - T1

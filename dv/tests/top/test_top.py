@@ -378,7 +378,7 @@ def test_fin_below_held(case):
     run_checked(f"fin_below_held_{case}")
 
 
-@pytest.mark.parametrize("way", ("cut", "other_lane", "refused", "quota"))
+@pytest.mark.parametrize("way", ("cut", "other_lane", "refused", "quota", "datagram"))
 def test_held_fin_reached(way):
     run_checked(f"held_fin_reached_{way}")
 

@@ -1794,6 +1794,9 @@ async def held_fin_reached(dut, seed, name, port, way):
         lane = port ^ 1 if way in ("other_lane", "refused") else port
         script.append(conversation.at(0, 100, bytes(conversation.body[0][100:fin]), way,
                                       port=lane))
+    elif way == "datagram":
+        conversation.next[0] = (conversation.isn[0] + 1 + 100) & 0xFFFFFFFF
+        script += conversation.fragments(0, fin - 100, 400)
     else:
         script += spans(conversation, 0, [(2100, 2400)], "over the quota")
     await bench.run([script])
@@ -1831,6 +1834,11 @@ async def held_fin_reached_refused(dut):
 @cocotb.test()
 async def held_fin_reached_quota(dut):
     await held_fin_reached(dut, SEED + 99, "held_fin_quota", 1, "quota")
+
+
+@cocotb.test()
+async def held_fin_reached_datagram(dut):
+    await held_fin_reached(dut, SEED + 100, "held_fin_datagram", 0, "datagram")
 
 @cocotb.test()
 async def syn_window_unscaled(dut):
