@@ -1684,6 +1684,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        * ``across``: 400 to 429 held, a FIN without payload at 400
        * ``cut``: 420 to 449 held, an in-order FIN after 100 to 199 on the lane's port
        * ``inside``: 400 to 449 held, a FIN after 380 to 419 and a FIN without payload at 420
+       * ``between``: 300 to 349 and 420 to 449 held, a FIN after 300 to 349 and a FIN without
+         payload at 350, both at the end of the first segment
        * ``fin``: a FIN without payload held at 500, a FIN at 400, then the FIN at 500 again,
          which gets code 0
 

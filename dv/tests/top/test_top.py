@@ -373,7 +373,8 @@ def test_payload_beyond_held_fin():
 
 
 
-@pytest.mark.parametrize("case", ("payload", "fin_only", "across", "cut", "inside", "fin"))
+@pytest.mark.parametrize("case", ("payload", "fin_only", "across", "cut", "inside", "between",
+                                  "fin"))
 def test_fin_below_held(case):
     run_checked(f"fin_below_held_{case}")
 

@@ -1745,6 +1745,12 @@ async def fin_below_held_inside(dut):
 
 
 @cocotb.test()
+async def fin_below_held_between(dut):
+    await fin_below_held(dut, SEED + 101, "fin_below_between", 1, [(300, 350), (420, 450)],
+                         [(300, 350), (350, 350)], [(100, 300), (350, 420)], 450)
+
+
+@cocotb.test()
 async def fin_below_held_fin(dut):
     await fin_below_held(dut, SEED + 95, "fin_below_fin", 1, [], [(400, 400)], [(100, 500)],
                          500, held_fin=500)
