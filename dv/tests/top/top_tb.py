@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from cro_model import layout as L
 from cro_model.lookup_model import Hasher
+from cro_model.streams import END_OF_STREAM
 from cro_model.toeplitz import toeplitz
 from cro_model.top_model import FULL_DESIGN, Features
 
@@ -1656,7 +1657,6 @@ async def payload_beyond_held_fin(dut):
     await bench.finish()
 
 
-
 def model_stream(item, side):
     return item.outcome.flow.sides[side].stream
 
@@ -1664,7 +1664,7 @@ def model_stream(item, side):
 def check_end(bench, stream, offset, refusals, kind=L.EVENT_OUT_OF_WINDOW):
     """Checks that the model ends the stream at offset and raises the refusals asked for."""
     raised = sum(1 for event in bench.model.events if event.kind == kind)
-    if stream.end != "end_of_stream" or stream.end_offset != offset or raised != refusals:
+    if stream.end != END_OF_STREAM or stream.end_offset != offset or raised != refusals:
         bench.error(f"the model ends the stream with {stream.end} at {stream.end_offset} and "
                     f"raises {raised} events {kind}, the stimulus asks for end_of_stream at "
                     f"{offset} and {refusals}")
