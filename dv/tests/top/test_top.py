@@ -372,7 +372,6 @@ def test_payload_beyond_held_fin():
     run_checked("payload_beyond_held_fin")
 
 
-
 @pytest.mark.parametrize("case", ("payload", "fin_only", "across", "cut", "inside", "between",
                                   "fin"))
 def test_fin_below_held(case):
@@ -382,6 +381,7 @@ def test_fin_below_held(case):
 @pytest.mark.parametrize("way", ("cut", "other_lane", "refused", "quota", "datagram"))
 def test_held_fin_reached(way):
     run_checked(f"held_fin_reached_{way}")
+
 
 def test_syn_window_unscaled():
     run_checked("syn_window_unscaled")
