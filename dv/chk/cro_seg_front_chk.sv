@@ -32,7 +32,9 @@ module cro_seg_front_chk
     return difference[SEQ_W-1];
   endfunction
 
-  // every written array is sorted, disjoint and non-adjacent, and no segment is empty
+  // Every written array is sorted and disjoint, and no segment is empty. Neighbours are
+  // non-adjacent, except that a segment may start where a closed one ends if it starts at or
+  // before the in-order point.
   logic ordered;
 
   always_comb begin
@@ -43,7 +45,9 @@ module cro_seg_front_chk
           ordered = 1'b0;
         end
         if (k < SEGMENTS && SEG_COUNT_W'(unsigned'(k + 1)) < ram_wdata.header.count &&
-            !seq_lt(seg_stop(ram_wdata.entries[k]), ram_wdata.entries[k+1].start)) begin
+            !seq_lt(seg_stop(ram_wdata.entries[k]), ram_wdata.entries[k+1].start) &&
+            !(seg_stop(ram_wdata.entries[k]) == ram_wdata.entries[k+1].start &&
+              !seq_lt(ram_wdata.header.next_seq, ram_wdata.entries[k+1].start))) begin
           ordered = 1'b0;
         end
       end

@@ -12,6 +12,7 @@ module cro_seg_order_chk
     input logic                          build_idle,
     input logic                          build_ready,
     input logic        [SEG_COUNT_W-1:0] build_count,
+    input seq_t                          build_next_seq,
     input logic                          commit_valid,
     input seg_commit_t                   commit,
     input logic                          root_free_valid,
@@ -60,8 +61,8 @@ module cro_seg_order_chk
 
   // a commit leaves the segments in order, each node and block with one segment
   a_commit_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) stored |-> ordered(
-      commit.entries, commit.count, ENTRIES, SEQ_BITS
+  assert property (@(posedge clk) disable iff (!rst_n) stored |-> ordered_at(
+      commit.entries, commit.count, ENTRIES, SEQ_BITS, build_next_seq
   ));
   a_commit_owned :
   assert property (@(posedge clk) disable iff (!rst_n) stored |-> owned_once(
@@ -75,8 +76,8 @@ module cro_seg_order_chk
 
   // so does every line the array pipe writes
   a_line_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> ordered(
-      line.entries, line.header.count, ENTRIES, SEQ_BITS
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> ordered_at(
+      line.entries, line.header.count, ENTRIES, SEQ_BITS, line.header.next_seq
   ));
   a_line_owned :
   assert property (@(posedge clk) disable iff (!rst_n) line_write |-> owned_once(
@@ -120,6 +121,7 @@ bind cro_seg_ctrl cro_seg_order_chk #(
     .build_idle     (u_back.g_idle),
     .build_ready    (u_back.r_done),
     .build_count    (u_back.g.header.count),
+    .build_next_seq (u_back.g.header.next_seq),
     .commit_valid   (commit_valid),
     .commit         (commit),
     .root_free_valid(root_free_valid),

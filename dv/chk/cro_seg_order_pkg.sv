@@ -21,8 +21,10 @@ package cro_seg_order_pkg;
 
   // Segments sorted, disjoint and non-adjacent, each holding at least one byte. The whole array
   // lies less than half the number space after the first start, so the serial order of any two
-  // of its sequence numbers is the order of their offsets.
-  function automatic logic ordered(seg_entries_t entries, seg_count_t count, int limit, int bits);
+  // of its sequence numbers is the order of their offsets. A segment may start where the one
+  // before it ends only if it starts at or before point, the in-order point.
+  function automatic logic ordered_at(seg_entries_t entries, seg_count_t count, int limit,
+                                      int bits, seq_t point);
     logic result;
     seq_t half;
     seq_t stop;
@@ -36,11 +38,17 @@ package cro_seg_order_pkg;
         start = offset(entries[i].start, entries[0].start, bits);
         stop  = offset(seg_stop(entries[i]), entries[0].start, bits);
         result &= seq_t'(entries[i].length) < half && stop < half && start < stop;
-        result &= i == 0 || last_stop < start;
+        result &= i == 0 || last_stop < start ||
+            (last_stop == start && !serial_before(point, entries[i].start, bits));
         last_stop = stop;
       end
     end
     return result;
+  endfunction
+
+  // the same with no two segments adjacent
+  function automatic logic ordered(seg_entries_t entries, seg_count_t count, int limit, int bits);
+    return ordered_at(entries, count, limit, bits, entries[0].start - 1'b1);
   endfunction
 
   // no node or block is named by two segments, and a root is never a leaf

@@ -15,7 +15,8 @@ module cro_seg_build_proof
     input block_ptr_t block_ptr,
     input node_ptr_t  node_ptr,
     input seg_ptr_t   array_ptr,
-    input logic       commit_done
+    input logic       commit_done,
+    input logic       close
 );
 
   localparam int ENTRIES = SEGMENTS + 1;
@@ -120,6 +121,7 @@ module cro_seg_build_proof
       .length  (offered.op.length),
       .count   (offered.header.count),
       .entries (offered.entries),
+      .close   (close),
       .decision(decision)
   );
 
@@ -157,7 +159,8 @@ module cro_seg_build_proof
   logic decided;
 
   assign decided = offered.header.next_seq[SEQ_W-1:8] == 24'd1 &&
-      ordered(offered.entries, offered.header.count, ENTRIES, SEQ_BITS) && in_window(offered) &&
+      ordered_at(offered.entries, offered.header.count, ENTRIES, SEQ_BITS,
+                 offered.header.next_seq) && in_window(offered) &&
       offered.decision == decision && !decision.ninth && !decision.too_long;
 
   // The ownership task takes any decision that names a run of present segments, or a free
@@ -277,7 +280,8 @@ module cro_seg_build_proof
 `ifndef CRO_PROOF_OWNERSHIP
   a_commit_ordered :
   assert property (@(posedge clk)
-      !stored || ordered(commit.entries, commit.count, ENTRIES, SEQ_BITS));
+      !stored || ordered_at(commit.entries, commit.count, ENTRIES, SEQ_BITS,
+                            u_back.g.header.next_seq));
 `endif
 `ifndef CRO_PROOF_ORDER
   a_commit_owned :

@@ -112,7 +112,7 @@ module cro_seg_update_proof
 
   // the line as every earlier write left it, a drain only behind a head segment
   function automatic logic line_ok(seg_header_t header, seg_entries_t entries);
-    return ordered(entries, header.count, ENTRIES, SEQ_BITS) && owned_once(
+    return ordered_at(entries, header.count, ENTRIES, SEQ_BITS, header.next_seq) && owned_once(
         entries, header.count, ENTRIES) && (header.drain == DRAIN_NONE || header.count != '0);
   endfunction
 
@@ -120,8 +120,8 @@ module cro_seg_update_proof
   // head segment of a direction that has one.
   logic commit_ok;
 
-  assign commit_ok = request.kind != REQ_COMMIT || commit.outcome != STORE_DONE || (ordered(
-      commit.entries, commit.count, ENTRIES, SEQ_BITS
+  assign commit_ok = request.kind != REQ_COMMIT || commit.outcome != STORE_DONE || (ordered_at(
+      commit.entries, commit.count, ENTRIES, SEQ_BITS, line_header.next_seq
   ) && owned_once(
       commit.entries, commit.count, ENTRIES
   ) && (line_header.count == '0 || commit.count != '0));
@@ -136,9 +136,12 @@ module cro_seg_update_proof
 
   assign written = !stale && on_line && !settle_free;
 
+  // The in-order point is free here and may wrap the low bits, so adjacent segments are judged
+  // against the point the request found. No request moves it back.
   always_comb begin
     a_line_ordered :
-    assert (!written || ordered(settled_entries, settled_header.count, ENTRIES, SEQ_BITS));
+    assert (!written || ordered_at(settled_entries, settled_header.count, ENTRIES, SEQ_BITS,
+                                   line_header.next_seq));
     a_line_owned : assert (!written || owned_once(settled_entries, settled_header.count, ENTRIES));
     a_drain_head :
     assert (!written || settled_header.drain == DRAIN_NONE || settled_header.count != '0);

@@ -171,7 +171,14 @@ module cro_seg_apply
               answer_res.reason = REASON_OTHER_LANE;
             end
           end
-          STORE_FLUSHED: begin
+          // A segment at the in-order point that is full keeps its entry, and the bytes go round
+          // again to start a new segment behind it. No flush would make room at that point.
+          STORE_FLUSHED: if (commit.close_point) begin
+            answer      = 1'b0;
+            again_valid = 1'b1;
+            again       = rerun_req;
+            again.close = 1'b1;
+          end else begin
             head = flushed(head, ent);
             old_after_flush = !seq_lt(head.next_seq, commit.op.seq + seq_t'(commit.op.length));
             if (head.next_seq != line_header.next_seq) begin

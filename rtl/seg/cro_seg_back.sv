@@ -857,6 +857,7 @@ module cro_seg_back
     commit.new_array  = g.new_array;
     commit.outcome    = g_outcome;
     commit.root_full  = g.decision.root_full;
+    commit.close_point = g.decision.entry_full;
     commit.entries    = final_entries;
     commit.count      = final_count;
     commit.blocks     = g_blocks;

@@ -10,6 +10,7 @@ module cro_seg_decide
     input  frame_len_t                         length,
     input  logic       [        SEG_COUNT_W-1:0] count,
     input  seg_entry_t [      ARRAY_ENTRIES-1:0] entries,
+    input  logic                               close,
     output decide_t                            decision
 );
 
@@ -25,6 +26,7 @@ module cro_seg_decide
   rel_t       [ENTRIES-1:0]             rel_stop;
   logic       [ENTRIES-1:0]             present;
   logic       [ENTRIES-1:0]             behind;
+  logic       [ENTRIES-1:0]             closed;
   logic       [ENTRIES-1:0]             touched;
   logic       [ENTRIES-1:0]             preceding;
   logic       [ENTRIES-1:0][8:0]        room;
@@ -46,6 +48,8 @@ module cro_seg_decide
   logic       [3:0]                      nodes_sum;
   logic       [6:0]                      roots_sum;
   logic       [8:0]                      items_sum;
+  logic       [13:0]                     entry_blocks;
+  logic       [21:0]                     entry_length;
   rel_t       [ENTRIES-1:0]             next_start;
   rel_t       [ENTRIES-1:0]             overlap_lo;
   rel_t       [ENTRIES-1:0]             overlap_hi;
@@ -84,11 +88,13 @@ module cro_seg_decide
         (to_rel(seg_stop(entries[k])) != '0);
     assign seg_start[k] = to_rel(entries[k].start)[SEQ_BITS-1] ? '0 : to_rel(entries[k].start);
     assign rel_stop[k] = behind[k] ? '0 : to_rel(seg_stop(entries[k]));
-    assign touched[k] = present[k] && !behind[k] && seg_start[k] <= pkt_stop &&
+    // a closed segment ends at the in-order point and is passed over like a queued one
+    assign closed[k] = close && present[k] && to_rel(seg_stop(entries[k])) == '0;
+    assign touched[k] = present[k] && !behind[k] && !closed[k] && seg_start[k] <= pkt_stop &&
         rel_stop[k] >= pkt_start;
     assign overlap_lo[k] = (seg_start[k] > pkt_start) ? seg_start[k] : pkt_start;
     assign overlap_hi[k] = (rel_stop[k] < pkt_stop) ? rel_stop[k] : pkt_stop;
-    assign preceding[k] = present[k] && (behind[k] || rel_stop[k] < pkt_start);
+    assign preceding[k] = present[k] && (behind[k] || closed[k] || rel_stop[k] < pkt_start);
 
     // free room of the tail block, and new blocks of a run appended to this segment
     assign room[k] = 9'(unsigned'(BLOCK_BYTES)) - (9'(entries[k].tail_first) + entries[k].tail_bytes);
@@ -194,6 +200,21 @@ module cro_seg_decide
     end
   end
 
+  // A store may take the segment at the in-order point past its blocks or length field, because
+  // its entry keeps every byte a waiting or queued drain will read. The bound uses the packet's
+  // own blocks, not the late totals above, and adds one block for every run, each touched
+  // segment starting one.
+  always_comb begin
+    entry_blocks = 14'(new_blocks);
+    entry_length = 22'(length);
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (touched[k]) begin
+        entry_blocks = entry_blocks + 14'(entries[k].blocks) + 14'd1;
+        entry_length = entry_length + 22'(entries[k].length);
+      end
+    end
+  end
+
   // items of the plan: writes, leaf and root words, copies, overlaps and the root header
   always_comb begin
     items_sum = 9'(blocks_sum) + 9'(2 * nodes_sum) + 9'd3 * (9'(last) - 9'(first) + 9'd2) + 9'd1;
@@ -236,6 +257,9 @@ module cro_seg_decide
     // its root again. A store that extends it restarts the root listing instead of filling it.
     decision.at_point  = touch_any && rel_stop[first] == '0;
     decision.root_full = roots_sum > 7'(unsigned'(ROOT_ENTRIES));
+    decision.entry_full = decision.at_point &&
+        (entry_blocks > 14'(unsigned'(2 ** SEG_BLOCKS_W)) ||
+         entry_length > 22'(unsigned'(2 ** SEG_LENGTH_W - 1)));
     // in-order bytes that start a segment become its drain and are no hole
     decision.pre_pack   = touch_any && pre_pack;
     decision.merge_pack = '0;

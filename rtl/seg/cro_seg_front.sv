@@ -431,6 +431,7 @@ module cro_seg_front
       .length  (s2_req.op.length),
       .count   (image.header.count),
       .entries (image.entries),
+      .close   (s2_req.close),
       .decision(decision)
   );
 

@@ -280,6 +280,8 @@ package cro_seg_pkg;
     logic                                    root_full;
     // the first touched segment ends at the in-order point, so its root restarts
     logic                                    at_point;
+    // that segment would pass the range of its entry's blocks or length
+    logic                                    entry_full;
     logic                                    too_long;
     logic                                    ninth;
     logic                                    pre_pack;
@@ -321,6 +323,8 @@ package cro_seg_pkg;
     seq_t        carry_next_seq;
     logic        carry_hold;
     frame_len_t  trim;
+    // the segment that ends at the in-order point takes no more bytes
+    logic        close;
   } seg_req_t;
 
   // outcome of a store handed back by the plan builder
@@ -336,6 +340,7 @@ package cro_seg_pkg;
     logic                         new_array;
     store_outcome_e               outcome;
     logic                         root_full;
+    logic                         close_point;
     seg_entry_t [ARRAY_ENTRIES-1:0] entries;
     logic [SEG_COUNT_W-1:0]       count;
     logic [RESERVE_BLOCKS_W-1:0]  blocks;

@@ -120,7 +120,8 @@ module cro_seg_reserve
       case (r_state)
         R_IDLE: begin
           if (fifo_valid) begin
-            r_state <= (fifo_head.decision.root_full || !r_needs) ? R_DONE : R_ASK;
+            r_state <= (fifo_head.decision.root_full || fifo_head.decision.entry_full ||
+                        !r_needs) ? R_DONE : R_ASK;
           end
         end
         R_ASK: begin
@@ -145,7 +146,8 @@ module cro_seg_reserve
 
   always_ff @(posedge clk) begin
     if (r_state == R_IDLE) begin
-      r_outcome <= fifo_head.decision.root_full ? STORE_FLUSHED : STORE_DONE;
+      r_outcome <= fifo_head.decision.root_full || fifo_head.decision.entry_full ?
+          STORE_FLUSHED : STORE_DONE;
     end else if (r_state == R_WAIT && grant_valid) begin
       r_outcome <= grant == RESERVE_OK ? STORE_DONE :
           grant == RESERVE_QUOTA ? STORE_FLUSHED : STORE_REFUSED;

@@ -808,7 +808,8 @@ class SegRandomBench:
             if stop <= start:
                 self.fail(f"cycle {self.cycle}: array {index} entry at {entry['start']:#x} "
                           f"holds {entry['length']} bytes")
-            if previous is not None and start <= previous:
+            # a segment may start where a closed one ends only at or before the in-order point
+            if previous is not None and (start < previous or (start == previous and start > 0)):
                 self.fail(f"cycle {self.cycle}: array {index} entries not sorted, disjoint "
                           f"and non-adjacent: {[(e['start'], e['length']) for e in used]} "
                           f"(next_seq {base:#x})")
