@@ -238,6 +238,7 @@ class SegBench:
         self.tracks = []
         self.sampled = None
         self.pops_held = False
+        self.counts_held = False
         self.plan_ranges = {}
         self.reported = set()
         self.drain_end_record = True
@@ -394,7 +395,7 @@ class SegBench:
             dut.op.value = seg_op_t.pack(self.holding[0])
 
         dut.pop_ready.value = 0 if self.pops_held else (1 << LANES) - 1
-        if self.counts:
+        if self.counts and not self.counts_held:
             seg_ptr, count = self.counts.popleft()
             dut.count_valid.value = 1
             dut.count_seg_ptr.value = seg_ptr

@@ -822,16 +822,21 @@ async def long_stream(bench, direction, first, packets, length, port, reason, wh
             return
 
 
-def check_delivered(bench, flow, start, stop, what):
-    """The drains of a direction and their extensions cover start to stop in order, without a gap,
-    and every drain has finished."""
+def check_delivered(bench, flow, start, stop, what, gaps=()):
+    """The drains of a direction and their extensions cover start to stop in order, without a gap
+    other than a marker up to each drain start in gaps, and every drain has finished."""
     drains = [d for d in bench.drains if L.flow_id_t.pack(d["flow_id"]) == flow]
     reach = start
     for index, drain in enumerate(drains):
         until = drains[index + 1]["cycle"] if index + 1 < len(drains) else bench.cycle + 1
-        bench.check(drain["start"] == reach and not drain["gap"],
-                    f"{what}: drain from {drain['start'] - BASE} with gap {drain['gap']} after "
-                    f"bytes up to {reach - BASE}")
+        if drain["start"] in gaps:
+            bench.check(drain["start"] > reach and drain["gap"],
+                        f"{what}: drain from {drain['start'] - BASE} with gap {drain['gap']} "
+                        f"after bytes up to {reach - BASE}, expected a gap marker")
+        else:
+            bench.check(drain["start"] == reach and not drain["gap"],
+                        f"{what}: drain from {drain['start'] - BASE} with gap {drain['gap']} "
+                        f"after bytes up to {reach - BASE}")
         reach = max([drain["stop"]] + [e["stop"] for e in bench.extends if e["flow"] == flow
                                        and drain["cycle"] <= e["cycle"] < until])
     bench.check(reach == stop, f"{what}: delivered up to {reach - BASE}, expected {stop - BASE}")
@@ -868,4 +873,112 @@ async def long_head_drain(dut):
     bench.check(not bench.events, f"events {bench.events}")
     check_delivered(bench, 0xB0, BASE, BASE + length * packets, "other port")
     check_delivered(bench, 0xB1, BASE + length, BASE + length * (packets + 2), "own port")
+    finish(bench)
+
+
+async def fill_lane_queue(bench, lane, flow):
+    """Gives four directions of the lane a drain each while pops are held, so that the lane's
+    queue in front of the slots is full and later drains of the lane stay in its ready list."""
+    for index in range(4):
+        direction = bench.direction(flow=flow + index, dir=0, isn=ISN, lane=lane)
+        result = await bench.data(direction, BASE, 100, port=1 - lane)
+        bench.check(result["action"] == ACTION_STORE, f"lane filler {index} answered {result}")
+    await bench.quiet()
+
+
+@cocotb.test()
+async def queued_head_long(dut):
+    # The head drain stays in the ready list while in-order bytes on the other port extend its
+    # segment past 1,023 blocks and 262,143 bytes.
+    bench = await setup(dut)
+    length = 1460
+    packets = 200
+    bench.pops_held = True
+    await fill_lane_queue(bench, 0, 0xC0)
+    direction = bench.direction(flow=0xC8, dir=0, isn=ISN, lane=0)
+    await long_stream(bench, direction, 0, packets, length, 1, L.REASON_OTHER_LANE, "queued")
+    await bench.quiet()
+    bench.pops_held = False
+    await bench.quiet(timeout=200000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_delivered(bench, 0xC8, BASE, BASE + length * packets, "queued")
+    finish(bench)
+
+
+@cocotb.test()
+async def waiting_head_long(dut):
+    # A fill starts the head drain, which waits for its cut-through count while in-order bytes
+    # on the other port extend its segment past the entry's range.
+    bench = await setup(dut)
+    length = 1460
+    packets = 200
+    direction = bench.direction(flow=0xC9, dir=1, isn=ISN, lane=1)
+    result = await bench.data(direction, BASE + length, length)
+    bench.check(result["action"] == ACTION_STORE, f"out-of-order packet answered {result}")
+    bench.counts_held = True
+    result = await bench.data(direction, BASE, length)
+    bench.check(result["action"] == ACTION_CUT and result["count_needed"],
+                f"fill answered {result}")
+    await long_stream(bench, direction, 2 * length, packets, length, 0, L.REASON_OTHER_LANE,
+                      "waiting")
+    await bench.quiet()
+    bench.check(not bench.drains, f"drains {bench.drains} before the count")
+    bench.counts_held = False
+    await bench.quiet(timeout=200000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_delivered(bench, 0xC9, BASE + length, BASE + length * (packets + 2), "waiting")
+    finish(bench)
+
+
+@cocotb.test()
+async def queued_head_merge(dut):
+    # In-order bytes fill the hole between a queued head of 719 blocks and a segment of 457
+    # blocks behind it, which together pass the entry's range.
+    bench = await setup(dut)
+    length = 1460
+    head = 126
+    later = 80
+    bench.pops_held = True
+    await fill_lane_queue(bench, 0, 0xD0)
+    direction = bench.direction(flow=0xD8, dir=0, isn=ISN, lane=0)
+    await long_stream(bench, direction, 0, head, length, 1, L.REASON_OTHER_LANE, "head")
+    for index in range(head + 1, head + 1 + later):
+        result = await bench.data(direction, BASE + length * index, length, port=1)
+        if result["action"] != ACTION_STORE or result["next_seq"] != BASE + length * head:
+            bench.check(False, f"packet {index} not stored behind the hole: {result}")
+            break
+    stop = BASE + length * (head + 1 + later)
+    result = await bench.data(direction, BASE + length * head, length, port=1)
+    bench.check((result["action"], result["reason"], result["next_seq"]) ==
+                (ACTION_STORE, L.REASON_OTHER_LANE, stop), f"the merge answered {result}")
+    await bench.quiet()
+    bench.pops_held = False
+    await bench.quiet(timeout=200000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_delivered(bench, 0xD8, BASE, stop, "merge")
+    finish(bench)
+
+
+@cocotb.test()
+async def flushed_tail_long(dut):
+    # A flush leaves two segments queued behind their gaps, and in-order bytes on the other port
+    # extend the last one past the entry's range while the first one's drain waits for the lane.
+    bench = await setup(dut)
+    length = 1460
+    packets = 200
+    bench.pops_held = True
+    direction = bench.direction(flow=0xE0, dir=0, isn=ISN, lane=0)
+    for index in (1, 3):
+        result = await bench.data(direction, BASE + length * index, length)
+        bench.check(result["action"] == ACTION_STORE, f"segment {index} answered {result}")
+    await bench.quiet()
+    result = await bench.wait(bench.op(direction, L.SEG_FLUSH))
+    bench.check(result["next_seq"] == BASE + 4 * length, f"flush answered {result}")
+    await long_stream(bench, direction, 4 * length, packets, length, 1, L.REASON_OTHER_LANE,
+                      "flushed")
+    await bench.quiet()
+    bench.pops_held = False
+    await bench.quiet(timeout=200000)
+    check_delivered(bench, 0xE0, BASE, BASE + length * (packets + 4), "flushed",
+                    gaps=(BASE + length, BASE + 3 * length))
     finish(bench)
