@@ -1117,7 +1117,11 @@ In-order payload is cut through to the direction's lane when the direction has n
 running and the packet arrived on the lane's port. Otherwise it is stored and delivered by a drain
 behind the data already queued. Out-of-order payload is stored in the direction's segment array,
 which holds up to eight segments. The segments stay sorted, disjoint and non-adjacent, so a packet
-that touches a segment extends it and one that touches two merges them. A packet that would make a
+that touches a segment extends it and one that touches two merges them. The one exception is the
+segment that ends at the in-order point when a store could take it past 1,023 blocks or 262,143
+bytes. That segment is closed, and the packet's bytes start a new segment at the in-order point
+behind it, which is delivered after it without a gap. A segment may therefore start where another
+ends only if it starts at or before the in-order point. A packet that would make a
 ninth segment is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). When in-order payload
 reaches the first segment, the first segment becomes deliverable and is drained after the packet.
 

@@ -3,8 +3,9 @@ cro_seg
 
 ``cro_seg`` holds the out-of-order state of every TCP direction that has buffered data. A
 direction with buffered data owns a segment array, a 256-byte entry in the segment-array region
-with up to eight segments behind holes and the head segment being drained, kept sorted, disjoint
-and non-adjacent. The payload
+with up to eight segments behind holes and the head segment being drained, kept sorted and
+disjoint. Two segments are adjacent only behind a closed segment (`Root at the in-order point`_).
+The payload
 of a segment is held in 256-byte pool blocks from ``cro_buf``, listed in leaf index nodes of 31
 block entries below one root node per segment (internal rules 2 and 3 of :doc:`interface`).
 
@@ -179,7 +180,8 @@ Cases
 The case of a ``SEG_DATA`` packet [s, e) is decided against the in-order point n and the
 segments, all compared relative to n. A segment is touched when it overlaps the packet or is
 adjacent to it. Segments wholly before n (queued for a drain) are never touched, except the
-segment that ends exactly at n, which in-order bytes extend.
+segment that ends exactly at n, which in-order bytes extend unless it is closed (`Root at the
+in-order point`_).
 
 .. list-table::
    :header-rows: 1
@@ -222,8 +224,8 @@ way are skipped: n moves to e and ``delivered`` stays, so the next delivered byt
 FIN on the packet is held at e, which n has passed. The drain of the last segment then ends the
 stream with end_of_stream, or, with no segment and no drain left, a stream end does (see `Flushes
 and deletion`_). The eight holes and a draining head take at most nine entries. A quota flush can
-leave further flushed segments queued, and a packet that finds all nine entries used is refused in
-the same way.
+leave further flushed segments queued, and closed segments can wait behind a drain (`Root at the
+in-order point`_). A packet that finds all nine entries used is refused in the same way.
 
 Overlapped bytes become ``ITEM_COMPARE`` items under first-wins and ``ITEM_OVERWRITE`` items under
 last-wins, one per touched segment, with the segment's root. Bytes before n never reach
@@ -1026,19 +1028,40 @@ flush drains) lies before n, so no overlap walk reads its root again. A store wh
 segment ends at n therefore restarts that root. ``root_count`` starts again at 1 with the tail leaf
 in word 1, leaves added by the store follow it, and the roots of segments merged into it are freed
 without being copied. Such a store fills the root, and flushes the direction with cause 1,
-only when the restarted listing and the roots of the segments it merges would pass 31 leaves,
-which also keeps the segment's length and block fields in range. In-order bytes that only extend
-the segment never fill it.
+only when the restarted listing and the roots of the segments it merges would pass 31 leaves.
+In-order bytes that only extend the segment never fill it.
 
 When the segment is the head of a running drain (``DRAIN_RUNNING``), the slot follows the leaf chain
 on its own and needs nothing more from the entry than its stop. After such a store, once the tail
 leaf starts at or before n, entry 0 describes the tail leaf alone: ``start``, ``length``,
 ``blocks``, ``head_leaf`` and ``head_count`` are those of the tail leaf. The blocks of the earlier
 leaves leave the header's ``blocks`` with the commit, whether or not the slot has freed them yet,
-and the finish lowers it by the blocks of the tail leaf only. A segment's length and block count
-thereby stay within two leaves however long the stream, and the header's count returns to zero
-when its drains are done. A drain that waits or is queued keeps its whole segment, because
-its pop reads the segment's start and first leaf.
+and the finish lowers it by the blocks of the tail leaf only. A drain that waits or is queued, and
+the last flushed segment, keep their whole segment, because the pop reads the segment's start and
+first leaf.
+
+The entry's ``blocks`` (10 bits) and ``length`` (18 bits) must therefore be guarded. For the
+segment S that ends at n, the case decision bounds the entry that the store would leave:
+
+* blocks: the blocks of S and of every segment the packet touches, one more block for each of
+  them, and the packet's length rounded up to blocks, at most 1,024,
+* length: the lengths of S and of every segment the packet touches, and the packet's length, at
+  most 262,143 bytes.
+
+A store that fails either bound closes S. It reserves nothing and its commit has outcome
+``STORE_FLUSHED`` with ``close_point`` set, and the packet goes through the array pipe again with
+``close`` set in its request, without a flush. The case decision then passes over S as it passes
+over a queued segment. S keeps its entry, its drain and its stop, and the bytes start a new
+segment at n behind it, or are prepended to the next segment when they reach it. The bound is
+taken before the store and before any rebase, so a head of a running drain is closed as well when
+a merge could take its entry past the range. In-order bytes on the other port keep
+``REASON_OTHER_LANE``.
+
+The new segment starts at n, which then moves to its end. It is the only segment that can start
+where another one ends, and it always starts at or before n. It drains without a gap once the
+closed segment's drain has finished: the finish removes S, the new head starts at or before n, so
+its drain is created at once with the finished drain's cut-through count, and ``delivered`` is
+already at its start. A FIN held at its end ends the stream with that drain.
 
 Checkers
 --------
@@ -1050,20 +1073,21 @@ Checkers
    * - Checker
      - Properties
    * - ``cro_seg_front_chk``
-     - Every written array is sorted, disjoint and non-adjacent with no empty segment; only entry 0
-       drains and a drain state other than none has it; a pop takes a queued drain; a request
-       answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
-       stop and exactly one of abort and end_of_stream set; every stream end was counted when its
-       operation was admitted; only a deletion waits for the dying table, and its queue never
-       overflows.
+     - Every written array is sorted, disjoint and non-adjacent, except that a segment may start
+       where the one before it ends when it starts at or before n, with no empty segment; only
+       entry 0 drains and a drain state other than none has it; a pop takes a queued drain; a
+       request answers or goes to the plan builder, never both; a stream end has entry 0, start
+       equal to stop and exactly one of abort and end_of_stream set; every stream end was counted
+       when its operation was admitted; only a deletion waits for the dying table, and its queue
+       never overflows.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
        allocation.
    * - ``cro_seg_order_chk``
-     - Every commit and every written line is sorted, disjoint and owns its nodes and blocks
-       once; a hand-over pass writes the entries it read; the entries the builder was handed are
-       still the line's when its commit arrives.
+     - Every commit and every written line is sorted, disjoint and non-adjacent under the same
+       exception, and owns its nodes and blocks once; a hand-over pass writes the entries it
+       read; the entries the builder was handed are still the line's when its commit arrives.
    * - ``cro_seg_plan_chk``
      - A report names an allocated plan not yet reported; the ring holds at most 256 plans;
        handshakes hold.
@@ -1148,6 +1172,22 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
        behind a running drain, with drain-done reports 3,000 cycles late: each stream passes 961
        blocks, every packet is stored, the drains cover every byte without a gap and the block
        counts end at zero
+   * - ``queued_head_long``
+     - Pops held, four drains of lane 0 in the queue ahead of the slots, then 200 in-order
+       packets of 1,460 bytes on port 1 extending a head whose drain stays queued: every packet is
+       stored with ``REASON_OTHER_LANE``, no event is raised, and once pops resume the drains
+       cover every byte in order without a gap, each finishes and the block counts end at zero
+   * - ``waiting_head_long``
+     - A fill cut through on lane 1 whose cut-through count is held back, so the head drain waits
+       (``DRAIN_WAIT``), then 200 in-order packets of 1,460 bytes on port 0, with the same checks
+       once the count is given
+   * - ``queued_head_merge``
+     - A queued head of 126 in-order packets of 1,460 bytes (719 blocks), a hole of one packet and
+       80 packets behind it (457 blocks), then the packet in the hole, with the same checks
+   * - ``flushed_tail_long``
+     - Pops held, two segments behind holes flushed, then 200 in-order packets of 1,460 bytes on
+       port 1 extending the last flushed segment: the drains cover every byte in order with a gap
+       marker at each hole only, each finishes and the block counts end at zero
    * - ``three_segment_merge``
      - Segments of 3, 32 (a leaf of one entry ahead of a full one) and 2 blocks, and one packet
        over both holes: the index image has leaves of 5, 31 and 3 entries. The lost packet then
@@ -1221,4 +1261,8 @@ Limitations
 * A refusal without a FIN that carries n onto a FIN held without payload, with nothing left to
   drain, ends no stream. The stream end would have to be counted at admission like that of a
   packet with ``fin``, and the array stays until the deletion.
+* A closed segment keeps its entry until its drain has finished. A direction whose drains cannot
+  start, because the scanner takes no beats or the drain waits for its cut-through count, thus
+  holds at most nine segments at or before n, about 9 x 1,023 blocks of in-order bytes, and a
+  packet that then needs another entry is refused as a ninth hole, with a gap marker.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.

@@ -1549,7 +1549,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``build_owned`` (every build on one segment), ``build_owned_two`` (bounded, two
        segments), see `Formal proofs`_
    * - I3
-     - Each segment array stays sorted, disjoint and non-adjacent
+     - Each segment array stays sorted, disjoint and non-adjacent, except that a segment may
+       start where a closed one ends when it starts at or before the in-order point
      - test: asserted by the model at every store, checked in every top-level test of the full
        design on each segment array written back and through the delivered streams;
        ``a_array_ordered`` of ``cro_seg_front_chk`` on every segment-array write in the
