@@ -1188,6 +1188,12 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - Pops held, two segments behind holes flushed, then 200 in-order packets of 1,460 bytes on
        port 1 extending the last flushed segment: the drains cover every byte in order with a gap
        marker at each hole only, each finishes and the block counts end at zero
+   * - ``running_head_merges``
+     - A head drain kept running by drain-done reports 60,000 cycles late, then twice a segment of
+       100 packets of 1,460 bytes (about 571 blocks) behind a hole of one packet and the packet in
+       the hole on the other port, so that two merges in a row pass the entry's range: every
+       packet is stored, no event is raised, and the drains cover every byte in order without a
+       gap, each finishes and the block counts end at zero
    * - ``three_segment_merge``
      - Segments of 3, 32 (a leaf of one entry ahead of a full one) and 2 blocks, and one packet
        over both holes: the index image has leaves of 5, 31 and 3 entries. The lost packet then

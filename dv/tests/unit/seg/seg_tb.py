@@ -982,3 +982,39 @@ async def flushed_tail_long(dut):
     check_delivered(bench, 0xE0, BASE, BASE + length * (packets + 4), "flushed",
                     gaps=(BASE + length, BASE + 3 * length))
     finish(bench)
+
+
+@cocotb.test()
+async def running_head_merges(dut):
+    # Two fills in a row merge the head of a running drain with a long segment behind each hole.
+    # The tail leaf after each merge starts after the in-order point the store found, so no
+    # rebase trims the head's entry between them.
+    bench = await setup(dut, quota=961, drain_delay=60000)
+    length = 1460
+    later = 100
+    direction = bench.direction(flow=0xE8, dir=1, isn=ISN, lane=1)
+    result = await bench.data(direction, BASE + length, length)
+    bench.check(result["action"] == ACTION_STORE, f"out-of-order packet answered {result}")
+    result = await bench.data(direction, BASE, length)
+    bench.check(result["action"] == ACTION_CUT, f"fill answered {result}")
+    while not any(L.flow_id_t.pack(d["flow_id"]) == 0xE8 for d in bench.drains):
+        await bench.cycles(1)
+
+    point = 2 * length
+    for _ in range(2):
+        hole = point
+        for index in range(later):
+            result = await bench.data(direction, BASE + hole + length * (1 + index), length)
+            if result["action"] != ACTION_STORE or result["next_seq"] != BASE + point:
+                bench.check(False, f"packet {index} not stored behind the hole: {result}")
+                break
+        point = hole + length * (1 + later)
+        result = await bench.data(direction, BASE + hole, length, port=0)
+        bench.check((result["action"], result["reason"], result["next_seq"]) ==
+                    (ACTION_STORE, L.REASON_OTHER_LANE, BASE + point),
+                    f"the merge at {hole} answered {result}")
+
+    await bench.quiet(timeout=300000)
+    bench.check(not bench.events, f"events {bench.events}")
+    check_delivered(bench, 0xE8, BASE + length, BASE + point, "running")
+    finish(bench)
