@@ -1,3 +1,4 @@
+from test_top import run_checked
 from test_top_age import expect
 
 MODULE = "top_pool_tb"
@@ -80,3 +81,7 @@ def test_pool_flushed_streams_end():
 def test_pool_flushed_streams_end_flush():
     expect("pool_flushed_streams_end", "pool_flushed_streams_end_flush",
            "pool_flushed_streams_end_flush", MODULE)
+
+
+def test_pool_queued_extend():
+    run_checked("pool_queued_extend", module=MODULE)

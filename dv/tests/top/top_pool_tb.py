@@ -914,3 +914,88 @@ async def pool_flushed_streams_end(dut):
 async def pool_flushed_streams_end_flush(dut):
     B.check_known("double_flush")
     B.check_known("flush_choice")
+
+
+# in-order bytes behind a drain that cannot start, past the range of a segment entry
+
+SEGMENT = 1460
+HELD_LANE = 0
+SLOT_FLOWS = 21
+
+
+def lane_conversations(bench, prefix, count):
+    return [Conversation(bench.rng, f"{prefix}{index}", ipv6=bool(index & 1),
+                         client_port=HELD_LANE, server_port=HELD_LANE) for index in range(count)]
+
+
+async def open_on_lane(bench, conversations):
+    """Handshakes, then 100 bytes of direction 0 cut through, so every direction 0 is bound to
+    the held lane."""
+    await bench.run([conversation.handshake() + [conversation.ack(1), conversation.data(0, 100)]
+                     for conversation in conversations])
+    await bench.quiesce()
+
+
+def hold_scanner(bench):
+    lane = bench.lanes[HELD_LANE]
+    rate = lane.ready_rate
+    lane.ready_rate = 0.0
+    return rate
+
+
+async def wait_held(bench, label, limit=60000):
+    # the lanes are not idle while the scanner is held, so quiesce() cannot be used
+    if not await bench.wait_verdicts(limit):
+        bench.error(f"{label}: {bench.pending_pt()} frames still owed on pass-through after "
+                    f"{limit} cycles")
+    await ClockCycles(bench.dut.clk, 400)
+
+
+async def take_drain_slots(bench, conversations):
+    """Seven stored segments for each direction, whose drains take the held lane's 16 slots and
+    the four drains offered ahead of them, and then wait in its ready list."""
+    await bench.run([[conversation.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(7)]
+                     for conversation in conversations])
+    await wait_held(bench, "the drains that take the slots")
+
+
+def check_stimulus(bench, items, reason, label):
+    wrong = [item for item in items if item.outcome.reason != reason]
+    if wrong:
+        bench.error(f"{label}: the model gives reason {wrong[0].outcome.reason} for {wrong[0]} "
+                    f"and {len(wrong) - 1} more, the stimulus asks for {reason}")
+
+
+async def release_and_finish(bench, rate, conversations, whole):
+    bench.lanes[HELD_LANE].ready_rate = rate
+    await bench.quiesce()
+    for conversation, length in whole:
+        delivered = bench.delivered_bytes(conversation, 0)
+        if delivered is None or len(delivered) != length:
+            size = None if delivered is None else len(delivered)
+            bench.error(f"{conversation.name} dir 0: {size} bytes at the scanner, {length} sent")
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    bench.finish_checks()
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def pool_queued_extend(dut):
+    bench = await setup(dut, SEED + 68, "pool_queued_extend")
+    await bench.bring_up(pool=8192)
+    conversations = lane_conversations(bench, "queued", SLOT_FLOWS + 1)
+    await open_on_lane(bench, conversations)
+    rate = hold_scanner(bench)
+    await take_drain_slots(bench, conversations[:SLOT_FLOWS])
+
+    # every segment extends the queued one, 1,204 blocks in all
+    last = conversations[-1]
+    count = 400 if MEASURE else 211
+    script = [last.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(count)]
+    await bench.run([script])
+    await wait_held(bench, "the queued direction's segments")
+    check_stimulus(bench, script, L.REASON_OTHER_LANE, "queued direction")
+    whole = [(conversation, 100 + 7 * SEGMENT) for conversation in conversations[:SLOT_FLOWS]]
+    await release_and_finish(bench, rate, conversations,
+                             whole + [(last, 100 + count * SEGMENT)])
