@@ -6,11 +6,13 @@ ARRAY_BYTES = 256
 ARRAY_ENTRIES = 9
 SEGMENT_LIMIT = 8
 SEGMENT_BLOCKS_MAX = 961
+ENTRY_BLOCKS_MAX = 1023
 NODE_WORDS = 32
 
 # segment-array image (doc/seg.rst, "Segment array")
 ARRAY_LIVE = 29
 ARRAY_COUNT = (209, 206)
+ARRAY_NEXT_SEQ = (241, 210)
 ARRAY_DIR = 275
 ARRAY_FLOW_ID = (307, 276)
 ENTRY_BASE = 308
@@ -193,6 +195,7 @@ class OwnershipShadow:
         if count > ARRAY_ENTRIES:
             self.error(f"{where}: count {count}")
             return True
+        point = bits(*ARRAY_NEXT_SEQ)
         previous_end = None
         waiting = 0
         for index in range(count):
@@ -206,11 +209,16 @@ class OwnershipShadow:
             waiting += not draining
             if not length:
                 self.error(f"{where}: entry {index} is empty")
-            if blocks > SEGMENT_BLOCKS_MAX or 256 * blocks < length:
+
+            # a segment before the in-order point is closed at the range of its entry, and the
+            # next one starts where it ends
+            queued = (point - start) & 0xFFFFFFFF < 1 << 31
+            limit = ENTRY_BLOCKS_MAX if queued else SEGMENT_BLOCKS_MAX
+            if blocks > limit or 256 * blocks < length:
                 self.error(f"{where}: entry {index} holds {length} bytes in {blocks} blocks")
             if previous_end is not None:
                 distance = (start - previous_end) & 0xFFFFFFFF
-                if distance == 0 or distance >= 1 << 31:
+                if (distance == 0 and not queued) or distance >= 1 << 31:
                     self.error(f"{where}: entry {index} at {start:#x} is not after the previous "
                                f"segment's end {previous_end:#x} with a gap")
             previous_end = (start + length) & 0xFFFFFFFF

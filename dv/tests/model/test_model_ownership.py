@@ -55,8 +55,8 @@ def test_pointer_beyond_pool():
     assert len(watch.errors) == 1 and "holds 64" in watch.errors[0]
 
 
-def array_image(entries, live=1, flow_id=0, direction=0):
-    image = live << 29 | len(entries) << 206 | direction << 275 | flow_id << 276
+def array_image(entries, live=1, flow_id=0, direction=0, point=0):
+    image = live << 29 | len(entries) << 206 | point << 210 | direction << 275 | flow_id << 276
     for index, entry in enumerate(entries):
         start, length, blocks, draining = entry[:4]
         fields = entry[4] if len(entry) > 4 else 0
@@ -79,6 +79,23 @@ def test_segment_array_write_back():
     watch.write(3, 0x3000_0200, array_image(overlapping))
     watch.write(4, 0x3000_0300, array_image(adjacent, live=0))
     assert len(watch.errors) == 3
+
+
+def test_segments_closed_before_the_point():
+    watch = OwnershipShadow()
+    watch.configure({"seg_array": (0x3000_0000, 256 * 16)}, {"array": 16})
+    closed = [(0x100, 261_000, 1_020, 1), (0x100 + 261_000, 0x2000, 32, 0),
+              (0x100 + 270_000, 0x100, 1, 0)]
+    point = 0x100 + 261_000 + 0x2000
+    watch.write(1, 0x3000_0000, array_image(closed, point=point))
+    assert not watch.errors
+
+    # past the point the segments stay apart and within one root
+    watch.write(2, 0x3000_0100, array_image(closed, point=0x100 + 261_000 - 1))
+    after = [(0x100, 0x100, 1, 1), (0x1000, 246_016, 962, 0)]
+    watch.write(3, 0x3000_0200, array_image(after, point=0x200))
+    assert len(watch.errors) == 2
+    assert "is not after" in watch.errors[0] and "962 blocks" in watch.errors[1]
 
 
 REGIONS = {"block_pool": (0x1000_0000, 256 * 64), "block_stack": (0x2000_0000, 4 * 64),
