@@ -85,3 +85,15 @@ def test_pool_flushed_streams_end_flush():
 
 def test_pool_queued_extend():
     run_checked("pool_queued_extend", module=MODULE)
+
+
+def test_pool_queued_merge():
+    run_checked("pool_queued_merge", module=MODULE)
+
+
+def test_pool_waiting_extend():
+    run_checked("pool_waiting_extend", module=MODULE)
+
+
+def test_pool_flushed_extend():
+    run_checked("pool_flushed_extend", module=MODULE)

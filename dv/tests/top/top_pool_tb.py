@@ -12,7 +12,7 @@ from cro_model.top_model import FULL_DESIGN
 
 import top_bench as B
 from top_age_tb import AGING, INT_PRESSURE, STAT_PRESSURE_FLUSHES, AgingBench, conversation_at
-from top_traffic import Conversation
+from top_traffic import MASK32, Conversation
 
 # CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
 SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
@@ -999,3 +999,104 @@ async def pool_queued_extend(dut):
     whole = [(conversation, 100 + 7 * SEGMENT) for conversation in conversations[:SLOT_FLOWS]]
     await release_and_finish(bench, rate, conversations,
                              whole + [(last, 100 + count * SEGMENT)])
+
+
+def stream_pieces(conversation, count, port):
+    """count segments of direction 0 from its next byte, as frames at their offsets, with the
+    conversation moved past them."""
+    start = conversation.offset(0)
+    body = conversation.payload(count * SEGMENT)
+    conversation.sent[0] += body
+    conversation.next[0] = (conversation.next[0] + len(body)) & MASK32
+    return [conversation.at(0, start + low, body[low:low + SEGMENT], "piece", port=port)
+            for low in range(0, len(body), SEGMENT)]
+
+
+def check_model_stream(bench, conversation, runs, end):
+    flow = flow_of(bench, conversation)
+    stream = flow.sides[0].stream
+    if len(stream.runs) != runs or stream.delivered_end != end:
+        bench.error(f"{conversation.name}: the model delivers {stream.summary()}, the stimulus "
+                    f"asks for {runs} runs to {end}")
+
+
+@cocotb.test()
+async def pool_queued_merge(dut):
+    bench = await setup(dut, SEED + 69, "pool_queued_merge")
+    await bench.bring_up(pool=8192)
+    await bench.set_quota(961)
+    conversations = lane_conversations(bench, "merge", SLOT_FLOWS + 1)
+    await open_on_lane(bench, conversations)
+    rate = hold_scanner(bench)
+    await take_drain_slots(bench, conversations[:SLOT_FLOWS])
+
+    # 120 segments queued (685 blocks), three runs of 40 held behind holes of one segment
+    last = conversations[-1]
+    leading, runs, run_length = 120, 3, 40
+    pieces = stream_pieces(last, leading + runs * (run_length + 1), HELD_LANE ^ 1)
+    holes = [leading + run * (run_length + 1) for run in range(runs)]
+    held = [piece for index, piece in enumerate(pieces[leading:], leading)
+            if index not in holes]
+    fills = [pieces[index] for index in holes]
+    await bench.run([pieces[:leading]])
+    await wait_held(bench, "the queued segments")
+    await bench.run([held])
+    await wait_held(bench, "the held runs")
+    if flow_of(bench, last).sides[0].array.blocks < 600:
+        bench.error("the model holds less than 600 blocks after the in-order point")
+
+    # the second fill takes the merged segment past 1,023 blocks
+    await bench.run([fills])
+    await wait_held(bench, "the fills")
+    check_stimulus(bench, pieces[:leading] + fills, L.REASON_OTHER_LANE, "merged direction")
+    check_model_stream(bench, last, 1, 100 + len(pieces) * SEGMENT)
+    whole = [(conversation, 100 + 7 * SEGMENT) for conversation in conversations[:SLOT_FLOWS]]
+    await release_and_finish(bench, rate, conversations,
+                             whole + [(last, 100 + len(pieces) * SEGMENT)])
+
+
+@cocotb.test()
+async def pool_waiting_extend(dut):
+    # DRAM takes a write beat in one cycle of five, so the port's store path is never idle and
+    # each plan of the direction is made before the one ahead of it has issued its writes
+    bench = await setup(dut, SEED + 70, "pool_waiting_extend", dram_ready=0.2)
+    await bench.bring_up(pool=8192)
+    ahead, waiting = lane_conversations(bench, "waiting", 2)
+    await open_on_lane(bench, [ahead, waiting])
+    rate = hold_scanner(bench)
+
+    # the stores of another direction fill the path before the waiting drain's first plan
+    count = 400 if MEASURE else 211
+    script = [ahead.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(30)]
+    script += [waiting.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(count)]
+    await bench.run([script])
+    await wait_held(bench, "the waiting direction's segments")
+    check_stimulus(bench, script, L.REASON_OTHER_LANE, "waiting direction")
+    await release_and_finish(bench, rate, [ahead, waiting],
+                             [(ahead, 100 + 30 * SEGMENT), (waiting, 100 + count * SEGMENT)])
+
+
+@cocotb.test()
+async def pool_flushed_extend(dut):
+    bench = await setup(dut, SEED + 71, "pool_flushed_extend")
+    await bench.bring_up(pool=8192)
+    await bench.set_quota(64)
+    conversation = lane_conversations(bench, "flushed", 1)[0]
+    await open_on_lane(bench, [conversation])
+    rate = hold_scanner(bench)
+
+    # 58 blocks behind the first hole and 6 behind the second, then the segment after them
+    # crosses the quota and extends the last flushed segment in order
+    count = 400 if MEASURE else 210
+    pieces = stream_pieces(conversation, count, HELD_LANE ^ 1)
+    held = pieces[1:11] + pieces[12:13]
+    await bench.run([held])
+    await wait_held(bench, "the held segments")
+    await bench.run([pieces[13:]])
+    await wait_held(bench, "the flushed direction's segments")
+    check_stimulus(bench, pieces[13:], L.REASON_OTHER_LANE, "flushed direction")
+    check_model_stream(bench, conversation, 3, 100 + count * SEGMENT)
+    if not any(event.kind == L.EVENT_QUOTA_FLUSH for event in bench.model.events):
+        bench.error("the model raises no EVENT_QUOTA_FLUSH, the stimulus is wrong")
+    await release_and_finish(bench, rate, [conversation],
+                             [(conversation, 100 + (count - 2) * SEGMENT)])
