@@ -544,8 +544,8 @@ refused for a resource that a flush had not yet freed, or granted because one ha
 before or after the direction's own packet. Every other frame is predicted as it is sent, and
 every test ends with ``Bench.finish()``. The flushes are learned from the events and applied to
 the model once per direction. A repeated flush event of a direction and a choice against the
-largest-first rule are collected in their own known-issue category, so each case is a pair of
-pytest tests: the case and the check of those categories.
+largest-first rule are collected in their own known-issue category, so each case that flushes
+under pressure or resets is a pair of pytest tests: the case and the check of those categories.
 
 .. list-table::
    :header-rows: 1
@@ -595,6 +595,14 @@ pytest tests: the case and the check of those categories.
        high. After each reset no DRAM line written before it may be read before it is written
        again. Streams cut by a reset must match the model as far as they got, counting bytes
        the model still held as possibly flushed.
+   * - ``pool_queued_extend``, ``pool_queued_merge``, ``pool_waiting_extend``,
+       ``pool_flushed_extend``
+     - Lane 0's scanner is held while in-order segments on port 1 extend a segment whose drain
+       is queued or flushed, or one stored back to back behind a slow store path (item C19).
+       The frames are followed to their pass-through frames while the scanner is held, and the
+       streams, counters, events and gauges are checked after it is released. A drain waits
+       only until the plans made before it are reported, so the stores that extend it while it
+       waits are bounded by the store path, and no case holds a waiting drain past the range.
 
 Assertions
 ----------
@@ -1672,6 +1680,21 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
        ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
        scanner ready 40% of cycles keeps running)
+   * - C19
+     - In-order bytes behind a drain that is queued, waiting or flushed, past the 1,023 blocks
+       and 262,143 bytes of a segment entry
+     - test: ``top/test_top_pool.py::test_pool_queued_extend`` (``POOL_BLOCKS`` 8,192, lane 0's
+       scanner held after 100 bytes of 22 directions were cut through, 21 directions taking its
+       16 drain slots and the four drains offered ahead of them with seven segments of 1,460
+       bytes on port 1, then 211 in-order segments of the 22nd direction on port 1, four frames
+       queued, every one ``REASON_OTHER_LANE``, every stream whole at its offsets after the
+       scanner is released, pool, nodes and arrays free at the end),
+       ``::test_pool_queued_merge`` (the same with 120 in-order segments, three runs of 40
+       held behind one-segment holes and then the three fills, ``DIR_QUOTA`` 961),
+       ``::test_pool_flushed_extend`` (one direction, ``DIR_QUOTA`` 64, a quota flush of two
+       held segments, then 197 in-order segments that extend the last flushed one while the
+       scanner is held), ``::test_pool_waiting_extend`` (211 in-order segments back to back
+       behind 30 of another direction, DRAM ready one cycle in five)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
