@@ -1082,6 +1082,7 @@ async def pool_flushed_extend(dut):
     await bench.bring_up(pool=8192)
     await bench.set_quota(64)
     conversation = lane_conversations(bench, "flushed", 1)[0]
+    conversation.clean = False
     await open_on_lane(bench, [conversation])
     rate = hold_scanner(bench)
 
