@@ -12,7 +12,7 @@ from cro_model.top_model import FULL_DESIGN
 
 import top_bench as B
 from top_age_tb import AGING, INT_PRESSURE, STAT_PRESSURE_FLUSHES, AgingBench, conversation_at
-from top_traffic import Conversation
+from top_traffic import MASK32, Conversation
 
 # CRO_STIMULUS_SEED changes the traffic and keeps the initial state of CRO_SEED
 SEED = int(os.environ.get("CRO_STIMULUS_SEED", os.environ.get("CRO_SEED", "12345")))
@@ -914,3 +914,190 @@ async def pool_flushed_streams_end(dut):
 async def pool_flushed_streams_end_flush(dut):
     B.check_known("double_flush")
     B.check_known("flush_choice")
+
+
+# in-order bytes behind a drain that cannot start, past the range of a segment entry
+
+SEGMENT = 1460
+HELD_LANE = 0
+SLOT_FLOWS = 21
+
+
+def lane_conversations(bench, prefix, count):
+    return [Conversation(bench.rng, f"{prefix}{index}", ipv6=bool(index & 1),
+                         client_port=HELD_LANE, server_port=HELD_LANE) for index in range(count)]
+
+
+async def open_on_lane(bench, conversations):
+    """Handshakes, then 100 bytes of direction 0 cut through, so every direction 0 is bound to
+    the held lane."""
+    await bench.run([conversation.handshake() + [conversation.ack(1), conversation.data(0, 100)]
+                     for conversation in conversations])
+    await bench.quiesce()
+
+
+def hold_scanner(bench):
+    lane = bench.lanes[HELD_LANE]
+    rate = lane.ready_rate
+    lane.ready_rate = 0.0
+    return rate
+
+
+async def wait_held(bench, label, limit=60000):
+    # the lanes are not idle while the scanner is held, so quiesce() cannot be used
+    if not await bench.wait_verdicts(limit):
+        bench.error(f"{label}: {bench.pending_pt()} frames still owed on pass-through after "
+                    f"{limit} cycles")
+    await ClockCycles(bench.dut.clk, 400)
+
+
+async def take_drain_slots(bench, conversations):
+    """Seven stored segments for each direction, whose drains take the held lane's 16 slots and
+    the four drains offered ahead of them, and then wait in its ready list."""
+    await bench.run([[conversation.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(7)]
+                     for conversation in conversations])
+    await wait_held(bench, "the drains that take the slots")
+
+
+def check_stimulus(bench, items, reason, label):
+    wrong = [item for item in items if item.outcome.reason != reason]
+    if wrong:
+        bench.error(f"{label}: the model gives reason {wrong[0].outcome.reason} for {wrong[0]} "
+                    f"and {len(wrong) - 1} more, the stimulus asks for {reason}")
+
+
+async def release_and_finish(bench, rate, conversations, whole):
+    bench.lanes[HELD_LANE].ready_rate = rate
+    await bench.quiesce()
+    for conversation, length in whole:
+        delivered = bench.delivered_bytes(conversation, 0)
+        if delivered is None or len(delivered) != length:
+            size = None if delivered is None else len(delivered)
+            bench.error(f"{conversation.name} dir 0: {size} bytes at the scanner, {length} sent")
+    await bench.run([[conversation.fin(0), conversation.fin(1), conversation.ack(0)]
+                     for conversation in conversations])
+    bench.finish_checks()
+    await bench.finish(conversations)
+
+
+@cocotb.test()
+async def pool_queued_extend(dut):
+    bench = await setup(dut, SEED + 68, "pool_queued_extend")
+    await bench.bring_up(pool=8192)
+    conversations = lane_conversations(bench, "queued", SLOT_FLOWS + 1)
+    await open_on_lane(bench, conversations)
+    rate = hold_scanner(bench)
+    await take_drain_slots(bench, conversations[:SLOT_FLOWS])
+
+    # every segment extends the queued one, 1,204 blocks in all
+    last = conversations[-1]
+    count = 400 if MEASURE else 211
+    script = [last.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(count)]
+    await bench.run([script])
+    await wait_held(bench, "the queued direction's segments")
+    check_stimulus(bench, script, L.REASON_OTHER_LANE, "queued direction")
+    whole = [(conversation, 100 + 7 * SEGMENT) for conversation in conversations[:SLOT_FLOWS]]
+    await release_and_finish(bench, rate, conversations,
+                             whole + [(last, 100 + count * SEGMENT)])
+
+
+def stream_pieces(conversation, count, port):
+    """count segments of direction 0 from its next byte, as frames at their offsets, with the
+    conversation moved past them."""
+    start = conversation.offset(0)
+    body = conversation.payload(count * SEGMENT)
+    conversation.sent[0] += body
+    conversation.next[0] = (conversation.next[0] + len(body)) & MASK32
+    return [conversation.at(0, start + low, body[low:low + SEGMENT], "piece", port=port)
+            for low in range(0, len(body), SEGMENT)]
+
+
+def check_model_stream(bench, conversation, runs, end):
+    flow = flow_of(bench, conversation)
+    stream = flow.sides[0].stream
+    if len(stream.runs) != runs or stream.delivered_end != end:
+        bench.error(f"{conversation.name}: the model delivers {stream.summary()}, the stimulus "
+                    f"asks for {runs} runs to {end}")
+
+
+@cocotb.test()
+async def pool_queued_merge(dut):
+    bench = await setup(dut, SEED + 69, "pool_queued_merge")
+    await bench.bring_up(pool=8192)
+    await bench.set_quota(961)
+    conversations = lane_conversations(bench, "merge", SLOT_FLOWS + 1)
+    await open_on_lane(bench, conversations)
+    rate = hold_scanner(bench)
+    await take_drain_slots(bench, conversations[:SLOT_FLOWS])
+
+    # 120 segments queued (685 blocks), three runs of 40 held behind holes of one segment
+    last = conversations[-1]
+    leading, runs, run_length = 120, 3, 40
+    pieces = stream_pieces(last, leading + runs * (run_length + 1), HELD_LANE ^ 1)
+    holes = [leading + run * (run_length + 1) for run in range(runs)]
+    held = [piece for index, piece in enumerate(pieces[leading:], leading)
+            if index not in holes]
+    fills = [pieces[index] for index in holes]
+    await bench.run([pieces[:leading]])
+    await wait_held(bench, "the queued segments")
+    await bench.run([held])
+    await wait_held(bench, "the held runs")
+    if flow_of(bench, last).sides[0].array.blocks < 600:
+        bench.error("the model holds less than 600 blocks after the in-order point")
+
+    # the second fill takes the merged segment past 1,023 blocks
+    await bench.run([fills])
+    await wait_held(bench, "the fills")
+    check_stimulus(bench, pieces[:leading] + fills, L.REASON_OTHER_LANE, "merged direction")
+    check_model_stream(bench, last, 1, 100 + len(pieces) * SEGMENT)
+    whole = [(conversation, 100 + 7 * SEGMENT) for conversation in conversations[:SLOT_FLOWS]]
+    await release_and_finish(bench, rate, conversations,
+                             whole + [(last, 100 + len(pieces) * SEGMENT)])
+
+
+@cocotb.test()
+async def pool_waiting_extend(dut):
+    # DRAM takes a write beat in one cycle of five, so the port's store path is never idle and
+    # each plan of the direction is made before the one ahead of it has issued its writes
+    bench = await setup(dut, SEED + 70, "pool_waiting_extend", dram_ready=0.2)
+    await bench.bring_up(pool=8192)
+    ahead, waiting = lane_conversations(bench, "waiting", 2)
+    await open_on_lane(bench, [ahead, waiting])
+    rate = hold_scanner(bench)
+
+    # the stores of another direction fill the path before the waiting drain's first plan
+    count = 400 if MEASURE else 211
+    script = [ahead.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(30)]
+    script += [waiting.data(0, SEGMENT, port=HELD_LANE ^ 1) for _ in range(count)]
+    await bench.run([script])
+    await wait_held(bench, "the waiting direction's segments")
+    check_stimulus(bench, script, L.REASON_OTHER_LANE, "waiting direction")
+    await release_and_finish(bench, rate, [ahead, waiting],
+                             [(ahead, 100 + 30 * SEGMENT), (waiting, 100 + count * SEGMENT)])
+
+
+@cocotb.test()
+async def pool_flushed_extend(dut):
+    bench = await setup(dut, SEED + 71, "pool_flushed_extend")
+    await bench.bring_up(pool=8192)
+    await bench.set_quota(64)
+    conversation = lane_conversations(bench, "flushed", 1)[0]
+    conversation.clean = False
+    await open_on_lane(bench, [conversation])
+    rate = hold_scanner(bench)
+
+    # 58 blocks behind the first hole and 6 behind the second, then the segment after them
+    # crosses the quota and extends the last flushed segment in order
+    count = 400 if MEASURE else 210
+    pieces = stream_pieces(conversation, count, HELD_LANE ^ 1)
+    held = pieces[1:11] + pieces[12:13]
+    await bench.run([held])
+    await wait_held(bench, "the held segments")
+    await bench.run([pieces[13:]])
+    await wait_held(bench, "the flushed direction's segments")
+    check_stimulus(bench, pieces[13:], L.REASON_OTHER_LANE, "flushed direction")
+    check_model_stream(bench, conversation, 3, 100 + count * SEGMENT)
+    if not any(event.kind == L.EVENT_QUOTA_FLUSH for event in bench.model.events):
+        bench.error("the model raises no EVENT_QUOTA_FLUSH, the stimulus is wrong")
+    await release_and_finish(bench, rate, [conversation],
+                             [(conversation, 100 + (count - 2) * SEGMENT)])
