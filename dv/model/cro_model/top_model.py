@@ -169,25 +169,15 @@ class TopModel:
     # flow table, where the hash keys are known
 
     def _room(self, key):
-        table = self.table
-        if table is None:
+        if self.table is None:
             return "created"
-        value = L.flow_key_t.pack(key)
-        # a record deleted in its line is created again there and keeps its home
-        if value in table.ghosts:
-            return "created"
-        room = table.room(value)
-        if room == "either":
-            raise NotModelled("a creation that depends on when a deleted bucket record is "
-                              "written back")
-        return room
+        return self.table.room(L.flow_key_t.pack(key))
 
-    def _place(self, key):
+    def _place(self, key, home=None):
         table = self.table
         if table is None:
             return
         value = L.flow_key_t.pack(key)
-        home = table.ghosts.pop(value, None)
         if home is None:
             table.place(value)
             return
@@ -198,17 +188,15 @@ class TopModel:
             table.ways.setdefault(home[1], set()).add(value)
 
     def _release(self, key):
+        """Frees the way or stash slot of a deleted record and returns its home."""
         table = self.table
         if table is None:
-            return
+            return None
         value = L.flow_key_t.pack(key)
         if value not in table.home:
-            return
+            return None
         table.remove(value)
-        # a deleted stash record is written back at its deletion, and the invalid record frees
-        # its slot, while a deleted bucket record stays in DRAM until its line is written back
-        if table.ghosts[value] == ("stash",):
-            del table.ghosts[value]
+        return table.ghosts.pop(value)
 
     # frames
 
@@ -245,14 +233,14 @@ class TopModel:
         if outcome is not None:
             outcome.events.append(event)
 
-    def _new_flow(self, key, fields=None):
+    def _new_flow(self, key, fields=None, home=None):
         self.numbers += 1
         if fields is None:
             fields = fresh_fields(key, self.numbers)
         else:
             fields["flow_id"] = {"gen": 0, "handle": self.numbers & ((1 << L.HANDLE_W) - 1)}
         flow = Flow(self.numbers, key_tuple(key), fields)
-        self._place(key)
+        self._place(key, home)
         self.flows[flow.key] = flow
         self.all_flows.append(flow)
         self.counters["flows_created"] += 1
@@ -263,11 +251,13 @@ class TopModel:
             self._account_flush(flow, index, "deletion")
         end_streams(flow, ABORT, cause)
         flow.alive = False
+        home = None
         if self.flows.get(flow.key) is flow:
             del self.flows[flow.key]
-            self._release(flow.fields["key"])
+            home = self._release(flow.fields["key"])
         self.counters["flows_deleted"] += 1
         self.handles_empty_raised = False
+        return home
 
     # lookup pipeline
 
@@ -323,18 +313,22 @@ class TopModel:
         if lookup == L.LOOKUP_ABSENT:
             return
 
+        # a flow created again in the same operation keeps the home of its line
+        home = None
         if out["delete_flow"]:
             expired = tcpst_model.is_expired(flow.fields, now & 0xFFFFFF, self.cfg)
-            self._delete(flow, "expiry" if expired else "delete")
+            home = self._delete(flow, "expiry" if expired else "delete")
             flow = None
             if not out["recreate"]:
                 return
         new_fields = out["record"]["fields"]
+        before = new_fields
         if flow is None:
             if out["reason"] not in (L.REASON_NONE,):
                 raise NotModelled(f"a new flow refused with reason {out['reason']}")
-            flow = self._new_flow(desc["key"], new_fields)
+            flow = self._new_flow(desc["key"], new_fields, home)
         else:
+            before = flow.fields
             flow.fields = new_fields
         fields = flow.fields
 
@@ -360,7 +354,7 @@ class TopModel:
         if out["action"] == L.ACTION_CUT:
             self._cut(flow, d, out, kept, datagram)
         elif out["action"] == L.ACTION_STORE:
-            self._store(flow, d, out, kept, desc, port, outcome)
+            self._store(flow, d, out, kept, desc, port, outcome, before)
 
     def _cover_class(self, desc, out):
         self.cover["TCP packet class", CLASS_BINS[out["pkt_class"]]] += 1
@@ -407,7 +401,7 @@ class TopModel:
         if stream is not None:
             stream.finish(END_OF_STREAM, offset)
 
-    def _store(self, flow, d, out, kept, desc, port, outcome):
+    def _store(self, flow, d, out, kept, desc, port, outcome, before):
         in_order = out["pkt_class"] in (L.CLASS_IN_ORDER, L.CLASS_PARTLY_OLD)
         if not self.features.out_of_order_buffer:
             outcome.reason = L.REASON_OTHER_LANE if in_order else L.REASON_NO_BUFFER
@@ -423,6 +417,11 @@ class TopModel:
             outcome.reason = L.REASON_OUT_OF_WINDOW
             self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
                         packet_detail(desc))
+
+            # the refused packet leaves the last-seen time and the lane as they were before it
+            flow.fields["last_seen"] = before["last_seen"]
+            for name in ("lane", "lane_valid"):
+                direction[name] = before[f"dir{d}"][name]
             return
 
         if kept and not direction["lane_valid"]:
