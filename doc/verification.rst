@@ -73,9 +73,10 @@ buffering switched on, the blocks built so far, and the tests of blocks not yet 
 When a test gives it the hash keys, ``TopModel`` places every new flow in the cuckoo table of
 ``lookup_model`` (bucket 1, then bucket 2, then the shortest displacement chain, then the stash)
 and predicts ``STAT_STASH_OCCUPANCY`` and the refusals of a full stash (``REASON_TABLE_FULL`` with
-``EVENT_TABLE_FULL``). A deleted flow whose home is the stash frees its slot at the deletion. A
-deleted flow in a bucket keeps its way until its line is written back, so a creation that depends
-on that write-back raises ``NotModelled``.
+``EVENT_TABLE_FULL``). A deleted flow frees its way or stash slot at the deletion, and a flow
+created again by the packet that deletes it keeps the home of its line. The model moves no stash
+record into a freed way as the displacement engine does, so after a flow in a bucket is deleted
+its ``STAT_STASH_OCCUPANCY`` holds only once the ways are full again.
 
 The out-of-order store keeps each direction's segments with their blocks and the entry count
 of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRANS_DIFFER``,
@@ -83,6 +84,8 @@ of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRA
 blocks or segment arrays, and the free block and segment-array gauges at every quiescent point.
 Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
 lets the traffic drain first.
+A packet whose bytes end beyond a held FIN is refused with ``REASON_OUT_OF_WINDOW``, and the
+record keeps the last-seen time and the lane that it had before the packet.
 
 Leaves are counted by internal rule 3 of :doc:`interface` and the fill cases of :doc:`seg`. A new
 segment and every append fill leaves of 31 entries. A prepend goes into the first leaf where the
@@ -1672,6 +1675,29 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        bytes, 360 under ``CRO_MEASURE=1``, on the port that is not the lane's, scanner always
        ready), ``::test_drain_root_own_port`` (the same on the lane's port behind a drain that a
        scanner ready 40% of cycles keeps running)
+   * - C22
+     - The way or stash slot of a deleted flow is free for new flows and for displacement once
+       the deletion is done
+     - test: ``top/test_top_age.py::test_age_deleted_ways`` (zero hash keys, 72 flows in groups
+       of eight, 8 in the ways of buckets 0 and 1 and 64 in the stash, four flows in ways reset
+       and deleted on access after the close timeout, then four new flows created and found
+       again, the ways in DRAM holding live flows only and ``STAT_STASH_OCCUPANCY`` 64),
+       ``::test_age_deleted_ways_three_buckets`` (keys solved so that every key has two of three
+       buckets, 28 flows, six flows in ways and eight in the stash deleted, then 12 new flows.
+       The 26 live flows fill the 12 ways and leave 14 in the stash, whether the new flows or
+       the displacement engine took the freed ways, so ``STAT_STASH_OCCUPANCY`` must read 14).
+       Both are strict expected failures, because a deleted record whose home is a bucket stays
+       valid in DRAM while its line is cached
+   * - C23
+     - A packet refused for bytes beyond a held FIN leaves its flow's last-seen time and its
+       direction's lane unchanged
+     - test: ``top/test_top_age.py::test_age_refused_after_fin`` (timeouts of 40 ticks of 64
+       cycles, 100 bytes in order, a FIN held at offset 400, then 30 bytes at offset 420 every
+       640 cycles from 320 cycles after the FIN. The fifth comes 45 ticks after the FIN and must
+       get ``REASON_NO_FLOW``), ``::test_age_refused_after_fin_lane`` (no payload before the FIN,
+       the refused packets on the other port, then 100 bytes in order on the client's port that
+       must bind lane 0 and be cut through). Both are strict expected failures, because
+       cro_tcpst sets the last-seen time and the lane before cro_seg refuses the packet
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

@@ -11,6 +11,7 @@ from cro_model.top_model import Features
 
 import top_bench as B
 from top_bench import Bench
+from top_tb import endpoints_in_buckets
 from top_traffic import MASK32, Conversation
 
 SEED = int(os.environ.get("CRO_SEED", "12345"))
@@ -708,3 +709,246 @@ async def age_abort_beats(dut):
 async def age_abort_beats_abort(dut):
     B.check_known("rst_abort")
     B.check_known("expiry_abort")
+
+
+# ways of deleted flows
+
+# the close timeout ends reset flows within 200 cycles at 16 cycles a tick, the others stay
+DELETION_TIMEOUTS = {"idle_timeout": 300000, "half_open_timeout": 300000, "close_timeout": 4}
+
+
+async def answered(bench, label, limit=10000):
+    if not await bench.wait_verdicts(limit):
+        bench.error(f"{label}: no verdict within {limit:,} cycles")
+        raise AssertionError("; ".join(bench.errors[:8]))
+
+
+def check_reasons(bench, items, wanted, label):
+    reasons = [item.outcome.reason for item in items]
+    if reasons != wanted:
+        bench.error(f"{label}: the model gives reasons {reasons}, the case needs {wanted}")
+
+
+async def delete_by_reset(bench, conversations):
+    """A valid RST for each flow, then an ACK once the close timeout has passed."""
+    resets = [conversation.rst(0) for conversation in conversations]
+    await bench.run([[item] for item in resets])
+    await answered(bench, "the RSTs")
+    await ClockCycles(bench.dut.clk, 200)
+    acks = [conversation.ack(0) for conversation in conversations]
+    await bench.run([[item] for item in acks])
+    await answered(bench, "the ACKs after the close timeout")
+    check_reasons(bench, acks, [L.REASON_NO_FLOW] * len(acks), "ACKs of reset flows")
+
+
+async def restore_timeouts(bench):
+    await bench.write(B.CLOSE_TIMEOUT, 300000)
+    bench.model.configure(close_timeout=300000)
+
+
+def table_records(bench, buckets):
+    """Keys of the valid records that the DRAM image holds in the buckets, by bucket and way."""
+    records = {}
+    for bucket in buckets:
+        for way in range(4):
+            word = bench.memory.line(B.REGION_BASE + 256 * bucket + 64 * way)
+            fields = L.flow_record_t.unpack(word)["fields"]
+            if fields["valid"]:
+                records[(bucket, way)] = L.flow_key_t.pack(fields["key"])
+    return records
+
+
+async def check_ways(bench, buckets, label):
+    """Every way of the buckets holds a live flow in DRAM, and the stash holds the rest."""
+    hasher = bench.model.table.hasher
+    live = {L.flow_key_t.pack(flow.fields["key"]) for flow in bench.model.flows.values()}
+    placed = set()
+    for (bucket, way), key in sorted(table_records(bench, buckets).items()):
+        where = f"{label}: bucket {bucket} way {way}"
+        if key not in live:
+            bench.error(f"{where} holds a valid record of a deleted flow in DRAM")
+        elif key in placed:
+            bench.error(f"{where} holds a second record of one flow")
+        elif bucket not in hasher(key)[:2]:
+            bench.error(f"{where} holds a flow of buckets {hasher(key)[:2]}")
+        else:
+            placed.add(key)
+    ways = 4 * len(buckets)
+    if len(placed) != ways:
+        bench.error(f"{label}: {len(placed)} live flows in the {ways} ways in DRAM")
+    occupancy = await bench.read_counter("stash_occupancy")
+    if occupancy != len(live) - len(placed):
+        bench.error(f"{label}: STAT_STASH_OCCUPANCY {occupancy} with {len(live)} live flows and "
+                    f"{len(placed)} of them in ways")
+    return occupancy
+
+
+@cocotb.test()
+async def age_deleted_ways(dut):
+    # zero hash keys put every flow in buckets 0 and 1, so flows 9 to 72 go to the stash
+    bench = await setup(dut, SEED + 60, "age_deleted_ways")
+    await bench.bring_up(handles=128, tick_cycles=16, timeouts=dict(DELETION_TIMEOUTS),
+                         hash_keys=(0, 0, 0), table=True)
+    bench.dram_quiet = False
+    rng = bench.rng
+    table = bench.model.table
+    old = [Conversation(rng, f"old{number}", client_port=(number >> 3) & 1,
+                        server_port=(number >> 3) & 1) for number in range(72)]
+    syns = []
+    for group in range(9):
+        items = [conversation.syn() for conversation in old[8 * group:8 * group + 8]]
+        await bench.run([[item] for item in items])
+        await answered(bench, f"SYN group {group}")
+        syns += items
+    check_reasons(bench, syns, [L.REASON_NONE] * 72, "the first 72 SYNs")
+    occupancy = await bench.read_counter("stash_occupancy")
+    if occupancy != 64 or table.stash_used() != 64:
+        bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after 72 flows, the model holds "
+                    f"{table.stash_used()} and the case needs 64")
+
+    # four flows of the first group hold ways
+    deleted = old[:4]
+    homes = [table.home.get(L.flow_key_t.pack(item.outcome.desc["key"])) for item in syns[:4]]
+    if any(home == ("stash",) for home in homes):
+        bench.error(f"the model places the first four flows in {homes}, the case needs ways")
+    await delete_by_reset(bench, deleted)
+    seen = await bench.read_counter("flows_deleted")
+    if seen != 4:
+        bench.error(f"STAT_FLOWS_DELETED {seen} after four reset flows expired")
+    await restore_timeouts(bench)
+    await ClockCycles(dut.clk, 1000)
+
+    # four new keys find the freed ways, or the stash records the engine moved left room
+    new = [Conversation(rng, f"new{number}", client_port=number & 1, server_port=number & 1)
+           for number in range(4)]
+    items = [conversation.syn() for conversation in new]
+    await bench.run([[item] for item in items])
+    await answered(bench, "the new SYNs")
+    check_reasons(bench, items, [L.REASON_NONE] * 4, "the new SYNs")
+    await ClockCycles(dut.clk, 3000)
+    occupancy = await check_ways(bench, (0, 1), "after four new flows")
+    if occupancy != 64:
+        bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after four new flows, expected 64")
+
+    # each new flow is found again
+    await bench.run([[conversation.syn_ack()] for conversation in new])
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_deleted_ways_three_buckets(dut):
+    # every key has two of three buckets, so 28 flows fill the 12 ways and 16 stash slots
+    bench = await setup(dut, SEED + 61, "age_deleted_ways_three_buckets")
+    await bench.bring_up(handles=128, tick_cycles=16, timeouts=dict(DELETION_TIMEOUTS),
+                         table=True)
+    bench.dram_quiet = False
+    rng = bench.rng
+    table = bench.model.table
+    buckets = rng.sample(range(1024), 3)
+
+    def keyed(name, number):
+        pair = (buckets[number % 3], buckets[(number + 1) % 3])
+        client, server = endpoints_in_buckets(bench, rng, *pair)
+        return Conversation(rng, name, client=client, server=server, client_port=number & 1,
+                            server_port=number & 1)
+
+    old = [keyed(f"old{number}", number) for number in range(28)]
+    for conversation in old:
+        item = conversation.syn()
+        await bench.run([[item]])
+        await answered(bench, conversation.name)
+        check_reasons(bench, [item], [L.REASON_NONE], conversation.name)
+    if table.stash_used() != 16:
+        bench.error(f"the model holds {table.stash_used()} flows in the stash, the case needs 16")
+
+    # six flows in ways, two of each bucket, and eight in the stash
+    await delete_by_reset(bench, old[:6] + old[12:20])
+    seen = await bench.read_counter("flows_deleted")
+    if seen != 14:
+        bench.error(f"STAT_FLOWS_DELETED {seen} after 14 reset flows expired")
+    await restore_timeouts(bench)
+    await ClockCycles(dut.clk, 1000)
+
+    # 26 live flows leave 14 in the stash once the 12 ways are full again
+    new = [keyed(f"new{number}", number) for number in range(12)]
+    for conversation in new:
+        item = conversation.syn()
+        await bench.run([[item]])
+        await answered(bench, conversation.name)
+        check_reasons(bench, [item], [L.REASON_NONE], conversation.name)
+    await ClockCycles(dut.clk, 5000)
+    occupancy = await check_ways(bench, buckets, "after 12 new flows")
+    if occupancy != 14:
+        bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after 12 new flows, expected 14")
+
+    await bench.run([[conversation.syn_ack()] for conversation in new])
+    await bench.finish()
+
+
+# packets refused beyond a held fin
+
+HELD_FIN = 400
+BEYOND = 420
+
+
+async def beyond_held_fin(bench, conversation, port, extra=()):
+    """A FIN without payload held at 400, then 30 bytes at 420 every 640 cycles for 7,680
+    cycles, the first 320 cycles after the FIN so that no packet falls on a timeout boundary."""
+    rng = bench.rng
+    start = bench.cycle
+    fin = conversation.at(0, HELD_FIN, b"", "held fin", flags="FA")
+    beyond = [conversation.at(0, BEYOND, rng.randbytes(30), "beyond the fin", port=port)
+              for _ in range(12)]
+    schedule = [(start, fin)] + [(start + 320 + 640 * number, item)
+                                 for number, item in enumerate(beyond)]
+    schedule += [(start + delay, item) for delay, item in extra]
+    await send_at(bench, schedule)
+    await bench.quiesce()
+    return fin, beyond
+
+
+@cocotb.test()
+async def age_refused_after_fin(dut):
+    bench = await setup(dut, SEED + 62, "age_refused_after_fin")
+    timeout = 40
+    await bench.bring_up(tick_cycles=64,
+                         timeouts={"idle_timeout": timeout, "half_open_timeout": timeout,
+                                   "close_timeout": timeout})
+    conversation = Conversation(bench.rng, "held_fin", client_port=0, server_port=0)
+    conversation.clean = False
+    await bench.run([conversation.handshake() + [conversation.data(0, 100)]])
+    await bench.quiesce()
+
+    # the fifth packet comes 45 ticks after the fin, the last packet that was not refused
+    fin, beyond = await beyond_held_fin(bench, conversation, 0)
+    check_reasons(bench, [fin], [L.REASON_NONE], "the held FIN")
+    check_reasons(bench, beyond, [L.REASON_OUT_OF_WINDOW] * 4 + [L.REASON_NO_FLOW] * 8,
+                  "the packets beyond the FIN")
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_refused_after_fin_lane(dut):
+    bench = await setup(dut, SEED + 63, "age_refused_after_fin_lane")
+    timeout = 40
+    await bench.bring_up(tick_cycles=64,
+                         timeouts={"idle_timeout": timeout, "half_open_timeout": timeout,
+                                   "close_timeout": timeout})
+    conversation = Conversation(bench.rng, "held_fin_lane", client_port=0, server_port=0)
+    conversation.clean = False
+    await bench.run([conversation.handshake()])
+    await bench.quiesce()
+
+    # Direction 0 carries no payload before the refused packets, which arrive on port 1. The
+    # 100 bytes in order on port 0 at 20 ticks then bind lane 0 and are cut through, and the
+    # seventh refused packet comes 45 ticks after them.
+    first = conversation.at(0, 0, conversation.payload(100), "first payload")
+    fin, beyond = await beyond_held_fin(bench, conversation, 1, [(1280, first)])
+    check_reasons(bench, [fin, first], [L.REASON_NONE] * 2, "the held FIN and the first payload")
+    check_reasons(bench, beyond, [L.REASON_OUT_OF_WINDOW] * 6 + [L.REASON_NO_FLOW] * 6,
+                  "the packets beyond the FIN")
+    stream = bench.model.all_flows[0].sides[0].stream
+    if stream is None or stream.lane != 0:
+        bench.error(f"the model delivers direction 0 on {stream and stream.lane}, the case "
+                    f"needs lane 0")
+    await bench.finish()
