@@ -1685,9 +1685,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        ``::test_age_deleted_ways_three_buckets`` (keys solved so that every key has two of three
        buckets, 28 flows, six flows in ways and eight in the stash deleted, then 12 new flows.
        The 26 live flows fill the 12 ways and leave 14 in the stash, whether the new flows or
-       the displacement engine took the freed ways, so ``STAT_STASH_OCCUPANCY`` must read 14).
-       Both are strict expected failures, because a deleted record whose home is a bucket stays
-       valid in DRAM while its line is cached
+       the displacement engine took the freed ways, so ``STAT_STASH_OCCUPANCY`` must read 14)
    * - C23
      - A packet refused for bytes beyond a held FIN leaves its flow's last-seen time and its
        direction's lane unchanged
@@ -1696,8 +1694,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        640 cycles from 320 cycles after the FIN. The fifth comes 45 ticks after the FIN and must
        get ``REASON_NO_FLOW``), ``::test_age_refused_after_fin_lane`` (no payload before the FIN,
        the refused packets on the other port, then 100 bytes in order on the client's port that
-       must bind lane 0 and be cut through). Both are strict expected failures, because
-       cro_tcpst sets the last-seen time and the lane before cro_seg refuses the packet
+       must bind lane 0 and be cut through)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

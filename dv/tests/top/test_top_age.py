@@ -1,7 +1,5 @@
 import fcntl
 
-import pytest
-
 import cro_sim
 from test_top import SESSION, run_checked, simulate, verdicts
 
@@ -95,30 +93,17 @@ def test_age_abort_beats_abort():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats_abort")
 
 
-DELETED_WAY = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                reason="the way of a deleted flow is not freed while its line "
-                                       "stays cached")
-
-REFUSED_AFTER_FIN = pytest.mark.xfail(strict=True, raises=AssertionError,
-                                      reason="a packet refused beyond a held FIN refreshes "
-                                             "last_seen and can bind the lane")
-
-
-@DELETED_WAY
 def test_age_deleted_ways():
     run_checked("age_deleted_ways", module=MODULE)
 
 
-@DELETED_WAY
 def test_age_deleted_ways_three_buckets():
     run_checked("age_deleted_ways_three_buckets", module=MODULE)
 
 
-@REFUSED_AFTER_FIN
 def test_age_refused_after_fin():
     run_checked("age_refused_after_fin", module=MODULE)
 
 
-@REFUSED_AFTER_FIN
 def test_age_refused_after_fin_lane():
     run_checked("age_refused_after_fin_lane", module=MODULE)

@@ -758,7 +758,7 @@ def table_records(bench, buckets):
     return records
 
 
-async def check_ways(bench, buckets, label):
+async def check_ways(bench, buckets, label, new=()):
     """Every way of the buckets holds a live flow in DRAM, and the stash holds the rest."""
     hasher = bench.model.table.hasher
     live = {L.flow_key_t.pack(flow.fields["key"]) for flow in bench.model.flows.values()}
@@ -776,6 +776,8 @@ async def check_ways(bench, buckets, label):
     ways = 4 * len(buckets)
     if len(placed) != ways:
         bench.error(f"{label}: {len(placed)} live flows in the {ways} ways in DRAM")
+    created = {L.flow_key_t.pack(item.outcome.desc["key"]) for item in new}
+    cocotb.log.info(f"{label}: {len(placed & created)} of the {len(created)} new flows in ways")
     occupancy = await bench.read_counter("stash_occupancy")
     if occupancy != len(live) - len(placed):
         bench.error(f"{label}: STAT_STASH_OCCUPANCY {occupancy} with {len(live)} live flows and "
@@ -826,7 +828,7 @@ async def age_deleted_ways(dut):
     await answered(bench, "the new SYNs")
     check_reasons(bench, items, [L.REASON_NONE] * 4, "the new SYNs")
     await ClockCycles(dut.clk, 3000)
-    occupancy = await check_ways(bench, (0, 1), "after four new flows")
+    occupancy = await check_ways(bench, (0, 1), "after four new flows", items)
     if occupancy != 64:
         bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after four new flows, expected 64")
 
@@ -871,13 +873,14 @@ async def age_deleted_ways_three_buckets(dut):
 
     # 26 live flows leave 14 in the stash once the 12 ways are full again
     new = [keyed(f"new{number}", number) for number in range(12)]
+    items = []
     for conversation in new:
-        item = conversation.syn()
-        await bench.run([[item]])
+        items.append(conversation.syn())
+        await bench.run([items[-1:]])
         await answered(bench, conversation.name)
-        check_reasons(bench, [item], [L.REASON_NONE], conversation.name)
+    check_reasons(bench, items, [L.REASON_NONE] * 12, "the new SYNs")
     await ClockCycles(dut.clk, 5000)
-    occupancy = await check_ways(bench, buckets, "after 12 new flows")
+    occupancy = await check_ways(bench, buckets, "after 12 new flows", items)
     if occupancy != 14:
         bench.error(f"STAT_STASH_OCCUPANCY {occupancy} after 12 new flows, expected 14")
 
