@@ -85,7 +85,8 @@ blocks or segment arrays, and the free block and segment-array gauges at every q
 Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
 lets the traffic drain first.
 A packet whose bytes end beyond a held FIN is refused with ``REASON_OUT_OF_WINDOW``, and the
-record keeps the last-seen time and the lane that it had before the packet.
+record keeps the last-seen time and the direction's ``ts_recent``, ``lane``, ``lane_valid`` and
+``fin_seen`` that it had before the packet.
 
 Leaves are counted by internal rule 3 of :doc:`interface` and the fill cases of :doc:`seg`. A new
 segment and every append fill leaves of 31 entries. A prepend goes into the first leaf where the

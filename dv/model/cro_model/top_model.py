@@ -418,9 +418,10 @@ class TopModel:
             self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
                         packet_detail(desc))
 
-            # the refused packet leaves the last-seen time and the lane as they were before it
+            # the refused packet leaves the last-seen time, lane, timestamp and fin flag as they
+            # were before it, while its window and handshake step stay applied
             flow.fields["last_seen"] = before["last_seen"]
-            for name in ("lane", "lane_valid"):
+            for name in ("ts_recent", "lane", "lane_valid", "fin_seen"):
                 direction[name] = before[f"dir{d}"][name]
             return
 
