@@ -91,3 +91,19 @@ def test_age_abort_beats():
 
 def test_age_abort_beats_abort():
     expect("age_abort_beats", "age_abort_beats_abort", "age_abort_beats_abort")
+
+
+def test_age_deleted_ways():
+    run_checked("age_deleted_ways", module=MODULE)
+
+
+def test_age_deleted_ways_three_buckets():
+    run_checked("age_deleted_ways_three_buckets", module=MODULE)
+
+
+def test_age_refused_after_fin():
+    run_checked("age_refused_after_fin", module=MODULE)
+
+
+def test_age_refused_after_fin_lane():
+    run_checked("age_refused_after_fin_lane", module=MODULE)
