@@ -13,6 +13,7 @@ module cro_flow_chk
     input logic                 seg_op_ready,
     input seg_op_t              seg_op,
     input logic                 seg_delete_room,
+    input logic                 seg_data_room,
     input logic                 table_ready
 );
 
@@ -57,6 +58,12 @@ module cro_flow_chk
       seg_op_valid && seg_op.op inside {SEG_DELETE, SEG_FLUSH_ALL} &&
       !$past(seg_op_valid && !seg_op_ready && rst_n) |-> seg_delete_room);
 
+  // and a data operation only while it has room for a stream end
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n || history != 2'b11)
+      seg_op_valid && seg_op.op inside {SEG_DATA, SEG_DATAGRAM} &&
+      !$past(seg_op_valid && !seg_op_ready && rst_n) |-> seg_data_room);
+
 endmodule
 
 bind cro_flow cro_flow_chk u_cro_flow_chk (
@@ -72,5 +79,6 @@ bind cro_flow cro_flow_chk u_cro_flow_chk (
     .seg_op_ready   (seg.op_ready),
     .seg_op         (seg.op),
     .seg_delete_room(seg.delete_room),
+    .seg_data_room  (seg.data_room),
     .table_ready    (table_ready)
 );

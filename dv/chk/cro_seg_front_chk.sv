@@ -21,6 +21,9 @@ module cro_seg_front_chk
     input drain_t     end_drain,
     input logic [5:0] ends_owed,
     input logic [1:0] ends_done,
+    input logic       end_room,
+    input logic       data_room,
+    input logic       op_ready,
     input logic       park_delete,
     input logic [2:0] parked_count
     /* verilator lint_on UNUSEDSIGNAL */
@@ -86,6 +89,12 @@ module cro_seg_front_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       park_delete |-> s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE && parked_count < 3'd4);
 
+  // room shown for a data operation lasts until an operation is taken
+  a_data_room_take :
+  assert property (@(posedge clk) disable iff (!rst_n) data_room |-> end_room);
+  a_data_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) data_room && !op_ready |=> data_room);
+
 endmodule
 
 bind cro_seg_front cro_seg_front_chk #(
@@ -107,6 +116,9 @@ bind cro_seg_front cro_seg_front_chk #(
     .end_drain  (end_drain),
     .ends_owed  (ends_owed),
     .ends_done  (ends_done),
+    .end_room   (end_room),
+    .data_room  (data_room),
+    .op_ready   (op_ready),
     .park_delete(park_delete),
     .parked_count(parked_count)
 );

@@ -63,6 +63,7 @@ module tb_cro_lookup
     output logic seg_op_valid,
     input logic seg_op_ready,
     output seg_op_t seg_op,
+    input logic seg_data_room,
     input logic seg_res_valid,
     input seg_res_t seg_res,
     output logic table_ready,
@@ -215,8 +216,11 @@ module tb_cro_lookup
   assign request_bus[5].req = req5;
 
   assign seg_op_valid = seg_bus.op_valid;
-  assign seg_bus.op_ready = seg_op_ready;
+  // as cro_seg does, the stand-in takes a data operation only while it shows room for it
+  assign seg_bus.op_ready = seg_op_ready &&
+      (seg_data_room || !(seg_bus.op.op inside {SEG_DATA, SEG_DATAGRAM}));
   assign seg_bus.delete_room = 1'b1;
+  assign seg_bus.data_room = seg_data_room;
   assign seg_op = seg_bus.op;
   assign seg_bus.res_valid = seg_res_valid;
   assign seg_bus.res = seg_res;

@@ -284,6 +284,6 @@ module tb_cro_seg
   assign idle_sink = ^{frag_buf.reserve_ready, frag_buf.grant_valid, frag_buf.grant,
                        frag_buf.block_ptr, frag_buf.node_ptr, frag_buf.array_ptr,
                        frag_buf.pressure, frag_free.ready, stat.inc, stat.amount, pressure,
-                       seg.delete_room, seg.key_tag, track.keyed, track.key};
+                       seg.delete_room, seg.data_room, seg.key_tag, track.keyed, track.key};
 
 endmodule

@@ -490,6 +490,7 @@ module cro_flow
       .seg_op_ready        (seg.op_ready),
       .seg_op              (seg.op),
       .seg_delete_room     (seg.delete_room),
+      .seg_data_room       (seg.data_room),
       .seg_res_valid       (seg.res_valid),
       .seg_res             (seg.res),
       .seg_count_valid     (seg.count_valid),

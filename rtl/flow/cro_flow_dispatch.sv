@@ -43,6 +43,7 @@ module cro_flow_dispatch
     input  logic                            seg_op_ready,
     output seg_op_t                         seg_op,
     input  logic                            seg_delete_room,
+    input  logic                            seg_data_room,
     input  logic                            seg_res_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  seg_res_t                        seg_res,
@@ -113,6 +114,7 @@ module cro_flow_dispatch
   logic         [        WAITS-1:0]       wait_window_refused;
   logic         [        WAITS-1:0]       wait_whole;
   logic         [        WAITS-1:0]       wait_delete;
+  logic         [        WAITS-1:0]       wait_data;
   logic         [        WAITS-1:0]       wait_drain;
   logic         [        WAITS-1:0]       wait_offer;
   logic         [        WAITS-1:0]       wait_ready;
@@ -306,11 +308,13 @@ module cro_flow_dispatch
   assign pop_drain = enter_drain;
 
   // A deletion or valid rst is offered only while cro_seg has room for its stream ends and, for a
-  // deletion, while at most one other deletion is unanswered, so cro_seg takes it without waiting
-  // for a drain-done report. Drain-done reports go first.
+  // deletion, while at most one other deletion is unanswered. A data operation is offered only
+  // while cro_seg has room for its stream end. cro_seg then takes each without waiting for a
+  // drain-done report. Drain-done reports go first.
   for (genvar w = 0; w < WAITS; w++) begin : g_offer
     assign wait_whole[w]  = wait_item[w].out.seg_op inside {SEG_DELETE, SEG_FLUSH_ALL};
     assign wait_delete[w] = wait_item[w].out.seg_op == SEG_DELETE;
+    assign wait_data[w]   = wait_item[w].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
     assign wait_drain[w]  = wait_item[w].out.req.source == SOURCE_DRAIN;
     assign deletes_out[w] = wait_used[w] && wait_sent[w] && !wait_done[w] && wait_delete[w];
   end
@@ -320,7 +324,8 @@ module cro_flow_dispatch
     few_deletes = (deletes_out & (deletes_out - 1'b1)) == '0;
     for (int w = 0; w < WAITS; w++) begin
       wait_offer[w] = wait_used[w] && !wait_sent[w] && !wait_id_need[w] &&
-          (!wait_whole[w] || (seg_delete_room && (!wait_delete[w] || few_deletes)));
+          (!wait_whole[w] || (seg_delete_room && (!wait_delete[w] || few_deletes))) &&
+          (!wait_data[w] || seg_data_room);
     end
     offer_any  = wait_offer != '0;
     offer_pick = '0;

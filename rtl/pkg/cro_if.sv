@@ -465,6 +465,9 @@ interface cro_seg_if;
   // a deletion or valid rst offered now is taken without waiting for a drain to end
   logic             delete_room;
 
+  // the same for a data operation
+  logic             data_room;
+
   // cut-through count of a drain created by a cut fill, sent when its verdict leaves
   logic             count_valid;
   seg_ptr_t         count_seg_ptr;
@@ -484,6 +487,7 @@ interface cro_seg_if;
       output op,
       input op_ready,
       input delete_room,
+      input data_room,
       input res_valid,
       input res,
       output count_valid,
@@ -501,6 +505,7 @@ interface cro_seg_if;
       input op,
       output op_ready,
       output delete_room,
+      output data_room,
       output res_valid,
       output res,
       input count_valid,

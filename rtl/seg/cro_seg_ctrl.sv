@@ -203,6 +203,7 @@ module cro_seg_ctrl
       .op                  (seg.op),
       .op_ready            (seg.op_ready),
       .delete_room         (seg.delete_room),
+      .data_room           (seg.data_room),
       .room                (room),
       .back_room           (back_room),
       .gram_room           (gram_room),

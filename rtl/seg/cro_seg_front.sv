@@ -37,6 +37,7 @@ module cro_seg_front
     input  seg_op_t                    op,
     output logic                       op_ready,
     output logic                       delete_room,
+    output logic                       data_room,
     input  logic                       room,
     input  logic                       back_room,
     input  logic                       gram_room,
@@ -193,6 +194,10 @@ module cro_seg_front
   logic                    end_room;
 
   assign end_room = ends_owed + 6'd2 <= 6'(end_free);
+
+  // A stream end in stage 3 has already left ends_owed but is not yet counted by its queue, so
+  // the room shown to dispatch includes it. That room then falls only when an operation is taken.
+  assign data_room = ends_owed + 6'd2 + 6'(end_valid) <= 6'(end_free);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

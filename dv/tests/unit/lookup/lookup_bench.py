@@ -69,6 +69,8 @@ class LookupBench:
         # the slot table may refuse a re-read while the ring read-out uses its port
         self.reread_ready_rate = 1.0
         self.seg_ready_rate = 1.0
+        # cro_seg's room for the stream end of a data operation
+        self.seg_data_room = 1
         self.queues = [deque() for _ in range(PORTS)]
         self.req_queues = [deque() for _ in range(REQ_SLOTS)]
         self.holding = [None] * PORTS
@@ -174,6 +176,7 @@ class LookupBench:
             getattr(dut, f"req{index}").value = 0
         dut.frag_desc.value = 0
         dut.seg_op_ready.value = 0
+        dut.seg_data_room.value = 1
         dut.seg_res_valid.value = 0
         dut.seg_res.value = 0
 
@@ -338,6 +341,7 @@ class LookupBench:
 
         self.seg_ready = int(rng.random() < self.seg_ready_rate)
         dut.seg_op_ready.value = self.seg_ready
+        dut.seg_data_room.value = self.seg_data_room
         result = None
         if self.seg_results and self.seg_results[0][0] <= self.cycle:
             result = self.seg_results.popleft()[1]
@@ -368,7 +372,10 @@ class LookupBench:
             if self.req_holding[index] is not None and int(getattr(dut, f"req{index}_ready").value):
                 seen["req"].append(index)
         if self.seg_ready and int(dut.seg_op_valid.value):
-            seen["seg"] = int(dut.seg_op.value)
+            word = int(dut.seg_op.value)
+            if self.seg_data_room or seg_op_t.unpack(word)["op"] not in (L.SEG_DATA,
+                                                                       L.SEG_DATAGRAM):
+                seen["seg"] = word
         if int(dut.event_valid.value):
             seen["event"] = int(dut.event_data.value)
         inc = int(dut.stat_inc.value)

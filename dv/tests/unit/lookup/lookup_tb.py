@@ -2,8 +2,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cro_model import layout as L
-from cro_model.lookup_model import bucket_address
-from lookup_bench import PORTS, STAT_FCACHE_HITS, STAT_FCACHE_MISSES, LookupBench
+from cro_model.lookup_model import bucket_address, seg_op_t
+from lookup_bench import PORTS, REQ_DRAIN0, STAT_FCACHE_HITS, STAT_FCACHE_MISSES, LookupBench
 import lookup_traffic as T
 
 
@@ -1204,3 +1204,59 @@ async def refused_beyond_held_fin(dut):
     report("refused_beyond_held_fin", f"{checked} records checked in dram, reasons {refusals}, "
            f"then action {cut['action']} lane {cut['lane']} and reason {late['reason']}")
     bench.assert_clean("refused_beyond_held_fin")
+
+
+async def watch_data_offers(dut, seen):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if not int(dut.rst_n.value) or int(dut.seg_data_room.value):
+            continue
+        if int(dut.seg_op_valid.value) and seg_op_t.unpack(int(dut.seg_op.value))["op"] in (
+                L.SEG_DATA, L.SEG_DATAGRAM):
+            seen["offered"] += 1
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def data_waits_for_end_room(dut):
+    # the stand-in for cro_seg shows no room for stream ends while stores and drain-done reports
+    # wait, so only the reports may be offered until the room returns
+    bench = await fresh_bench(dut, 167)
+    rng = bench.rng
+    connections = await establish(bench, [T.random_key(rng) for _ in range(6)], ports=(0, 1))
+    seen = {"offered": 0}
+    watcher = cocotb.start_soon(watch_data_offers(dut, seen))
+
+    bench.seg_data_room = 0
+    await bench.cycles(2)
+    first = len(bench.seg_ops)
+    for connection in connections[:3]:
+        bench.send(connection.desc(0, "AP", offset=connection.sent[0] + 300, length=200))
+    await bench.cycles(200)
+    for index, connection in enumerate(connections):
+        bench.control(L.SOURCE_DRAIN, connection.key, direction=1, index=REQ_DRAIN0 + index % 2)
+    await bench.cycles(400)
+    held = bench.seg_ops[first:]
+    reports = sum(1 for op in held if op["op"] == L.SEG_DRAIN_END)
+    stores = sum(1 for op in held if op["op"] in (L.SEG_DATA, L.SEG_DATAGRAM))
+    waiting = sum(len(pending) for pending in bench.pending)
+    used = bin(int(dut.u_flow.u_dispatch.wait_used.value)).count("1")
+
+    bench.seg_data_room = 1
+    await bench.drain()
+    watcher.cancel()
+    later = sum(1 for op in bench.seg_ops[first + len(held):] if op["op"] == L.SEG_DATA)
+
+    if seen["offered"]:
+        bench.failures.add(f"data operations offered in {seen['offered']} cycles without room")
+    if (reports, stores, used) != (6, 0, 3):
+        bench.failures.add(f"without room: {reports} of 6 drain-done reports taken, {stores} "
+                           f"stores taken, {used} wait slots in use, expected 6, 0 and the "
+                           "three stores")
+    if waiting != 3 or later != 3:
+        bench.failures.add(f"{waiting} verdicts waited for the room, {later} stores taken after "
+                           "it returned, expected 3 and 3")
+    bench.check_all()
+    report("data_waits_for_end_room", f"{reports} drain-done reports taken and {stores} stores "
+           f"taken without room, {later} stores after it")
+    bench.assert_clean("data_waits_for_end_room")
