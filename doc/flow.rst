@@ -58,7 +58,8 @@ Ports
    * - ``seg``
      - ``cro_seg_if.pipe``
      - Segment-store operations and their results. ``seg.delete_room`` from cro_seg says that a
-       deletion or valid RST offered now is taken without waiting for a drain to end.
+       deletion or valid RST offered now is taken without waiting for a drain to end, and
+       ``seg.data_room`` says the same of a ``SEG_DATA`` or ``SEG_DATAGRAM``.
    * - ``table_rd``, ``table_wr``
      - ``cro_mem_*_if.client``
      - ``CLIENT_TABLE``: bucket reads, write-throughs, displacement writes, clear sweep
@@ -454,6 +455,12 @@ queue of deletions waiting for the dying table has room), and a ``SEG_DELETE`` o
 one other deletion is unanswered. At most two deletions are then in cro_seg, so the room cannot
 fall while the operation is offered, and cro_seg takes it without waiting for a drain to end.
 
+A ``SEG_DATA`` or ``SEG_DATAGRAM`` is offered only while cro_seg raises ``data_room`` (its
+stream-end queues have room for the stream end that the operation may make). This room cannot fall
+while the operation is offered either, so the operation never holds the port while drain-done
+reports wait behind it. While ``data_room`` is low the drain-done reports are offered, and the data
+operations wait in their slots.
+
 One item is completed a cycle: the lowest slot whose result has returned, else the head of the main
 queue if it has no segment operation. A returned item that needs a flow ID the handle stack cannot
 give now (`Flow IDs`_) is passed over, and the items behind it go on. The item is completed once
@@ -585,7 +592,8 @@ Checks
    * - ``cro_flow_chk``
      - No descriptor or request slot is taken in reset or before the sweep. Verdicts and
        segment operations hold until taken. A verdict with ``flow_valid`` 0 has ``flow_id`` and
-       ``dir`` 0. A deletion or valid RST is first offered only while ``delete_room`` is set.
+       ``dir`` 0. A deletion or valid RST is first offered only while ``delete_room`` is set,
+       and a ``SEG_DATA`` or ``SEG_DATAGRAM`` only while ``data_room`` is set.
    * - ``cro_flow_hazard_chk``
      - A key is never in two entries. A release finds exactly one entry, an owner finds its
        own. The lookup request holds until taken.

@@ -384,6 +384,14 @@ is the only place where this stream end is made. A held FIN is known only once t
 so every ``SEG_DATA`` and ``SEG_DATAGRAM`` counts one stream end from its admission to its answer,
 with or without ``fin``, and is admitted only while the queues have room for it as well.
 
+``data_room`` tells dispatch that a ``SEG_DATA`` or ``SEG_DATAGRAM`` offered now will be admitted,
+and dispatch offers one only while it is set. It is set while the queues have room for two stream
+ends beyond those counted and beyond a stream end in stage 3, which has already left the count but
+is not yet in its queue. While the operation is offered no other operation is admitted, and only
+counted operations make stream ends, so the room cannot fall before the operation is admitted. A
+data operation therefore never waits on the operation port in front of the drain-done reports
+whose finishes free the drain slots that the queued stream ends need.
+
 The result of a deletion that leaves anything dying has ``hold_handle`` set, and dispatch then
 keeps the handle. ``cro_seg`` counts the dying arrays and the stream ends of each deleted flow
 (16 flows at a time) and returns the handle with its next generation on ``handle_valid`` when the
@@ -1060,7 +1068,8 @@ Checkers
        answers or goes to the plan builder, never both; a stream end has entry 0, start equal to
        stop and exactly one of abort and end_of_stream set; every stream end was counted when its
        operation was admitted; only a deletion waits for the dying table, and its queue never
-       overflows.
+       overflows; ``data_room`` implies the room that admits a data operation and falls only in
+       a cycle in which an operation is admitted.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the

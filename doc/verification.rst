@@ -204,7 +204,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_full_buckets``
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
-       expiry_and_age_probe, recreate_after_reset, reset_in_traffic, refused_beyond_held_fin;
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic, refused_beyond_held_fin,
+       data_waits_for_end_room;
        new_flow_beside_full_buckets (``::test_lookup_full_buckets``)
    * - cro_mem
      - ``tb_cro_mem``
