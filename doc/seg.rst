@@ -450,8 +450,8 @@ changes nothing and waits in a queue of four deletions, apart from the second pa
 round again once the table has room. A deletion is admitted only while that queue has room for
 it. Drain-done operations, pops, reports and counts never wait for the table, so the drains of
 the dying arrays finish and release their entries while the deletion waits. ``delete_room`` tells
-dispatch that both the stream-end queues and this queue have room, and dispatch offers a deletion
-or valid RST only then, with at most two deletions unanswered, so neither waits on the operation
+dispatch that both the stream-end queues, counted as for ``data_room``, and this queue have room,
+and dispatch offers a deletion or valid RST only then, with at most two deletions unanswered, so neither waits on the operation
 port in front of the drain-done reports that make the room.
 
 The cache is direct-mapped by the array number. A request whose array is not in its line parks

@@ -634,7 +634,7 @@ module cro_seg_front
 
   // the deletions in stages 1 and 2 and the one taken back out may all have to wait
   assign parked_room = parked_count <= 3'd1;
-  assign delete_room = end_room && parked_room;
+  assign delete_room = data_room && parked_room;
 
   assign commit_done = s2_valid && s2_req.kind == REQ_COMMIT;
   assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;
