@@ -92,7 +92,7 @@ Storage
      - 8 records with key and home
      - Registers
    * - Lines in use
-     - 32 entries of set, way, a stash-home bit and a drop bit
+     - 32 entries of set, way and a drop bit
      - Registers
 
 The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
@@ -272,8 +272,8 @@ A request may create when it is a port or frag packet and either is a SYN withou
 queue.
 
 Every request sent to cro_tcpst with a line is entered in the list of lines in use, and its
-write-back from dispatch removes the entry of the written set and way, unless it deletes a record
-with a stash home (`Install and write-back`_). Dispatch completes requests
+write-back from dispatch removes the entry of the written set and way, unless it deletes the
+record (`Install and write-back`_). Dispatch completes requests
 that wait for cro_seg out of order, so write-backs may come in any order. The write-back queues
 the line's data. The line was marked dirty when the request was sent.
 
@@ -325,17 +325,26 @@ The write-back buffer sends one entry at a time: a DRAM home as a 64-byte write 
 ``base_flow_table`` + 256 x bucket + 64 x way, a stash home through ``stash_wb``. An entry that is
 offered stays offered until it is taken.
 
-A line whose home is a stash slot is evicted as soon as dispatch writes back its deletion, so that
-the invalid record frees the stash slot at once. The deletion's entry in the list of lines in use
-is kept, marked for a drop, until a drop operation for its set and way is admitted. At stage D
-the drop evicts the line like an install would, when the line is still valid and not pinned, not
-in use and not held by a replaying miss entry, its home is still a stash slot and its record is
-still deleted. Otherwise it does nothing, and the line keeps its slot. A line that was held by
-a replaying miss entry is evicted at the decision stage of the entry's last replay instead, when
-that replay finds the record deleted and does not create it again. No lookup is admitted while
-an entry waits for its drop, so the list of lines in use cannot overflow and the next request of
-the flow meets the line already evicted.
-A deleted line whose home is a bucket stays cached until it is replaced.
+A deleted line is evicted as soon as dispatch writes back its deletion, so that the invalid
+record reaches its home at once and frees its way or stash slot. The deletion's entry in the list
+of lines in use is kept, marked for a drop, until a drop operation for its set and way is
+admitted. At stage D the drop evicts the line like an install would, when the line is still
+valid and not pinned, not in use and not held by a replaying miss entry, and its record is still
+deleted. Otherwise it does nothing, and the line keeps its home. A line that was held by a
+replaying miss entry is evicted at the decision stage of the entry's last replay instead, when
+that replay finds the record deleted and does not create it again. A line that a displacement
+chain had pinned before the deletion stays cached until it is replaced. No lookup is admitted
+while an entry waits for its drop, so the list of lines in use cannot overflow and the next
+request of the flow meets the line already evicted.
+
+A new miss is not offered while a deletion is on its way to its home, that is while a deletion
+is written back, an entry waits for its drop, a drop is in stages A to D or the write-back
+buffer holds an invalid record. The hold is taken from a register, so it starts in the cycle
+after the deletion's write-back and ends a cycle after the last of these. The engine's bucket
+reads for a later miss therefore follow the write of the invalid record in cro_mem, and its
+stash search follows the freed slot. A miss that is already offered stays offered. The
+displacement engine is not held, and an attempt that reads the bucket in that time finds the way
+still in use.
 
 Data RAM conflicts
 ~~~~~~~~~~~~~~~~~~

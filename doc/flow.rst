@@ -340,8 +340,7 @@ A move finds no record when its rehome is refused (the cached record was deleted
 slot read again no longer holds the key (the record was deleted and written back). The chain
 then ends. The slot that move was to fill was emptied by the move before it, unless the move was
 the first one, and it is written with an invalid record. The earlier moves are not made and the
-mover stays in the stash. The engine waits 256 cycles before the next attempt, because a
-deleted line that stays cached refuses every chain through its slot until it is written back.
+mover stays in the stash. The engine waits 256 cycles before the next attempt.
 
 At the end of every chain the engine sends ``unpin`` for each key whose line it had pinned.
 

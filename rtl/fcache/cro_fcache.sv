@@ -163,6 +163,8 @@ module cro_fcache
   logic         [   WB_W-1:0] wb_left_index;
   logic                       wb_hold;
   logic                       wb_offering;
+  logic                       wb_deleting;
+  logic                       deletion_pending;
 
   // pins
   logic                       pin_add;
@@ -291,7 +293,6 @@ module cro_fcache
       .push        (launch && launch_line),
       .push_set    (d_op.set),
       .push_way    (d_way),
-      .push_stash  (d_home.in_stash),
       .pop         (writeback.valid),
       .pop_set     (writeback.set),
       .pop_way     (writeback.way),
@@ -512,6 +513,7 @@ module cro_fcache
       .refusal_no_handle(refusal_no_handle),
       .wb_left          (wb_left),
       .wb_left_index    (wb_left_index),
+      .miss_hold        (deletion_pending),
       .miss_valid       (table_port.miss_valid),
       .miss_ready       (table_port.miss_ready),
       .miss_entry       (table_port.miss_entry),
@@ -563,8 +565,22 @@ module cro_fcache
       .stash_wb_record(table_port.stash_wb_record),
       .offering       (wb_offering),
       .left           (wb_left),
-      .left_index     (wb_left_index)
+      .left_index     (wb_left_index),
+      .deleting       (wb_deleting)
   );
+
+  // A new miss is not offered from a deletion's write-back until its invalid record has left the
+  // write-back buffer, so that the engine reads the freed way or stash slot as free. The flag is
+  // registered to keep it off the miss search, and the write-back covers the cycle this costs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deletion_pending <= 1'b0;
+    end else begin
+      deletion_pending <= (writeback.valid && writeback.delete_flow) || dropping_any ||
+          (a_valid && a_op.kind == OP_DROP) || (t_valid && t_op.kind == OP_DROP) ||
+          (c_valid && c_op.kind == OP_DROP) || (d_valid && d_op.kind == OP_DROP) || wb_deleting;
+    end
+  end
 
   // pinned lines and filled entries
   cro_fcache_pins u_pins (

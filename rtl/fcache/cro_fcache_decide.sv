@@ -139,8 +139,8 @@ module cro_fcache_decide
               // the request ahead deleted the flow, so this one finds it absent
               {launch_status, launch_line, launch_fresh, launch_record} =
                   deleted_record(create, handle_room, op.key);
-              // the last replay frees a stash slot whose drop found the line still replaying
-              if (!launch_line && pop_last && hit && line_valid && home.in_stash) begin
+              // the last replay evicts a deleted line whose drop found it still replaying
+              if (!launch_line && pop_last && hit && line_valid) begin
                 wb_push     = dirty;
                 line_update = 1'b1;
               end
@@ -207,7 +207,7 @@ module cro_fcache_decide
         end
         OP_DROP: begin
           // a line in use or replaying keeps its slot until its own write-back or eviction
-          if (victim_found && line_valid && home.in_stash && !record.fields.valid) begin
+          if (victim_found && line_valid && !record.fields.valid) begin
             wb_push        = dirty;
             line_update    = 1'b1;
             line_valid_new = 1'b0;

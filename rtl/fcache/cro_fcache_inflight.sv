@@ -8,7 +8,6 @@ module cro_fcache_inflight
     input  logic        push,
     input  fcache_set_t push_set,
     input  way_t        push_way,
-    input  logic        push_stash,
     // write-backs may come in any order, so each names its line
     input  logic        pop,
     input  fcache_set_t pop_set,
@@ -16,7 +15,7 @@ module cro_fcache_inflight
     input  logic        pop_delete,
     input  fcache_set_t busy_set,
     output way_mask_t   busy,
-    // lines of deleted stash records, offered for eviction
+    // lines of deleted records, offered for eviction
     output logic        drop_valid,
     output fcache_set_t drop_set,
     output way_t        drop_way,
@@ -25,7 +24,6 @@ module cro_fcache_inflight
 );
 
   logic        [  INFLIGHT-1:0] used;
-  logic        [  INFLIGHT-1:0] stash;
   logic        [  INFLIGHT-1:0] dropping;
   fcache_set_t                  line_set      [INFLIGHT];
   way_t                         line_way      [INFLIGHT];
@@ -57,12 +55,12 @@ module cro_fcache_inflight
     for (int i = 0; i < INFLIGHT; i++) begin
       pop_match[i] = pop && used[i] && !dropping[i] && line_set[i] == pop_set &&
           line_way[i] == pop_way;
-      drop_start[i] = pop_match[i] && pop_delete && stash[i];
+      drop_start[i] = pop_match[i] && pop_delete;
     end
   end
 
-  // A deleted record launched from a stash home keeps its entry until the line is offered for
-  // eviction, so that its slot is freed now rather than when the set next replaces the line.
+  // A deleted record keeps its entry until its line is offered for eviction, so that its way or
+  // stash slot is freed now rather than when the set next replaces the line.
   always_comb begin
     drop_wait = dropping;
     if (drop_valid) begin
@@ -105,7 +103,6 @@ module cro_fcache_inflight
     if (push) begin
       line_set[free_index] <= push_set;
       line_way[free_index] <= push_way;
-      stash[free_index]    <= push_stash;
     end
     if (!drop_valid || drop_taken) begin
       drop_index <= drop_next;

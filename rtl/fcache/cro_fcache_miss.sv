@@ -51,6 +51,7 @@ module cro_fcache_miss
     input  logic                       wb_left,
     input  logic         [   WB_W-1:0] wb_left_index,
     // requests
+    input  logic                       miss_hold,
     output logic                       miss_valid,
     input  logic                       miss_ready,
     output logic         [ MISS_W-1:0] miss_entry,
@@ -190,7 +191,7 @@ module cro_fcache_miss
   // requests to the table engine and the pipeline
   // an offered miss stays offered until the engine takes it
   assign miss_entry = miss_held ? miss_held_entry : miss_pick;
-  assign miss_valid = rst_n && (miss_held || miss_found);
+  assign miss_valid = rst_n && (miss_held || (miss_found && !miss_hold));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -28,10 +28,12 @@ module cro_fcache_wb
     output flow_record_t                      stash_wb_record,
     output logic                              offering,
     output logic                              left,
-    output logic                [   WB_W-1:0] left_index
+    output logic                [   WB_W-1:0] left_index,
+    output logic                              deleting
 );
 
   logic         [WB_ENTRIES-1:0] used;
+  logic         [WB_ENTRIES-1:0] deleted;
   flow_key_t                     key              [WB_ENTRIES];
   home_t                         home             [WB_ENTRIES];
   flow_record_t                  record           [WB_ENTRIES];
@@ -100,6 +102,7 @@ module cro_fcache_wb
   assign issued = (mem_wr.req_valid && mem_wr.req_ready) || (stash_wb_valid && stash_wb_ready);
 
   assign offering = mem_wr.req_valid || stash_wb_valid;
+  assign deleting = (used & deleted) != '0;
   assign left = issued || drop;
   assign left_index = drop ? drop_index : issue;
 
@@ -127,9 +130,10 @@ module cro_fcache_wb
 
   always_ff @(posedge clk) begin
     if (push) begin
-      key[push_index]    <= push_key;
-      home[push_index]   <= push_home;
-      record[push_index] <= push_record;
+      key[push_index]     <= push_key;
+      home[push_index]    <= push_home;
+      record[push_index]  <= push_record;
+      deleted[push_index] <= !push_record.fields.valid;
     end
   end
 

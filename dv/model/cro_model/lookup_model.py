@@ -499,8 +499,8 @@ class LookupModel:
         self.handles_empty_raised = False
         self.flows.pop(flow.key)
         self.table.remove(flow.key)
-        # a stash slot is freed at the deletion, unless the record is created again in its line
-        if not recreate and self.table.ghosts.get(flow.key) == ("stash",):
+        # the slot is freed at the deletion, unless the record is created again in its line
+        if not recreate:
             del self.table.ghosts[flow.key]
         self.handles.release(flow.ident)
         self.deleted += 1

@@ -392,6 +392,111 @@ async def deleted_stash_slot_freed(dut):
     bench.assert_clean("deleted_stash_slot_freed")
 
 
+
+async def wait_stash(bench, target, limit):
+    start = bench.cycle
+    while int(bench.dut.stash_used.value) > target and bench.cycle - start < limit:
+        await RisingEdge(bench.dut.clk)
+    # the last move frees its stash slot before its DRAM write lands
+    await bench.cycles(600)
+    return int(bench.dut.stash_used.value)
+
+
+def delete_by_probe(bench, keys):
+    bench.set_now(bench.now + bench.cfg["idle_timeout"] + 1)
+    for key in keys:
+        bench.control(L.SOURCE_AGE_PROBE, key)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def deleted_bucket_ways_freed(dut):
+    # eight flows hold the ways of one bucket pair and 64 the stash
+    bench = await fresh_bench(dut, 173)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    keys = solver.same_buckets(T.random_key(rng), 76, rng)
+    for key in keys[:72]:
+        bench.send(T.Connection(key, rng, ports=(0, 1)).desc(0, "S"))
+        await bench.drain(settle=20)
+    full = int(dut.stash_used.value)
+    homes = bench.model.table.home
+    in_ways = [key for key in keys[:72] if homes[key][0] == "bucket"]
+
+    # Four flows of the ways are deleted while their lines are cached. The displacement engine
+    # then moves four stash records into the freed ways.
+    await bench.cycles(4)
+    delete_by_probe(bench, in_ways[:4])
+    await bench.drain(settle=40)
+    after_delete = await wait_stash(bench, 60, 6000)
+    deleted = bench.model.deleted
+    bench.check_table()
+
+    for key in keys[72:]:
+        bench.send(T.Connection(key, rng, ports=(0, 1)).desc(0, "S"))
+        await bench.drain(settle=20)
+    fresh = [outcome.verdict["reason"] for outcome in bench.verdict_log[-4:]]
+    refilled = int(dut.stash_used.value)
+
+    if (len(in_ways), deleted) != (8, 4):
+        bench.failures.add(f"{len(in_ways)} flows in ways and {deleted} deleted, expected 8 and 4")
+    if (full, after_delete, refilled) != (64, 60, 64):
+        bench.failures.add(f"stash_used {full} when full, {after_delete} after four deletions in "
+                           f"ways, {refilled} after four new SYNs, expected 64, 60 and 64")
+    if fresh != [L.REASON_NONE] * 4:
+        bench.failures.add(f"reasons of the four new SYNs {fresh}, expected four flows created")
+    bench.check_all()
+    bench.check_table()
+    report("deleted_bucket_ways_freed", f"stash_used {full}, {after_delete} after four deletions "
+           f"in ways, {refilled} after four new SYNs")
+    bench.assert_clean("deleted_bucket_ways_freed")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def deleted_ways_of_three_buckets(dut):
+    # every key has two of buckets A, B and C, so 12 flows hold the ways and 16 the stash
+    bench = await fresh_bench(dut, 167)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    a, b, c = rng.sample(range(1 << bench.cfg["bucket_log2"]), 3)
+    pairs = [(a, b), (b, c), (c, a)] * 14
+    keys = [solver.with_buckets(T.random_key(rng), x, y, rng)[0] for x, y in pairs[:40]]
+    for key in keys[:28]:
+        bench.send(T.Connection(key, rng, ports=(0, 1)).desc(0, "S"))
+        await bench.drain(settle=20, timeout=10000)
+    full = int(dut.stash_used.value)
+    homes = bench.model.table.home
+    in_ways = [key for key in keys[:28] if homes[key][0] == "bucket"]
+    in_stash = [key for key in keys[:28] if homes[key] == ("stash",)]
+
+    # Eight stash flows and six flows of the ways are deleted, the ways last and back to back,
+    # so that no chain has pinned their lines. The engine then fills the six freed ways.
+    await bench.cycles(4)
+    delete_by_probe(bench, in_stash[:8] + in_ways[:6])
+    await bench.drain(settle=40, timeout=10000)
+    after_delete = await wait_stash(bench, 2, 20000)
+    deleted = bench.model.deleted
+    bench.check_table()
+
+    for key in keys[28:]:
+        bench.send(T.Connection(key, rng, ports=(0, 1)).desc(0, "S"))
+        await bench.drain(settle=20, timeout=10000)
+    fresh = [outcome.verdict["reason"] for outcome in bench.verdict_log[-12:]]
+    refilled = int(dut.stash_used.value)
+
+    if (len(in_ways), deleted) != (12, 14):
+        bench.failures.add(f"{len(in_ways)} flows in ways and {deleted} deleted, "
+                           f"expected 12 and 14")
+    if (full, after_delete, refilled) != (16, 2, 14):
+        bench.failures.add(f"stash_used {full} with 28 flows, {after_delete} after 14 deletions, "
+                           f"{refilled} after 12 new SYNs, expected 16, 2 and 14")
+    if fresh != [L.REASON_NONE] * 12:
+        bench.failures.add(f"reasons of the 12 new SYNs {fresh}, expected 12 flows created")
+    bench.check_all()
+    bench.check_table()
+    report("deleted_ways_of_three_buckets", f"stash_used {full} with 28 flows, {after_delete} "
+           f"after 14 deletions, {refilled} after 12 new SYNs")
+    bench.assert_clean("deleted_ways_of_three_buckets")
+
 def chain_keys(solver, rng, buckets):
     """Bucket x holds four flows whose other buckets are full, so a new flow must displace."""
     x, z = buckets[0], buckets[1]
