@@ -92,7 +92,7 @@ Storage
      - 8 records with key and home
      - Registers
    * - Lines in use
-     - 32 entries of set, way and a drop bit
+     - 32 entries of set, way and three drop bits (waiting, offered, waiting for an unpin)
      - Registers
 
 The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
@@ -327,15 +327,19 @@ offered stays offered until it is taken.
 
 A deleted line is evicted as soon as dispatch writes back its deletion, so that the invalid
 record reaches its home at once and frees its way or stash slot. The deletion's entry in the list
-of lines in use is kept, marked for a drop, until a drop operation for its set and way is
-admitted. At stage D the drop evicts the line like an install would, when the line is still
-valid and not pinned, not in use and not held by a replaying miss entry, and its record is still
+of lines in use is kept, marked for a drop, until a drop operation for its set and way has passed
+stage T. At stage D the drop evicts the line like an install would, when the line is still valid
+and not pinned, not in use and not held by a replaying miss entry, and its record is still
 deleted. Otherwise it does nothing, and the line keeps its home. A line that was held by a
 replaying miss entry is evicted at the decision stage of the entry's last replay instead, when
-that replay finds the record deleted and does not create it again. A line that a displacement
-chain had pinned before the deletion stays cached until it is replaced. No lookup is admitted
-while an entry waits for its drop, so the list of lines in use cannot overflow and the next
-request of the flow meets the line already evicted.
+that replay finds the record deleted and does not create it again. No lookup is admitted while
+an entry waits for its drop, so the list of lines in use cannot overflow and the next request of
+the flow meets the line already evicted.
+
+A drop that finds its line pinned at stage T keeps its entry and is offered again after the next
+``unpin``. The line of a record that a displacement chain has moved is pinned until the chain
+ends, and an eviction before then could reach DRAM ahead of the engine's write of the moved
+record. Lookups and new misses therefore wait for the chain in this case.
 
 A new miss is not offered while a deletion is on its way to its home, that is while a deletion
 is written back, an entry waits for its drop, a drop is in stages A to D or the write-back

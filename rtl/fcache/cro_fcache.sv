@@ -288,22 +288,26 @@ module cro_fcache
 
   // lines in use by a request in flight, written back in launch order
   cro_fcache_inflight u_inflight (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push        (launch && launch_line),
-      .push_set    (d_op.set),
-      .push_way    (d_way),
-      .pop         (writeback.valid),
-      .pop_set     (writeback.set),
-      .pop_way     (writeback.way),
-      .pop_delete  (writeback.delete_flow),
-      .busy_set    (t_op.set),
-      .busy        (busy),
-      .drop_valid  (drop_valid),
-      .drop_set    (drop_set),
-      .drop_way    (drop_way),
-      .drop_taken  (take_drop),
-      .dropping_any(dropping_any)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push           (launch && launch_line),
+      .push_set       (d_op.set),
+      .push_way       (d_way),
+      .pop            (writeback.valid),
+      .pop_set        (writeback.set),
+      .pop_way        (writeback.way),
+      .pop_delete     (writeback.delete_flow),
+      .busy_set       (t_op.set),
+      .busy           (busy),
+      .drop_valid     (drop_valid),
+      .drop_set       (drop_set),
+      .drop_way       (drop_way),
+      .drop_taken     (take_drop),
+      .dropping_any   (dropping_any),
+      .drop_end       (t_valid && t_op.kind == OP_DROP),
+      .drop_end_way   (t_op.way),
+      .drop_end_pinned(tag_pin[t_op.way] && tag_valid[t_op.way]),
+      .unpin          (table_port.unpin_valid)
   );
 
   always_ff @(posedge clk) begin

@@ -20,11 +20,19 @@ module cro_fcache_inflight
     output fcache_set_t drop_set,
     output way_t        drop_way,
     input  logic        drop_taken,
-    output logic        dropping_any
+    output logic        dropping_any,
+    // the drop at T, which waits for an unpin while its line is pinned
+    input  logic        drop_end,
+    input  way_t        drop_end_way,
+    input  logic        drop_end_pinned,
+    input  logic        unpin
 );
 
   logic        [  INFLIGHT-1:0] used;
   logic        [  INFLIGHT-1:0] dropping;
+  logic        [  INFLIGHT-1:0] ready;
+  logic        [  INFLIGHT-1:0] waiting;
+  logic        [  INFLIGHT-1:0] drop_match;
   fcache_set_t                  line_set      [INFLIGHT];
   way_t                         line_way      [INFLIGHT];
   logic        [INFLIGHT_W-1:0] free_index;
@@ -56,13 +64,17 @@ module cro_fcache_inflight
       pop_match[i] = pop && used[i] && !dropping[i] && line_set[i] == pop_set &&
           line_way[i] == pop_way;
       drop_start[i] = pop_match[i] && pop_delete;
+      drop_match[i] = drop_end && dropping[i] && !ready[i] && !waiting[i] &&
+          line_set[i] == busy_set && line_way[i] == drop_end_way;
     end
   end
 
-  // A deleted record keeps its entry until its line is offered for eviction, so that its way or
-  // stash slot is freed now rather than when the set next replaces the line.
+  // A deleted record keeps its entry until its drop has passed T, so that its way or stash slot
+  // is freed now rather than when the set next replaces the line. A drop that finds its line
+  // pinned by a displacement chain is offered again after the next unpin, because an eviction
+  // before the chain ends could reach DRAM ahead of the engine's write of the moved record.
   always_comb begin
-    drop_wait = dropping;
+    drop_wait = dropping & ready;
     if (drop_valid) begin
       drop_wait[drop_index] = 1'b0;
     end
@@ -82,16 +94,21 @@ module cro_fcache_inflight
     if (!rst_n) begin
       used       <= '0;
       dropping   <= '0;
+      ready      <= '0;
+      waiting    <= '0;
       drop_valid <= 1'b0;
     end else begin
-      used     <= used & ~(pop_match & ~drop_start);
-      dropping <= dropping | drop_start;
+      used     <= used & ~(pop_match & ~drop_start) & ~(drop_match & {INFLIGHT{!drop_end_pinned}});
+      dropping <= (dropping | drop_start) & ~(drop_match & {INFLIGHT{!drop_end_pinned}});
+      ready    <= (ready | drop_start | (waiting & {INFLIGHT{unpin}}) |
+          (drop_match & {INFLIGHT{drop_end_pinned && unpin}}));
+      waiting  <= (waiting & {INFLIGHT{!unpin}}) |
+          (drop_match & {INFLIGHT{drop_end_pinned && !unpin}});
       if (push) begin
         used[free_index] <= 1'b1;
       end
       if (drop_valid && drop_taken) begin
-        used[drop_index]     <= 1'b0;
-        dropping[drop_index] <= 1'b0;
+        ready[drop_index] <= 1'b0;
       end
       if (!drop_valid || drop_taken) begin
         drop_valid <= drop_found;

@@ -497,6 +497,55 @@ async def deleted_ways_of_three_buckets(dut):
            f"after 14 deletions, {refilled} after 12 new SYNs")
     bench.assert_clean("deleted_ways_of_three_buckets")
 
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def deleted_pinned_victim(dut):
+    # Buckets x and z and the eight buckets y behind their flows are full, so the newcomer's chain
+    # moves a flow of one y into a spare bucket, then a flow of x or z into that y.
+    bench = await fresh_bench(dut, 177)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    buckets = rng.sample(range(1 << bench.cfg["bucket_log2"]), 26)
+    x, z, ys, spare = buckets[0], buckets[1], buckets[2:10], buckets[10:]
+    first = [solver.with_buckets(T.random_key(rng), x if index < 4 else z, ys[index], rng)[0]
+             for index in range(8)]
+    second = [solver.with_buckets(T.random_key(rng), y, spare[(index * 4 + way) % 16], rng)[0]
+              for index, y in enumerate(ys) for way in range(4)]
+    newcomer = solver.with_buckets(T.random_key(rng), x, z, rng)[0]
+    await establish(bench, second, ports=(0, 1), data=False)
+    await establish(bench, first, ports=(0, 1), data=False)
+
+    # The lines of x and z are evicted, so the chain's second move reads its record from DRAM
+    # while the first move's line stays pinned.
+    await evict_sets(bench, first, per_set=6)
+    await bench.feed([T.Connection(key, rng, ports=(1, 1)).desc(0, "A") for key in second])
+    await bench.drain()
+    bench.set_now(bench.now + bench.cfg["idle_timeout"] + 1)
+    await bench.cycles(4)
+    bench.send(T.Connection(newcomer, rng, ports=(0, 0)).desc(0, "S"))
+
+    # the first pinned line is that of the last rehome, whose flow is deleted while pinned
+    start = bench.cycle
+    while not int(dut.u_fcache.u_pins.used.value) and bench.cycle - start < 4000:
+        await RisingEdge(dut.clk)
+    victim = int(dut.u_fcache.u_admit.rehome_key_q.value)
+    pinned = bench.cycle - start < 4000
+    bench.control(L.SOURCE_AGE_PROBE, victim)
+    await bench.drain(settle=40)
+    stash = await wait_stash(bench, 0, 4000)
+
+    if not pinned:
+        bench.failures.add("no line was pinned within 4000 cycles of the newcomer's SYN")
+    if victim not in second or bench.model.flow_of(victim) is not None:
+        bench.failures.add(f"pinned key {victim:#x} is not a deleted flow of the buckets y")
+    if stash != 0:
+        bench.failures.add(f"stash_used {stash} after the chain, expected 0")
+    bench.check_all()
+    placed = bench.check_table()
+    report("deleted_pinned_victim", f"{bench.model.deleted} flow deleted while pinned, "
+           f"stash_used {stash}, {len(placed)} records in DRAM")
+    bench.assert_clean("deleted_pinned_victim")
+
 def chain_keys(solver, rng, buckets):
     """Bucket x holds four flows whose other buckets are full, so a new flow must displace."""
     x, z = buckets[0], buckets[1]
