@@ -205,7 +205,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
        expiry_and_age_probe, recreate_after_reset, reset_in_traffic, deleted_bucket_ways_freed,
-       deleted_ways_of_three_buckets; new_flow_beside_full_buckets (``::test_lookup_full_buckets``)
+       deleted_ways_of_three_buckets, deleted_pinned_victim; new_flow_beside_full_buckets
+       (``::test_lookup_full_buckets``)
    * - cro_mem
      - ``tb_cro_mem``
      - ``unit/mem/test_mem.py::test_mem``
