@@ -92,7 +92,7 @@ Storage
      - 8 records with key and home
      - Registers
    * - Lines in use
-     - 32 entries of set, way and three drop bits (waiting, offered, waiting for an unpin)
+     - 32 entries of set, way and three drop bits (deleted, ready to offer, waiting for an unpin)
      - Registers
 
 The tag of a line is its home (``home_t``), which is unique to a record. A lookup takes as
@@ -339,7 +339,8 @@ the flow meets the line already evicted.
 A drop that finds its line pinned at stage T keeps its entry and is offered again after the next
 ``unpin``. The line of a record that a displacement chain has moved is pinned until the chain
 ends, and an eviction before then could reach DRAM ahead of the engine's write of the moved
-record. Lookups and new misses therefore wait for the chain in this case.
+record. The entry still waits for its drop, so lookups and new misses wait for the end of the
+chain.
 
 A new miss is not offered while a deletion is on its way to its home, that is while a deletion
 is written back, an entry waits for its drop, a drop is in stages A to D or the write-back

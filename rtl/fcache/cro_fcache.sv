@@ -575,7 +575,8 @@ module cro_fcache
 
   // A new miss is not offered from a deletion's write-back until its invalid record has left the
   // write-back buffer, so that the engine reads the freed way or stash slot as free. The flag is
-  // registered to keep it off the miss search, and the write-back covers the cycle this costs.
+  // registered to keep it off the miss search. It is set by the write-back itself, so the hold
+  // starts in the cycle after it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deletion_pending <= 1'b0;

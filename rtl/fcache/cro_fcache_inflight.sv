@@ -33,6 +33,7 @@ module cro_fcache_inflight
   logic        [  INFLIGHT-1:0] ready;
   logic        [  INFLIGHT-1:0] waiting;
   logic        [  INFLIGHT-1:0] drop_match;
+  logic        [  INFLIGHT-1:0] drop_done;
   fcache_set_t                  line_set      [INFLIGHT];
   way_t                         line_way      [INFLIGHT];
   logic        [INFLIGHT_W-1:0] free_index;
@@ -66,6 +67,7 @@ module cro_fcache_inflight
       drop_start[i] = pop_match[i] && pop_delete;
       drop_match[i] = drop_end && dropping[i] && !ready[i] && !waiting[i] &&
           line_set[i] == busy_set && line_way[i] == drop_end_way;
+      drop_done[i] = drop_match[i] && !drop_end_pinned;
     end
   end
 
@@ -98,10 +100,10 @@ module cro_fcache_inflight
       waiting    <= '0;
       drop_valid <= 1'b0;
     end else begin
-      used     <= used & ~(pop_match & ~drop_start) & ~(drop_match & {INFLIGHT{!drop_end_pinned}});
-      dropping <= (dropping | drop_start) & ~(drop_match & {INFLIGHT{!drop_end_pinned}});
-      ready    <= (ready | drop_start | (waiting & {INFLIGHT{unpin}}) |
-          (drop_match & {INFLIGHT{drop_end_pinned && unpin}}));
+      used     <= used & ~(pop_match & ~drop_start) & ~drop_done;
+      dropping <= (dropping | drop_start) & ~drop_done;
+      ready    <= ready | drop_start | (waiting & {INFLIGHT{unpin}}) |
+          (drop_match & {INFLIGHT{drop_end_pinned && unpin}});
       waiting  <= (waiting & {INFLIGHT{!unpin}}) |
           (drop_match & {INFLIGHT{drop_end_pinned && !unpin}});
       if (push) begin
