@@ -356,6 +356,17 @@ a machine shared with other runs.
      - 492,655
      - 172.6
      - 0 of 91,267
+   * - cro_fcache, stage A held while a data write queue is long, and the drop of a deleted
+       line whose home is a stash slot
+     - 20 min
+     - 494,995
+     - 230.5
+     - 0 of 92,224
+   * - cro_fcache, every deleted line dropped, new misses held while a deletion is on its way
+     - 20 min
+     - 496,956
+     - 203.5
+     - 0 of 92,265
 
 cro_fcache
 ~~~~~~~~~~
@@ -417,8 +428,11 @@ register per macro. A ``keep`` attribute on those registers stops Yosys from mer
 netlist of the fourth run holds all 128 of them (2 per home macro, 4 per set-state macro). The miss
 entries choose the next install a cycle ahead and offer it from registers. The admitted operation
 is registered in a new stage A, which drives the read address of the tag RAMs. The fourth run was
-made on the tree of these changes. The wait of stage A while a data write queue is long and the
-threshold of three queued writes (:doc:`fcache`) came after it and have not been synthesized.
+made on the tree of these changes. The fifth run added the wait of stage A while a data write
+queue is long, the threshold of three queued writes and the drop of a deleted line whose home is a
+stash slot (:doc:`fcache`), and the sixth the drop of every deleted line with the hold of new
+misses. Both meet timing, and in both the worst path runs from the unsent flags of the miss
+entries to the read address of the merged-request queue, 47 and 48 cells deep.
 
 Every endpoint of the fourth run meets timing. The worst five endpoint groups are:
 

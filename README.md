@@ -121,12 +121,12 @@ release, before cro_frag was added and before the slot table of cro_parse was ha
 cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
 tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
 changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow run was
-made before drain-done reports went straight to dispatch, the cro_fcache run on the tree before
-its last two changes (see Known issues), and neither cro_flow nor cro_fcache nor cro_parse was
-synthesized after this release's changes to them: the one-entry head registers of the dispatch
-queue and of the read-out verdict queue, the hold that stale lookup slots put on the displacement
-engine, the fields that dispatch puts back for a store refused for a held FIN, and the stash-slot
-drop of cro_fcache (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
+made before drain-done reports went straight to dispatch, and the cro_fcache run on this
+release's cro_fcache. Neither cro_flow nor cro_parse was synthesized after this release's changes
+to them: the one-entry head registers of the dispatch queue and of the read-out verdict queue, the
+hold that stale lookup slots put on the displacement engine, the fields that dispatch puts back for
+a store refused for a held FIN, and the offer of data operations by stream-end room
+(`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
 ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
 counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
@@ -138,7 +138,7 @@ macros of the elaborated design as `make synth` does.
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
 | cro_flow | 362,247 | 89 | 172,992 | 187.6 | 0 of 51,302 |
-| cro_fcache | 492,655 | 144 | 4,548,096 | 172.6 | 0 of 91,267 |
+| cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
@@ -184,7 +184,6 @@ their stimulus in the unit and top-level tests named.
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
 | Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on the previous release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
 | On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
-| cro_fcache meets 2,604 ps alone (+172.6 ps) on the tree before its last two changes, which stop admission at three queued writes of a data bank instead of two and make stage A wait while a queue is long, and add the drop operation that evicts a deleted line, with the hold of new misses until its invalid record has left the write-back buffer; neither change has been synthesized | the extra tag-read stage A made the write queues reach two entries about four times as often and `sustained_hits` fell to 0.941; why was not found. Each eight-entry write queue is now bounded at exactly eight writes, which `cro_fcache_data_chk` asserts, where the margin was one before |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
