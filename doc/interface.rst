@@ -1126,7 +1126,10 @@ segment that ends at the in-order point when a store could take it past 1,023 bl
 bytes. That segment is closed, and the packet's bytes start a new segment at the in-order point
 behind it, which is delivered after it without a gap. A segment may therefore start where another
 ends only if it starts at or before the in-order point. A packet that would make a
-ninth segment is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). When in-order payload
+ninth segment is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). The array holds nine
+segments in all, counting those at or before the in-order point, so a direction whose drains cannot
+start holds at most about 9 x 1,023 blocks of in-order bytes. Its next in-order packet that needs
+a segment is refused in the same way, and its bytes are skipped with a gap marker. When in-order payload
 reaches the first segment, the first segment becomes deliverable and is drained after the packet.
 
 Stored bytes are held in 256-byte pool blocks. A new segment starts at the beginning of a block,
