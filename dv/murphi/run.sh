@@ -113,6 +113,20 @@ for model in $models; do
         verify seg_msg_nodying "$(variant seg_msg nodying \
             's/^  FIX_DYING : true;/  FIX_DYING : false;/')" \
             "every block is freed" 1
+        # FIN on one flow of four packets; the full run fills both entries with a range of one byte
+        fin='s/^  FIN : false;/  FIN : true;/; s/^  PACKETS_OLD : 3;/  PACKETS_OLD : 4;/; s/^  PACKETS_NEW : 1;/  PACKETS_NEW : 0;/'
+        full='s/^  RANGE : 2;/  RANGE : 1;/; s/^  SEGMENTS : 2;/  SEGMENTS : 1;/'
+        verify seg_msg_fin "$(variant seg_msg fin "$fin")" pass
+        verify seg_msg_full "$(variant seg_msg full "$fin; $full")" pass
+        verify seg_msg_noclose "$(variant seg_msg noclose \
+            's/^  FIX_CLOSE : true;/  FIX_CLOSE : false;/')" \
+            "an entry that ends at the in-order point stays within its field range" 1
+        verify seg_msg_nofinwindow "$(variant seg_msg nofinwindow \
+            "$fin; s/^  FIX_FIN_WINDOW : true;/  FIX_FIN_WINDOW : false;/")" \
+            "every accepted byte is delivered before the stream end" 1
+        verify seg_msg_nofinend "$(variant seg_msg nofinend \
+            "$fin; s/^  FIX_FIN_END : true;/  FIX_FIN_END : false;/")" \
+            "a FIN that the in-order point reaches ends the stream" 1
         # admission alone, with the dying table and the spill queue at one entry
         admit='s/^  ADMIT : false;/  ADMIT : true;/; s/^  DATA : true;/  DATA : false;/'
         verify seg_msg_admit "$(variant seg_msg admit "$admit")" pass 1

@@ -15,6 +15,13 @@ const
   FIX_GEN : true;
   -- false frees a deleted flow's array at once instead of keeping it dying
   FIX_DYING : true;
+  -- false lets in-order bytes grow the entry that ends at the in-order point past its field
+  -- range while its drain waits or is queued
+  FIX_CLOSE : true;
+  -- false holds a FIN below held bytes or below a held FIN
+  FIX_FIN_WINDOW : true;
+  -- false ends a stream without a drain only at the FIN of the packet in hand
+  FIX_FIN_END : true;
   LAST_WINS : true;
 
   -- admission of requests into the array pipe (R22), checked on its own with DATA false
@@ -29,13 +36,17 @@ const
   SPILL_DEPTH : 1;
   LIST_DEPTH : 1;
 
+  FIN : false;
   UNITS : 4;
+  -- bytes an entry's length field can hold
+  RANGE : 2;
   BLOCK_UNITS : 2;
   BLOCKS : 6;
   LEAF_ENTRIES : 2;
   LEAVES : 6;
   SEGMENTS : 2;
   SEG_SLOTS : SEGMENTS + 1;
+  ENTRIES : SEGMENTS + 1;
   ARRAYS : 2;
   PLANS : 3;
   NODE_WRITES : 5;
@@ -48,6 +59,7 @@ const
   READY_DEPTH : 2;
   PUB_DEPTH : 3;
   EXTEND_DEPTH : 3;
+  END_DEPTH : 2;
 
 type
   gen_t : 0..1;
@@ -77,7 +89,7 @@ type
   admit_flow_e : enum { AF_LIVE, AF_DELETE, AF_WAIT, AF_DYING, AF_GONE };
   kind_e : enum { K_NEW, K_CMP, K_OVR };
   drain_e : enum { D_NONE, D_PENDING, D_QUEUED, D_RUNNING };
-  slot_e : enum { S_IDLE, S_WAIT, S_RUN, S_DONE };
+  slot_e : enum { S_IDLE, S_WAIT, S_RUN, S_DONE, S_END };
 
   entry_word_t : record
     block : block_t;
@@ -140,12 +152,14 @@ type
     head : leaf_t;
     cut : cut_t;
     gap : boolean;
+    eos : boolean;
   end;
 
   publish_t : record
     push : boolean;
     desc : drain_desc_t;
     stop : pos_t;
+    eos : boolean;
     wait : array[plan_t] of boolean;
   end;
 
@@ -156,7 +170,9 @@ type
     segments : 0..SEG_SLOTS;
     seg : array[0..SEG_SLOTS-1] of segment_t;
     drain : drain_e;
+    start : pos_t;
     stop : pos_t;
+    eos : boolean;
     tail : leaf_t;
     pubs : 0..PUB_DEPTH;
     pub : array[0..PUB_DEPTH-1] of publish_t;
@@ -164,9 +180,15 @@ type
 
   cut_entry_t : record
     gen : gen_t;
-    start : unit_t;
+    start : pos_t;
     stop : pos_t;
     variant : 0..1;
+    eos : boolean;
+  end;
+
+  end_entry_t : record
+    gen : gen_t;
+    cut : cut_t;
   end;
 
   slot_state_t : record
@@ -175,6 +197,7 @@ type
     stop : pos_t;
     pos : pos_t;
     gap : boolean;
+    eos : boolean;
     leaf : leaf_t;
     snap : leaf_node_t;
     index : count_t;
@@ -185,6 +208,7 @@ type
     gen : gen_t;
     owner : array_t;
     stop : pos_t;
+    eos : boolean;
   end;
 
 var
@@ -203,6 +227,11 @@ var
   arr : array[array_t] of array_entry_t;
   array_of : array[gen_t] of array_ref_t;
   next_seq : array[gen_t] of pos_t;
+  -- delivered, cut through or queued for a drain
+  queued : array[gen_t] of pos_t;
+  fin_valid : array[gen_t] of boolean;
+  fin_at : array[gen_t] of pos_t;
+  end_made : array[gen_t] of boolean;
   plan : array[plan_t] of plan_entry_t;
   cuts : cut_t;
 
@@ -216,6 +245,8 @@ var
   finish : report_t;
   done_valid : boolean;
   done : report_t;
+  end_count : 0..END_DEPTH;
+  end_queue : array[0..END_DEPTH-1] of end_entry_t;
 
   -- lane
   cut_count : 0..CUT_DEPTH;
@@ -231,6 +262,7 @@ var
   expect : array[gen_t] of array[unit_t] of value_t;
   location : array[gen_t] of array[unit_t] of location_t;
   delivered : array[gen_t] of pos_t;
+  ended : array[gen_t] of boolean;
 
   -- plan under construction
   fresh : plan_entry_t;
@@ -283,6 +315,49 @@ begin
     endif;
   endfor;
   return SEG_SLOTS;
+end;
+
+function entries_used(a : array_t) : 0..SEG_SLOTS+1;
+begin
+  if arr[a].drain = D_NONE then return arr[a].segments; endif;
+  return arr[a].segments + 1;
+end;
+
+function holes(a : array_t; n : pos_t) : 0..SEG_SLOTS;
+var h : 0..SEG_SLOTS;
+begin
+  h := 0;
+  for i : 0..SEG_SLOTS-1 do
+    if i < arr[a].segments then
+      if arr[a].seg[i].start > n then h := h + 1; endif;
+    endif;
+  endfor;
+  return h;
+end;
+
+-- the in-order point has reached or passed the FIN, so the direction is closed
+function closed(g : gen_t) : boolean;
+begin
+  return fin_valid[g] & next_seq[g] >= fin_at[g];
+end;
+
+-- refused packets change nothing, so they are not generated
+function out_of_window(g : gen_t; e : pos_t; fin : boolean) : boolean;
+var a : array_ref_t;
+begin
+  if fin_valid[g] then
+    if e > fin_at[g] then return true; endif;
+    if fin & FIX_FIN_WINDOW & e < fin_at[g] then return true; endif;
+  endif;
+  a := array_of[g];
+  if fin & FIX_FIN_WINDOW & a != ARRAYS then
+    for i : 0..SEG_SLOTS-1 do
+      if i < arr[a].segments then
+        if arr[a].seg[i].stop > e then return true; endif;
+      endif;
+    endfor;
+  endif;
+  return false;
 end;
 
 function plan_writes_leaf(q : plan_t; n : leaf_t) : boolean;
@@ -621,6 +696,7 @@ begin
   arr[a].pub[p].push := push;
   undefine arr[a].pub[p].desc;
   arr[a].pub[p].stop := arr[a].stop;
+  arr[a].pub[p].eos := arr[a].eos;
   for r : plan_t do
     if PUBLISH = 0 then
       arr[a].pub[p].wait[r] := false;
@@ -642,9 +718,12 @@ begin
   assert arr[a].drain = D_NONE & arr[a].segments > 0 "one drain per direction";
   give_to_drain(g, arr[a].seg[0].head, arr[a].seg[0].tail);
   arr[a].drain := D_PENDING;
+  arr[a].start := arr[a].seg[0].start;
   arr[a].stop := arr[a].seg[0].stop;
+  arr[a].eos := fin_valid[g] & !end_made[g] & fin_at[g] = arr[a].stop;
+  if arr[a].eos then end_made[g] := true; endif;
   arr[a].tail := arr[a].seg[0].tail;
-  next_seq[g] := arr[a].seg[0].stop;
+  if next_seq[g] < arr[a].stop then next_seq[g] := arr[a].stop; endif;
   add_publish(a, q, true);
   p := arr[a].pubs - 1;
   arr[a].pub[p].desc.gen := g;
@@ -653,8 +732,44 @@ begin
   arr[a].pub[p].desc.stop := arr[a].seg[0].stop;
   arr[a].pub[p].desc.head := arr[a].seg[0].head;
   arr[a].pub[p].desc.cut := cuts;
-  arr[a].pub[p].desc.gap := gap;
+  arr[a].pub[p].desc.gap := gap | arr[a].start > queued[g];
+  arr[a].pub[p].desc.eos := arr[a].eos;
+  if queued[g] < arr[a].stop then queued[g] := arr[a].stop; endif;
   remove_segment(a, 0);
+end;
+
+-- the drain ends the stream at its stop; a pending publication still carries the flag
+procedure drain_ends_stream(a : array_t);
+var p : 0..PUB_DEPTH;
+begin
+  arr[a].eos := true;
+  end_made[arr[a].gen] := true;
+  if arr[a].pubs > 0 then
+    p := arr[a].pubs - 1;
+    arr[a].pub[p].eos := true;
+    if arr[a].pub[p].push then arr[a].pub[p].desc.eos := true; endif;
+  else
+    add_publish(a, PLANS, false);
+  endif;
+end;
+
+-- once n is at a held FIN, the stream ends exactly there
+procedure settle_fin(g : gen_t; own : boolean);
+var a : array_ref_t;
+begin
+  if fin_valid[g] & !end_made[g] & next_seq[g] = fin_at[g] then
+    a := array_of[g];
+    if a != ARRAYS & (arr[a].segments > 0 | arr[a].drain != D_NONE) then
+      -- closed segments queued behind the drain take the flag when their own drain is made
+      if arr[a].segments = 0 & arr[a].stop = fin_at[g] then drain_ends_stream(a); endif;
+    elsif FIX_FIN_END | own then
+      assert end_count < END_DEPTH "stream-end queue overflow";
+      end_queue[end_count].gen := g;
+      end_queue[end_count].cut := cuts;
+      end_count := end_count + 1;
+      end_made[g] := true;
+    endif;
+  endif;
 end;
 
 procedure release_array(a : array_t);
@@ -683,32 +798,42 @@ begin
   error "segment arrays run out";
 end;
 
-procedure cut_through(g : gen_t; x : unit_t; y : pos_t; variant : 0..1);
+procedure cut_through(g : gen_t; x : pos_t; y : pos_t; variant : 0..1; fin : boolean);
 begin
   assert cut_count < CUT_DEPTH "cut-through queue overflow";
   cut_queue[cut_count].gen := g;
   cut_queue[cut_count].start := x;
   cut_queue[cut_count].stop := y;
   cut_queue[cut_count].variant := variant;
+  cut_queue[cut_count].eos := fin;
   cut_count := cut_count + 1;
   cuts := cuts + 1;
   for u : unit_t do
     if x <= u & u < y then expect[g][u] := byte_value(u, variant); endif;
   endfor;
   next_seq[g] := y;
+  queued[g] := y;
+  if fin then
+    fin_valid[g] := true;
+    fin_at[g] := y;
+    end_made[g] := true;
+  endif;
 end;
 
 -- one data packet of the current flow, trimmed to the in-order point
-procedure packet(g : gen_t; s : unit_t; e : pos_t; variant : 0..1; port : 0..1);
+procedure packet(g : gen_t; s : unit_t; e : pos_t; variant : 0..1; port : 0..1; fin : boolean);
 var a : array_ref_t;
     x : unit_t;
     p : pos_t;
     y : pos_t;
+    reach : pos_t;
     run : boolean;
     left : 0..SEG_SLOTS;
     right : 0..SEG_SLOTS;
+    last : 0..SEG_SLOTS;
     in_order : boolean;
     to_drain : boolean;
+    close : boolean;
     q : plan_ref_t;
     t : leaf_t;
     v : value_t;
@@ -718,15 +843,15 @@ begin
   if x < next_seq[g] then x := next_seq[g]; endif;
   in_order := x = next_seq[g];
 
-  -- cut through when nothing of the direction is queued and no buffered byte is overlapped
-  if in_order & port = 0 then
+  -- cut through when nothing of the direction is queued or owed and no buffered byte is overlapped
+  if in_order & port = 0 & queued[g] = next_seq[g] then
     if a = ARRAYS then
-      cut_through(g, x, e, variant);
+      cut_through(g, x, e, variant, fin);
       return;
     endif;
     if arr[a].drain = D_NONE
        & (arr[a].segments = 0 | e <= arr[a].seg[0].start) then
-      cut_through(g, x, e, variant);
+      cut_through(g, x, e, variant, fin);
       if arr[a].segments > 0 then
         if arr[a].seg[0].start = e then make_drain(a, PLANS, false); endif;
       endif;
@@ -745,16 +870,47 @@ begin
     endif;
   endfor;
 
-  to_drain := in_order & arr[a].drain != D_NONE;
+  -- in-order bytes extend the entry that ends at n, a closed segment queued behind the drain
+  -- or else the drain itself
+  last := SEG_SLOTS;
+  if in_order & arr[a].drain != D_NONE then last := segment_ending(a, x); endif;
+  close := false;
   left := SEG_SLOTS;
   right := SEG_SLOTS;
   if run then
-    if !to_drain then left := segment_ending(a, p); endif;
     right := segment_starting(a, y);
+    if in_order & arr[a].drain != D_NONE then
+      reach := y;
+      if right != SEG_SLOTS then reach := arr[a].seg[right].stop; endif;
+      if last != SEG_SLOTS then
+        close := FIX_CLOSE & reach - arr[a].seg[last].start > RANGE;
+      elsif arr[a].stop != next_seq[g] then
+        -- in-order bytes were skipped, so no entry ends at n
+        close := true;
+      else
+        -- the head of a running drain is rebased instead
+        close := FIX_CLOSE & arr[a].drain != D_RUNNING & reach - arr[a].start > RANGE;
+      endif;
+    endif;
+  endif;
+  to_drain := in_order & arr[a].drain != D_NONE & last = SEG_SLOTS & !close;
+  if run & !to_drain & !close then left := segment_ending(a, p); endif;
+
+  if run then
     -- a ninth hole: nothing of the packet is stored
-    if !to_drain & !in_order & left = SEG_SLOTS & right = SEG_SLOTS
-       & arr[a].segments = SEGMENTS then
+    if !in_order & left = SEG_SLOTS & right = SEG_SLOTS
+       & (holes(a, next_seq[g]) = SEGMENTS | entries_used(a) = ENTRIES) then
       if arr[a].segments = 0 & arr[a].drain = D_NONE then release_array(a); endif;
+      return;
+    endif;
+
+    -- no entry left behind a closed one: the in-order bytes are skipped with a gap marker
+    if close & right = SEG_SLOTS & entries_used(a) = ENTRIES then
+      next_seq[g] := e;
+      if fin then
+        fin_valid[g] := true;
+        fin_at[g] := e;
+      endif;
       return;
     endif;
   endif;
@@ -802,7 +958,10 @@ begin
         arr[a].stop := arr[a].seg[right].stop;
         remove_segment(a, right);
       endif;
+      assert arr[a].drain = D_RUNNING | arr[a].stop - arr[a].start <= RANGE
+             "an entry that ends at the in-order point stays within its field range";
       next_seq[g] := arr[a].stop;
+      queued[g] := arr[a].stop;
     elsif left != SEG_SLOTS then
       t := arr[a].seg[left].tail;
       for u : unit_t do
@@ -817,8 +976,14 @@ begin
         arr[a].seg[left].stop := arr[a].seg[right].stop;
         remove_segment(a, right);
       endif;
+      if in_order then
+        assert arr[a].seg[left].stop - arr[a].seg[left].start <= RANGE
+               "an entry that ends at the in-order point stays within its field range";
+        next_seq[g] := arr[a].seg[left].stop;
+      endif;
     elsif right != SEG_SLOTS then
       prepend_run(g, p, y, variant, a, right);
+      if close then next_seq[g] := arr[a].seg[right].stop; endif;
     else
       -- a new segment, inserted in order
       assert arr[a].segments < SEG_SLOTS "segment array overflow";
@@ -840,6 +1005,7 @@ begin
       arr[a].seg[right].tail := t;
       arr[a].seg[right].start := p;
       arr[a].seg[right].stop := y;
+      if close then next_seq[g] := y; endif;
     endif;
   elsif to_drain then
     next_seq[g] := arr[a].stop;
@@ -847,6 +1013,10 @@ begin
 
   plan[q] := fresh;
   undefine fresh;
+  if fin then
+    fin_valid[g] := true;
+    fin_at[g] := e;
+  endif;
 
   -- publish what the drain may now read
   if to_drain then
@@ -857,8 +1027,25 @@ begin
   endif;
 end;
 
+-- a FIN without payload at f
+procedure fin_only(g : gen_t; f : pos_t; port : 0..1);
+var a : array_ref_t;
+    idle : boolean;
+begin
+  a := array_of[g];
+  idle := a = ARRAYS;
+  if !idle then idle := arr[a].segments = 0 & arr[a].drain = D_NONE; endif;
+  if f = next_seq[g] & port = 0 & queued[g] = f & idle then
+    cut_through(g, f, f, 0, true);
+  else
+    fin_valid[g] := true;
+    fin_at[g] := f;
+  endif;
+end;
+
 procedure deliver(g : gen_t; u : unit_t; x : value_t; gap : boolean);
 begin
+  assert !ended[g] "nothing of a direction follows its stream end";
   assert u = delivered[g] | (gap & u > delivered[g]) "bytes are delivered in order, each once";
   for k : unit_t do
     if delivered[g] <= k & k < u then
@@ -869,10 +1056,22 @@ begin
   delivered[g] := u + 1;
 end;
 
+procedure end_stream(g : gen_t);
+begin
+  assert !ended[g] "a stream ends once";
+  assert fin_valid[g] "a stream ends at a FIN";
+  for u : unit_t do
+    assert expect[g][u] = 0 | u < delivered[g] "every accepted byte is delivered before the stream end";
+  endfor;
+  ended[g] := true;
+end;
+
 procedure flush_or_release(a : array_t);
 begin
   if arr[a].dying & arr[a].segments > 0 then
     make_drain(a, PLANS, true);
+  elsif arr[a].segments > 0 & arr[a].seg[0].start <= next_seq[arr[a].gen] then
+    make_drain(a, PLANS, false);
   elsif arr[a].segments = 0 & arr[a].pubs = 0 then
     release_array(a);
   endif;
@@ -907,12 +1106,19 @@ begin
   undefine finish;
   done_valid := false;
   undefine done;
+  end_count := 0;
+  undefine end_queue;
   cut_count := 0;
   undefine cut_queue;
   undefine side_queue;
   for g : gen_t do
     array_of[g] := ARRAYS;
     next_seq[g] := 0;
+    queued[g] := 0;
+    fin_valid[g] := false;
+    undefine fin_at[g];
+    end_made[g] := false;
+    ended[g] := false;
     side_count[g] := 0;
     live[g] := g = 0;
     sent[g] := 0;
@@ -950,7 +1156,7 @@ end;
 function quiet() : boolean;
 begin
   return !live[0] & !live[1] & plans_valid() = 0 & ready_count = 0 & slot.state = S_IDLE
-       & extends = 0 & !finish_valid & !done_valid & cut_count = 0
+       & extends = 0 & !finish_valid & !done_valid & cut_count = 0 & end_count = 0
        & side_count[0] = 0 & side_count[1] = 0
        & forall a : array_t do !arr[a].used endforall;
 end;
@@ -969,22 +1175,38 @@ begin
     for u : unit_t do
       assert expect[g][u] = 0 | u < delivered[g] "every stored byte is delivered";
     endfor;
+    assert end_made[g] = ended[g] "a stream end reaches the scanner";
   endfor;
   init();
 end;
 
 -- ingress: start, length, content variant and arrival port of the next packet
-ruleset s : unit_t; length : 1..MAX_LEN; variant : 0..1; port : 0..1 do
+ruleset s : unit_t; length : 1..MAX_LEN; variant : 0..1; port : 0..1; fin : boolean do
   rule "packet"
     DATA & live[current] & sent[current] < packet_limit(current)
     & s + length <= UNITS & s + length > next_seq[current]
+    & (FIN | !fin) & !closed(current) & !out_of_window(current, s + length, fin)
     & (variant = 0 | overlaps(current, s, s + length))
     & free_plan() != PLANS & cut_count < CUT_DEPTH
     & walk_ready(current, array_of[current], s, s + length)
   ==>
   begin
     sent[current] := sent[current] + 1;
-    packet(current, s, s + length, variant, port);
+    packet(current, s, s + length, variant, port, fin);
+    settle_fin(current, fin);
+  end;
+end;
+
+ruleset f : pos_t; port : 0..1 do
+  rule "FIN without payload"
+    DATA & FIN & live[current] & sent[current] < packet_limit(current)
+    & !closed(current) & f >= next_seq[current] & !out_of_window(current, f, true)
+    & !(fin_valid[current] & fin_at[current] = f) & cut_count < CUT_DEPTH
+  ==>
+  begin
+    sent[current] := sent[current] + 1;
+    fin_only(current, f, port);
+    settle_fin(current, true);
   end;
 end;
 
@@ -1079,6 +1301,7 @@ ruleset a : array_t do
         if i < ready_count then
           if ready[i].owner = a & ready[i].gen = arr[a].gen then
             ready[i].stop := arr[a].pub[0].stop;
+            ready[i].eos := arr[a].pub[0].eos;
             found := true;
           endif;
         endif;
@@ -1090,6 +1313,7 @@ ruleset a : array_t do
       extend[extends].gen := arr[a].gen;
       extend[extends].owner := a;
       extend[extends].stop := arr[a].pub[0].stop;
+      extend[extends].eos := arr[a].pub[0].eos;
       extends := extends + 1;
     endif;
     for p : 0..PUB_DEPTH-2 do
@@ -1124,6 +1348,7 @@ ruleset aside : boolean do
       for u : unit_t do
         if h.start <= u & u < h.stop then deliver(h.gen, u, byte_value(u, h.variant), false); endif;
       endfor;
+      if h.eos then end_stream(h.gen); endif;
     endif;
   end;
 end;
@@ -1143,12 +1368,37 @@ ruleset g : gen_t do
     for u : unit_t do
       if h.start <= u & u < h.stop then deliver(g, u, byte_value(u, h.variant), false); endif;
     endfor;
+    if h.eos then end_stream(g); endif;
   end;
 end;
 
 -- drain slot
+-- stream ends go to the slot ahead of the ready list
+rule "slot takes a stream end"
+  slot.state = S_IDLE & end_count > 0
+==>
+begin
+  slot.state := S_END;
+  undefine slot.desc;
+  slot.desc.gen := end_queue[0].gen;
+  slot.desc.cut := end_queue[0].cut;
+  for i : 0..END_DEPTH-2 do
+    if i + 1 < end_count then end_queue[i] := end_queue[i+1]; endif;
+  endfor;
+  end_count := end_count - 1;
+  undefine end_queue[end_count];
+end;
+
+rule "slot ends the stream"
+  slot.state = S_END & taken >= slot.desc.cut & side_count[slot.desc.gen] = 0
+==>
+begin
+  end_stream(slot.desc.gen);
+  clear_slot();
+end;
+
 rule "slot pops the ready list"
-  slot.state = S_IDLE & ready_count > 0
+  slot.state = S_IDLE & ready_count > 0 & end_count = 0
 ==>
 begin
   slot.state := S_WAIT;
@@ -1172,6 +1422,7 @@ begin
   slot.stop := slot.desc.stop;
   slot.pos := slot.desc.start;
   slot.gap := slot.desc.gap;
+  slot.eos := slot.desc.eos;
   slot.leaf := slot.desc.head;
   assert leaf_owner[slot.leaf] = DRAIN & leaf_gen[slot.leaf] = slot.desc.gen "a drain reads its own leaf";
   slot.snap := node[slot.leaf];
@@ -1223,6 +1474,8 @@ begin
   done.gen := slot.desc.gen;
   done.owner := slot.desc.owner;
   done.stop := slot.stop;
+  done.eos := slot.eos;
+  if slot.eos then end_stream(slot.desc.gen); endif;
   slot.state := S_DONE;
 end;
 
@@ -1237,9 +1490,12 @@ begin
     -- popped but not started: the first leaf read comes later
     assert extend[0].stop >= slot.desc.stop "extends move the stop forward";
     slot.desc.stop := extend[0].stop;
+    slot.desc.eos := extend[0].eos;
   else
     assert extend[0].stop >= slot.stop "extends move the stop forward";
+    assert !slot.eos "nothing extends a drain that ends the stream";
     slot.stop := extend[0].stop;
+    slot.eos := extend[0].eos;
     assert leaf_owner[slot.leaf] = DRAIN & leaf_gen[slot.leaf] = slot.desc.gen "a drain reads its own leaf";
     slot.snap := node[slot.leaf];
     slot.state := S_RUN;
@@ -1284,12 +1540,15 @@ begin
   if a != ARRAYS then
     assert arr[a].drain = D_RUNNING "drain-done is for a running drain";
     assert arr[a].stop >= done.stop "drain-done never passes the stop";
-    if arr[a].stop = done.stop then
+    if arr[a].stop = done.stop & arr[a].eos = done.eos then
       finish_valid := true;
       finish.gen := arr[a].gen;
       finish.owner := a;
       arr[a].drain := D_NONE;
+      undefine arr[a].start;
+      undefine arr[a].eos;
       flush_or_release(a);
+      settle_fin(done.gen, false);
     endif;
   endif;
   done_valid := false;
@@ -1390,6 +1649,7 @@ end;
 invariant "the dying table holds the dying flows"
   dying_used = (0 + (admit_flow[0] = AF_DYING ? 1 : 0) + (admit_flow[1] = AF_DYING ? 1 : 0));
 
+-- a closed segment queued behind the drain may touch the entry before it
 invariant "segments are sorted, disjoint and not adjacent"
   forall a : array_t do
     arr[a].used ->
@@ -1397,9 +1657,26 @@ invariant "segments are sorted, disjoint and not adjacent"
         i < arr[a].segments ->
           (arr[a].seg[i].start < arr[a].seg[i].stop
            & (arr[a].drain = D_NONE -> arr[a].seg[i].start > next_seq[arr[a].gen])
-           & (arr[a].drain != D_NONE -> arr[a].seg[i].start > arr[a].stop)
-           & (i + 1 < arr[a].segments -> arr[a].seg[i].stop < arr[a].seg[i+1].start))
+           & (arr[a].drain != D_NONE -> arr[a].seg[i].start >= arr[a].stop)
+           & (arr[a].seg[i].start <= next_seq[arr[a].gen] -> arr[a].seg[i].stop <= next_seq[arr[a].gen])
+           & (i + 1 < arr[a].segments ->
+                (arr[a].seg[i].stop < arr[a].seg[i+1].start
+                 | (arr[a].seg[i].stop = arr[a].seg[i+1].start
+                    & arr[a].seg[i+1].start <= next_seq[arr[a].gen])))
+           & (i = 0 & arr[a].drain != D_NONE & arr[a].seg[i].start = arr[a].stop ->
+                arr[a].seg[i].start <= next_seq[arr[a].gen]))
       endforall
+  endforall;
+
+invariant "an array uses at most its entries"
+  forall a : array_t do arr[a].used -> entries_used(a) <= ENTRIES endforall;
+
+invariant "a FIN that the in-order point reaches ends the stream"
+  forall g : gen_t do
+    (fin_valid[g] & next_seq[g] >= fin_at[g]
+     & (array_of[g] = ARRAYS
+        | (arr[array_of[g]].segments = 0 & arr[array_of[g]].drain = D_NONE)))
+    -> end_made[g]
   endforall;
 
 invariant "a block is free or owned by exactly one segment or drain"
@@ -1431,6 +1708,24 @@ cover "extend merged into a queued drain"
   !DATA | (exists a : array_t do
     arr[a].used & arr[a].drain = D_QUEUED & arr[a].pubs > 0
   endexists);
+
+cover "a closed segment waits behind the drain"
+  !DATA | !FIX_CLOSE | exists a : array_t do
+    arr[a].used & arr[a].segments > 0 & arr[a].seg[0].start <= next_seq[arr[a].gen]
+  endexists;
+
+-- reached only where a closed segment can fill every entry
+cover "in-order bytes skipped behind a closed segment"
+  !DATA | !FIX_CLOSE | RANGE > 1 | exists g : gen_t do queued[g] < next_seq[g] endexists;
+
+cover "a drain ends the stream"
+  !DATA | !FIN | (slot.state = S_DONE & slot.eos);
+
+cover "a stream end without a drain"
+  !DATA | !FIN | slot.state = S_END;
+
+cover "a cut-through packet ends the stream"
+  !DATA | !FIN | exists i : 0..CUT_DEPTH-1 do i < cut_count & cut_queue[i].eos endexists;
 
 cover "a deletion waits for the dying table"
   !ADMIT | exists f : admit_flow_t do admit_flow[f] = AF_WAIT endexists;
