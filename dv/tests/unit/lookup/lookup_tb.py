@@ -546,6 +546,7 @@ async def deleted_pinned_victim(dut):
            f"stash_used {stash}, {len(placed)} records in DRAM")
     bench.assert_clean("deleted_pinned_victim")
 
+
 def chain_keys(solver, rng, buckets):
     """Bucket x holds four flows whose other buckets are full, so a new flow must displace."""
     x, z = buckets[0], buckets[1]
