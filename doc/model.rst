@@ -326,8 +326,9 @@ A rehome is handled as follows.
 The report from the engine clears every pin. A pinned line still serves requests and may become
 dirty, but it is not written back or replaced until the report arrives.
 
-A touch on a line whose record was deleted re-creates the record in place and keeps the line's
-home, because that slot still holds the old record in DRAM until the line is written back.
+A touch on a line whose record was deleted, before the line is dropped, re-creates the record in
+place and keeps the line's home. cro_fcache drops every deleted line once its deletion is written
+back (:doc:`fcache`), so only the replays of merged requests still reach that case.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -399,11 +400,14 @@ Contents
      - State in the model
    * - Ingress
      - packets of one or two bytes at any offset, on either port, with the original content or,
-       over buffered bytes, a second content; a flow is deleted at any time and the first flow
-       is replaced by a new one on the same tuple in the same step (internal rule 5)
+       over buffered bytes, a second content, and in the FIN runs packets with a FIN, with or
+       without payload; a flow is deleted at any time and the first flow is replaced by a new one
+       on the same tuple in the same step (internal rule 5)
    * - cro_seg control
      - segment arrays with in-order point, segments, drain state, stop and tail leaf, dying flag
-       and a queue of pending publications; the shadow of every leaf word it has planned
+       and a queue of pending publications; the held FIN, the bytes delivered or queued and
+       whether the stream has ended; a queue of stream ends ahead of the ready list; the shadow
+       of every leaf word it has planned
    * - Store engines
      - one per port, each issuing its plans in creation order; a plan is a list of byte writes,
        compares and overwrites and a list of leaf-word writes, all handed to cro_mem in one step
@@ -434,12 +438,16 @@ Sizes
    * - Blocks and leaves
      - blocks of 2 bytes, leaves of 2 entries, 6 of each in the pools
    * - Segments
-     - 2 per array, 2 arrays
+     - 2 per array (1 in ``seg_msg_full``), 2 arrays, and one entry more for the drain or a
+       closed segment
+   * - Entry range
+     - 2 bytes (``RANGE``, 1 in ``seg_msg_full``), the stand-in for 1,023 blocks and 262,143
+       bytes
    * - Plans
      - 3 outstanding, at most 2 bytes and 5 leaf words each
    * - Flows
      - two flows on one tuple, one direction each, on lane 0; 3 packets for the first, 1 for the
-       second
+       second (the FIN runs: one flow of 4 packets)
    * - Drain slots
      - 1, with a ready list of 2
    * - Lane
@@ -488,14 +496,38 @@ Properties
      - checked when every flow is deleted and every drain finished
    * - segments are sorted, disjoint and not adjacent
      - invariant
-     - also against the in-order point and the drain's stop
+     - also against the in-order point and the drain's stop; a segment queued at or before the
+       in-order point may start where the one before it ends
+   * - an array uses at most its entries
+     - invariant
+     - closed segments included
+   * - an entry that ends at the in-order point stays within its field range
+     - assertion
+     - checked at every store, except for the head of a running drain
+   * - a FIN that the in-order point reaches ends the stream
+     - invariant
+     - FIN runs
+   * - a stream ends once, and nothing of a direction follows its stream end
+     - assertion
+     - FIN runs
+   * - every accepted byte is delivered before the stream end
+     - assertion
+     - FIN runs; checked when the stream ends
+   * - a stream end reaches the scanner
+     - assertion
+     - FIN runs; checked when every flow is deleted and every drain finished
    * - deadlock
      - rumur
      - every state has a successor; the state in which everything is finished restarts the model
 
 Cover properties confirm a merge while the head segment drains, an ignored drain-done, a compare
 waiting for an earlier plan, a drain waiting for a burst in the side queue, a dying array draining
-while the new flow runs, and an extend merged into a queued drain.
+while the new flow runs, and an extend merged into a queued drain. The later covers are a closed segment queued behind the
+drain, in-order bytes skipped because every entry is used (``seg_msg_full``), a drain that ends the
+stream, a stream end without a drain, a cut-through packet that ends the stream, a deletion that
+waits for the dying table and a drain that waits in a full spill queue. A cover that belongs to
+runs of another kind is written to hold trivially in the others, so rumur's hit counts are no
+measure of coverage and are not reported.
 
 Rules
 ~~~~~
@@ -523,12 +555,21 @@ checks them as stated.
 6. An in-order packet that overlaps the head segment is stored, not cut through, and the head
    segment then becomes the drain. Only a fill that ends exactly at the head segment is cut
    through.
+7. A store that would take the segment ending at the in-order point past its field range closes
+   that segment. Its bytes start a new segment at the in-order point behind it, or join the
+   segment after the point that they reach, and the new segment drains without a gap once the
+   closed one has finished. With every entry used, the in-order bytes are skipped with a gap
+   marker.
+8. A packet with a FIN at f is refused, and changes nothing, while its direction holds a byte at
+   f or later or a FIN after f.
+9. Whichever way the in-order point reaches a held FIN, the stream ends there, once.
 
 Results
 ~~~~~~~
 
-The runs below are made by ``dv/murphi/run.sh seg_msg`` on a shared eight-core machine, with
-times that do not include compiling the generated C. The passing runs use two verifier threads.
+The runs below are made by ``dv/murphi/run.sh seg_msg`` on a shared eight-core machine under
+load from other builds, with times that do not include compiling the generated C. The whole
+script took about 28 minutes there, most of it compiling. The passing runs use two verifier threads.
 Each old variant is a copy of the model with one rule switched off and is run with one thread, so
 that it stops at the shortest failing trace, which is the one kept as a counterexample. It must
 fail with the property named.
@@ -544,43 +585,53 @@ fail with the property named.
    * - seg_msg
      - all rules, last-wins
      - passes
-     - 2,204,336
-     - 88 s
+     - 2,523,710
+     - 50 s
    * - seg_msg_first
      - all rules, first-wins
      - passes
-     - 2,017,134
-     - 73 s
+     - 2,336,508
+     - 52 s
    * - seg_msg_wide
      - all rules, last-wins, a stream of 5 bytes
      - passes
-     - 7,096,999
-     - 158 s
+     - 7,844,659
+     - 187 s
+   * - seg_msg_fin
+     - all rules with FIN packets, one flow of 4 packets
+     - passes
+     - 1,101,348
+     - 37 s
+   * - seg_msg_full
+     - as ``seg_msg_fin`` with a range of 1 byte and 1 segment, so closed segments fill every entry
+     - passes
+     - 984,524
+     - 21 s
    * - seg_msg_pub0
      - ``PUBLISH`` 0, published at the operation
      - fails "a drain finds an entry for every byte before its stop"
-     - 10,131
-     - below 1 s
+     - 10,267
+     - 1 s
    * - seg_msg_pub1
      - ``PUBLISH`` 1, published once the operation's own plan has issued
      - fails "a drain finds an entry for every byte before its stop"
-     - 39,904
-     - 1 s
+     - 40,759
+     - 2 s
    * - seg_msg_pub3
      - ``PUBLISH`` 3, pushes as rule 1, an extend after its own plan
      - fails "a drain finds an entry for every byte before its stop"
-     - 889,848
-     - 25 s
+     - 1,155,688
+     - 51 s
    * - seg_msg_norule4
      - ``FIX_RULE4`` false
      - fails "a compare reads the buffered byte"
-     - 11,205
-     - 1 s
+     - 11,390
+     - below 1 s
    * - seg_msg_nodeorder
      - ``FIX_NODE_ORDER`` false
      - fails "a drain finds an entry for every byte before its stop"
-     - 581,560
-     - 14 s
+     - 584,960
+     - 24 s
    * - seg_msg_nowalk
      - ``FIX_WALK`` false
      - fails "an overlap walk reads the current index node"
@@ -589,18 +640,48 @@ fail with the property named.
    * - seg_msg_noside
      - ``FIX_SIDE`` false
      - fails "bytes are delivered in order, each once"
-     - 178,887
-     - 3 s
+     - 182,600
+     - 7 s
    * - seg_msg_nogen
      - ``FIX_GEN`` false
      - fails "drain-done is for a running drain"
-     - 422,429
-     - 11 s
+     - 441,009
+     - 22 s
    * - seg_msg_nodying
      - ``FIX_DYING`` false
      - fails "every block is freed"
-     - 8,373
+     - 8,482
      - 1 s
+   * - seg_msg_noclose
+     - ``FIX_CLOSE`` false, rule 7 off
+     - fails "an entry that ends at the in-order point stays within its field range"
+     - 31
+     - below 1 s
+   * - seg_msg_nofinwindow
+     - ``FIX_FIN_WINDOW`` false, rule 8 off
+     - fails "every accepted byte is delivered before the stream end"
+     - 1,054
+     - below 1 s
+   * - seg_msg_nofinend
+     - ``FIX_FIN_END`` false, rule 9 off
+     - fails "a FIN that the in-order point reaches ends the stream"
+     - 309
+     - below 1 s
+   * - seg_msg_admit
+     - admission alone (``ADMIT``), the dying table and the spill queue of one entry
+     - passes
+     - 230
+     - below 1 s
+   * - seg_msg_dyingroom
+     - as ``seg_msg_admit`` with ``FIX_DYING_ROOM`` false
+     - fails with a deadlock
+     - 21
+     - below 1 s
+   * - seg_msg_spillroom
+     - as ``seg_msg_admit`` with ``FIX_SPILL_ROOM`` false
+     - fails with a deadlock
+     - 7
+     - below 1 s
 
 The run with a stream of five bytes is the only one in which an append fills a leaf and
 continues in a new one.
@@ -651,6 +732,18 @@ and slot steps that fails, for the directed tests of cro_seg.
    * - ``seg_extend_before_start.txt``
      - An extend reaches a slot that has popped its drain and waits for the cut-through count.
      - 5
+   * - ``seg_close_field_range.txt``
+     - In-order byte 0 on port 1 is stored and its drain waits for the plan, then bytes 1 and 2
+       on port 0 extend the waiting entry past its range.
+     - 7
+   * - ``seg_fin_below_held.txt``
+     - Byte 1 is stored out of order, then byte 0 arrives with a FIN at 1 and ends the stream
+       before byte 1.
+     - 8
+   * - ``seg_fin_reached_cut.txt``
+     - A FIN without payload is held at 1, then byte 0 without a FIN is cut through and the stream
+       never ends.
+     - 9
 
 The first draft of the model took extends only in a running slot and failed with
 ``seg_extend_before_start.txt``. The side queue, generation and dying-array cases restate
@@ -659,9 +752,17 @@ internal rule 1 and the deletion rules of :doc:`interface`, and are kept as regr
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Root nodes, the ninth-hole refusal beyond the second segment, refused reservations, quota and
-  pressure flushes other than the flush at deletion, FIN and abort, and skip in a drain's first
-  entry.
+- Root nodes, refused reservations, quota and pressure flushes other than the flush at
+  deletion, abort, reassembled datagrams, and skip in a drain's first entry. FIN is modelled in
+  the FIN runs only, on one flow, because with two flows the model passed 15 million states
+  within its five minutes.
+- The wrap of an entry's fields. With rule 7 off, an entry that grows past the range is flagged.
+- The exact close bound of cro_seg. The model closes only a segment whose drain is waiting or
+  queued, or a closed segment queued behind the drain, while cro_seg also closes the head of a
+  running drain that a merge would take past the bound. The model queues a stream end behind a
+  cut-through packet that reaches a held FIN, where cro_seg ends the stream on the packet's own
+  notice. Dispatch's offer of a data operation only while cro_seg has room for its stream end
+  (``data_room``) is not modelled.
 - More than one direction per flow, a second lane and more than one drain slot.
 - Reads in flight in a slot. A slot reads a byte and delivers it in one step, and frees a block
   as soon as its last byte is delivered, which is the earliest the protocol allows.
