@@ -303,7 +303,9 @@ frame to ``TopModel`` as it is sent.
        pointer spilled twice, or an access outside every configured region is an error. Every
        whole segment array written back is decoded by the layout of :doc:`seg`, and its valid
        segments must be sorted, disjoint and non-adjacent, at most eight besides a draining head,
-       none empty and none longer than its blocks. Pointers that never leave the on-chip stack
+       none empty and none longer than its blocks. A segment that starts at or before the
+       array's in-order point may start where the one before it ends and hold up to 1,023
+       blocks, and the others at most 961. Pointers that never leave the on-chip stack
        caches are not seen. At every quiescent point the arrays whose last access was a live
        write-back (so their DRAM copy is current) are walked from the root and the leaf chain
        down to the blocks, as described below.
