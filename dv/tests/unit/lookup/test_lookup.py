@@ -87,6 +87,11 @@ def test_lookup():
                 testcase=selected())
 
 
+# deletions, their ways and the records and offers around them
+def test_lookup_deletions():
+    cro_sim.run("lookup_delete", "tb_cro_lookup", SOURCES, "lookup_delete_tb", module_dir=HERE)
+
+
 # a record deleted while a displacement chain is under way
 @pytest.mark.xfail(strict=True, raises=AssertionError,
                    reason="a mover deleted while its chain searches is still written to its new "
