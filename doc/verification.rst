@@ -205,12 +205,14 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        tracker_choice, tracker_random, reset_mid_sweep
    * - Lookup pipeline (cro_flow, cro_fcache, cro_tcpst, cro_mem)
      - ``tb_cro_lookup``
-     - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_full_buckets``
+     - ``unit/lookup/test_lookup.py::test_lookup``, ``::test_lookup_deletions``,
+       ``::test_lookup_full_buckets``
      - bring_up, handshakes_both_ports, sustained_hits, hit_passes_miss, miss_merging,
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
-       expiry_and_age_probe, recreate_after_reset, reset_in_traffic, refused_beyond_held_fin,
+       expiry_and_age_probe, recreate_after_reset, reset_in_traffic; refused_beyond_held_fin,
        data_waits_for_end_room, deleted_bucket_ways_freed, deleted_ways_of_three_buckets,
-       deleted_pinned_victim; new_flow_beside_full_buckets (``::test_lookup_full_buckets``);
+       deleted_pinned_victim (``::test_lookup_deletions``); new_flow_beside_full_buckets
+       (``::test_lookup_full_buckets``);
        mover_deleted_in_chain, victim_deleted_in_chain (``::test_lookup_chain_deletions``, an
        expected failure listed in the README)
    * - cro_mem
