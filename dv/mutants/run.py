@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -74,6 +75,23 @@ def build_failed(build):
     return False
 
 
+FAILED_CASE = re.compile(r"cocotb\.regression\s+(\S+) failed\s*$")
+
+
+def case_failed(build):
+    """Name of the first cocotb case reported failed in a simulation log of the copy, if any."""
+    for log in sorted((build / "sim").glob("*/test.log")):
+        try:
+            text = log.read_text(errors="replace")
+        except OSError:
+            continue
+        for line in text.splitlines():
+            match = FAILED_CASE.search(line)
+            if match:
+                return match.group(1)
+    return None
+
+
 def run_row(row, output, timeout):
     # any failure of the runner itself is reported as a row that could not run
     try:
@@ -94,22 +112,36 @@ def run_mutant(row, output, timeout):
         return problem, 0.0
 
     build = tree / "build"
-    environment = dict(os.environ, CRO_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
+    # paths relative to the copy, so that copies of one unit share their unchanged objects in ccache
+    environment = dict(os.environ, CRO_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1",
+                       CCACHE_BASEDIR=str(tree))
     environment.pop("CRO_COVERAGE", None)
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
     with log.open("w") as handle:
         process = subprocess.Popen(command, cwd=tree, env=environment, stdout=handle,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                    start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        # A bench module runs every case even after one has failed, so the first failed case
+        # ends the run. It is a kill as the pytest failure would be, only sooner.
+        status = None
+        while status is None:
             try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-            process.wait()
-            return "timeout", time.monotonic() - start
+                status = process.wait(timeout=2)
+            except subprocess.TimeoutExpired:
+                failed = case_failed(build)
+                if failed or time.monotonic() - start > timeout:
+                    try:
+                        os.killpg(process.pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+                    process.wait()
+                    seconds = time.monotonic() - start
+                    if failed:
+                        with log.open("a") as handle:
+                            handle.write(f"stopped after the failed case {failed}\n")
+                        shutil.rmtree(tree, ignore_errors=True)
+                        return "killed", seconds
+                    return "timeout", seconds
     seconds = time.monotonic() - start
 
     # a survivor's copy is kept to be looked at, every other copy only fills the disk
