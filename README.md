@@ -213,4 +213,4 @@ their stimulus in the unit and top-level tests named.
 | Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, or every park slot taken |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
-| `.ci/run` takes about half an hour on 8 cores: a `.ci/run` of this release took 1,534 s, `make test` 924 s of it with every simulation built for coverage, while a synthesis and two full-length measurements ran on the same machine; `make formal` took 87 s with 8 jobs and the mutants about 6 minutes | the top-level cases, the fragment, aging, pool, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
+| `.ci/run` takes about 45 minutes on 8 cores, against the half hour aimed at: a `.ci/run` of this release's integration tree took 2,621 s, `make test` 1,648 s of it with every simulation built for coverage (303 passed, 1 skipped, 4 expected failures), and `make formal` 114 s with 8 jobs. That run's mutants ran past their time limit; with the runner that ends a mutant's run at its first failed case, `make mutants` took 277 s on the final tree, which was not run through `.ci/run` as a whole | the top-level cases, the pool cases of in-order bytes behind a held scanner (70 to 155 s each), the fragment, aging, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
