@@ -123,3 +123,26 @@ def check_results(results_xml):
               if case.find("failure") is not None or case.find("error") is not None]
     if failed:
         raise AssertionError(f"cocotb tests failed: {', '.join(failed)}")
+
+
+def run_known_failure(name, *args, **kwargs):
+    """run() for a strict expected failure: only a failed check raises AssertionError."""
+    import xml.etree.ElementTree as ElementTree
+
+    # its own build folder, so that under xdist it never shares results.xml with another test
+    results = BUILD / "sim" / name / "results.xml"
+    if results.exists():
+        results.unlink()
+    try:
+        run(name, *args, **kwargs)
+    except SystemExit as failure:
+        # the runner exits on a failed cocotb test, and a build or a crash is no expected failure
+        if not results.exists():
+            raise RuntimeError(f"{name} left no results") from failure
+        for case in ElementTree.parse(results).iter("testcase"):
+            found = case.find("failure")
+            if found is None:
+                found = case.find("error")
+            if found is not None and found.get("type", "") == "AssertionError":
+                raise AssertionError(found.get("message", "")) from failure
+        raise RuntimeError(f"{name} failed without a failed check") from failure

@@ -1,7 +1,6 @@
 import os
 import random
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -98,22 +97,8 @@ def test_lookup_deletions():
                           "slot, and after a chain cut short by a deleted victim the mover's "
                           "record written matches no state of its flow")
 def test_lookup_chain_deletions():
-    results = cro_sim.BUILD / "sim" / "lookup_chain" / "results.xml"
-    if results.exists():
-        results.unlink()
-    try:
-        cro_sim.run("lookup_chain", "tb_cro_lookup", SOURCES, "lookup_chain_tb", module_dir=HERE)
-    except SystemExit as failure:
-        # only a failed check counts as the expected failure, not a build or a crash
-        if not results.exists():
-            raise RuntimeError("lookup_chain_tb left no results") from failure
-        for case in ElementTree.parse(results).iter("testcase"):
-            found = case.find("failure")
-            if found is None:
-                found = case.find("error")
-            if found is not None and found.get("type", "") == "AssertionError":
-                raise AssertionError(found.get("message", "")) from failure
-        raise RuntimeError("lookup_chain_tb failed without a failed check") from failure
+    cro_sim.run_known_failure("lookup_chain", "tb_cro_lookup", SOURCES, "lookup_chain_tb",
+                              module_dir=HERE)
 
 
 # the 2^12-bucket fill takes about ten minutes, so make test runs the 2^10 one and make measure both

@@ -1,4 +1,3 @@
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -48,22 +47,5 @@ def test_tcpst_random():
                    reason="rule 5: a datagram that deletes and recreates a flow holding segments "
                           "is not yet stored")
 def test_tcpst_random_strict():
-    # its own build folder, so that under xdist it never shares results.xml with another test
-    results = cro_sim.BUILD / "sim" / "tcpst_random_strict" / "results.xml"
-    if results.exists():
-        results.unlink()
-    try:
-        cro_sim.run("tcpst_random_strict", "tb_cro_tcpst", SOURCES, "tcpst_tb",
-                    module_dir=HERE, testcase=["random_stream_strict"])
-    except SystemExit as failure:
-        # the runner exits on a failed cocotb test, and only a failed check may count as the
-        # expected failure
-        if not results.exists():
-            raise RuntimeError("random_stream_strict left no results") from failure
-        for case in ElementTree.parse(results).iter("testcase"):
-            found = case.find("failure")
-            if found is None:
-                found = case.find("error")
-            if found is not None and found.get("type", "") == "AssertionError":
-                raise AssertionError(found.get("message", "")) from failure
-        raise RuntimeError("random_stream_strict failed without a failed check") from failure
+    cro_sim.run_known_failure("tcpst_random_strict", "tb_cro_tcpst", SOURCES, "tcpst_tb",
+                              module_dir=HERE, testcase=["random_stream_strict"])
