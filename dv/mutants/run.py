@@ -137,8 +137,7 @@ def run_mutant(row, output, timeout):
                     process.wait()
                     seconds = time.monotonic() - start
                     if failed:
-                        with log.open("a") as handle:
-                            handle.write(f"stopped after the failed case {failed}\n")
+                        handle.write(f"stopped after the failed case {failed}\n")
                         shutil.rmtree(tree, ignore_errors=True)
                         return "killed", seconds
                     return "timeout", seconds
