@@ -6,7 +6,7 @@ BUILD := build
 PYTHON ?= python3
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 JOBS ?= $(shell echo $$(( $(NPROC) < 8 ? $(NPROC) : 8 )))
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 
 # verilator builds share the runtime and cocotb objects through ccache
 ifneq ($(shell command -v ccache 2>/dev/null),)

@@ -1105,10 +1105,13 @@ Mutation testing checks that the tests notice one-line faults. ``dv/mutants/muta
 row per mutant (location, old and new text, operator, class, the pytest node that must kill it, the
 ``ci`` flag and a waiver). ``make mutants`` copies the tree for each row with ``ci`` set to yes
 under ``build/mutants/<id>``, applies the change to the copy, and runs the row's test with
-``pytest -x`` under a time limit (``MUTANT_TIMEOUT``, 300 s). The run ends as soon as the simulation
-log of the copy reports a failed cocotb case, which counts as a kill, because a bench module
-otherwise runs its remaining cases first. ``make mutants-draw UNIT=<unit>
-COUNT=<n> [SEED=<n>] [TEST=<node>]`` adds rows for a unit. The operators, the line selection with
+``pytest -x`` under a wall-clock limit (``MUTANT_TIMEOUT``, 900 s). The run ends as soon as the
+simulation log of the copy reports a failed cocotb case, which counts as a kill, because a bench
+module otherwise runs its remaining cases first. A run that reaches the wall-clock limit could not
+run and fails the target, so the limit is set well above the longest passing run. The rows proved
+equivalent or waived must pass their whole test, and they are started first (m016 runs the lookup
+bench, about 190 s alone on an idle machine). ``make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>]
+[TEST=<node>]`` adds rows for a unit. The operators, the line selection with
 ``shuf`` and the table format are specified in ``dv/mutants/operators.md``.
 
 .. list-table::

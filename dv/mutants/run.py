@@ -195,8 +195,11 @@ def main():
 
     args.output = args.output.resolve()
     args.output.mkdir(parents=True, exist_ok=True)
+    # rows that survive by design run their whole test, so they start first
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.output, args.timeout), enabled))
+        started = {row["id"]: pool.submit(run_row, row, args.output, args.timeout)
+                   for row in sorted(enabled, key=lambda row: row["waiver"] == "-")}
+        results = [started[row["id"]].result() for row in enabled]
 
     print(f"{'id':<6} {'unit':<8} {'location':<36} {'operator':<12} {'class':<8} {'result':<14} time")
     with (args.output / "results.tsv").open("w") as table:

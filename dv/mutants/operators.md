@@ -40,7 +40,7 @@ Lines are drawn with `shuf -n` over the sorted candidate list of each class. The
 
 ## Results
 
-`make mutants` runs every row with `ci` set to `yes`, with a time limit per row (`MUTANT_TIMEOUT`, 300 s by default). The row's test is run with `pytest -x` in the copy, and its outcome is classified as follows.
+`make mutants` runs every row with `ci` set to `yes`, with a time limit per row (`MUTANT_TIMEOUT`, 900 s by default, wall clock). The row's test is run with `pytest -x` in the copy, and its outcome is classified as follows.
 
 | Result | Meaning | Target |
 | --- | --- | --- |
