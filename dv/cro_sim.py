@@ -4,6 +4,7 @@ import re
 import sys
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
@@ -12,6 +13,9 @@ BUILD = Path(os.environ.get("CRO_BUILD", REPO / "build"))
 # make test sets CRO_COVERAGE=1, and every run then writes its own data file
 COVERAGE = os.environ.get("CRO_COVERAGE", "") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# the runner caps its make at four jobs, and the top level has far more files than that
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = len(os.sched_getaffinity(0))
 
 
 def read_filelist(path):

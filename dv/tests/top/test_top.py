@@ -46,9 +46,11 @@ def build():
         fcntl.flock(lock, fcntl.LOCK_EX)
         binary = build_dir / "Vtop"
         newest = max(path.stat().st_mtime for path in sources)
+        # no output groups, because one group of two held most of the code and took three
+        # minutes to compile alone
         build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                       "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME", "-O2",
-                      "-j", "2"] + cro_sim.coverage_build_args()
+                      "-j", "2", "--output-groups", "0"] + cro_sim.coverage_build_args()
         used_args = build_dir / "build_args.txt"
         # relinking under a running simulation of another worker kills it
         if (binary.exists() and binary.stat().st_mtime > newest and used_args.exists()
