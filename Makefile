@@ -34,12 +34,13 @@ lint:
 	@bash dv/scripts/lint.sh
 
 # pytest exits 5 when it collects nothing, and that fails here as well. every simulation is
-# built with coverage, and the stamp ties the data to this tree for make coverage
+# built with coverage, and the stamp ties the data to this tree for make coverage. workers are
+# handed one node at a time, so that they follow the order dv/conftest.py plans
 test:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/coverage/report.py --build $(BUILD) --start
 	@status=0; \
-	CRO_BUILD=$(CURDIR)/$(BUILD) CRO_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) -q dv/tests \
+	CRO_BUILD=$(CURDIR)/$(BUILD) CRO_COVERAGE=1 $(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q dv/tests \
 		>$(BUILD)/test.log 2>&1 || status=$$?; \
 	$(PYTHON) dv/coverage/report.py --build $(BUILD) --finish $$status; \
 	grep -E '^(FAILED|ERROR) ' $(BUILD)/test.log || true; \
