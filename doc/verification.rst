@@ -1190,6 +1190,9 @@ and then calls ``make ci``.
    * - test
      - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test
        fails or when none is collected. Every simulation is built for coverage (see `Coverage`_).
+       The nodes start longest first, by the seconds each took in the last parallel run of the
+       same build folder (``build/durations.json``), and the top-level model is built in the
+       background while the first unit benches run.
      - yes
    * - elab
      - For each build, Yosys ``read_slang``, ``hierarchy -check``, ``proc``, no latch cells,
