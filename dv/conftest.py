@@ -64,24 +64,21 @@ def plan(items, record, workers):
     return order
 
 
-def modified(path):
-    try:
-        return path.stat().st_mtime
-    except OSError:
-        return None
+def newest_object(folder):
+    return max((path.stat().st_mtime for path in folder.glob("*.o")), default=None)
 
 
 def build_top(module):
-    binary = cro_sim.BUILD / "sim" / "top" / "Vtop"
-    before = modified(binary)
+    folder = cro_sim.BUILD / "sim" / "top"
+    before = newest_object(folder)
     start = time.monotonic()
     try:
         module.build()
     except BaseException:
         # every top-level node then builds on its own and reports the failure itself
         return
-    # a build that was already up to date says nothing about the next one
-    if modified(binary) != before:
+    # a build that compiled nothing says nothing about the next one
+    if newest_object(folder) != before:
         prebuild["seconds"] = time.monotonic() - start
 
 
