@@ -599,6 +599,10 @@ Checks
    * - ``cro_flow_table_chk``
      - A claim is released within 1,024 cycles, and a bucket is never claimed and locked at
        once by the chain, the mover or a probe.
+   * - ``cro_flow_move_chk``
+     - A move writes only a valid record with the key it moves, and a cleared slot only an
+       invalid one. The stash slot of the mover is freed only in the cycle after its record's
+       write is issued.
    * - ``cro_flow_dispatch_chk``
      - Dispatch takes at most one drain-done slot a cycle, and only one that is valid. A flow
        ID is taken from the stack only while it is valid, and ahead of a store only in a cycle
