@@ -265,3 +265,70 @@ async def data_waits_for_end_room(dut):
     report("data_waits_for_end_room", f"{reports} drain-done reports taken and {stores} stores "
            f"taken without room, {later} stores after it")
     bench.assert_clean("data_waits_for_end_room")
+
+
+async def count_joins(dut, seen):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst_n.value) and int(dut.u_fcache.u_decide.join_valid.value):
+            seen["joins"] += 1
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def deleted_by_merged_replay(dut):
+    # eight flows hold the ways of one bucket pair and two the stash
+    bench = await fresh_bench(dut, 179)
+    rng = bench.rng
+    solver = T.KeySolver(bench.cfg)
+    keys = solver.same_buckets(T.random_key(rng), 12, rng)
+    connections = {}
+    for key in keys[:10]:
+        connections[key] = T.Connection(key, rng, ports=(0, 1))
+        bench.send(connections[key].desc(0, "S"))
+        await bench.drain(settle=20)
+    homes = bench.model.table.home
+    in_ways = [key for key in keys[:10] if homes[key][0] == "bucket"]
+    full = int(dut.stash_used.value)
+
+    # Four flows of the ways are fetched again after their lines are evicted. Each gets an ACK and
+    # an age probe back to back, so the probe joins the miss entry of the ACK, the first replay
+    # deletes the expired flow and the last one meets the deleted line.
+    await evict_sets(bench, in_ways[:4], per_set=6)
+    seen = {"joins": 0}
+    watcher = cocotb.start_soon(count_joins(dut, seen))
+    bench.set_now(bench.now + bench.cfg["half_open_timeout"] + 1)
+    for key in in_ways[:4]:
+        bench.send(connections[key].desc(0, "A"))
+        bench.control(L.SOURCE_AGE_PROBE, key)
+        await bench.cycles(2)
+    await bench.drain(settle=40)
+    watcher.cancel()
+    reasons = [outcome.verdict["reason"] for outcome in bench.verdict_log[-4:]]
+    after_delete = await wait_stash(bench, 0, 6000)
+    deleted = bench.model.deleted
+    bench.check_table()
+
+    # the stash records took two of the freed ways, and two new flows take the others
+    for key in keys[10:]:
+        bench.send(T.Connection(key, rng, ports=(0, 1)).desc(0, "S"))
+        await bench.drain(settle=20)
+    fresh = [outcome.verdict["reason"] for outcome in bench.verdict_log[-2:]]
+    refilled = int(dut.stash_used.value)
+
+    if (len(in_ways), deleted) != (8, 4):
+        bench.failures.add(f"{len(in_ways)} flows in ways and {deleted} deleted, expected 8 and 4")
+    if seen["joins"] < 4:
+        bench.failures.add(f"{seen['joins']} requests joined a miss entry, expected at least 4")
+    if reasons != [L.REASON_NO_FLOW] * 4:
+        bench.failures.add(f"reasons of the four expired ACKs {reasons}, expected REASON_NO_FLOW")
+    if (full, after_delete, refilled) != (2, 0, 0):
+        bench.failures.add(f"stash_used {full} when full, {after_delete} after four deletions in "
+                           f"ways, {refilled} after two new SYNs, expected 2, 0 and 0")
+    if fresh != [L.REASON_NONE] * 2:
+        bench.failures.add(f"reasons of the two new SYNs {fresh}, expected two flows created")
+    bench.check_all()
+    bench.check_table()
+    report("deleted_by_merged_replay", f"{seen['joins']} joined requests, stash_used {full}, "
+           f"{after_delete} after four deletions in ways, {refilled} after two new SYNs")
+    bench.assert_clean("deleted_by_merged_replay")
