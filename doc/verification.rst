@@ -211,10 +211,10 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        shared_bucket_syns, stash_fill_refused, displacement_chain, dirty_victim_rehome,
        expiry_and_age_probe, recreate_after_reset, reset_in_traffic; refused_beyond_held_fin,
        data_waits_for_end_room, deleted_bucket_ways_freed, deleted_ways_of_three_buckets,
-       deleted_pinned_victim (``::test_lookup_deletions``); new_flow_beside_full_buckets
-       (``::test_lookup_full_buckets``);
-       mover_deleted_in_chain, victim_deleted_in_chain (``::test_lookup_chain_deletions``, an
-       expected failure listed in the README)
+       deleted_pinned_victim, deleted_by_merged_replay (``::test_lookup_deletions``);
+       new_flow_beside_full_buckets (``::test_lookup_full_buckets``);
+       mover_deleted_in_chain, victim_deleted_in_chain, middle_victim_deleted_in_chain,
+       merged_victim_deleted_in_chain (``::test_lookup_chain_deletions``)
    * - cro_mem
      - ``tb_cro_mem``
      - ``unit/mem/test_mem.py::test_mem``

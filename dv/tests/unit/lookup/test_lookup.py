@@ -3,7 +3,6 @@ import random
 import sys
 from pathlib import Path
 
-import pytest
 
 import cro_sim
 
@@ -92,13 +91,8 @@ def test_lookup_deletions():
 
 
 # a record deleted while a displacement chain is under way
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="a mover deleted while its chain searches is still written to its new "
-                          "slot, and after a chain cut short by a deleted victim the mover's "
-                          "record written matches no state of its flow")
 def test_lookup_chain_deletions():
-    cro_sim.run_known_failure("lookup_chain", "tb_cro_lookup", SOURCES, "lookup_chain_tb",
-                              module_dir=HERE)
+    cro_sim.run("lookup_chain", "tb_cro_lookup", SOURCES, "lookup_chain_tb", module_dir=HERE)
 
 
 # the 2^12-bucket fill takes about ten minutes, so make test runs the 2^10 one and make measure both

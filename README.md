@@ -177,8 +177,7 @@ their stimulus in the unit and top-level tests named.
 | `cro_buf_free_chk` `m_free_stable` fired in `test_block_fill_seed_2024` in a run whose handshakes all ended with the responder's ACK: a client of the block free port changed a free request that was still waiting | seen with that stimulus only, which the suite does not use; not traced |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | the streams matched the model; the stimulus was changed and the case is no longer reached, and the cause was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
-| The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use, and no test builds a deletion replayed from merged requests | the replaying case is handled at the miss entry's last replay (`doc/fcache.rst`) |
-| A displacement chain whose mover is deleted by an age probe while the chain searches still writes the mover's record to its new slot, so a deleted flow's record stays valid in DRAM and its handle is not returned; after a chain cut short by a victim deleted during the search, the mover's record that the next attempt writes matches no state of its flow (`dv/tests/unit/lookup/test_lookup.py::test_lookup_chain_deletions`, expected failure, cases `mover_deleted_in_chain` and `victim_deleted_in_chain`; the first also fails on the previous release) | found by a probe of deletions during a chain; not traced. A likely path is a rehome admitted while the deleted record is still on its way from the write-back buffer to its stash slot, so that the stash read returns the old record |
+| The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use | a deletion replayed from merged requests frees the way at the miss entry's last replay (`doc/fcache.rst`, `dv/tests/unit/lookup/test_lookup.py::test_lookup_deletions`, deleted_by_merged_replay) |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
