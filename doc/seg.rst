@@ -63,8 +63,7 @@ Ports
        store engine, and the chain reads of stored datagrams, one pair per port
    * - ``event_out``
      - ``cro_event_if.source``
-     - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH`` and the store engine's
-       ``EVENT_RETRANS_DIFFER``
+     - ``EVENT_QUOTA_FLUSH`` and the store engine's ``EVENT_RETRANS_DIFFER``
 
 The parameters are ``SEGMENTS`` (holes per direction, 8), ``SEQ_BITS`` (width of the sequence
 arithmetic of the case decision, 32) and ``LINES`` (segment-array cache lines, 32).
@@ -223,7 +222,10 @@ in-order point`_).
      - The packet touches nothing: a new root and leaf, blocks from offset 0.
 
 A packet that touches nothing when the direction already has eight holes (segments other than a
-draining head) is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). In-order bytes lost this
+draining head) is not stored (``REASON_NO_BUFFER``). Its result has ``event_valid`` set with
+``EVENT_NINTH_HOLE``, which dispatch raises with the packet's sequence number and payload length as
+it arrived. The result's own fields are those of the request before any trim of cro_seg's quota
+flush. In-order bytes lost this
 way are skipped: n moves to e and ``delivered`` stays, so the next delivered byte carries a gap. A
 FIN on the packet is held at e, which n has passed. The drain of the last segment then ends the
 stream with end_of_stream, or, with no segment and no drain left, a stream end does (see `Flushes
@@ -1133,7 +1135,8 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``five_cases``
      - New segment, prepend, append, merge, narrow, fill, and a last-wins overlap
    * - ``ninth_hole``
-     - Eight holes, a ninth refused with its event, then a packet joining two segments
+     - Eight holes, a ninth refused with its event on the result (the packet's sequence number and
+       length), then a packet joining two segments
    * - ``merge_racing_drain``
      - A merge into the running head drain whose plan issues after the slot's drain-done at the
        old stop (``seg_merge_extend_order``), and the same merge while the drain is offered to a

@@ -357,14 +357,15 @@ module cro_seg_apply
               settle_counted    = 1'b0;
               settle_allow_free = 1'b1;
             end else if (ninth || too_long) begin
-              write_line         = 1'b1;
-              head               = refused(head, request.op.seq, pkt_stop, request.op.fin);
-              answer_res.reason  = REASON_NO_BUFFER;
-              raise              = ninth;
-              raise_event.kind   = EVENT_NINTH_HOLE;
-              raise_event.seq    = request.op.seq;
-              raise_event.detail = 26'(request.op.length);
-              settle_allow_free  = 1'b1;
+              // a ninth hole is raised with the result, which dispatch names after the packet
+              write_line             = 1'b1;
+              head                   = refused(head, request.op.seq, pkt_stop, request.op.fin);
+              answer_res.reason      = REASON_NO_BUFFER;
+              answer_res.event_valid = ninth;
+              raise_event.kind       = EVENT_NINTH_HOLE;
+              raise_event.seq        = request.op.seq - seq_t'(request.trim);
+              raise_event.detail     = 26'(request.op.length + request.trim);
+              settle_allow_free      = 1'b1;
             end else begin
               hand_over     = 1'b1;
               answer        = 1'b0;

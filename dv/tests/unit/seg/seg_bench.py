@@ -234,6 +234,7 @@ class SegBench:
         self.extends = []
         self.finishes = []
         self.events = []
+        self.result_events = []
         self.handles = []
         self.tracks = []
         self.sampled = None
@@ -542,6 +543,8 @@ class SegBench:
             done["res"] = result
             done["cycle"] = self.cycle
             self.results.append((op, result))
+            if result["event_valid"]:
+                self.result_events.append(result["event_data"])
             # a fin without payload is held without a plan
             if result["action"] == ACTION_STORE and op["length"]:
                 self.plans.append((self.cycle + self.store_delay, result["plan"]))

@@ -506,6 +506,7 @@ class SegRandomBench:
         if seen["res"] is not None:
             if seen["res"]["event_valid"]:
                 self.stats["result_events"] = self.stats.get("result_events", 0) + 1
+                self.events.append(("seg", self.cycle, seen["res"]["event_data"]))
             self.result(seen["res"])
         if seen["handle"] is not None:
             self.handle_returned(seen["handle"])

@@ -33,6 +33,15 @@ def check_store(bench, direction, model, seq, length, port=None, fin=0, policy=0
     return expect
 
 
+def check_ninth(bench, result, seq, length, what):
+    """A ninth hole: refused, and its event on the result with the packet's own fields."""
+    event = result["event_data"]
+    bench.check(result["action"] == ACTION_NONE and result["reason"] == L.REASON_NO_BUFFER
+                and result["event_valid"] and event["kind"] == L.EVENT_NINTH_HOLE
+                and event["seq"] == seq & 0xFFFFFFFF and event["detail"] == length,
+                f"{what}: {result}")
+
+
 def check_plan(bench, result, expect, policy=0):
     items = bench.plan_items(result["plan"])
     if items is None:
@@ -133,9 +142,7 @@ async def ninth_hole(dut):
     result = await bench.data(direction, BASE + 2000, 50)
     expect = check_store(bench, direction, model, BASE + 2000, 50, result=result)
     bench.check(expect["ninth"], "model did not see a ninth hole")
-    await bench.quiet()
-    kinds = [event["kind"] for event in bench.events]
-    bench.check(kinds == [L.EVENT_NINTH_HOLE], f"events {kinds}, expected one ninth hole")
+    check_ninth(bench, result, BASE + 2000, 50, "ninth hole")
 
     # in-order bytes on the other port start a drain, which is no hole
     result = await bench.data(direction, BASE, 50, port=0)
@@ -147,8 +154,8 @@ async def ninth_hole(dut):
     result = await bench.data(direction, BASE + 150, 150)
     check_store(bench, direction, model, BASE + 150, 150, result=result)
     await bench.quiet()
-    kinds = [event["kind"] for event in bench.events]
-    bench.check(kinds == [L.EVENT_NINTH_HOLE], f"events {kinds}, expected one ninth hole")
+    bench.check(not bench.events and len(bench.result_events) == 1,
+                f"events {bench.events}, result events {bench.result_events}")
     finish(bench)
 
 
@@ -1305,3 +1312,4 @@ async def running_head_merges(dut):
     bench.check(not bench.events, f"events {bench.events}")
     check_delivered(bench, 0xE8, BASE + length, BASE + point, "running")
     finish(bench)
+
