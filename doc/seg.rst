@@ -1242,6 +1242,13 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - Pops held, two segments behind holes flushed, then 200 in-order packets of 1,460 bytes on
        port 1 extending the last flushed segment: the drains cover every byte in order with a gap
        marker at each hole only, each finishes and the block counts end at zero
+   * - ``nine_closed_segments``
+     - Pops held, four drains of lane 0 in the queue ahead of the slots, then in-order packets of
+       4,380 bytes on port 1 until nine segments of 59 packets are closed at n. The next packet is
+       refused with ``REASON_NO_BUFFER`` and ``EVENT_NINTH_HOLE`` and n moves past it. Once pops
+       resume and the drains finish, one more packet is stored, and the drains cover every byte
+       before the refusal in order without a gap, then a gap marker over the refused bytes, each
+       finishes and the block counts end at zero
    * - ``running_head_merges``
      - A head drain kept running by drain-done reports 60,000 cycles late, then twice a segment of
        100 packets of 1,460 bytes (about 571 blocks) behind a hole of one packet and the packet in

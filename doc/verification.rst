@@ -235,8 +235,8 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
    * - cro_seg control half with cro_buf
      - ``tb_cro_seg``
      - ``unit/seg/test_seg.py::test_seg``
-     - five_cases, ninth_hole, merge_racing_drain, dying_array, dying_table_full, quota_flush,
-       stale_array, murphi_push_before_issue, murphi_flush_push_order, murphi_done_generation,
+     - five_cases, ninth_hole, nine_closed_segments, merge_racing_drain, dying_array,
+       dying_table_full, quota_flush, stale_array, murphi_push_before_issue, murphi_flush_push_order, murphi_done_generation,
        murphi_dying_queued; ``::test_seg_spill`` (ready_spill)
    * - cro_emit
      - ``tb_cro_emit``
@@ -1470,7 +1470,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
      - test: ``top/test_top_model.py::test_ninth_hole_and_rst_flush``,
        ``model/test_model_segments.py`` (model only); ``top/test_top.py::test_out_of_order_delivery``,
        ``::test_reorder``, ``::test_rst_with_eight_segments`` (ninth hole refused);
-       ``unit/seg/test_seg.py::test_seg`` (ninth_hole)
+       ``unit/seg/test_seg.py::test_seg`` (ninth_hole, nine_closed_segments)
    * - F27
      - cro_seg: the five fill cases, including a merge while the head segment drains
      - test: ``top/test_top.py::test_fill_cases`` (each case on its own flow),

@@ -1313,3 +1313,37 @@ async def running_head_merges(dut):
     check_delivered(bench, 0xE8, BASE + length, BASE + point, "running")
     finish(bench)
 
+
+@cocotb.test()
+async def nine_closed_segments(dut):
+    # With the head drain held in the ready list, in-order bytes on the other port fill and
+    # close nine segments at the in-order point. The next in-order packet is refused as a ninth
+    # hole, and its bytes are skipped with a gap marker once the drains have run.
+    bench = await setup(dut, pool_blocks=12288)
+    length = 4380
+    per_segment = max(count for count in range(1, 100) if count * length <= 262143
+                      and -(-count * length // 256) <= 1023)
+    stored = 9 * per_segment
+    bench.pops_held = True
+    await fill_lane_queue(bench, 0, 0xF0)
+    direction = bench.direction(flow=0xF8, dir=0, isn=ISN, lane=0)
+    await long_stream(bench, direction, 0, stored, length, 1, L.REASON_OTHER_LANE, "closed")
+
+    refused = BASE + stored * length
+    result = await bench.data(direction, refused, length, port=1)
+    check_ninth(bench, result, refused, length, "ninth segment")
+    bench.check(result["next_seq"] == refused + length, f"refused bytes not skipped: {result}")
+    await bench.quiet()
+    bench.check(not bench.drains, f"drains {bench.drains} while pops are held")
+
+    bench.pops_held = False
+    await bench.quiet(timeout=400000)
+    after = refused + length
+    result = await bench.data(direction, after, length, port=1)
+    bench.check((result["action"], result["reason"]) == (ACTION_STORE, L.REASON_OTHER_LANE),
+                f"packet after the refusal answered {result}")
+    await bench.quiet()
+    bench.check(not bench.events and len(bench.result_events) == 1,
+                f"events {bench.events}, result events {bench.result_events}")
+    check_delivered(bench, 0xF8, BASE, after + length, "closed", gaps=(after,))
+    finish(bench)
