@@ -1099,7 +1099,8 @@ Checkers
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
-       allocation.
+       allocation; a root or leaf is popped only once the node of the same kind popped before it
+       has had its first write, which the new-node flag of the items relies on.
    * - ``cro_seg_order_chk``
      - Every commit and every written line is sorted, disjoint and non-adjacent under the same
        exception, and owns its nodes and blocks once; a hand-over pass writes the entries it

@@ -21,7 +21,12 @@ module cro_seg_back_chk
     input logic                        commit_new_array,
     input logic                        item_valid,
     input logic                        alloc_valid,
-    input logic                        alloc_ready
+    input logic                        alloc_ready,
+    input logic                        root_pop,
+    input logic                        fresh_root_valid,
+    input logic                        fresh_leaf_valid,
+    input logic                        emit_root,
+    input logic                        emit_leaf
 );
 
   // pointers popped for the operation being built
@@ -76,6 +81,15 @@ module cro_seg_back_chk
   a_one_reservation :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !asked);
 
+  // The new-node flag follows one popped root and one popped leaf, so a node of either kind may
+  // be popped only once the one before it has had its first write.
+  a_fresh_root_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_pop && root_pop |-> !fresh_root_valid || emit_root);
+  a_fresh_leaf_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_pop && !root_pop |-> !fresh_leaf_valid || emit_leaf);
+
 endmodule
 
 bind cro_seg_back cro_seg_back_chk u_cro_seg_back_chk (
@@ -98,5 +112,10 @@ bind cro_seg_back cro_seg_back_chk u_cro_seg_back_chk (
     .commit_new_array(g.new_array),
     .item_valid    (item_valid),
     .alloc_valid   (alloc_valid),
-    .alloc_ready   (alloc_ready)
+    .alloc_ready   (alloc_ready),
+    .root_pop        (g_state == G_NEW_ROOT),
+    .fresh_root_valid(fresh_root_valid),
+    .fresh_leaf_valid(fresh_leaf_valid),
+    .emit_root       (emit_root),
+    .emit_leaf       (emit_leaf)
 );
