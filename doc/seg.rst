@@ -592,9 +592,11 @@ that names it. The store engine reports a plan as issued on ``issued_valid`` onc
 every item,
 payload and node words alike, has been accepted by ``cro_mem``. The rules it follows are:
 
-1. An overlap item of a plan waits until the plan named by ``after`` is done (internal rule 4).
-   Only the waiting direction is held back, so the engine buffers the plan's payload or parks it
-   while other directions go on.
+1. A plan whose ``after`` plan is not done waits before its first item (internal rule 4). A plan
+   without overlap items whose ``after`` plan was made for the same port does not wait, because
+   the port runs its plans in order. The run stage takes one plan at a time, so a waiting plan
+   holds every later plan of its port, of any direction, while the head stage and the payload
+   buffer go on filling the four slots.
 2. A plan is reported only after its ``after`` plan is done, so plans of one direction are
    reported in the order they were created.
 3. A plan is done when its ring position is older than ``plan_oldest`` or its bit of
@@ -1330,4 +1332,7 @@ Limitations
   start, because the scanner takes no beats or the drain waits for its cut-through count, thus
   holds at most nine segments at or before n, about 9 x 1,023 blocks of in-order bytes, and a
   packet that then needs another entry is refused as a ninth hole, with a gap marker.
+* Internal rule 4 of :doc:`interface` parks only the waiting direction, while a plan that waits
+  for its ``after`` plan holds the run stage of its port (store plan rule 1). The plans of other
+  directions on that port wait with it.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
