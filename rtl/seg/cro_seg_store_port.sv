@@ -239,6 +239,27 @@ module cro_seg_store_port
   logic              [1:0] beat_last;
 
   // lines of a fresh node besides the one its first word is merged into
+  typedef struct packed {
+    logic       fresh;
+    node_ptr_t  node;
+    logic [1:0] line;
+  } node_target_t;
+
+  function automatic node_target_t node_target(plan_item_t queued);
+    node_target_t result;
+    if (queued.kind == ITEM_WORD) begin
+      result.fresh = queued.body.word.fresh;
+      result.node  = queued.body.word.node;
+      result.line  = queued.body.word.word[4:3];
+    end else begin
+      result.fresh = queued.body.write.fresh;
+      result.node  = queued.body.write.leaf;
+      result.line  = queued.body.write.word[4:3];
+    end
+    return result;
+  endfunction
+
+  node_target_t            target;
   logic                    fresh;
   node_ptr_t               fresh_node;
   logic              [1:0] fresh_line;
@@ -400,12 +421,12 @@ module cro_seg_store_port
 
   assign follow = item_count == 2'd2
       && (item_queue[1].kind == ITEM_WRITE || item_queue[1].kind == ITEM_WORD);
-  assign follow_fresh = item_queue[1].kind == ITEM_WORD ? item_queue[1].body.word.fresh :
-      item_queue[1].body.write.fresh;
+  assign follow_fresh = node_target(item_queue[1]).fresh;
 
-  assign fresh = item.kind == ITEM_WORD ? word_body.fresh : write_body.fresh;
-  assign fresh_node = item.kind == ITEM_WORD ? word_body.node : write_body.leaf;
-  assign fresh_line = item.kind == ITEM_WORD ? word_body.word[4:3] : write_body.word[4:3];
+  assign target     = node_target(item);
+  assign fresh      = target.fresh;
+  assign fresh_node = target.node;
+  assign fresh_line = target.line;
   assign clear_last = clear_beat == 2'd3 && (x_ok || clear_beat == fresh_line);
 
   assign write_body = item.body.write;
@@ -1057,8 +1078,8 @@ module cro_seg_store_port
   logic unused;
   assign unused = ^{wq_ready, wq_count, wr.rsp_valid, wr.rsp_tag, head, root_pick.count,
                     root_pick.spare, entry.spare, leaf_header, write_end[9], follow_end, follow_body,
-                    write_body.spare,
-                    word_body.spare, copy_body.spare, overlap_body.spare};
+                    write_body.spare, write_body.fresh, word_body.spare, word_body.fresh,
+                    copy_body.spare, overlap_body.spare};
   /* verilator lint_on UNUSEDSIGNAL */
   // slang lint_on unused-but-set-variable
 
