@@ -63,8 +63,7 @@ Ports
        store engine, and the chain reads of stored datagrams, one pair per port
    * - ``event_out``
      - ``cro_event_if.source``
-     - ``EVENT_NINTH_HOLE``, ``EVENT_QUOTA_FLUSH`` and the store engine's
-       ``EVENT_RETRANS_DIFFER``
+     - ``EVENT_QUOTA_FLUSH`` and the store engine's ``EVENT_RETRANS_DIFFER``
 
 The parameters are ``SEGMENTS`` (holes per direction, 8), ``SEQ_BITS`` (width of the sequence
 arithmetic of the case decision, 32) and ``LINES`` (segment-array cache lines, 32).
@@ -223,7 +222,10 @@ in-order point`_).
      - The packet touches nothing: a new root and leaf, blocks from offset 0.
 
 A packet that touches nothing when the direction already has eight holes (segments other than a
-draining head) is not stored (``REASON_NO_BUFFER``, ``EVENT_NINTH_HOLE``). In-order bytes lost this
+draining head) is not stored (``REASON_NO_BUFFER``). Its result has ``event_valid`` set with
+``EVENT_NINTH_HOLE``, which dispatch raises with the packet's sequence number and payload length as
+it arrived. The result's own fields are those of the request before any trim of cro_seg's quota
+flush. In-order bytes lost this
 way are skipped: n moves to e and ``delivered`` stays, so the next delivered byte carries a gap. A
 FIN on the packet is held at e, which n has passed. The drain of the last segment then ends the
 stream with end_of_stream, or, with no segment and no drain left, a stream end does (see `Flushes
@@ -590,9 +592,11 @@ that names it. The store engine reports a plan as issued on ``issued_valid`` onc
 every item,
 payload and node words alike, has been accepted by ``cro_mem``. The rules it follows are:
 
-1. An overlap item of a plan waits until the plan named by ``after`` is done (internal rule 4).
-   Only the waiting direction is held back, so the engine buffers the plan's payload or parks it
-   while other directions go on.
+1. A plan whose ``after`` plan is not done waits before its first item (internal rule 4). A plan
+   without overlap items whose ``after`` plan was made for the same port does not wait, because
+   the port runs its plans in order. The run stage takes one plan at a time, so a waiting plan
+   holds every later plan of its port, of any direction, while the head stage and the payload
+   buffer go on filling the four slots.
 2. A plan is reported only after its ``after`` plan is done, so plans of one direction are
    reported in the order they were created.
 3. A plan is done when its ring position is older than ``plan_oldest`` or its bit of
@@ -1097,7 +1101,8 @@ Checkers
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
-       allocation.
+       allocation; a root or leaf is popped only once the node of the same kind popped before it
+       has had its first write, which the new-node flag of the items relies on.
    * - ``cro_seg_order_chk``
      - Every commit and every written line is sorted, disjoint and non-adjacent under the same
        exception, and owns its nodes and blocks once; a hand-over pass writes the entries it
@@ -1133,7 +1138,8 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``five_cases``
      - New segment, prepend, append, merge, narrow, fill, and a last-wins overlap
    * - ``ninth_hole``
-     - Eight holes, a ninth refused with its event, then a packet joining two segments
+     - Eight holes, a ninth refused with its event on the result (the packet's sequence number and
+       length), then a packet joining two segments
    * - ``merge_racing_drain``
      - A merge into the running head drain whose plan issues after the slot's drain-done at the
        old stop (``seg_merge_extend_order``), and the same merge while the drain is offered to a
@@ -1239,6 +1245,13 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - Pops held, two segments behind holes flushed, then 200 in-order packets of 1,460 bytes on
        port 1 extending the last flushed segment: the drains cover every byte in order with a gap
        marker at each hole only, each finishes and the block counts end at zero
+   * - ``nine_closed_segments``
+     - Pops held, four drains of lane 0 in the queue ahead of the slots, then in-order packets of
+       4,380 bytes on port 1 until nine segments of 59 packets are closed at n. The next packet is
+       refused with ``REASON_NO_BUFFER`` and ``EVENT_NINTH_HOLE`` and n moves past it. Once pops
+       resume and the drains finish, one more packet is stored, and the drains cover every byte
+       before the refusal in order without a gap, then a gap marker over the refused bytes, each
+       finishes and the block counts end at zero
    * - ``running_head_merges``
      - A head drain kept running by drain-done reports 60,000 cycles late, then twice a segment of
        100 packets of 1,460 bytes (about 571 blocks) behind a hole of one packet and the packet in
@@ -1319,4 +1332,7 @@ Limitations
   start, because the scanner takes no beats or the drain waits for its cut-through count, thus
   holds at most nine segments at or before n, about 9 x 1,023 blocks of in-order bytes, and a
   packet that then needs another entry is refused as a ninth hole, with a gap marker.
+* Internal rule 4 of :doc:`interface` parks only the waiting direction, while a plan that waits
+  for its ``after`` plan holds the run stage of its port (store plan rule 1). The plans of other
+  directions on that port wait with it.
 * Timing of the case decision (stage 2) and of the plan builder has not been measured.
