@@ -248,7 +248,7 @@ class TopModel:
 
     def _delete(self, flow, cause="delete"):
         for index in (0, 1):
-            self._account_flush(flow, index, "deletion")
+            self._flush_to_end(flow, index, "deletion")
         end_streams(flow, ABORT, cause)
         flow.alive = False
         home = None
@@ -346,7 +346,7 @@ class TopModel:
 
         if out["abort"]:
             for index in (0, 1):
-                self._account_flush(flow, index, "valid RST")
+                self._flush_to_end(flow, index, "valid RST")
             end_streams(flow, ABORT, "rst")
             return
 
@@ -376,6 +376,18 @@ class TopModel:
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
             self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
                 flow.sides[index], stream.gap_bytes - before[1])
+
+    def _flush_to_end(self, flow, index, cause):
+        # a flush that reaches a fin held at the end of the buffered bytes ends the stream there
+        self._account_flush(flow, index, cause)
+        side = flow.sides[index]
+        direction = flow.direction(index)
+        if side.fin_offset is None or direction["state"] == L.TCP_CLOSED:
+            return
+        if flow.offset_of(index, direction["next_seq"]) == side.fin_offset:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, index, side.fin_offset)
 
     @staticmethod
     def _counted_gap(side, skipped):
@@ -595,7 +607,8 @@ class TopModel:
         short = []
         if plan.new_blocks > free:
             short.append("blocks")
-        if not array and self.held_arrays() >= self.cfg["seg_arrays"]:
+        holds = self.holds_array(flow, d)
+        if not holds and self.held_arrays() >= self.cfg["seg_arrays"]:
             short.append("arrays")
         if low + (1 + leaves if new_segment else 0) > self.cfg["node_count"]:
             short.append("nodes")
@@ -621,7 +634,7 @@ class TopModel:
         # a granted reservation that takes a resource re-arms its event
         if plan.new_blocks:
             self.empty_raised["blocks"] = False
-        if not array:
+        if not holds:
             self.empty_raised["arrays"] = False
         if new_segment:
             self.empty_raised["nodes"] = False
@@ -687,8 +700,18 @@ class TopModel:
             held += sum(len(engine.table.blocks(entry)) for entry in engine.table.open.values())
         return held
 
+    @staticmethod
+    def holds_array(flow, index):
+        # a fin held out of order keeps its array, also without buffered bytes
+        side = flow.sides[index]
+        if side.array:
+            return True
+        state = flow.direction(index)["state"]
+        return side.fin_offset is not None and state not in (L.TCP_CLOSED, L.TCP_RESET)
+
     def held_arrays(self):
-        return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)
+        return sum(1 for flow in self.flows.values() for index in (0, 1)
+                   if self.holds_array(flow, index))
 
     def node_range(self):
         """Fewest and most index nodes the held segments can take. A root and one leaf per 31
