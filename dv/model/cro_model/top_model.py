@@ -493,6 +493,9 @@ class TopModel:
         if not kept:
             return True
         end = start + len(kept)
+        if self.decision == "ninth":
+            self._refuse_ninth(flow, d, start, end, desc, outcome)
+            return False
 
         # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
         # on the lane's port is depends on whether an earlier drain has finished
@@ -550,6 +553,22 @@ class TopModel:
         else:
             side.owed += end - start
             direction["seg_ptr"] = 1
+
+    def _refuse_ninth(self, flow, d, start, end, desc, outcome):
+        """In-order bytes that would need a tenth entry, as the bench decides: the entries
+        taken by queued drains are not modelled. The direction holds an array in the design, so
+        the gap marker and its bytes are the array's, and a FIN on the packet is kept as for a
+        pool refusal."""
+        side = flow.sides[d]
+        outcome.reason = L.REASON_NO_BUFFER
+        self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
+        self._advance(flow, d, end)
+        side.owed = 0
+        flow.direction(d)["seg_ptr"] = 0
+        if side.array and side.array.segments[0].start <= end:
+            side.drains += 1
+        if desc["flags"]["fin"] and side.fin_offset is None:
+            side.fin_offset = end & MASK32
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""

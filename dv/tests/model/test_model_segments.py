@@ -530,6 +530,22 @@ def test_forced_decisions_of_a_racing_store():
     assert model.node_range() == (4, 6)
 
 
+def test_in_order_ninth_entry_refused_by_decision():
+    model, talk, flow = opened(28)
+    feed(model, [talk.data(0, 100)])
+    model.decision = "ninth"
+    refused = feed(model, [at(talk, 100, bytes(300), port=1)])[0]
+    model.decision = None
+    assert refused.reason == L.REASON_NO_BUFFER
+    assert [(event.kind, event.seq, event.detail) for event in refused.events] == [
+        (L.EVENT_NINTH_HOLE, (talk.isn[0] + 101) & MASK32, 300)]
+    after = feed(model, [at(talk, 400, b"a" * 50, port=1)])[0]
+    assert after.reason == L.REASON_OTHER_LANE
+    assert [(run.offset, run.gap) for run in flow.sides[0].stream.runs] == [(0, False),
+                                                                           (400, True)]
+    assert model.counters["gap_bytes0"] == 300
+
+
 def test_pending_bytes_must_be_buffered():
     from cro_model.streams import Run
     runs = [Run(0, b"x" * 100, False)]
