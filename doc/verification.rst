@@ -1766,6 +1766,80 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        get ``REASON_NO_FLOW``), ``::test_age_refused_after_fin_lane`` (no payload before the FIN,
        the refused packets on the other port, then 100 bytes in order on the client's port that
        must bind lane 0 and be cut through)
+   * - C24
+     - A held FIN reached by in-order bytes, with payload and without, on the lane's port and
+       the other port
+     - test: ``top/test_top_fin.py::test_fin_reached`` on an IPv6 flow with both directions on
+       one port, 10 bytes from the responder and 100 in order from the initiator. The FIN is at
+       1,081 and the bytes from 100 arrive last. The stream must be delivered from 0 to 1,081
+       without a gap and end with end_of_stream at 1,081 exactly once, with no abort at the
+       deletion by a SYN:
+
+       * ``payload_lane``: the FIN on bytes 1,031 to 1,080, the fill on the lane's port (code 0)
+       * ``payload_other``: the same with the fill on the other port (``REASON_OTHER_LANE``)
+       * ``bare_other``: a FIN without payload, the fill on the other port
+   * - C25
+     - A valid RST on a direction that holds a FIN
+     - test: ``top/test_top_fin.py::test_fin_rst`` on the flow of C24 with 500 to 799 held. The
+       RST must raise ``EVENT_RST_VALID`` and flush direction 0 with a gap marker at each hole.
+       A direction whose flush reaches the FIN ends there with end_of_stream, and every other
+       open stream ends with abort (direction 1 at 10). A packet after the RST gets
+       ``REASON_FLOW_RESET`` and delivers nothing:
+
+       * ``end``: the FIN on bytes 900 to 1,080, RST from direction 0 (end_of_stream at 1,081)
+       * ``bare``: 900 to 1,080 held and a FIN without payload at 1,081, RST from direction 1
+         (end_of_stream at 1,081)
+       * ``hole``: a FIN without payload at 1,081 behind the hole after 799 (abort at 800)
+   * - C26
+     - The deletion of an expired flow that holds a FIN
+     - test: ``top/test_top_fin.py::test_fin_expiry`` with the held bytes of C25, an idle
+       timeout of 20 ticks of 64 cycles and a wait of 26 ticks. The deletion must flush with gap
+       markers and end direction 0 as in C25 and direction 1 with abort at 10:
+
+       * ``lazy_end``: the FIN on bytes 900 to 1,080, deleted by an ACK that gets
+         ``REASON_NO_FLOW`` (end_of_stream at 1,081)
+       * ``lazy_hole``: a FIN without payload at 1,081 behind a hole (abort at 800)
+       * ``sweep_end``: 900 to 1,080 held and a FIN without payload at 1,081, deleted by one
+         pass of the sweep at ``SWEEP_INTERVAL`` 20 (end_of_stream at 1,081)
+       * ``sweep_hole``: as ``lazy_hole``, deleted by the sweep
+   * - C27
+     - A pressure flush of a direction that holds a FIN
+     - test: ``top/test_top_fin.py::test_fin_pressure`` (``POOL_BLOCKS`` 256, low and high
+       marks 126 and 200, replay mode). Direction 0 of one flow holds 64 blocks from offset 100,
+       two other directions hold 48 and 16, and the first store of a fourth crosses the low
+       mark. The flushes are read from the events and applied to the model in their order, the
+       64-block direction must be among them, and its stream must carry a gap marker at 100:
+
+       * ``end``: the FIN is on the last held segment, so the flush ends the stream with
+         end_of_stream at 16,484
+       * ``hole``: a FIN without payload at 17,184. The flush leaves it held, and the bytes
+         16,484 to 17,183, cut through without a FIN, must end the stream there
+   * - C28
+     - Refusal events carry the packet's own sequence number and payload length
+     - test: ``top/test_top_fin.py::test_fin_event_fields`` (four flows, events popped and
+       compared with values computed from the frames, then with the model):
+       ``EVENT_NINTH_HOLE`` for 77 bytes at offset 18,000 behind eight held segments,
+       ``EVENT_OUT_OF_WINDOW`` for a FIN on bytes 350 to 399 and a FIN without payload at 400
+       while 420 to 449 are held, for 30 bytes at 420 beyond a FIN held at 400, and for 10
+       bytes at 120 beyond a FIN reached at 120. A ninth-hole packet whose fields change when it
+       is trimmed is not reached by this test, because a trimmed packet is in order and needs
+       nine entries at or before the in-order point (C19, and the nine-segment limit under
+       known issues)
+   * - C29
+     - Random FINs, holes, overlaps, resets and expiries against the model
+     - test: ``top/test_top_fin.py::test_fin_sweep`` (seeds 1 and 2, 128 flows each, about
+       65 s a seed). Each direction sends 1 to 4,000 bytes (2,500 for the responder) in
+       pieces of 1 to 1,460 bytes, moved by up to eight places in the arrival order, with up to
+       four resends of equal bytes across pieces, a tenth of them on the other port, and a FIN
+       with or without payload at a random place of the order, sometimes sent twice. Flows end
+       at both FINs, with a valid RST at the in-order point of a random moment, open, or by
+       expiry. The flows that expire are sent first, and after the run the idle timeout is
+       set to 8 ticks of 256 cycles and each of them is touched by an ACK once expired. The
+       scanner is ready 80% of the time and pauses for 50 to 400 cycles. Every beat, reason,
+       event, counter and gauge must match the model. A longer run takes its seeds from
+       ``CRO_FIN_SEEDS`` (``CRO_FIN_SEEDS=1-20 python -m pytest
+       dv/tests/top/test_top_fin.py::test_fin_sweep``), and ``CRO_FIN_FLOWS`` sets the flows
+       of each seed
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
