@@ -248,7 +248,7 @@ class TopModel:
 
     def _delete(self, flow, cause="delete"):
         for index in (0, 1):
-            self._account_flush(flow, index, "deletion")
+            self._flush_to_end(flow, index, "deletion")
         end_streams(flow, ABORT, cause)
         flow.alive = False
         home = None
@@ -346,7 +346,7 @@ class TopModel:
 
         if out["abort"]:
             for index in (0, 1):
-                self._account_flush(flow, index, "valid RST")
+                self._flush_to_end(flow, index, "valid RST")
             end_streams(flow, ABORT, "rst")
             return
 
@@ -376,6 +376,18 @@ class TopModel:
             self.counters[f"delivered_bytes{stream.lane}"] += stream.delivered_bytes - before[0]
             self.counters[f"gap_bytes{stream.lane}"] += self._counted_gap(
                 flow.sides[index], stream.gap_bytes - before[1])
+
+    def _flush_to_end(self, flow, index, cause):
+        # a flush that reaches a fin held at the end of the buffered bytes ends the stream there
+        self._account_flush(flow, index, cause)
+        side = flow.sides[index]
+        direction = flow.direction(index)
+        if side.fin_offset is None or direction["state"] == L.TCP_CLOSED:
+            return
+        if flow.offset_of(index, direction["next_seq"]) == side.fin_offset:
+            direction["next_seq"] = (direction["next_seq"] + 1) & MASK32
+            direction["state"] = L.TCP_CLOSED
+            self._end_direction(flow, index, side.fin_offset)
 
     @staticmethod
     def _counted_gap(side, skipped):
@@ -425,11 +437,15 @@ class TopModel:
                 direction[name] = before[f"dir{d}"][name]
             return
 
-        # a fin below held bytes or below a held fin would end the stream before them
+        # a fin below held bytes or below a held fin would end the stream before them, and the
+        # refusal leaves the same fields as the one above
         if desc["flags"]["fin"] and self._held_after(side, start + len(kept)):
             outcome.reason = L.REASON_OUT_OF_WINDOW
             self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
                         packet_detail(desc))
+            flow.fields["last_seen"] = before["last_seen"]
+            for name in ("ts_recent", "lane", "lane_valid", "fin_seen"):
+                direction[name] = before[f"dir{d}"][name]
             return
 
         if kept and not direction["lane_valid"]:
@@ -444,6 +460,12 @@ class TopModel:
         elif kept:
             if not self._store_future(flow, d, start, kept, desc, outcome):
                 return
+            if outcome.reason == L.REASON_OLD_DATA:
+                # old after its own quota flush, so it does not refresh the flow but keeps the
+                # lane that its bytes bound
+                flow.fields["last_seen"] = before["last_seen"]
+                for name in ("ts_recent", "fin_seen"):
+                    direction[name] = before[f"dir{d}"][name]
             point = flow.offset_of(d, direction["next_seq"])
             if start + len(kept) <= point:
                 # a packet trimmed at the point of its quota flush keeps its fin
@@ -471,6 +493,9 @@ class TopModel:
         if not kept:
             return True
         end = start + len(kept)
+        if self.decision == "ninth":
+            self._refuse_ninth(flow, d, start, end, desc, outcome)
+            return False
 
         # bytes stored for a drain take blocks, a cut-through packet none; which one a packet
         # on the lane's port is depends on whether an earlier drain has finished
@@ -528,6 +553,22 @@ class TopModel:
         else:
             side.owed += end - start
             direction["seg_ptr"] = 1
+
+    def _refuse_ninth(self, flow, d, start, end, desc, outcome):
+        """In-order bytes that would need a tenth entry, as the bench decides: the entries
+        taken by queued drains are not modelled. The direction holds an array in the design, so
+        the gap marker and its bytes are the array's, and a FIN on the packet is kept as for a
+        pool refusal."""
+        side = flow.sides[d]
+        outcome.reason = L.REASON_NO_BUFFER
+        self._event(outcome, L.EVENT_NINTH_HOLE, flow, d, desc["seq"], packet_detail(desc))
+        self._advance(flow, d, end)
+        side.owed = 0
+        flow.direction(d)["seg_ptr"] = 0
+        if side.array and side.array.segments[0].start <= end:
+            side.drains += 1
+        if desc["flags"]["fin"] and side.fin_offset is None:
+            side.fin_offset = end & MASK32
 
     def _store_future(self, flow, d, start, kept, desc, outcome):
         """Stores out-of-order payload. Returns False when the packet was refused."""
@@ -595,7 +636,8 @@ class TopModel:
         short = []
         if plan.new_blocks > free:
             short.append("blocks")
-        if not array and self.held_arrays() >= self.cfg["seg_arrays"]:
+        holds = self.holds_array(flow, d)
+        if not holds and self.held_arrays() >= self.cfg["seg_arrays"]:
             short.append("arrays")
         if low + (1 + leaves if new_segment else 0) > self.cfg["node_count"]:
             short.append("nodes")
@@ -621,7 +663,7 @@ class TopModel:
         # a granted reservation that takes a resource re-arms its event
         if plan.new_blocks:
             self.empty_raised["blocks"] = False
-        if not array:
+        if not holds:
             self.empty_raised["arrays"] = False
         if new_segment:
             self.empty_raised["nodes"] = False
@@ -687,8 +729,18 @@ class TopModel:
             held += sum(len(engine.table.blocks(entry)) for entry in engine.table.open.values())
         return held
 
+    @staticmethod
+    def holds_array(flow, index):
+        # a fin held out of order keeps its array, also without buffered bytes
+        side = flow.sides[index]
+        if side.array:
+            return True
+        state = flow.direction(index)["state"]
+        return side.fin_offset is not None and state not in (L.TCP_CLOSED, L.TCP_RESET)
+
     def held_arrays(self):
-        return sum(1 for flow in self.flows.values() for side in flow.sides if side.array)
+        return sum(1 for flow in self.flows.values() for index in (0, 1)
+                   if self.holds_array(flow, index))
 
     def node_range(self):
         """Fewest and most index nodes the held segments can take. A root and one leaf per 31
