@@ -615,6 +615,17 @@ under pressure or resets is a pair of pytest tests: the case and the check of th
        only until the plans made before it are reported, so the stores that extend it while it
        waits are bounded by the store path, and no case holds a waiting drain past the range.
 
+Stalled-scanner tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/top/test_top_stall.py`` runs the cases of ``top_stall_tb.py`` (items C30 and C31) on
+the pool bench. The scanner of lane 0 is held by setting its ready rate to zero, and the frames
+are followed to their pass-through frames while it is held. The model has no rule for a
+direction whose drains cannot start, so in ``test_stall_nine_segments`` the bench gives it the
+refused piece as an in-order store refused with no pool block free. That skips its bytes in the
+same way, and the bench then names the event ``EVENT_NINTH_HOLE`` and leaves the gap marker
+with the array, which counts its bytes.
+
 Assertions
 ----------
 
@@ -1766,6 +1777,34 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        get ``REASON_NO_FLOW``), ``::test_age_refused_after_fin_lane`` (no payload before the FIN,
        the refused packets on the other port, then 100 bytes in order on the client's port that
        must bind lane 0 and be cut through)
+   * - C30
+     - In-order bytes of many directions behind a scanner that is held for long random
+       stretches, with closes at the in-order point and merges with the segments they reach
+     - test: ``top/test_top_stall.py::test_stall_random_1``, ``::test_stall_random_2`` on
+       fixed seeds (``POOL_BLOCKS`` 16,384, ``NODE_COUNT`` 8,192, ``DIR_QUOTA`` 128, 512 or
+       961 and DRAM ready in 85% or 40% of cycles, drawn from the seed). After 100 bytes of
+       each are cut through, 34 to 40 directions are bound to lane 0 and three to lane 1. Each
+       round holds lane 0's scanner for 6,000 to 30,000 cycles at a time and lets it take
+       beats for 200 to 3,000 in between. In a round, 8 to 24 directions of lane 0 first store
+       one piece on port 1, so that their drains take the lane's slots. One or two directions
+       then send 270,000 to 420,000 bytes and most others up to eight pieces, on both ports,
+       in pieces of 1,460 or 8,960 bytes or of 1 to 1,460 bytes, each direction with up to two
+       holes of one or two pieces that are filled after up to 40 further pieces. Half of the
+       directions end with a FIN in the last round. A run has two rounds, and eight under
+       ``CRO_MEASURE=1``, which is the longer run outside ``make test``. Every pass-through
+       reason must be the model's, after each round every delivered byte must match the model
+       at its offset with the model's gap markers and stream ends, and every segment array
+       written back must keep its entries sorted, within their ranges and listing blocks that
+       are not free. Counters, events and gauges are compared with the model at the end.
+   * - C31
+     - Nine segments at or before the in-order point of a direction whose drains cannot start
+     - test: ``top/test_top_stall.py::test_stall_nine_segments`` (``POOL_BLOCKS`` 16,384, the
+       set-up of C19, then 261 in-order pieces of 8,960 bytes of the 22nd direction on port 1,
+       29 to each entry of 1,015 blocks). Every piece must get ``REASON_OTHER_LANE``. The
+       262nd must get ``REASON_NO_BUFFER`` and ``EVENT_NINTH_HOLE`` with its payload length
+       as detail. Once the scanner is released the direction must deliver one run from offset
+       0 to 2,338,660, and a further piece must follow with a gap marker at 2,347,620 and
+       8,960 bytes in ``STAT_GAP_BYTES0``
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

@@ -1,0 +1,15 @@
+from test_top import run_checked
+
+MODULE = "top_stall_tb"
+
+
+def test_stall_nine_segments():
+    run_checked("stall_nine_segments", module=MODULE)
+
+
+def test_stall_random_1():
+    run_checked("stall_random_1", module=MODULE)
+
+
+def test_stall_random_2():
+    run_checked("stall_random_2", module=MODULE)
