@@ -1782,8 +1782,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        stretches, with closes at the in-order point and merges with the segments they reach
      - test: ``top/test_top_stall.py::test_stall_random_1``, ``::test_stall_random_2`` on
        fixed seeds (``POOL_BLOCKS`` 16,384, ``NODE_COUNT`` 8,192, ``DIR_QUOTA`` 128, 512 or
-       961 and DRAM ready in 85% or 40% of cycles, drawn from the seed). After 100 bytes of
-       each are cut through, 34 to 40 directions are bound to lane 0 and three to lane 1. Each
+       961 and DRAM ready in 85% or 40% of cycles, drawn from the seed). 34 to 40 directions are
+       bound to lane 0 and three to lane 1 by 100 bytes cut through on the lane's port. Each
        round holds lane 0's scanner for 6,000 to 30,000 cycles at a time and lets it take
        beats for 200 to 3,000 in between. In a round, 8 to 24 directions of lane 0 first store
        one piece on port 1, so that their drains take the lane's slots. One or two directions
@@ -1792,10 +1792,11 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        holes of one or two pieces that are filled after up to 40 further pieces. Half of the
        directions end with a FIN in the last round. A run has two rounds, and eight under
        ``CRO_MEASURE=1``, which is the longer run outside ``make test``. Every pass-through
-       reason must be the model's, after each round every delivered byte must match the model
-       at its offset with the model's gap markers and stream ends, and every segment array
-       written back must keep its entries sorted, within their ranges and listing blocks that
-       are not free. Counters, events and gauges are compared with the model at the end.
+       reason must be the model's, and every segment array written back must keep its entries
+       sorted, within their ranges and listing blocks that are not free. After each round the
+       arrays whose DRAM copy is current are walked to their blocks and compared with the
+       model. At the end every delivered byte must match the model at its offset, with the
+       model's gap markers and stream ends, and counters, events and gauges must match too.
    * - C31
      - Nine segments at or before the in-order point of a direction whose drains cannot start
      - test: ``top/test_top_stall.py::test_stall_nine_segments`` (``POOL_BLOCKS`` 16,384, the
@@ -1804,7 +1805,7 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        262nd must get ``REASON_NO_BUFFER`` and ``EVENT_NINTH_HOLE`` with its payload length
        as detail. Once the scanner is released the direction must deliver one run from offset
        0 to 2,338,660, and a further piece must follow with a gap marker at 2,347,620 and
-       8,960 bytes in ``STAT_GAP_BYTES0``
+       8,960 bytes in ``STAT_GAP_BYTES0``.
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
