@@ -5,6 +5,8 @@ from cocotb.triggers import ClockCycles
 
 from cro_model import layout as L
 from cro_model.invariants import observed_runs
+from cro_model.ownership import (ARRAY_BYTES, ARRAY_COUNT, ARRAY_ENTRIES, ARRAY_LIVE,
+                                 ARRAY_NEXT_SEQ, ENTRY_BASE, ENTRY_BITS, LINE_BYTES)
 
 from top_pool_tb import (HELD_LANE, MEASURE, SEED, SLOT_FLOWS, check_stimulus, flow_of,
                          hold_scanner, lane_conversations, open_on_lane, setup,
@@ -147,6 +149,43 @@ def skip_in_model(model, item, now):
 
 # random holds of the scanner over many directions of its lane
 
+class PointWatch:
+    """Segment arrays written back with more than one entry at or before the in-order point,
+    which only a close leaves, and the largest entry seen there. Arrays that stay in the
+    on-chip cache are not seen."""
+
+    def __init__(self, shadow):
+        self.shadow = shadow
+        self.closed = 0
+        self.largest = 0
+
+    def write(self, cycle, addr, beats):
+        if not self.shadow.regions:
+            return
+        name, offset = self.shadow.region_of(addr)
+        if name != "seg_array" or offset % ARRAY_BYTES or len(beats) != 4:
+            return
+        image = b"".join(data.to_bytes(LINE_BYTES, "little") for data, _, _ in beats)
+        value = int.from_bytes(image, "little")
+
+        def bits(high, low, base=0):
+            return (value >> (base + low)) & ((1 << (high - low + 1)) - 1)
+
+        if not bits(ARRAY_LIVE, ARRAY_LIVE):
+            return
+        point = bits(*ARRAY_NEXT_SEQ)
+        at_point = 0
+        for index in range(min(bits(*ARRAY_COUNT), ARRAY_ENTRIES)):
+            base = ENTRY_BASE + ENTRY_BITS * index
+            if (point - bits(180, 149, base)) & MASK32 < 1 << 31:
+                at_point += 1
+                self.largest = max(self.largest, bits(190, 181, base))
+        self.closed += at_point > 1
+
+    def read(self, cycle, addr, length):
+        pass
+
+
 ROUNDS = 8 if MEASURE else 2
 SIZES = (1460, 1460, 1460, JUMBO, None)
 
@@ -196,6 +235,9 @@ async def stall_random(dut, seed, name):
     bench = await setup(dut, seed, name, dram_ready=random.Random(seed).choice((0.85, 0.4)))
     rng = bench.rng
     held = random.Random(seed * 31 + 7)
+    watch = PointWatch(bench.shadow)
+    for dram in bench.drams:
+        dram.observers.append(watch)
     await bench.bring_up(pool=16384, nodes=8192)
     quota = rng.choice((512, 961, 128))
     await bench.set_quota(quota)
@@ -246,6 +288,8 @@ async def stall_random(dut, seed, name):
         cocotb.log.info(f"{name}: round {round_index} done at cycle {bench.cycle}, heavy "
                         f"{[conversation.name for conversation in heavy]}")
 
+    cocotb.log.info(f"{name}: {watch.closed} arrays written back with a closed entry, largest "
+                    f"entry at the in-order point {watch.largest} blocks")
     await close_streams(bench, lane_held + lane_free, closed)
     bench.finish_checks()
     await bench.finish(lane_held + lane_free)
