@@ -425,11 +425,15 @@ class TopModel:
                 direction[name] = before[f"dir{d}"][name]
             return
 
-        # a fin below held bytes or below a held fin would end the stream before them
+        # a fin below held bytes or below a held fin would end the stream before them, and the
+        # refusal leaves the same fields as the one above
         if desc["flags"]["fin"] and self._held_after(side, start + len(kept)):
             outcome.reason = L.REASON_OUT_OF_WINDOW
             self._event(outcome, L.EVENT_OUT_OF_WINDOW, flow, d, desc["seq"],
                         packet_detail(desc))
+            flow.fields["last_seen"] = before["last_seen"]
+            for name in ("ts_recent", "lane", "lane_valid", "fin_seen"):
+                direction[name] = before[f"dir{d}"][name]
             return
 
         if kept and not direction["lane_valid"]:
@@ -444,6 +448,12 @@ class TopModel:
         elif kept:
             if not self._store_future(flow, d, start, kept, desc, outcome):
                 return
+            if outcome.reason == L.REASON_OLD_DATA:
+                # old after its own quota flush, so it does not refresh the flow but keeps the
+                # lane that its bytes bound
+                flow.fields["last_seen"] = before["last_seen"]
+                for name in ("ts_recent", "fin_seen"):
+                    direction[name] = before[f"dir{d}"][name]
             point = flow.offset_of(d, direction["next_seq"])
             if start + len(kept) <= point:
                 # a packet trimmed at the point of its quota flush keeps its fin
