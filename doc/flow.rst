@@ -490,10 +490,13 @@ counts. Every request is released, whether or not it had a record.
        is the segment result's, so a store that cro_seg refused leaves both fields as they were.
        ``ctx_valid`` is also what marks the stream as begun for a deletion or valid RST.
        A ``SEG_DATA`` or ``SEG_DATAGRAM`` result with ``REASON_OUT_OF_WINDOW`` (a refusal for a
-       held FIN) puts back ``last_seen`` and the sender's ``ts_recent``, ``lane``,
-       ``lane_valid`` and ``fin_seen`` from ``prior``, the values cro_tcpst found, so the packet
-       neither keeps its flow alive nor binds a lane. Its window field and the handshake step of
-       its ACK stay applied, as for a packet that cro_tcpst refuses itself.
+       held FIN) or ``REASON_OLD_DATA`` (bytes before the in-order point that the packet's own
+       quota flush set) puts back ``last_seen`` and the sender's ``ts_recent`` and ``fin_seen``
+       from ``prior``, the values cro_tcpst found, so the packet does not keep its flow alive.
+       After ``REASON_OUT_OF_WINDOW`` the sender's ``lane`` and ``lane_valid`` are put back as
+       well, so the packet binds no lane. An old packet binds the lane as it does in cro_tcpst.
+       The window field and the handshake step of the ACK stay applied, as for a packet that
+       cro_tcpst refuses itself.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

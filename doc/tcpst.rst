@@ -84,7 +84,7 @@ the control request ``req.ctl``), the record, the lookup outcome ``lookup`` and 
    * - ``prior``
      - ``tcpst_prior_t``: ``last_seen`` and the sender's ``ts_recent``, ``lane``,
        ``lane_valid`` and ``fin_seen`` as the request found them. Dispatch writes them back
-       when cro_seg refuses a store for a held FIN (:doc:`flow`).
+       when cro_seg refuses a store for a held FIN or answers it as old (:doc:`flow`).
 
 Directions
 ----------

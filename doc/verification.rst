@@ -84,9 +84,11 @@ of each of their leaves. It predicts the delivered bytes and gaps, ``EVENT_RETRA
 blocks or segment arrays, and the free block and segment-array gauges at every quiescent point.
 Drains are taken as instantaneous, so a quota or pool refusal is predicted only where the test
 lets the traffic drain first.
-A packet whose bytes end beyond a held FIN is refused with ``REASON_OUT_OF_WINDOW``, and the
-record keeps the last-seen time and the direction's ``ts_recent``, ``lane``, ``lane_valid`` and
-``fin_seen`` that it had before the packet.
+A packet whose bytes end beyond a held FIN, or whose FIN lies below held bytes or a held FIN, is
+refused with ``REASON_OUT_OF_WINDOW``, and the record keeps the last-seen time and the
+direction's ``ts_recent``, ``lane``, ``lane_valid`` and ``fin_seen`` that it had before the
+packet. A store that its own quota flush leaves wholly before the in-order point gets
+``REASON_OLD_DATA`` and keeps the last-seen time, ``ts_recent`` and ``fin_seen`` in the same way.
 
 Leaves are counted by internal rule 3 of :doc:`interface` and the fill cases of :doc:`seg`. A new
 segment and every append fill leaves of 31 entries. A prepend goes into the first leaf where the
@@ -1766,6 +1768,15 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        get ``REASON_NO_FLOW``), ``::test_age_refused_after_fin_lane`` (no payload before the FIN,
        the refused packets on the other port, then 100 bytes in order on the client's port that
        must bind lane 0 and be cut through)
+   * - C24
+     - A packet that cro_seg answers as old after its own quota flush, or refuses for a FIN
+       below a held FIN, leaves its flow's last-seen time unchanged
+     - test: ``top/test_top_age.py::test_age_old_after_quota_flush`` (timeouts of 40 ticks of 64
+       cycles, ``DIR_QUOTA`` 8, segments at 1,000 and 3,000 of four blocks each, 20 ticks later
+       100 bytes at 2,200 that get ``REASON_OLD_DATA``, and 50 ticks after the segments an ACK
+       that must get ``REASON_NO_FLOW``), ``::test_age_fin_below_held_fin`` (100 bytes in order, a
+       FIN held at 400, 20 ticks later 30 bytes at 200 with a FIN, which get
+       ``REASON_OUT_OF_WINDOW``, and the ACK 50 ticks after the held FIN)
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

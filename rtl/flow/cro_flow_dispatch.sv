@@ -112,6 +112,7 @@ module cro_flow_dispatch
   item_t                                  wait_item        [        WAITS];
   seg_res_t                               wait_res         [        WAITS];
   logic         [        WAITS-1:0]       wait_window_refused;
+  logic         [        WAITS-1:0]       wait_old_refused;
   logic         [        WAITS-1:0]       wait_whole;
   logic         [        WAITS-1:0]       wait_delete;
   logic         [        WAITS-1:0]       wait_data;
@@ -515,15 +516,19 @@ module cro_flow_dispatch
       dir_state.seg_ptr = seg_ptr_t'(gap_owed);
     end
 
-    // A store that cro_seg refuses as out of window must neither keep its flow alive nor bind a
-    // lane, so the fields that only an accepted packet changes go back to what the request found.
-    // The refusal is decoded when the result arrives, to keep it off the completion path.
-    if (cur_has_res && wait_window_refused[wait_index]) begin
+    // A store that cro_seg answers as old or out of window must not keep its flow alive, so the
+    // fields that only an accepted packet changes go back to what the request found. Only the
+    // refusal for a held fin also leaves the lane unbound, because an old packet binds it as
+    // cro_tcpst does. Both are decoded when the result arrives, to keep them off the completion
+    // path.
+    if (cur_has_res && (wait_window_refused[wait_index] || wait_old_refused[wait_index])) begin
       record.fields.last_seen = cur.out.prior.last_seen;
       dir_state.ts_recent     = cur.out.prior.ts_recent;
-      dir_state.lane          = cur.out.prior.lane;
-      dir_state.lane_valid    = cur.out.prior.lane_valid;
       dir_state.fin_seen      = cur.out.prior.fin_seen;
+    end
+    if (cur_has_res && wait_window_refused[wait_index]) begin
+      dir_state.lane       = cur.out.prior.lane;
+      dir_state.lane_valid = cur.out.prior.lane_valid;
     end
 
     if (new_id) begin
@@ -626,6 +631,8 @@ module cro_flow_dispatch
     if (seg_res_valid) begin
       wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
       wait_window_refused[seg_res.tag[WAIT_W-1:0]] <= seg_res.reason == REASON_OUT_OF_WINDOW &&
+          wait_item[seg_res.tag[WAIT_W-1:0]].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
+      wait_old_refused[seg_res.tag[WAIT_W-1:0]] <= seg_res.reason == REASON_OLD_DATA &&
           wait_item[seg_res.tag[WAIT_W-1:0]].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
     end
     if (id_take) begin

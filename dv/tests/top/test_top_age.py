@@ -107,3 +107,11 @@ def test_age_refused_after_fin():
 
 def test_age_refused_after_fin_lane():
     run_checked("age_refused_after_fin_lane", module=MODULE)
+
+
+def test_age_old_after_quota_flush():
+    run_checked("age_old_after_quota_flush", module=MODULE)
+
+
+def test_age_fin_below_held_fin():
+    run_checked("age_fin_below_held_fin", module=MODULE)

@@ -955,3 +955,65 @@ async def age_refused_after_fin_lane(dut):
         bench.error(f"the model delivers direction 0 on {stream and stream.lane}, the case "
                     f"needs lane 0")
     await bench.finish()
+
+
+# stores that cro_seg answers as old or refuses for a held fin
+
+QUIET_TIMEOUTS = {"idle_timeout": 40, "half_open_timeout": 40, "close_timeout": 40}
+
+
+async def refused_then_ack(bench, conversation, accepted, refused):
+    """The accepted packets at once, the refused one 20 ticks later and an ACK of direction 0
+    50 ticks after the accepted ones, so both sit 10 ticks from a timeout boundary."""
+    start = bench.cycle
+    ack = conversation.ack(0)
+    schedule = [(start, item) for item in accepted]
+    schedule += [(start + 20 * bench.tick_cycles, refused), (start + 50 * bench.tick_cycles, ack)]
+    await send_at(bench, schedule)
+    await bench.quiesce()
+    return ack
+
+
+@cocotb.test()
+async def age_old_after_quota_flush(dut):
+    bench = await setup(dut, SEED + 64, "age_old_after_quota_flush")
+    await bench.bring_up(tick_cycles=64, timeouts=dict(QUIET_TIMEOUTS))
+    await bench.set_quota(8)
+    conversation = Conversation(bench.rng, "old_after_flush", client_port=0, server_port=0)
+    conversation.clean = False
+    body = conversation.payload(4024)
+    await bench.run([conversation.handshake()])
+    await bench.quiesce()
+
+    # Two segments of four blocks fill the quota. The packet in the hole between them needs a
+    # fifth block, so its flush moves the in-order point to 4,024 and leaves it old.
+    segments = [conversation.at(0, start, body[start:start + 1024], "segment")
+                for start in (1000, 3000)]
+    old = conversation.at(0, 2200, body[2200:2300], "in the hole")
+    ack = await refused_then_ack(bench, conversation, segments, old)
+    check_reasons(bench, segments + [old, ack],
+                  [L.REASON_NONE] * 2 + [L.REASON_OLD_DATA, L.REASON_NO_FLOW],
+                  "the segments, the old packet and the ACK")
+    flushes = [event for event in bench.model.events if event.kind == L.EVENT_QUOTA_FLUSH]
+    if len(flushes) != 1:
+        bench.error(f"the model raises {len(flushes)} quota flushes, the case needs one")
+    await bench.finish()
+
+
+@cocotb.test()
+async def age_fin_below_held_fin(dut):
+    bench = await setup(dut, SEED + 65, "age_fin_below_held_fin")
+    await bench.bring_up(tick_cycles=64, timeouts=dict(QUIET_TIMEOUTS))
+    conversation = Conversation(bench.rng, "fin_below", client_port=0, server_port=0)
+    conversation.clean = False
+    await bench.run([conversation.handshake() + [conversation.data(0, 100)]])
+    await bench.quiesce()
+
+    # a FIN at 230 would end the stream before the one held at 400
+    fin = conversation.at(0, HELD_FIN, b"", "held fin", flags="FA")
+    below = conversation.at(0, 200, conversation.payload(30), "fin below", flags="FPA")
+    ack = await refused_then_ack(bench, conversation, [fin], below)
+    check_reasons(bench, [fin, below, ack],
+                  [L.REASON_NONE, L.REASON_OUT_OF_WINDOW, L.REASON_NO_FLOW],
+                  "the held FIN, the FIN below it and the ACK")
+    await bench.finish()

@@ -169,7 +169,6 @@ their stimulus in the unit and top-level tests named.
 | A reassembled datagram whose lookup deletes an old flow that holds segments or an open stream (expiry, or a SYN datagram on a reset or closed flow) is not stored, where internal rule 5 has it stored under the new flow (`test_top_frag.py::test_frag_recreate_expired`, `test_frag_recreate_reset` and `unit/tcpst/test_tcpst.py::test_tcpst_random_strict`, expected failures; `test_tcpst_random` runs the same stream with the rule-5 steps set apart and must pass) | cro_tcpst gives it the deletion as its one segment operation; the chain is returned and its bytes are skipped. Storing it needs cro_tcpst, dispatch and cro_seg to carry a deletion and a store in one operation, as they do for an initial SYN |
 | Dispatch's main queue waits at its head while only the wait slot kept for drain-done reports is free, so seven deletions waiting for room in cro_seg or recreates waiting for a handle, with sixteen results queued behind, stop cro_fcache through `dispatch_space` | drain-done reports go on through their own queue and the kept slot; no test reaches this state (`doc/flow.rst`, Known limitations) |
 | An array that owes only a gap marker when a drain-done report, a plan report or a pop empties it is kept until the next packet or pressure flush of its direction | only such a result is written into the record and can take the marker (drain-done reports carry no record fields) (`doc/seg.rst`, Limitations). Returning an array with the marker, the marker counting no `STAT_GAP_BYTES`, and the FIN of refused in-order bytes ending its stream are built (`unit/seg` `owed_gap`, `test_top.py::test_owed_gap`) |
-| A packet that cro_seg answers with `REASON_OLD_DATA`, because the quota flush that it caused moved the in-order point past its bytes, still refreshes its flow's last-seen time, although old packets do not refresh it | found by reading dispatch: only a store refused with `REASON_OUT_OF_WINDOW` has its record fields put back from `prior`; no test sends this case |
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). No test reaches the nine segments |
