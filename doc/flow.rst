@@ -469,11 +469,14 @@ it has what it needs:
   cro_fcache;
 * a free verdict register on its port, if it is a port packet;
 * room in the 4-entry queue of returned handles, if it deletes its flow;
-* the hazard release, which waits for a divert in the same cycle.
+* no release held from an earlier item (drain-done reports need no release).
 
 It then writes the record back to the line (when the lookup found or created one), releases the
 flow's hazard entry, loads the verdict register of its port, sends the notice and the event, and
-counts. Every request is released, whether or not it had a record.
+counts. Every request is released, whether or not it had a record. A release that meets a divert
+in its cycle is held in a register and sent once the divert has gone, so the hazard entry is freed
+one or more cycles after the write-back. The divert arrives late in the cycle, and the completion
+and the pop of the main queue therefore never depend on it.
 
 .. list-table::
    :header-rows: 1
@@ -490,10 +493,13 @@ counts. Every request is released, whether or not it had a record.
        is the segment result's, so a store that cro_seg refused leaves both fields as they were.
        ``ctx_valid`` is also what marks the stream as begun for a deletion or valid RST.
        A ``SEG_DATA`` or ``SEG_DATAGRAM`` result with ``REASON_OUT_OF_WINDOW`` (a refusal for a
-       held FIN) puts back ``last_seen`` and the sender's ``ts_recent``, ``lane``,
-       ``lane_valid`` and ``fin_seen`` from ``prior``, the values cro_tcpst found, so the packet
-       neither keeps its flow alive nor binds a lane. Its window field and the handshake step of
-       its ACK stay applied, as for a packet that cro_tcpst refuses itself.
+       held FIN) or ``REASON_OLD_DATA`` (bytes before the in-order point that the packet's own
+       quota flush set) puts back ``last_seen`` and the sender's ``ts_recent`` and ``fin_seen``
+       from ``prior``, the values cro_tcpst found, so the packet does not keep its flow alive.
+       After ``REASON_OUT_OF_WINDOW`` the sender's ``lane`` and ``lane_valid`` are put back as
+       well, so the packet binds no lane. An old packet binds the lane as it does in cro_tcpst.
+       The window field and the handshake step of the ACK stay applied, as for a packet that
+       cro_tcpst refuses itself.
    * - Verdict
      - Port packets only, from cro_tcpst's fields. ``flow_valid`` is the record's valid bit.
        Without a record ``flow_id`` and ``dir`` are zero. For ``SEG_DATA`` the action is the

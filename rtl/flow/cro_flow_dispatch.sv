@@ -112,6 +112,7 @@ module cro_flow_dispatch
   item_t                                  wait_item        [        WAITS];
   seg_res_t                               wait_res         [        WAITS];
   logic         [        WAITS-1:0]       wait_window_refused;
+  logic         [        WAITS-1:0]       wait_old_refused;
   logic         [        WAITS-1:0]       wait_whole;
   logic         [        WAITS-1:0]       wait_delete;
   logic         [        WAITS-1:0]       wait_data;
@@ -163,6 +164,8 @@ module cro_flow_dispatch
   logic                                   reuse;
   logic                                   fire;
   logic                                   fire_head;
+  logic                                   release_held;
+  flow_key_t                              held_key;
   logic                                   record_dir;
   flow_id_t                               new_flow_id;
   flow_record_t                           record;
@@ -515,15 +518,19 @@ module cro_flow_dispatch
       dir_state.seg_ptr = seg_ptr_t'(gap_owed);
     end
 
-    // A store that cro_seg refuses as out of window must neither keep its flow alive nor bind a
-    // lane, so the fields that only an accepted packet changes go back to what the request found.
-    // The refusal is decoded when the result arrives, to keep it off the completion path.
-    if (cur_has_res && wait_window_refused[wait_index]) begin
+    // A store that cro_seg answers as old or out of window must not keep its flow alive, so the
+    // fields that only an accepted packet changes go back to what the request found. Only the
+    // refusal for a held fin also leaves the lane unbound, because an old packet binds it as
+    // cro_tcpst does. Both are decoded when the result arrives, to keep them off the completion
+    // path.
+    if (cur_has_res && (wait_window_refused[wait_index] || wait_old_refused[wait_index])) begin
       record.fields.last_seen = cur.out.prior.last_seen;
       dir_state.ts_recent     = cur.out.prior.ts_recent;
-      dir_state.lane          = cur.out.prior.lane;
-      dir_state.lane_valid    = cur.out.prior.lane_valid;
       dir_state.fin_seen      = cur.out.prior.fin_seen;
+    end
+    if (cur_has_res && wait_window_refused[wait_index]) begin
+      dir_state.lane       = cur.out.prior.lane;
+      dir_state.lane_valid = cur.out.prior.lane_valid;
     end
 
     if (new_id) begin
@@ -551,15 +558,34 @@ module cro_flow_dispatch
 
   // the verdict register of the port must be free
   assign verdict_hold = verdict_valid & ~verdict_ready;
-  assign fire = cur_valid && cur_needs.ready && (release_ready || cur_drain);
+  assign fire = cur_valid && cur_needs.ready && (!release_held || cur_drain);
   assign pop_head = (fire_head && !from_wait) || (enter && !enter_drain);
 
   // The head fires only when no waiting item does, so its pop is decided from the head alone
   // rather than through the choice of item.
-  assign fire_head = head_valid && !need_seg && head_needs.ready && release_ready;
+  assign fire_head = head_valid && !need_seg && head_needs.ready && !release_held;
 
-  assign release_valid = fire && !cur_drain;
-  assign release_key = cur.out.req.key;
+  // A release that meets a divert is held here and sent in a later cycle, and no item with a
+  // release completes until it has gone. The divert comes late from the table, so completion
+  // and the queue pop must not wait for it in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_held <= 1'b0;
+    end else if (release_held) begin
+      release_held <= !release_ready;
+    end else begin
+      release_held <= fire && !cur_drain && !release_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!release_held) begin
+      held_key <= cur.out.req.key;
+    end
+  end
+
+  assign release_valid = release_held || (fire && !cur_drain);
+  assign release_key = release_held ? held_key : cur.out.req.key;
   assign alloc_take = (fire && need_alloc) || id_take;
   assign fresh_done = (fire && cur.fresh && holds_line && !cur_id_valid) || id_take;
 
@@ -626,6 +652,8 @@ module cro_flow_dispatch
     if (seg_res_valid) begin
       wait_res[seg_res.tag[WAIT_W-1:0]] <= seg_res;
       wait_window_refused[seg_res.tag[WAIT_W-1:0]] <= seg_res.reason == REASON_OUT_OF_WINDOW &&
+          wait_item[seg_res.tag[WAIT_W-1:0]].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
+      wait_old_refused[seg_res.tag[WAIT_W-1:0]] <= seg_res.reason == REASON_OLD_DATA &&
           wait_item[seg_res.tag[WAIT_W-1:0]].out.seg_op inside {SEG_DATA, SEG_DATAGRAM};
     end
     if (id_take) begin
