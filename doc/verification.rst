@@ -544,6 +544,32 @@ The other seeds of these tests were not run, and
 full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) fails on this release at five of its eight
 segment walks, as the README states.
 
+Block pool tests
+~~~~~~~~~~~~~~~~
+
+``dv/tests/top/test_top_buf.py`` runs the cases of ``top_buf_tb.py`` on the top-level bench, with
+the bound checkers of every unit on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Stimulus and checks
+   * - ``test_acked_fill_seed_2024``
+     - The block fill of ``test_block_fill_seed_2024`` (48 flows, bench seed 2024) with every
+       handshake followed by the responder's ACK, then the fills and both FINs of every flow
+   * - ``test_acked_fill_flows_160``
+     - The same with 160 flows and bench seed 2028 on initial state 2024. The free port of cro_seg
+       waits here while a higher-priority free of cro_seg arrives, so ``m_free_stable`` of
+       ``cro_buf_free_chk`` checks that the port holds its waiting free
+   * - ``test_out_of_window_refusals``
+     - Packets and RSTs beyond the window, and payload past a held or reached FIN, sent into
+       directions that hold holes only, that drain behind a scanner ready 40% of cycles, or that
+       hold a FIN behind a hole. Once every flow has ended, ``STAT_FREE_SEG_ARRAYS``,
+       ``STAT_FREE_BLOCKS`` and ``STAT_FREE_NODES`` must read 2^``SEG_ARRAYS``, ``POOL_BLOCKS`` and
+       ``NODE_COUNT``
+
 Pool, flush and reset tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
