@@ -174,8 +174,7 @@ their stimulus in the unit and top-level tests named.
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). No test reaches the nine segments |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
-| `cro_buf_free_chk` `m_free_stable` fired in `test_block_fill_seed_2024` in a run whose handshakes all ended with the responder's ACK: a client of the block free port changed a free request that was still waiting | seen with that stimulus only, which the suite does not use; not traced |
-| One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | the streams matched the model; the stimulus was changed and the case is no longer reached, and the cause was not traced |
+| One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
 | The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use, and no test builds a deletion replayed from merged requests | the replaying case is handled at the miss entry's last replay (`doc/fcache.rst`) |
 | A displacement chain whose mover is deleted by an age probe while the chain searches still writes the mover's record to its new slot, so a deleted flow's record stays valid in DRAM and its handle is not returned; after a chain cut short by a victim deleted during the search, the mover's record that the next attempt writes matches no state of its flow (`dv/tests/unit/lookup/test_lookup.py::test_lookup_chain_deletions`, expected failure, cases `mover_deleted_in_chain` and `victim_deleted_in_chain`; the first also fails on the previous release) | found by a probe of deletions during a chain; not traced. A likely path is a rehome admitted while the deleted record is still on its way from the write-back buffer to its stash slot, so that the stash read returns the old record |
