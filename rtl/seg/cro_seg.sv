@@ -119,39 +119,11 @@ module cro_seg
   );
 
   // roots and arrays of the control half first, chain frees in the cycles it leaves
-  typedef struct packed {
-    free_kind_e kind;
-    block_ptr_t ptr;
-  } free_t;
-
-  logic  merged_valid;
-  logic  merged_ready;
-  free_t merged;
-  free_t held;
-
-  assign merged_valid       = control_free.valid || chain_free_valid;
-  assign merged.kind        = control_free.valid ? control_free.kind : chain_free_kind;
-  assign merged.ptr         = control_free.valid ? control_free.ptr : chain_free_ptr;
-  assign control_free.ready = merged_ready;
-  assign chain_free_ready   = merged_ready && !control_free.valid;
-
-  // The picks above move to a higher source while a lower one waits, so the port is driven from
-  // a skid buffer that holds a free until cro_buf takes it.
-  cro_skid #(
-      .WIDTH($bits(free_t))
-  ) u_free_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (merged_valid),
-      .in_ready (merged_ready),
-      .in_data  (merged),
-      .out_valid(free.valid),
-      .out_ready(free.ready),
-      .out_data (held)
-  );
-
-  assign free.kind            = held.kind;
-  assign free.ptr             = held.ptr;
+  assign free.valid          = control_free.valid || chain_free_valid;
+  assign free.kind           = control_free.valid ? control_free.kind : chain_free_kind;
+  assign free.ptr            = control_free.valid ? control_free.ptr : chain_free_ptr;
+  assign control_free.ready  = free.ready;
+  assign chain_free_ready    = free.ready && !control_free.valid;
 
   // the control half has no ready, so its events go first and the store engine waits
   assign store_event_ready     = !control_event.valid;
