@@ -174,6 +174,7 @@ their stimulus in the unit and top-level tests named.
 | `EVENT_NINTH_HOLE` carries the sequence number and length of the packet after trimming, not those of the packet as received | found by reading cro_seg, no test checks the fields |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). No test reaches the nine segments |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
+| `cro_buf_free_chk` `m_free_stable` fires on the cro_seg free port in `dv/tests/top/test_top_buf.py::test_acked_fill_flows_160` (the block fill with the responder's ACK after every handshake, 160 flows, bench seed 2028, initial state 2024), an expected failure | cro_seg_ctrl picks roots, plan frees and arrays by fixed priority every cycle, and cro_seg merges the control half over the chain frees the same way, so a root that arrives while an array free waits for `ready` takes the port (a waiting `FREE_ARRAY` replaced by a `FREE_NODE`). Each source keeps its own request until its own ready, so no number is lost. A skid buffer after the merge ends the firing, but with it `test_top.py::test_block_fill` stops with 96 frames owed on pass-through and both lanes idle, cause not traced |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
 | The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use, and no test builds a deletion replayed from merged requests | the replaying case is handled at the miss entry's last replay (`doc/fcache.rst`) |
