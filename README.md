@@ -174,8 +174,8 @@ their stimulus in the unit and top-level tests named.
 | A store plan that waits for the direction's previous plan holds the run stage of its port's store engine, so later plans of other directions on that port wait as well, where internal rule 4 parks only the waiting direction | the run stage executes the plans of a port one at a time in slot order (`doc/seg.rst`, Store plans, rule 1); the cost was not measured |
 | `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
-| `cro_buf_free_chk` `m_free_stable` fired in `test_block_fill_seed_2024` in a run whose handshakes all ended with the responder's ACK: a client of the block free port changed a free request that was still waiting | seen with that stimulus only, which the suite does not use; not traced |
-| One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | the streams matched the model; the stimulus was changed and the case is no longer reached, and the cause was not traced |
+| `cro_buf_free_chk` `m_free_stable` fires on the cro_seg free port in `dv/tests/top/test_top_buf.py::test_acked_fill_flows_160` (the block fill with the responder's ACK after every handshake, 160 flows, bench seed 2028, initial state 2024), an expected failure | cro_seg_ctrl picks roots, plan frees and arrays by fixed priority every cycle, and cro_seg merges the control half over the chain frees the same way, so a root that arrives while an array free waits for `ready` takes the port (a waiting `FREE_ARRAY` replaced by a `FREE_NODE`). Each source keeps its own request until its own ready, so no number is lost. A skid buffer after the merge ends the firing, but with it `test_top.py::test_block_fill` stops with 96 frames owed on pass-through and both lanes idle, cause not traced |
+| One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
 | The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use | a deletion replayed from merged requests frees the way at the miss entry's last replay (`doc/fcache.rst`, `dv/tests/unit/lookup/test_lookup.py::test_lookup_deletions`, deleted_by_merged_replay) |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
