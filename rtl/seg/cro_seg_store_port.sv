@@ -238,7 +238,7 @@ module cro_seg_store_port
   logic              [1:0] beat;
   logic              [1:0] beat_last;
 
-  // lines of a fresh node besides the one its first word is merged into
+  // node and line of a word or write item
   typedef struct packed {
     logic       fresh;
     node_ptr_t  node;
@@ -259,6 +259,7 @@ module cro_seg_store_port
     return result;
   endfunction
 
+  // lines of a fresh node besides the one its first word is merged into
   node_target_t            target;
   logic                    fresh;
   node_ptr_t               fresh_node;
