@@ -63,6 +63,7 @@ measure:
 		$(addprefix dv/tests/top/test_top.py::,$(MEASURED)) \
 		dv/tests/top/test_top_age.py::test_age_probe_race \
 		dv/tests/top/test_top_pool.py::test_pool_race \
+		dv/tests/top/test_top_stall.py::test_stall_random_1 \
 		dv/tests/top/test_top_frag.py::test_frag_open_4096 \
 		dv/tests/top/test_top_frag.py::test_frag_atomic \
 		dv/tests/top/test_top_frag.py::test_frag_checksum \
