@@ -564,8 +564,7 @@ the bound checkers of every unit on.
    * - ``test_acked_fill_flows_160``
      - The same with 160 flows and bench seed 2028 on initial state 2024. The free port of cro_seg
        waits here while a higher-priority free of cro_seg arrives, so ``m_free_stable`` of
-       ``cro_buf_free_chk`` checks that the port holds its waiting free. It is an
-       expected failure on this release (README, known issues)
+       ``cro_buf_free_chk`` checks that the port holds its waiting free
    * - ``test_out_of_window_refusals``
      - Packets and RSTs beyond the window, and payload past a held or reached FIN, sent into
        directions that hold holes only, that drain behind a scanner ready 40% of cycles, or that

@@ -118,12 +118,27 @@ module cro_seg
       .store_wr       (store_wr)
   );
 
-  // roots and arrays of the control half first, chain frees in the cycles it leaves
-  assign free.valid          = control_free.valid || chain_free_valid;
-  assign free.kind           = control_free.valid ? control_free.kind : chain_free_kind;
-  assign free.ptr            = control_free.valid ? control_free.ptr : chain_free_ptr;
-  assign control_free.ready  = free.ready;
-  assign chain_free_ready    = free.ready && !control_free.valid;
+  // Roots and arrays of the control half go first and chain frees take the cycles it leaves. A
+  // chain free that was offered and not taken keeps the port, because a free must not change
+  // while it waits.
+  logic chain_held;
+  logic chain_pick;
+
+  assign chain_pick = chain_free_valid && (chain_held || !control_free.valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_held <= 1'b0;
+    end else begin
+      chain_held <= chain_pick && !free.ready;
+    end
+  end
+
+  assign free.valid         = control_free.valid || chain_free_valid;
+  assign free.kind          = chain_pick ? chain_free_kind : control_free.kind;
+  assign free.ptr           = chain_pick ? chain_free_ptr : control_free.ptr;
+  assign control_free.ready = free.ready && !chain_pick;
+  assign chain_free_ready   = free.ready && chain_pick;
 
   // the control half has no ready, so its events go first and the store engine waits
   assign store_event_ready     = !control_event.valid;

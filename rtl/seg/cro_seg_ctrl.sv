@@ -577,6 +577,39 @@ module cro_seg_ctrl
 
   assign free_room = roots_count <= 4'd4 && arrays_count <= 4'd4;
 
+  // a free offered and not taken keeps its source, because a free must not change while it waits
+  typedef enum logic [1:0] {
+    FREE_FROM_ROOTS,
+    FREE_FROM_PLAN,
+    FREE_FROM_ARRAYS
+  } free_source_e;
+
+  free_source_e free_source;
+  free_source_e held_source;
+  logic         free_held;
+
+  always_comb begin
+    if (free_held) begin
+      free_source = held_source;
+    end else if (roots_valid) begin
+      free_source = FREE_FROM_ROOTS;
+    end else if (plan_free_valid) begin
+      free_source = FREE_FROM_PLAN;
+    end else begin
+      free_source = FREE_FROM_ARRAYS;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_held   <= 1'b0;
+      held_source <= FREE_FROM_ROOTS;
+    end else begin
+      free_held   <= free.valid && !free.ready;
+      held_source <= free_source;
+    end
+  end
+
   always_comb begin
     free.valid      = 1'b0;
     free.kind       = FREE_NODE;
@@ -584,20 +617,26 @@ module cro_seg_ctrl
     roots_ready     = 1'b0;
     arrays_ready    = 1'b0;
     plan_free_ready = 1'b0;
-    if (roots_valid) begin
-      free.valid  = 1'b1;
-      free.ptr    = block_ptr_t'(roots_node);
-      roots_ready = free.ready;
-    end else if (plan_free_valid) begin
-      free.valid      = 1'b1;
-      free.ptr        = block_ptr_t'(plan_free_node);
-      plan_free_ready = free.ready;
-    end else if (arrays_valid) begin
-      free.valid   = 1'b1;
-      free.kind    = FREE_ARRAY;
-      free.ptr     = block_ptr_t'(arrays_ptr);
-      arrays_ready = free.ready;
-    end
+    case (free_source)
+      FREE_FROM_ROOTS: begin
+        free.valid  = roots_valid;
+        free.ptr    = block_ptr_t'(roots_node);
+        roots_ready = free.ready;
+      end
+      FREE_FROM_PLAN: begin
+        free.valid      = plan_free_valid;
+        free.ptr        = block_ptr_t'(plan_free_node);
+        plan_free_ready = free.ready;
+      end
+      FREE_FROM_ARRAYS: begin
+        free.valid   = arrays_valid;
+        free.kind    = FREE_ARRAY;
+        free.ptr     = block_ptr_t'(arrays_ptr);
+        arrays_ready = free.ready;
+      end
+      default: begin
+      end
+    endcase
   end
 
 endmodule

@@ -1,4 +1,4 @@
-from test_top import known, run_checked
+from test_top import run_checked
 
 MODULE = "top_buf_tb"
 
@@ -7,8 +7,6 @@ def test_acked_fill_seed_2024():
     run_checked("acked_fill_2024", module=MODULE, seed=2024)
 
 
-@known("cro_seg changes a waiting free on its free port when a higher-priority free arrives "
-       "(cro_buf_free_chk m_free_stable)")
 def test_acked_fill_flows_160():
     run_checked("acked_fill_160", module=MODULE, seed=2024)
 
