@@ -174,10 +174,14 @@ their stimulus in the unit and top-level tests named.
 | A store plan that waits for the direction's previous plan holds the run stage of its port's store engine, so later plans of other directions on that port wait as well, where internal rule 4 parks only the waiting direction | the run stage executes the plans of a port one at a time in slot order (`doc/seg.rst`, Store plans, rule 1); the cost was not measured |
 | `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
-| `cro_buf_free_chk` `m_free_stable` fires on the cro_seg free port in `dv/tests/top/test_top_buf.py::test_acked_fill_flows_160` (the block fill with the responder's ACK after every handshake, 160 flows, bench seed 2028, initial state 2024), an expected failure | cro_seg_ctrl picks roots, plan frees and arrays by fixed priority every cycle, and cro_seg merges the control half over the chain frees the same way, so a root that arrives while an array free waits for `ready` takes the port (a waiting `FREE_ARRAY` replaced by a `FREE_NODE`). Each source keeps its own request until its own ready, so no number is lost. A skid buffer after the merge ends the firing, but with it `test_top.py::test_block_fill` stops with 96 frames owed on pass-through and both lanes idle, cause not traced |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
 | The way or stash slot of a deleted flow is freed by evicting its line at the deletion, or at the end of the displacement chain that has pinned the line; a displacement attempt that reads the bucket before the invalid record has left the write-back buffer finds the way in use | a deletion replayed from merged requests frees the way at the miss entry's last replay (`doc/fcache.rst`, `dv/tests/unit/lookup/test_lookup.py::test_lookup_deletions`, deleted_by_merged_replay) |
+| With Verilator's random initial state of seed 5 (`CRO_SEED=5`), every top-level test stops at time 0, before any frame, on `cro_parse_chk.a_frag_is_fragment` (for example `test_top.py::test_fin_without_payload`) | the checker sees a random `frag_valid` while the synchronized reset still holds its random initial value; seeds 1 to 4, 6, 2024 and 12345 do not show it, and the suite's seeds are not affected. Not traced |
+| The block fill with the responder's ACK after every handshake (`dv/tests/top/top_buf_tb.py`, 48 flows, stimulus seed 3, initial state 12345) stopped once with 109 frames not sent and 66 frames owed on pass-through, both lanes idle | seen in one run outside the suite on a tree before the free-port change of this release; it has no pytest node and was not traced |
+| In `cro_fcache_decide` the last replay of a miss entry evicts a deleted line without checking whether a displacement chain has pinned it, where the deletion drop waits for the unpin | found by reading; a wrong DRAM record would need the chain's write to trail the replay's write-back by about four cycles, and no case builds it |
+| The `REASON_OLD_DATA` answer of cro_seg for a packet behind the array's record leaves `last_seen` unchanged through the same decode in dispatch as the answer after a quota flush | no test reaches that answer |
+| A direction that sent no payload before a FIN held out of order was seen with a stream on lane 0 that the model does not predict, where a direction that never carries payload has no bursts | seen in a draft of `test_top_age.py::test_age_fin_below_held_fin`, which now sends 100 bytes first; not traced |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
