@@ -320,6 +320,16 @@ a machine shared with other runs.
      - 362,247
      - 187.6
      - 0 of 51,302
+   * - cro_flow, data operations offered by stream-end room, direct queue heads
+     - 13 min
+     - 363,269
+     - -11.3
+     - 1 of 51,632
+   * - cro_flow, a release that meets a divert held in a register
+     - 13 min
+     - 362,691
+     - 26.8
+     - 0 of 51,802
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408

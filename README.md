@@ -120,13 +120,9 @@ black box. No run was made on the final tree. The cro_parse and cro_buf runs wer
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
 cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
 tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
-changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow run was
-made before drain-done reports went straight to dispatch, and the cro_fcache run on this
-release's cro_fcache. Neither cro_flow nor cro_parse was synthesized after this release's changes
-to them: the one-entry head registers of the dispatch queue and of the read-out verdict queue, the
-hold that stale lookup slots put on the displacement engine, the fields that dispatch puts back for
-a store refused for a held FIN, and the offer of data operations by stream-end room
-(`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
+changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow and
+cro_fcache runs were made on this release's units. cro_parse was not synthesized after the one-entry
+head register of its read-out verdict queue was added (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
 ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
 counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
@@ -137,7 +133,7 @@ macros of the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 362,247 | 89 | 172,992 | 187.6 | 0 of 51,302 |
+| cro_flow | 362,691 | 89 | 172,992 | 26.8 | 0 of 51,802 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
