@@ -469,14 +469,11 @@ it has what it needs:
   cro_fcache;
 * a free verdict register on its port, if it is a port packet;
 * room in the 4-entry queue of returned handles, if it deletes its flow;
-* no release held from an earlier item (drain-done reports need no release).
+* the hazard release, which waits for a divert in the same cycle.
 
 It then writes the record back to the line (when the lookup found or created one), releases the
 flow's hazard entry, loads the verdict register of its port, sends the notice and the event, and
-counts. Every request is released, whether or not it had a record. A release that meets a divert
-in its cycle is held in a register and sent once the divert has gone, so the hazard entry is freed
-one or more cycles after the write-back. The divert arrives late in the cycle, and the completion
-and the pop of the main queue therefore never depend on it.
+counts. Every request is released, whether or not it had a record.
 
 .. list-table::
    :header-rows: 1

@@ -164,8 +164,6 @@ module cro_flow_dispatch
   logic                                   reuse;
   logic                                   fire;
   logic                                   fire_head;
-  logic                                   release_held;
-  flow_key_t                              held_key;
   logic                                   record_dir;
   flow_id_t                               new_flow_id;
   flow_record_t                           record;
@@ -558,34 +556,15 @@ module cro_flow_dispatch
 
   // the verdict register of the port must be free
   assign verdict_hold = verdict_valid & ~verdict_ready;
-  assign fire = cur_valid && cur_needs.ready && (!release_held || cur_drain);
+  assign fire = cur_valid && cur_needs.ready && (release_ready || cur_drain);
   assign pop_head = (fire_head && !from_wait) || (enter && !enter_drain);
 
   // The head fires only when no waiting item does, so its pop is decided from the head alone
   // rather than through the choice of item.
-  assign fire_head = head_valid && !need_seg && head_needs.ready && !release_held;
+  assign fire_head = head_valid && !need_seg && head_needs.ready && release_ready;
 
-  // A release that meets a divert is held here and sent in a later cycle, and no item with a
-  // release completes until it has gone. The divert comes late from the table, so completion
-  // and the queue pop must not wait for it in the same cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_held <= 1'b0;
-    end else if (release_held) begin
-      release_held <= !release_ready;
-    end else begin
-      release_held <= fire && !cur_drain && !release_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!release_held) begin
-      held_key <= cur.out.req.key;
-    end
-  end
-
-  assign release_valid = release_held || (fire && !cur_drain);
-  assign release_key = release_held ? held_key : cur.out.req.key;
+  assign release_valid = fire && !cur_drain;
+  assign release_key = cur.out.req.key;
   assign alloc_take = (fire && need_alloc) || id_take;
   assign fresh_done = (fire && cur.fresh && holds_line && !cur_id_valid) || id_take;
 
