@@ -325,7 +325,7 @@ a machine shared with other runs.
      - 363,269
      - -11.3
      - 1 of 51,632
-   * - cro_flow, a release that meets a divert held in a register
+   * - cro_flow, a release that meets a divert held in a register (not in this release)
      - 13 min
      - 362,691
      - 26.8

@@ -120,8 +120,9 @@ black box. No run was made on the final tree. The cro_parse and cro_buf runs wer
 release, before cro_frag was added and before the slot table of cro_parse was halved. The
 cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
 tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
-changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow and
-cro_fcache runs were made on this release's units. cro_parse was not synthesized after the one-entry
+changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow run was
+made on the previous release's cro_flow, which lacks only the decode of `REASON_OLD_DATA` results in
+dispatch, and the cro_fcache run on this release's cro_fcache. cro_parse was not synthesized after the one-entry
 head register of its read-out verdict queue was added (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
 ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
 in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
@@ -133,7 +134,7 @@ macros of the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 362,691 | 89 | 172,992 | 26.8 | 0 of 51,802 |
+| cro_flow | 363,269 | 89 | 172,992 | -11.3 | 1 of 51,632 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
 | cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
@@ -168,7 +169,7 @@ their stimulus in the unit and top-level tests named.
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). The unit case `unit/seg` `nine_closed_segments` reaches the nine segments and the refusal. At the top level `test_top_stall.py::test_stall_nine_segments` reaches them with pieces of 8,960 bytes and checks the refusal, the event and the gap marker |
 | A store plan that waits for the direction's previous plan holds the run stage of its port's store engine, so later plans of other directions on that port wait as well, where internal rule 4 parks only the waiting direction | the run stage executes the plans of a port one at a time in slot order (`doc/seg.rst`, Store plans, rule 1); the cost was not measured |
-| `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
+| On an intermediate tree of this release `test_top_stall.py::test_stall_random_2` saw an `EVENT_QUOTA_FLUSH` carrying 511 blocks where the model gives 497, for a quota flush that came while lane 0's scanner was held and the direction's in-order bytes were stored behind other drains. The test passes on this release | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point. Which merged change ended the mismatch, and whether the 14 blocks were queued bytes, was not traced |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
@@ -195,7 +196,8 @@ their stimulus in the unit and top-level tests named.
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
+| cro_parse, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_flow, cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
+| cro_flow fails 2,604 ps before placement by -11.3 ps, 1 of 51,632 endpoints, on the previous release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, with one gate driving 37 loads. Holding a release that meets a divert in a register gave +26.8 ps, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
 | cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
 | cro_seg fails 2,604 ps before placement: worst slack -9,072.6 ps with 7,111 of 115,214 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -10,510.8 ps with 7,065 of 114,639 on the previous release's cro_seg in the same flow and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 316 to 319 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
