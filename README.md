@@ -52,7 +52,9 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
-`make ci`.
+`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,439 s, of which
+`make test` took 914 s (328 passed, 1 skipped, 4 expected failures, every simulation built for
+coverage).
 
 | Target | What it does |
 |---|---|
@@ -179,6 +181,7 @@ their stimulus in the unit and top-level tests named.
 | In `cro_fcache_decide` the last replay of a miss entry evicts a deleted line without checking whether a displacement chain has pinned it, where the deletion drop waits for the unpin | found by reading; a wrong DRAM record would need the chain's write to trail the replay's write-back by about four cycles, and no case builds it |
 | The `REASON_OLD_DATA` answer of cro_seg for a packet behind the array's record leaves `last_seen` unchanged through the same decode in dispatch as the answer after a quota flush | no test reaches that answer |
 | A direction that sent no payload before a FIN held out of order was seen with a stream on lane 0 that the model does not predict, where a direction that never carries payload has no bursts | seen in a draft of `test_top_age.py::test_age_fin_below_held_fin`, which now sends 100 bytes first; not traced |
+| 19 of the 119 RTL files differ from the output of `verible-verilog-format` with its default settings (for example `rtl/seg/cro_seg.sv` and `rtl/tcpst/cro_tcpst.sv`) | found by running the formatter over `rtl/`; the project keeps no formatter settings and `make lint` does not run it |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
@@ -214,4 +217,3 @@ their stimulus in the unit and top-level tests named.
 | Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, or every park slot taken |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
-| `.ci/run` takes about 45 minutes on 8 cores, against the half hour aimed at: a `.ci/run` of this release's integration tree took 2,621 s, `make test` 1,648 s of it with every simulation built for coverage (303 passed, 1 skipped, 4 expected failures), and `make formal` 114 s with 8 jobs. That run's mutants ran past their time limit; with the runner that ends a mutant's run at its first failed case, `make mutants` took 277 s on the final tree, which was not run through `.ci/run` as a whole | the top-level cases, the pool cases of in-order bytes behind a held scanner (70 to 155 s each), the fragment, aging, mixed and cover benches, the out-of-order unit benches, the proofs and the mutants dominate |
