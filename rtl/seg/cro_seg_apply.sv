@@ -385,8 +385,9 @@ module cro_seg_apply
             end
             if (request.op.op != SEG_FLUSH) begin
               if (on_line && !stale) begin
+                // only a stream that began has an end to send
                 if (head.count == '0 && head.drain == DRAIN_NONE && !head.ended) begin
-                  stream_end = 1'b1;
+                  stream_end = pass_open;
                   head.ended = 1'b1;
                 end
               end else begin
