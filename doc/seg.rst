@@ -121,7 +121,9 @@ returned before. ``delivered`` starts at n, so the marker adds no bytes to the d
 ``gap_bytes``.
 ``SEG_FLUSH_ALL`` and ``SEG_DELETE`` also carry ``open`` and the peer's ``peer_next_seq``,
 ``peer_isn``, ``peer_lane``, ``peer_ctx_valid``, ``peer_open`` and ``peer_cut_count`` (the
-notices of the peer's own lane), all taken from the record before the request.
+notices of the peer's own lane), all taken from the record before the request. ``open`` is set
+when the direction's stream has begun (``ctx_valid``) and the direction is neither closed nor
+reset.
 
 The result carries the direction's new ``seg_ptr``, ``seg_valid`` and ``next_seq``, the payload
 action and reason, the plan, ``end_of_stream`` for a cut that reaches a FIN, ``count_needed``,
@@ -370,9 +372,11 @@ Dispatch takes both directions of the operation from the record as it was before
 
 A direction whose stream is still open but has nothing left to drain ends with a stream end, a
 drain without a leaf (``entry`` 0) whose start and stop are the end of the delivered bytes and
-whose abort is set. This is the case for a direction without an array whose ``open`` flag is set
-in the operation, and for an array with no segment and no drain whose stream has not ended, which
-is then marked ended. The drain's ``seg_ptr`` field carries its lane in bit 0 and whether it
+whose abort is set. A direction without an array gets one when the pass's ``open`` flag is set
+(``peer_open`` on the second pass). An array with no segment and no drain whose stream has not
+ended is marked ended and gets a stream end under the same flag. A FIN without payload held in an
+array does not begin the stream, so a direction that has sent only such a FIN gets no stream end.
+The drain's ``seg_ptr`` field carries its lane in bit 0 and whether it
 belongs to a deletion in bit 1, and its cut-through count is that of its own lane
 (``cut_count`` for the sender, ``peer_cut_count`` for the peer). Stream ends wait in a queue of 16
 per lane and go to the lane's slots ahead of the ready list, once no pop of the lane is in flight.
@@ -1199,6 +1203,11 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``fin_reached_flush``
      - A segment from 400 up to a FIN held at 600, then a pressure flush, and on another flow a
        valid RST: each drains 400 to 600 with a gap and end_of_stream, without abort
+   * - ``held_fin_only``
+     - An array that holds only a FIN without payload at 300, met by a valid RST and by a deletion
+       on the first and on the second pass: a stream end with abort at 100 on its lane when 100
+       bytes were cut through before, none when the direction never carried payload, and one for
+       the open direction without an array on the other lane
    * - ``murphi_push_before_issue``
      - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
    * - ``murphi_flush_push_order``

@@ -790,6 +790,47 @@ async def fin_reached_flush(dut):
 
 
 @cocotb.test()
+async def held_fin_only(dut):
+    # A valid rst or a deletion meets an array that holds nothing but a fin without payload at
+    # 300, on the first pass and on the second. Its stream ends only when it began (100 bytes
+    # cut through). The other direction is open on lane 1 without an array.
+    bench = await setup(dut)
+    flow = 0xD8
+    for kind, name in ((L.SEG_FLUSH_ALL, "rst"), (L.SEG_DELETE, "deletion")):
+        for held_first in (True, False):
+            for began in (0, 1):
+                which = "first" if held_first else "second"
+                what = (f"{name} of {flow:#x}, held fin on the {which} pass, stream "
+                        f"{'begun' if began else 'never begun'}")
+                held = await held_fin(bench, flow, 300, dir=1, lane=0, point=100 if began else 0)
+                held.open = began
+                other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
+                other.next_seq = BASE + 700
+                other.open = 1
+                free_arrays = int(dut.free_seg_arrays.value)
+
+                first, second = (held, other) if held_first else (other, held)
+                result = await bench.wait(bench.op(first, kind, peer=second))
+                await bench.quiet()
+                ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
+                               d["stop"] - BASE, d["end_of_stream"], d["abort"])
+                              for d in bench.drains if d["flow_id"]["handle"] == flow)
+                expected = [(0, 1, 0, 700, 700, 0, 1)]
+                if began:
+                    expected.append((1, 0, 0, 100, 100, 0, 1))
+                bench.check(ends == expected, f"{what}: stream ends {ends}, expected {expected}")
+                bench.check(int(dut.free_seg_arrays.value) == free_arrays + 1,
+                            f"{what}: the array of the held fin was not returned")
+                if kind == L.SEG_DELETE:
+                    returned = [h["handle"] for h in bench.handles if h["handle"] == flow]
+                    bench.check(result["hold_handle"] and returned == [flow],
+                                f"{what}: hold_handle {result['hold_handle']}, handles "
+                                f"returned {returned}")
+                flow += 1
+    finish(bench)
+
+
+@cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port
     bench = await setup(dut, store_delay=400)
