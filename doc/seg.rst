@@ -881,7 +881,8 @@ The first ``count`` entries are valid, in ascending sequence order. A segment en
      - Record direction
    * - 274
      - ``lane``
-     - Lane of the direction
+     - Lane of the direction, written by every commit and every cut. An array made for a FIN
+       held before the direction carried payload starts with lane 0.
    * - 273:242
      - ``isn``
      - Initial sequence number, for the stream offset of a drain
@@ -1208,6 +1209,10 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
        on the first and on the second pass: a stream end with abort at 100 on its lane when 100
        bytes were cut through before, none when the direction never carried payload, and one for
        the open direction without an array on the other lane
+   * - ``held_fin_cut_lane``
+     - A FIN without payload held at 300 before the direction has a lane, then bytes 0 to 99 cut
+       through on lane 1, then a valid RST or a deletion on either pass: the stream end with abort
+       at 100 is on lane 1
    * - ``murphi_push_before_issue``
      - ``seg_push_before_issue``: a stored in-order packet's drain waits for its plan
    * - ``murphi_flush_push_order``

@@ -343,6 +343,8 @@ module cro_seg_apply
               settle_allow_free = 1'b1;
             end else if (cut) begin
               write_line     = 1'b1;
+              // an array made for a fin held before any payload still has lane 0
+              head.lane      = request.op.lane;
               head.next_seq  = pkt_stop;
               head.delivered = pkt_stop;
               // the notice ends the stream at a fin of its own or one held where it ends

@@ -831,6 +831,40 @@ async def held_fin_only(dut):
 
 
 @cocotb.test()
+async def held_fin_cut_lane(dut):
+    # A fin without payload is held at 300 before the direction has a lane, so its array is made
+    # on lane 0. Bytes 0 to 99 on port 1 then bind lane 1 and are cut through. The stream end of
+    # a valid rst or a deletion, on either pass, must follow them to lane 1.
+    bench = await setup(dut)
+    flow = 0xE0
+    for kind, name in ((L.SEG_FLUSH_ALL, "rst"), (L.SEG_DELETE, "deletion")):
+        for held_first in (True, False):
+            which = "first" if held_first else "second"
+            what = f"{name} of {flow:#x}, held fin on the {which} pass"
+            held = await held_fin(bench, flow, 300, dir=1, lane=0, point=0)
+            held.lane = 1
+            result = await bench.data(held, BASE, 100, port=1)
+            bench.check(result["action"] == ACTION_CUT and result["seg_valid"] and
+                        result["next_seq"] == BASE + 100, f"{what}: bytes 0 to 99 {result}")
+            held.open = 1
+            other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
+            other.next_seq = BASE + 700
+            other.open = 1
+            await bench.quiet()
+
+            first, second = (held, other) if held_first else (other, held)
+            await bench.wait(bench.op(first, kind, peer=second))
+            await bench.quiet()
+            ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
+                           d["stop"] - BASE, d["end_of_stream"], d["abort"])
+                          for d in bench.drains if d["flow_id"]["handle"] == flow)
+            expected = [(0, 1, 0, 700, 700, 0, 1), (1, 1, 0, 100, 100, 0, 1)]
+            bench.check(ends == expected, f"{what}: stream ends {ends}, expected {expected}")
+            flow += 1
+    finish(bench)
+
+
+@cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port
     bench = await setup(dut, store_delay=400)
