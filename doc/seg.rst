@@ -1227,6 +1227,10 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``murphi_fin_reached_cut``
      - ``seg_fin_reached_cut``: a FIN without payload held at 1, then byte 0 without a FIN cut
        through with end_of_stream
+   * - ``murphi_delete_held_fin_only``
+     - ``seg_delete_held_fin_only``: a FIN without payload held at 1 with nothing cut through,
+       then a deletion, and on another flow a valid RST: no stream end, the array returned and
+       the handle not held
    * - ``swapped_pairs``
      - A lost packet, then 62 adjacent pairs that arrive swapped (a prepend and 61 merges), then
        the lost packet: nothing is flushed and one drain covers every byte

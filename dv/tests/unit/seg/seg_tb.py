@@ -1019,6 +1019,27 @@ async def murphi_fin_reached_cut(dut):
 
 
 @cocotb.test()
+async def murphi_delete_held_fin_only(dut):
+    # seg_delete_held_fin_only: a fin without payload held at 1 on port 0, nothing cut through,
+    # then a deletion, and a valid rst on another flow, with a peer that has nothing to end
+    bench = await setup(dut)
+    for flow, kind, name in ((0xE4, L.SEG_DELETE, "deletion"), (0xE5, L.SEG_FLUSH_ALL, "rst")):
+        direction = await held_fin(bench, flow, 1, point=0)
+        peer = bench.direction(flow=flow, dir=1, isn=ISN, lane=1)
+        free_arrays = int(dut.free_seg_arrays.value)
+        result = await bench.wait(bench.op(direction, kind, peer=peer))
+        bench.check(not result["hold_handle"] and not result["seg_valid"],
+                    f"{name} result {result}")
+        await bench.quiet()
+        drains = stream_drains(bench, flow)
+        bench.check(not drains, f"{name}: drains {drains} of a stream that never began")
+        bench.check(int(dut.free_seg_arrays.value) == free_arrays + 1,
+                    f"{name}: the array of the held fin was not returned")
+    bench.check(not bench.handles, f"handles returned by cro_seg {bench.handles}")
+    finish(bench)
+
+
+@cocotb.test()
 async def swapped_pairs(dut):
     # every pair arrives swapped, so each first packet is a segment that the second one merges
     # into the segment before it; packed leaves keep the root far from full
