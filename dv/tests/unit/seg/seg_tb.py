@@ -790,6 +790,81 @@ async def fin_reached_flush(dut):
 
 
 @cocotb.test()
+async def held_fin_only(dut):
+    # A valid rst or a deletion meets an array that holds nothing but a fin without payload at
+    # 300, on the first pass and on the second. Its stream ends only when it began (100 bytes
+    # cut through). The other direction is open on lane 1 without an array.
+    bench = await setup(dut)
+    flow = 0xD8
+    for kind, name in ((L.SEG_FLUSH_ALL, "rst"), (L.SEG_DELETE, "deletion")):
+        for held_first in (True, False):
+            for began in (0, 1):
+                which = "first" if held_first else "second"
+                what = (f"{name} of {flow:#x}, held fin on the {which} pass, stream "
+                        f"{'begun' if began else 'never begun'}")
+                held = await held_fin(bench, flow, 300, dir=1, lane=0, point=100 if began else 0)
+                held.open = began
+                other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
+                other.next_seq = BASE + 700
+                other.open = 1
+                free_arrays = int(dut.free_seg_arrays.value)
+
+                first, second = (held, other) if held_first else (other, held)
+                result = await bench.wait(bench.op(first, kind, peer=second))
+                await bench.quiet()
+                ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
+                               d["stop"] - BASE, d["end_of_stream"], d["abort"])
+                              for d in bench.drains if d["flow_id"]["handle"] == flow)
+                expected = [(0, 1, 0, 700, 700, 0, 1)]
+                if began:
+                    expected.append((1, 0, 0, 100, 100, 0, 1))
+                bench.check(ends == expected, f"{what}: stream ends {ends}, expected {expected}")
+                bench.check(int(dut.free_seg_arrays.value) == free_arrays + 1,
+                            f"{what}: the array of the held fin was not returned")
+                if kind == L.SEG_DELETE:
+                    returned = [h["handle"] for h in bench.handles if h["handle"] == flow]
+                    bench.check(result["hold_handle"] and returned == [flow],
+                                f"{what}: hold_handle {result['hold_handle']}, handles "
+                                f"returned {returned}")
+                flow += 1
+    finish(bench)
+
+
+@cocotb.test()
+async def held_fin_cut_lane(dut):
+    # A fin without payload is held at 300 before the direction has a lane, so its array is made
+    # on lane 0. Bytes 0 to 99 on port 1 then bind lane 1 and are cut through. The stream end of
+    # a valid rst or a deletion, on either pass, must follow them to lane 1.
+    bench = await setup(dut)
+    flow = 0xE0
+    for kind, name in ((L.SEG_FLUSH_ALL, "rst"), (L.SEG_DELETE, "deletion")):
+        for held_first in (True, False):
+            which = "first" if held_first else "second"
+            what = f"{name} of {flow:#x}, held fin on the {which} pass"
+            held = await held_fin(bench, flow, 300, dir=1, lane=0, point=0)
+            held.lane = 1
+            result = await bench.data(held, BASE, 100, port=1)
+            bench.check(result["action"] == ACTION_CUT and result["seg_valid"] and
+                        result["next_seq"] == BASE + 100, f"{what}: bytes 0 to 99 {result}")
+            held.open = 1
+            other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
+            other.next_seq = BASE + 700
+            other.open = 1
+            await bench.quiet()
+
+            first, second = (held, other) if held_first else (other, held)
+            await bench.wait(bench.op(first, kind, peer=second))
+            await bench.quiet()
+            ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
+                           d["stop"] - BASE, d["end_of_stream"], d["abort"])
+                          for d in bench.drains if d["flow_id"]["handle"] == flow)
+            expected = [(0, 1, 0, 700, 700, 0, 1), (1, 1, 0, 100, 100, 0, 1)]
+            bench.check(ends == expected, f"{what}: stream ends {ends}, expected {expected}")
+            flow += 1
+    finish(bench)
+
+
+@cocotb.test()
 async def murphi_push_before_issue(dut):
     # seg_push_before_issue: an in-order packet stored because it came on the other port
     bench = await setup(dut, store_delay=400)
@@ -940,6 +1015,27 @@ async def murphi_fin_reached_cut(dut):
     await bench.quiet()
     drains = stream_drains(bench, 0xE1)
     bench.check(not drains, f"drains {drains} after the cut that ended the stream")
+    finish(bench)
+
+
+@cocotb.test()
+async def murphi_delete_held_fin_only(dut):
+    # seg_delete_held_fin_only: a fin without payload held at 1 on port 0, nothing cut through,
+    # then a deletion, and a valid rst on another flow, with a peer that has nothing to end
+    bench = await setup(dut)
+    for flow, kind, name in ((0xE4, L.SEG_DELETE, "deletion"), (0xE5, L.SEG_FLUSH_ALL, "rst")):
+        direction = await held_fin(bench, flow, 1, point=0)
+        peer = bench.direction(flow=flow, dir=1, isn=ISN, lane=1)
+        free_arrays = int(dut.free_seg_arrays.value)
+        result = await bench.wait(bench.op(direction, kind, peer=peer))
+        bench.check(not result["hold_handle"] and not result["seg_valid"],
+                    f"{name} result {result}")
+        await bench.quiet()
+        drains = stream_drains(bench, flow)
+        bench.check(not drains, f"{name}: drains {drains} of a stream that never began")
+        bench.check(int(dut.free_seg_arrays.value) == free_arrays + 1,
+                    f"{name}: the array of the held fin was not returned")
+    bench.check(not bench.handles, f"handles returned by cro_seg {bench.handles}")
     finish(bench)
 
 
