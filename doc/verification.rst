@@ -1921,6 +1921,35 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        that must get ``REASON_NO_FLOW``), ``::test_age_fin_below_held_fin`` (100 bytes in order, a
        FIN held at 400, 20 ticks later 30 bytes at 200 with a FIN, which get
        ``REASON_OUT_OF_WINDOW``, and the ACK 50 ticks after the held FIN)
+   * - C33
+     - A direction that never carried payload holds a FIN out of order when its flow is deleted
+       or reset
+     - test: ``top/test_top_fin.py::test_fin_bare`` with timeouts of 40 ticks of 64 cycles.
+       Each case runs four flows, one for each initiator port P and address family: SYN on P,
+       SYN+ACK on the other port, both ACKs, 100 bytes in order from the initiator on P, then
+       the responder's FIN without payload at offset 300, which gets code 0 and is held. The
+       initiator's stream must end with abort at 100 on lane P, and the responder must have no
+       beat on either lane:
+
+       * ``expiry_lazy``: an ACK of the initiator 45 ticks after the FIN gets
+         ``REASON_NO_FLOW``
+       * ``expiry_sweep``: the flow is deleted by one pass of the sweep at ``SWEEP_INTERVAL`` 20
+       * ``rst_initiator``, ``rst_responder``: a valid RST of either direction at its in-order
+         point, then the deletion of the reset flow by a SYN
+       * ``refused_below``: 50 bytes at 200 with a FIN, refused with ``REASON_OUT_OF_WINDOW``
+         on the initiator's port, then the expiry of ``expiry_lazy``
+       * ``refused_beyond``: 30 bytes at 320, refused in the same way, then the same expiry
+   * - C34
+     - In-order bytes of a direction that holds a FIN and has carried no payload before
+     - test: ``top/test_top_fin.py::test_fin_bare_reached`` on the flows of C33. The responder's
+       bytes 0 to 299 come in one packet, on its own port in two flows and on the initiator's
+       port in the other two, and get code 0. Its stream must start on the lane of that port
+       and end there with end_of_stream at 300, and both streams must see no abort when the
+       flow is closed and deleted by a SYN. ``::test_fin_bare_partial`` sends bytes 0 to 199
+       in the same way and then ends the flow by an ACK after the expiry (``lazy``), by the
+       sweep (``sweep``) or by a valid RST of either direction (``rst_initiator``,
+       ``rst_responder``). The responder's stream must end with abort at 200 on the lane of its
+       bytes.
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``

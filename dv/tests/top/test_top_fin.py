@@ -32,6 +32,21 @@ def test_fin_event_fields():
     run_checked("fin_event_fields", module=MODULE)
 
 
+@pytest.mark.parametrize("case", ("expiry_lazy", "expiry_sweep", "rst_initiator",
+                                  "rst_responder", "refused_below", "refused_beyond"))
+def test_fin_bare(case):
+    run_checked(f"fin_bare_{case}", module=MODULE)
+
+
+def test_fin_bare_reached():
+    run_checked("fin_bare_reached", module=MODULE)
+
+
+@pytest.mark.parametrize("ending", ("lazy", "sweep", "rst_initiator", "rst_responder"))
+def test_fin_bare_partial(ending):
+    run_checked(f"fin_bare_partial_{ending}", module=MODULE)
+
+
 def sweep_seeds():
     text = os.environ.get("CRO_FIN_SEEDS", "1,2")
     if "-" in text:

@@ -356,6 +356,247 @@ async def fin_event_fields(dut):
     await event_fields(dut, SEED + 240, "event_fields")
 
 
+# a direction without payload that holds a fin out of order
+
+BARE_FIN = 300
+QUIET_TIMEOUTS = {"idle_timeout": 40, "half_open_timeout": 40, "close_timeout": 40}
+# initiator port P and address family of the four flows of each case
+PLACES = ((0, True), (1, False), (0, False), (1, True))
+
+
+def bare_flows(bench, name):
+    """Four flows, one for each port P and address family: SYN on P, SYN+ACK on the other
+    port, both ACKs, 100 bytes in order from the initiator on P, then the responder's FIN
+    without payload held at 300."""
+    flows = []
+    for index, (port, ipv6) in enumerate(PLACES):
+        conversation = with_body(Conversation(bench.rng, f"{name}{index}", ipv6=ipv6,
+                                              client_port=port, server_port=port ^ 1),
+                                 (100, BARE_FIN))
+        conversation.clean = False
+        first = spans(conversation, 0, [(0, 100)])
+        held = conversation.at(1, BARE_FIN, b"", "held fin", flags="FA")
+        script = conversation.handshake() + [conversation.ack(1)] + first + [held]
+        flows.append((conversation, first[0], held, script))
+    return flows
+
+
+def expect_no_stream(bench, item):
+    stream = model_stream(item, 1)
+    if stream is not None:
+        bench.error(f"{item.conversation.name}: the model gives direction 1 a stream "
+                    f"({stream.summary()}), the stimulus asks for none")
+
+
+def expect_aborted(bench, item):
+    stream = model_stream(item, 0)
+    expect_runs(bench, stream, [(0, 100, False)])
+    expect_end(bench, stream, ABORT, 100)
+    if stream is not None and stream.lane != item.conversation.ports[0]:
+        bench.error(f"{item.conversation.name}: the model delivers direction 0 on lane "
+                    f"{stream.lane}, the stimulus asks for {item.conversation.ports[0]}")
+
+
+async def bare_setup(dut, seed, name):
+    bench = await setup(dut, seed, name)
+    await bench.bring_up(tick_cycles=64, timeouts=dict(QUIET_TIMEOUTS))
+    return bench, bare_flows(bench, name)
+
+
+async def run_bare(bench, flows):
+    await bench.run([script for _, _, _, script in flows])
+    await settle(bench)
+    for _, _, held, _ in flows:
+        expect_reason(bench, held, L.REASON_NONE)
+
+
+async def bare_expiry(bench, flows, sweep):
+    await bench.wait_ticks(QUIET_TIMEOUTS["idle_timeout"] + 5)
+    if sweep:
+        await bench.set_sweep(20)
+        await bench.wait_ticks(2 + (bench.sweep_cycles() + 1000) // 64)
+        await bench.set_sweep(0)
+        deleted = bench.model.sweep(bench.now())
+        for conversation, first, _, _ in flows:
+            if first.outcome.flow not in deleted:
+                bench.error(f"{conversation.name}: the model's sweep does not delete the "
+                            f"expired flow")
+    else:
+        touches = []
+        for conversation, _, _, _ in flows:
+            conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
+            touches.append(conversation.ack(0))
+        await bench.run([[touch] for touch in touches])
+        for touch in touches:
+            expect_reason(bench, touch, L.REASON_NO_FLOW)
+    await settle(bench)
+
+
+async def bare_expiry_case(dut, seed, name, sweep):
+    bench, flows = await bare_setup(dut, seed, name)
+    await run_bare(bench, flows)
+    await bare_expiry(bench, flows, sweep)
+    for _, first, _, _ in flows:
+        expect_aborted(bench, first)
+        expect_no_stream(bench, first)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_bare_expiry_lazy(dut):
+    await bare_expiry_case(dut, SEED + 260, "bare_expiry_lazy", False)
+
+
+@cocotb.test()
+async def fin_bare_expiry_sweep(dut):
+    await bare_expiry_case(dut, SEED + 261, "bare_expiry_sweep", True)
+
+
+async def bare_rst(dut, seed, name, side):
+    bench, flows = await bare_setup(dut, seed, name)
+    await run_bare(bench, flows)
+    resets = []
+    for conversation, _, _, _ in flows:
+        conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
+        resets.append(conversation.rst(side))
+    await bench.run([[rst] for rst in resets])
+    await settle(bench)
+    for rst in resets:
+        if not any(event.kind == L.EVENT_RST_VALID for event in rst.outcome.events):
+            bench.error(f"{rst.conversation.name}: the model does not take the RST as valid")
+    for conversation, first, _, _ in flows:
+        expect_aborted(bench, first)
+        expect_no_stream(bench, first)
+        await delete_closed(bench, conversation)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_bare_rst_initiator(dut):
+    await bare_rst(dut, SEED + 262, "bare_rst_initiator", 0)
+
+
+@cocotb.test()
+async def fin_bare_rst_responder(dut):
+    await bare_rst(dut, SEED + 263, "bare_rst_responder", 1)
+
+
+async def bare_refused(dut, seed, name, beyond):
+    bench, flows = await bare_setup(dut, seed, name)
+    refused = []
+    for conversation, _, _, script in flows:
+        # on the initiator's port, which a refused packet must not bind as the responder's lane
+        port = conversation.ports[0]
+        if beyond:
+            item = conversation.at(1, 320, conversation.payload(30), "beyond the held fin",
+                                   port=port)
+        else:
+            item = conversation.at(1, 200, conversation.payload(50), "fin below the held fin",
+                                   port=port, flags="FPA")
+        script.append(item)
+        refused.append(item)
+    await run_bare(bench, flows)
+    for item in refused:
+        expect_reason(bench, item, L.REASON_OUT_OF_WINDOW)
+    await bare_expiry(bench, flows, False)
+    for _, first, _, _ in flows:
+        expect_aborted(bench, first)
+        expect_no_stream(bench, first)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_bare_refused_below(dut):
+    await bare_refused(dut, SEED + 264, "bare_refused_below", False)
+
+
+@cocotb.test()
+async def fin_bare_refused_beyond(dut):
+    await bare_refused(dut, SEED + 265, "bare_refused_beyond", True)
+
+
+def bare_fills(flows, length):
+    """The responder's bytes 0 to length - 1 in one packet, in order, on the responder's own
+    port in the first two flows and on the initiator's port in the other two."""
+    fills = []
+    for index, (conversation, _, _, script) in enumerate(flows):
+        port = conversation.ports[1] ^ (index >> 1)
+        fill = conversation.at(1, 0, bytes(conversation.body[1][:length]), "fill", port=port)
+        script.append(fill)
+        fills.append(fill)
+    return fills
+
+
+def expect_filled(bench, fill, first, length, kind):
+    expect_reason(bench, fill, L.REASON_NONE)
+    stream = model_stream(first, 1)
+    expect_runs(bench, stream, [(0, length, False)])
+    expect_end(bench, stream, kind, length)
+    if stream is not None and stream.lane != fill.port:
+        bench.error(f"{fill.conversation.name}: the model delivers direction 1 on lane "
+                    f"{stream.lane}, the stimulus asks for {fill.port}")
+
+
+@cocotb.test()
+async def fin_bare_reached(dut):
+    bench, flows = await bare_setup(dut, SEED + 266, "bare_reached")
+    fills = bare_fills(flows, BARE_FIN)
+    await run_bare(bench, flows)
+    closes = []
+    for conversation, _, _, _ in flows:
+        finish_body(conversation, 0)
+        finish_body(conversation, 1)
+        conversation.next[1] = (conversation.next[1] + 1) & MASK32
+        closes.append([conversation.fin(0), conversation.ack(1)])
+    await bench.run(closes)
+    await settle(bench)
+    for fill, (conversation, first, _, _) in zip(fills, flows):
+        expect_filled(bench, fill, first, BARE_FIN, END_OF_STREAM)
+        expect_end(bench, model_stream(first, 0), END_OF_STREAM, 100)
+        await delete_closed(bench, conversation)
+    await bench.finish()
+
+
+async def bare_partial(dut, seed, name, ending):
+    bench, flows = await bare_setup(dut, seed, name)
+    fills = bare_fills(flows, 200)
+    await run_bare(bench, flows)
+    if ending.startswith("rst"):
+        resets = []
+        for conversation, _, _, _ in flows:
+            conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
+            conversation.next[1] = (conversation.isn[1] + 1 + 200) & MASK32
+            resets.append(conversation.rst(int(ending == "rst_responder")))
+        await bench.run([[rst] for rst in resets])
+        await settle(bench)
+    else:
+        await bare_expiry(bench, flows, ending == "sweep")
+    for fill, (_, first, _, _) in zip(fills, flows):
+        expect_filled(bench, fill, first, 200, ABORT)
+        expect_aborted(bench, first)
+    await bench.finish()
+
+
+@cocotb.test()
+async def fin_bare_partial_lazy(dut):
+    await bare_partial(dut, SEED + 267, "bare_partial_lazy", "lazy")
+
+
+@cocotb.test()
+async def fin_bare_partial_sweep(dut):
+    await bare_partial(dut, SEED + 268, "bare_partial_sweep", "sweep")
+
+
+@cocotb.test()
+async def fin_bare_partial_rst_initiator(dut):
+    await bare_partial(dut, SEED + 269, "bare_partial_rst_initiator", "rst_initiator")
+
+
+@cocotb.test()
+async def fin_bare_partial_rst_responder(dut):
+    await bare_partial(dut, SEED + 270, "bare_partial_rst_responder", "rst_responder")
+
+
 # random fins, holes, resets and expiries
 
 def piece_sizes(rng, length):
