@@ -1873,13 +1873,16 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        65 s a seed). Each direction sends 1 to 4,000 bytes (2,500 for the responder) in
        pieces of 1 to 1,460 bytes, moved by up to eight places in the arrival order, with up to
        four resends of equal bytes across pieces, a tenth of them on the other port, and a FIN
-       with or without payload at a random place of the order, sometimes sent twice. Flows end
-       at both FINs, with a valid RST at the in-order point of a random moment, open, or by
-       expiry. The flows that expire are sent first, and after the run the idle timeout is
-       set to 8 ticks of 256 cycles and each of them is touched by an ACK once expired. The
-       scanner is ready 80% of the time and pauses for 50 to 400 cycles. Every beat, reason,
-       event, counter and gauge must match the model. A longer run takes its seeds from
-       ``CRO_FIN_SEEDS`` (``CRO_FIN_SEEDS=1-20 python -m pytest
+       with or without payload at a random place of the order, sometimes sent twice. A quarter
+       of the FINs without payload come ahead of every piece, and the RST or the end of the
+       traffic of an expiring flow then falls right behind the FIN in half the cases, so that
+       some directions end holding a FIN without having carried payload (the log gives their
+       count). Flows end at both FINs, with a valid RST at the in-order point of a random
+       moment, open, or by expiry. The flows that expire are sent first, and after the run the
+       idle timeout is set to 8 ticks of 256 cycles and each of them is touched by an ACK once
+       expired. The scanner is ready 80% of the time and pauses for 50 to 400 cycles. Every
+       beat, reason, event, counter and gauge must match the model. A longer run takes its
+       seeds from ``CRO_FIN_SEEDS`` (``CRO_FIN_SEEDS=1-20 python -m pytest
        dv/tests/top/test_top_fin.py::test_fin_sweep``), and ``CRO_FIN_FLOWS`` sets the flows
        of each seed
    * - C30

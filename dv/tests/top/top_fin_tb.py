@@ -620,7 +620,9 @@ def in_order_point(frames):
 
 def direction_frames(rng, conversation, side, ending):
     """One direction's frames in a random arrival order with duplicates and overlaps, its FIN
-    at a random place, and a valid RST or a cut for expiry when asked."""
+    at a random place, and a valid RST or a cut for expiry when asked. A FIN without payload
+    may come ahead of every piece, and a cut then often falls right behind it, so that the
+    direction ends holding the FIN without having carried payload."""
     body = conversation.body[side]
     length = len(body)
     own = conversation.ports[side]
@@ -632,6 +634,7 @@ def direction_frames(rng, conversation, side, ending):
 
     pieces = piece_sizes(rng, length)
     fin_payload = ending != "open" and rng.random() < 0.5
+    fin_first = ending != "open" and not fin_payload and rng.random() < 0.25
     entries = [frame(start, end, "piece") for start, end in pieces]
     fin_entry = None
     if fin_payload:
@@ -649,7 +652,7 @@ def direction_frames(rng, conversation, side, ending):
     order = head + [entry for _, entry in sorted(keyed, key=lambda pair: pair[0])]
     if fin_entry is not None and len(order) > 1:
         order.remove(fin_entry)
-        order.insert(rng.randint(1, len(order)), fin_entry)
+        order.insert(0 if fin_first else rng.randint(1, len(order)), fin_entry)
 
     # resends of a piece and ranges across pieces, with the same bytes
     for _ in range(rng.choice((0, 0, 1, 2, 4))):
@@ -662,11 +665,16 @@ def direction_frames(rng, conversation, side, ending):
                                       fin_entry[1][1]]), "fin again", flags="FA"),
                       fin_entry[1]))
 
+    def cut_point():
+        if fin_first and rng.random() < 0.5:
+            return 1
+        return rng.randint(1, len(order))
+
     if ending == "expiry":
-        order = order[:rng.randint(1, len(order))]
+        order = order[:cut_point()]
     items = [item for item, _ in order]
     if ending == "rst":
-        cut = rng.randint(1, len(order))
+        cut = cut_point()
         point = in_order_point([bounds for _, bounds in order[:cut]])
         conversation.next[side] = (conversation.isn[side] + 1 + point) & MASK32
         items = items[:cut] + [conversation.rst(side)] + items[cut:]
@@ -744,8 +752,10 @@ async def fin_sweep_run(dut, seed, name, flows):
         for touch in touches:
             expect_reason(bench, touch, L.REASON_NO_FLOW)
     counts = Counter(stream.end for _, _, stream in bench.model.streams())
+    bare = sum(1 for flow in bench.model.all_flows for side in flow.sides
+               if side.fin_offset is not None and side.stream is None)
     cocotb.log.info(f"stream ends in the model: {dict(counts)}, flows {flows}, "
-                    f"expired {len(touched)}")
+                    f"expired {len(touched)}, FINs held without payload {bare}")
     await bench.finish()
 
 
