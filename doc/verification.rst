@@ -1873,13 +1873,16 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        65 s a seed). Each direction sends 1 to 4,000 bytes (2,500 for the responder) in
        pieces of 1 to 1,460 bytes, moved by up to eight places in the arrival order, with up to
        four resends of equal bytes across pieces, a tenth of them on the other port, and a FIN
-       with or without payload at a random place of the order, sometimes sent twice. Flows end
-       at both FINs, with a valid RST at the in-order point of a random moment, open, or by
-       expiry. The flows that expire are sent first, and after the run the idle timeout is
-       set to 8 ticks of 256 cycles and each of them is touched by an ACK once expired. The
-       scanner is ready 80% of the time and pauses for 50 to 400 cycles. Every beat, reason,
-       event, counter and gauge must match the model. A longer run takes its seeds from
-       ``CRO_FIN_SEEDS`` (``CRO_FIN_SEEDS=1-20 python -m pytest
+       with or without payload at a random place of the order, sometimes sent twice. A quarter
+       of the FINs without payload come ahead of every piece, and the RST or the end of the
+       traffic of an expiring flow then falls right behind the FIN in half the cases, so that
+       some directions end holding a FIN without having carried payload (the log gives their
+       count). Flows end at both FINs, with a valid RST at the in-order point of a random
+       moment, open, or by expiry. The flows that expire are sent first, and after the run the
+       idle timeout is set to 8 ticks of 256 cycles and each of them is touched by an ACK once
+       expired. The scanner is ready 80% of the time and pauses for 50 to 400 cycles. Every
+       beat, reason, event, counter and gauge must match the model. A longer run takes its
+       seeds from ``CRO_FIN_SEEDS`` (``CRO_FIN_SEEDS=1-20 python -m pytest
        dv/tests/top/test_top_fin.py::test_fin_sweep``), and ``CRO_FIN_FLOWS`` sets the flows
        of each seed
    * - C30
@@ -1921,6 +1924,35 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        that must get ``REASON_NO_FLOW``), ``::test_age_fin_below_held_fin`` (100 bytes in order, a
        FIN held at 400, 20 ticks later 30 bytes at 200 with a FIN, which get
        ``REASON_OUT_OF_WINDOW``, and the ACK 50 ticks after the held FIN)
+   * - C33
+     - A direction that never carried payload holds a FIN out of order when its flow is deleted
+       or reset
+     - test: ``top/test_top_fin.py::test_fin_bare`` with timeouts of 40 ticks of 64 cycles.
+       Each case runs four flows, one for each initiator port P and address family: SYN on P,
+       SYN+ACK on the other port, both ACKs, 100 bytes in order from the initiator on P, then
+       the responder's FIN without payload at offset 300, which gets code 0 and is held. The
+       initiator's stream must end with abort at 100 on lane P, and the responder must have no
+       beat on either lane:
+
+       * ``expiry_lazy``: an ACK of the initiator 45 ticks after the FIN gets
+         ``REASON_NO_FLOW``
+       * ``expiry_sweep``: the flow is deleted by one pass of the sweep at ``SWEEP_INTERVAL`` 20
+       * ``rst_initiator``, ``rst_responder``: a valid RST of either direction at its in-order
+         point, then the deletion of the reset flow by a SYN
+       * ``refused_below``: 50 bytes at 200 with a FIN, refused with ``REASON_OUT_OF_WINDOW``
+         on the initiator's port, then the expiry of ``expiry_lazy``
+       * ``refused_beyond``: 30 bytes at 320, refused in the same way, then the same expiry
+   * - C34
+     - In-order bytes of a direction that holds a FIN and has carried no payload before
+     - test: ``top/test_top_fin.py::test_fin_bare_reached`` on the flows of C33. The responder's
+       bytes 0 to 299 come in one packet, on its own port in two flows and on the initiator's
+       port in the other two, and get code 0. Its stream must start on the lane of that port
+       and end there with end_of_stream at 300, and both streams must see no abort when the
+       flow is closed and deleted by a SYN. ``::test_fin_bare_partial`` sends bytes 0 to 199
+       in the same way and then ends the flow by an ACK after the expiry (``lazy``), by the
+       sweep (``sweep``) or by a valid RST of either direction (``rst_initiator``,
+       ``rst_responder``). The responder's stream must end with abort at 200 on the lane of its
+       bytes.
    * - T1
      - Line rate on both ports at 0% out of order (1,024 flows, 65 to 1,518 bytes, 120-cycle DRAM)
      - test: ``top/test_top.py::test_line_rate``; ``unit/parse/test_parse.py::test_parse``
