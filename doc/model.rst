@@ -386,7 +386,7 @@ Segment and drain model
 
 ``dv/murphi/seg_msg.m`` checks the protocol between the control half of cro_seg, its two store
 engines, cro_mem, cro_buf and a drain slot of cro_emit. The control half handles one packet, one
-drain-done report or one deletion in a step, as it does inside the flow's hazard window. Store
+drain-done report, one deletion or one RST in a step, as it does inside the flow's hazard window. Store
 plans, DRAM writes, publications, the lane and the slot move in separate steps, so every order of
 plan issue, drain reads and messages is explored. The model is run for both overlap policies.
 
@@ -401,13 +401,17 @@ Contents
    * - Ingress
      - packets of one or two bytes at any offset, on either port, with the original content or,
        over buffered bytes, a second content, and in the FIN runs packets with a FIN, with or
-       without payload; a flow is deleted at any time and the first flow is replaced by a new one
-       on the same tuple in the same step (internal rule 5)
+       without payload, and a valid RST after which the flow sends nothing; a flow is deleted at
+       any time and the first flow is replaced by a new one on the same tuple in the same step
+       (internal rule 5)
+   * - Flow record
+     - whether the direction has a lane and whether its stream began (``ctx_valid``), from which
+       a deletion or RST takes its open flag
    * - cro_seg control
-     - segment arrays with in-order point, segments, drain state, stop and tail leaf, dying flag
-       and a queue of pending publications; the held FIN, the bytes delivered or queued and
-       whether the stream has ended; a queue of stream ends ahead of the ready list; the shadow
-       of every leaf word it has planned
+     - segment arrays with in-order point, segments, drain state, stop and tail leaf, dying and
+       aborting flags and a queue of pending publications; the held FIN, the bytes delivered or
+       queued and whether the stream has ended; a queue of stream ends ahead of the ready list;
+       the shadow of every leaf word it has planned
    * - Store engines
      - one per port, each issuing its plans in creation order; a plan is a list of byte writes,
        compares and overwrites and a list of leaf-word writes, all handed to cro_mem in one step
@@ -420,6 +424,12 @@ Contents
    * - Drain slot
      - the drain it popped, its stop, position, current leaf and its copy of that leaf; channels
        for extends, finish and drain-done
+
+In the FIN runs every stream that began ends with end_of_stream or abort. A deletion or RST
+flushes the direction's array, and the drain of its last segment carries abort unless it reaches
+the held FIN. A running drain of the last segment is extended with abort. A direction without an
+array, or with an array that holds only a FIN, gets a stream end without a drain when its open
+flag is set. The runs without FIN model no stream end.
 
 A byte value encodes its stream offset and content, and a freed block reads as zero. Messages that
 a state does not expect (an extend or finish for another drain, a drain-done for a drain that is
@@ -513,9 +523,14 @@ Properties
    * - every accepted byte is delivered before the stream end
      - assertion
      - FIN runs; checked when the stream ends
+   * - a stream end reaches the scanner only for a stream that began
+     - invariant
+     - FIN runs; a stream end follows a cut-through packet with payload or a drain of its
+       direction
    * - a stream end reaches the scanner
      - assertion
-     - FIN runs; checked when every flow is deleted and every drain finished
+     - FIN runs; every stream that began has ended, checked when every flow is deleted and every
+       drain finished
    * - deadlock
      - rumur
      - every state has a successor; the state in which everything is finished restarts the model
@@ -524,8 +539,9 @@ Cover properties confirm a merge while the head segment drains, an ignored drain
 waiting for an earlier plan, a drain waiting for a burst in the side queue, a dying array draining
 while the new flow runs, and an extend merged into a queued drain. The later covers are a closed segment queued behind the
 drain, in-order bytes skipped because every entry is used (``seg_msg_full``), a drain that ends the
-stream, a stream end without a drain, a cut-through packet that ends the stream, a deletion that
-waits for the dying table and a drain that waits in a full spill queue. A cover that belongs to
+stream, a stream end without a drain, a cut-through packet that ends the stream, an array that
+holds only a FIN, a drain that ends the stream with abort, an abort without a drain, a deletion
+that waits for the dying table and a drain that waits in a full spill queue. A cover that belongs to
 runs of another kind is written to hold trivially in the others, so rumur's hit counts are no
 measure of coverage and are not reported.
 
@@ -563,6 +579,11 @@ checks them as stated.
 8. A packet with a FIN at f is refused, and changes nothing, while its direction holds a byte at
    f or later or a FIN after f.
 9. Whichever way the in-order point reaches a held FIN, the stream ends there, once.
+10. A FIN without payload held out of order gives its direction a segment array, which stays
+    while the FIN is held and the stream has not ended. A deletion or RST that finds the array
+    with no segment and no drain sends a stream end only when its open flag is set, as it does
+    for a direction without an array. A direction that never began its stream therefore gets no
+    stream end.
 
 Results
 ~~~~~~~
@@ -586,42 +607,42 @@ fail with the property named.
      - all rules, last-wins
      - passes
      - 2,523,710
-     - 50 s
+     - 42 s
    * - seg_msg_first
      - all rules, first-wins
      - passes
      - 2,336,508
-     - 52 s
+     - 40 s
    * - seg_msg_wide
      - all rules, last-wins, a stream of 5 bytes
      - passes
      - 7,844,659
-     - 187 s
+     - 144 s
    * - seg_msg_fin
      - all rules with FIN packets, one flow of 4 packets
      - passes
-     - 1,101,348
-     - 37 s
+     - 4,066,273
+     - 67 s
    * - seg_msg_full
      - as ``seg_msg_fin`` with a range of 1 byte and 1 segment, so closed segments fill every entry
      - passes
-     - 984,524
-     - 21 s
+     - 3,668,582
+     - 57 s
    * - seg_msg_pub0
      - ``PUBLISH`` 0, published at the operation
      - fails "a drain finds an entry for every byte before its stop"
      - 10,267
-     - 1 s
+     - below 1 s
    * - seg_msg_pub1
      - ``PUBLISH`` 1, published once the operation's own plan has issued
      - fails "a drain finds an entry for every byte before its stop"
      - 40,759
-     - 2 s
+     - 1 s
    * - seg_msg_pub3
      - ``PUBLISH`` 3, pushes as rule 1, an extend after its own plan
      - fails "a drain finds an entry for every byte before its stop"
      - 1,155,688
-     - 51 s
+     - 40 s
    * - seg_msg_norule4
      - ``FIX_RULE4`` false
      - fails "a compare reads the buffered byte"
@@ -631,7 +652,7 @@ fail with the property named.
      - ``FIX_NODE_ORDER`` false
      - fails "a drain finds an entry for every byte before its stop"
      - 584,960
-     - 24 s
+     - 19 s
    * - seg_msg_nowalk
      - ``FIX_WALK`` false
      - fails "an overlap walk reads the current index node"
@@ -641,17 +662,17 @@ fail with the property named.
      - ``FIX_SIDE`` false
      - fails "bytes are delivered in order, each once"
      - 182,600
-     - 7 s
+     - 5 s
    * - seg_msg_nogen
      - ``FIX_GEN`` false
      - fails "drain-done is for a running drain"
      - 441,009
-     - 22 s
+     - 15 s
    * - seg_msg_nodying
      - ``FIX_DYING`` false
      - fails "every block is freed"
      - 8,482
-     - 1 s
+     - below 1 s
    * - seg_msg_noclose
      - ``FIX_CLOSE`` false, rule 7 off
      - fails "an entry that ends at the in-order point stays within its field range"
@@ -660,12 +681,17 @@ fail with the property named.
    * - seg_msg_nofinwindow
      - ``FIX_FIN_WINDOW`` false, rule 8 off
      - fails "every accepted byte is delivered before the stream end"
-     - 1,054
+     - 1,194
      - below 1 s
    * - seg_msg_nofinend
      - ``FIX_FIN_END`` false, rule 9 off
      - fails "a FIN that the in-order point reaches ends the stream"
-     - 309
+     - 331
+     - below 1 s
+   * - seg_msg_noopen
+     - ``FIX_OPEN`` false, rule 10 off
+     - fails "a stream end reaches the scanner only for a stream that began"
+     - 10,945
      - below 1 s
    * - seg_msg_admit
      - admission alone (``ADMIT``), the dying table and the spill queue of one entry
@@ -744,6 +770,12 @@ and slot steps that fails, for the directed tests of cro_seg.
      - A FIN without payload is held at 1, then byte 0 without a FIN is cut through and the stream
        never ends.
      - 9
+   * - ``seg_delete_held_fin_only.txt``
+     - A FIN without payload is held out of order at 1, which gives the direction an array, and
+       the flow is deleted before anything of the direction is cut through or drained. The
+       deletion sends a stream end for a stream that never began. A valid RST in place of the
+       deletion fails in the same way.
+     - 10
 
 The first draft of the model took extends only in a running slot and failed with
 ``seg_extend_before_start.txt``. The side queue, generation and dying-array cases restate
@@ -752,10 +784,12 @@ internal rule 1 and the deletion rules of :doc:`interface`, and are kept as regr
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Root nodes, refused reservations, quota and pressure flushes other than the flush at
-  deletion, abort, reassembled datagrams, and skip in a drain's first entry. FIN is modelled in
-  the FIN runs only, on one flow, because with two flows the model passed 15 million states
-  within its five minutes.
+- Root nodes, refused reservations, quota and pressure flushes other than the flushes at
+  deletion and RST, reassembled datagrams, and skip in a drain's first entry. FIN, RST and
+  stream ends are modelled in the FIN runs only, on one flow, because with two flows the model
+  passed 15 million states within its five minutes.
+- Packets refused out of window, and the in-order FIN without payload of a direction that has
+  no lane. Neither changes cro_seg, so neither is generated.
 - The wrap of an entry's fields. With rule 7 off, an entry that grows past the range is flagged.
 - The exact close bound of cro_seg. The model closes only a segment whose drain is waiting or
   queued, or a closed segment queued behind the drain, while cro_seg also closes the head of a
@@ -763,7 +797,8 @@ What the model leaves out
   cut-through packet that reaches a held FIN, where cro_seg ends the stream on the packet's own
   notice. Dispatch's offer of a data operation only while cro_seg has room for its stream end
   (``data_room``) is not modelled.
-- More than one direction per flow, a second lane and more than one drain slot.
+- More than one direction per flow, a second lane and more than one drain slot. The lane that
+  a stream end is sent on is therefore not checked.
 - Reads in flight in a slot. A slot reads a byte and delivers it in one step, and frees a block
   as soon as its last byte is delivered, which is the earliest the protocol allows.
 - The coupling of the ring read-out between cut-through and store payload of one port.

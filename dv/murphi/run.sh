@@ -127,6 +127,9 @@ for model in $models; do
         verify seg_msg_nofinend "$(variant seg_msg nofinend \
             "$fin; s/^  FIX_FIN_END : true;/  FIX_FIN_END : false;/")" \
             "a FIN that the in-order point reaches ends the stream" 1
+        verify seg_msg_noopen "$(variant seg_msg noopen \
+            "$fin; s/^  FIX_OPEN : true;/  FIX_OPEN : false;/")" \
+            "a stream end reaches the scanner only for a stream that began" 1
         # admission alone, with the dying table and the spill queue at one entry
         admit='s/^  ADMIT : false;/  ADMIT : true;/; s/^  DATA : true;/  DATA : false;/'
         verify seg_msg_admit "$(variant seg_msg admit "$admit")" pass 1

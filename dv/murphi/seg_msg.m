@@ -22,6 +22,8 @@ const
   FIX_FIN_WINDOW : true;
   -- false ends a stream without a drain only at the FIN of the packet in hand
   FIX_FIN_END : true;
+  -- false lets a deletion or RST end the stream of an empty array whose stream never began
+  FIX_OPEN : true;
   LAST_WINS : true;
 
   -- admission of requests into the array pipe (R22), checked on its own with DATA false
@@ -58,7 +60,7 @@ const
   SIDE_DEPTH : 2;
   READY_DEPTH : 2;
   PUB_DEPTH : 3;
-  EXTEND_DEPTH : 3;
+  EXTEND_DEPTH : 4;
   END_DEPTH : 2;
 
 type
@@ -173,6 +175,7 @@ type
     start : pos_t;
     stop : pos_t;
     eos : boolean;
+    aborting : boolean;
     tail : leaf_t;
     pubs : 0..PUB_DEPTH;
     pub : array[0..PUB_DEPTH-1] of publish_t;
@@ -232,6 +235,8 @@ var
   fin_valid : array[gen_t] of boolean;
   fin_at : array[gen_t] of pos_t;
   end_made : array[gen_t] of boolean;
+  -- a cut-through packet or a drain has been made (ctx_valid of the record)
+  began : array[gen_t] of boolean;
   plan : array[plan_t] of plan_entry_t;
   cuts : cut_t;
 
@@ -257,6 +262,9 @@ var
 
   -- flows and scanner
   live : array[gen_t] of boolean;
+  reset : array[gen_t] of boolean;
+  -- a packet with payload has arrived, so the direction has a lane
+  lane_bound : array[gen_t] of boolean;
   sent : array[gen_t] of 0..PACKETS_OLD;
   current : gen_t;
   expect : array[gen_t] of array[unit_t] of value_t;
@@ -339,6 +347,12 @@ end;
 function closed(g : gen_t) : boolean;
 begin
   return fin_valid[g] & next_seq[g] >= fin_at[g];
+end;
+
+-- an empty array stays while it holds the FIN of a stream that has not ended
+function keeps_fin(a : array_t) : boolean;
+begin
+  return fin_valid[arr[a].gen] & !end_made[arr[a].gen] & !arr[a].aborting;
 end;
 
 -- refused packets change nothing, so they are not generated
@@ -709,6 +723,14 @@ begin
   arr[a].pubs := p + 1;
 end;
 
+procedure release_array(a : array_t);
+var g : gen_t;
+begin
+  g := arr[a].gen;
+  if array_of[g] = a then array_of[g] := ARRAYS; endif;
+  clear_array(a);
+end;
+
 -- the head segment (or the segment a flush reaches) becomes the direction's drain
 procedure make_drain(a : array_t; q : plan_ref_t; gap : boolean);
 var g : gen_t;
@@ -720,7 +742,11 @@ begin
   arr[a].drain := D_PENDING;
   arr[a].start := arr[a].seg[0].start;
   arr[a].stop := arr[a].seg[0].stop;
-  arr[a].eos := fin_valid[g] & !end_made[g] & fin_at[g] = arr[a].stop;
+  -- the last segment of an aborting array ends the stream, with abort unless it reaches the FIN
+  arr[a].eos := !end_made[g]
+                & ((fin_valid[g] & fin_at[g] = arr[a].stop)
+                   | (FIN & arr[a].aborting & arr[a].segments = 1));
+  began[g] := true;
   if arr[a].eos then end_made[g] := true; endif;
   arr[a].tail := arr[a].seg[0].tail;
   if next_seq[g] < arr[a].stop then next_seq[g] := arr[a].stop; endif;
@@ -753,6 +779,16 @@ begin
   endif;
 end;
 
+-- a stream end without a drain, sent once the lane has taken the cut-through packets before it
+procedure end_without_drain(g : gen_t);
+begin
+  assert end_count < END_DEPTH "stream-end queue overflow";
+  end_queue[end_count].gen := g;
+  end_queue[end_count].cut := cuts;
+  end_count := end_count + 1;
+  end_made[g] := true;
+end;
+
 -- once n is at a held FIN, the stream ends exactly there
 procedure settle_fin(g : gen_t; own : boolean);
 var a : array_ref_t;
@@ -763,21 +799,10 @@ begin
       -- closed segments queued behind the drain take the flag when their own drain is made
       if arr[a].segments = 0 & arr[a].stop = fin_at[g] then drain_ends_stream(a); endif;
     elsif FIX_FIN_END | own then
-      assert end_count < END_DEPTH "stream-end queue overflow";
-      end_queue[end_count].gen := g;
-      end_queue[end_count].cut := cuts;
-      end_count := end_count + 1;
-      end_made[g] := true;
+      end_without_drain(g);
+      if a != ARRAYS & arr[a].pubs = 0 then release_array(a); endif;
     endif;
   endif;
-end;
-
-procedure release_array(a : array_t);
-var g : gen_t;
-begin
-  g := arr[a].gen;
-  if array_of[g] = a then array_of[g] := ARRAYS; endif;
-  clear_array(a);
 end;
 
 function new_array(g : gen_t) : array_t;
@@ -788,6 +813,7 @@ begin
       arr[a].used := true;
       arr[a].gen := g;
       arr[a].dying := false;
+      arr[a].aborting := false;
       arr[a].segments := 0;
       arr[a].drain := D_NONE;
       arr[a].pubs := 0;
@@ -813,6 +839,7 @@ begin
   endfor;
   next_seq[g] := y;
   queued[g] := y;
+  if x < y then began[g] := true; endif;
   if fin then
     fin_valid[g] := true;
     fin_at[g] := y;
@@ -854,6 +881,8 @@ begin
       cut_through(g, x, e, variant, fin);
       if arr[a].segments > 0 then
         if arr[a].seg[0].start = e then make_drain(a, PLANS, false); endif;
+      elsif !keeps_fin(a) then
+        release_array(a);
       endif;
       return;
     endif;
@@ -900,7 +929,7 @@ begin
     -- a ninth hole: nothing of the packet is stored
     if !in_order & left = SEG_SLOTS & right = SEG_SLOTS
        & (holes(a, next_seq[g]) = SEGMENTS | entries_used(a) = ENTRIES) then
-      if arr[a].segments = 0 & arr[a].drain = D_NONE then release_array(a); endif;
+      if arr[a].segments = 0 & arr[a].drain = D_NONE & !keeps_fin(a) then release_array(a); endif;
       return;
     endif;
 
@@ -1038,6 +1067,8 @@ begin
   if f = next_seq[g] & port = 0 & queued[g] = f & idle then
     cut_through(g, f, f, 0, true);
   else
+    -- a FIN held out of order is kept in a segment array, a new one if need be
+    if f > next_seq[g] & a = ARRAYS then a := new_array(g); endif;
     fin_valid[g] := true;
     fin_at[g] := f;
   endif;
@@ -1059,7 +1090,7 @@ end;
 procedure end_stream(g : gen_t);
 begin
   assert !ended[g] "a stream ends once";
-  assert fin_valid[g] "a stream ends at a FIN";
+  assert fin_valid[g] | !live[g] | reset[g] "a stream ends at a FIN, a deletion or a RST";
   for u : unit_t do
     assert expect[g][u] = 0 | u < delivered[g] "every accepted byte is delivered before the stream end";
   endfor;
@@ -1068,12 +1099,38 @@ end;
 
 procedure flush_or_release(a : array_t);
 begin
-  if arr[a].dying & arr[a].segments > 0 then
+  if arr[a].aborting & arr[a].segments > 0 then
     make_drain(a, PLANS, true);
   elsif arr[a].segments > 0 & arr[a].seg[0].start <= next_seq[arr[a].gen] then
     make_drain(a, PLANS, false);
-  elsif arr[a].segments = 0 & arr[a].pubs = 0 then
+  elsif arr[a].segments = 0 & arr[a].pubs = 0 & !keeps_fin(a) then
     release_array(a);
+  endif;
+end;
+
+-- a deletion or valid RST over one direction, with the open flag of the record before it
+procedure abort_pass(g : gen_t; deleting : boolean);
+var a : array_ref_t;
+    stream_open : boolean;
+begin
+  stream_open := began[g] & !closed(g) & !reset[g];
+  a := array_of[g];
+  if a = ARRAYS then
+    if FIN & stream_open then end_without_drain(g); endif;
+  elsif arr[a].drain = D_NONE & arr[a].segments = 0 & arr[a].pubs = 0 then
+    if FIN & !end_made[g] & (stream_open | !FIX_OPEN) then end_without_drain(g); endif;
+    release_array(a);
+  elsif deleting & !FIX_DYING then
+    array_of[g] := ARRAYS;
+    clear_array(a);
+  else
+    arr[a].aborting := true;
+    if deleting then arr[a].dying := true; endif;
+    if arr[a].drain = D_NONE then
+      make_drain(a, PLANS, true);
+    elsif FIN & arr[a].segments = 0 & !end_made[g] then
+      drain_ends_stream(a);
+    endif;
   endif;
 end;
 
@@ -1118,9 +1175,12 @@ begin
     fin_valid[g] := false;
     undefine fin_at[g];
     end_made[g] := false;
+    began[g] := false;
     ended[g] := false;
     side_count[g] := 0;
     live[g] := g = 0;
+    reset[g] := false;
+    lane_bound[g] := false;
     sent[g] := 0;
     delivered[g] := 0;
     for u : unit_t do expect[g][u] := 0; endfor;
@@ -1175,7 +1235,7 @@ begin
     for u : unit_t do
       assert expect[g][u] = 0 | u < delivered[g] "every stored byte is delivered";
     endfor;
-    assert end_made[g] = ended[g] "a stream end reaches the scanner";
+    assert end_made[g] = ended[g] & (FIN & began[g] -> ended[g]) "a stream end reaches the scanner";
   endfor;
   init();
 end;
@@ -1183,7 +1243,7 @@ end;
 -- ingress: start, length, content variant and arrival port of the next packet
 ruleset s : unit_t; length : 1..MAX_LEN; variant : 0..1; port : 0..1; fin : boolean do
   rule "packet"
-    DATA & live[current] & sent[current] < packet_limit(current)
+    DATA & live[current] & !reset[current] & sent[current] < packet_limit(current)
     & s + length <= UNITS & s + length > next_seq[current]
     & (FIN | !fin) & !closed(current) & !out_of_window(current, s + length, fin)
     & (variant = 0 | overlaps(current, s, s + length))
@@ -1192,15 +1252,18 @@ ruleset s : unit_t; length : 1..MAX_LEN; variant : 0..1; port : 0..1; fin : bool
   ==>
   begin
     sent[current] := sent[current] + 1;
+    lane_bound[current] := true;
     packet(current, s, s + length, variant, port, fin);
     settle_fin(current, fin);
   end;
 end;
 
+-- an in-order FIN of a direction without a lane changes nothing in cro_seg, so it is not generated
 ruleset f : pos_t; port : 0..1 do
   rule "FIN without payload"
-    DATA & FIN & live[current] & sent[current] < packet_limit(current)
+    DATA & FIN & live[current] & !reset[current] & sent[current] < packet_limit(current)
     & !closed(current) & f >= next_seq[current] & !out_of_window(current, f, true)
+    & (lane_bound[current] | f > next_seq[current])
     & !(fin_valid[current] & fin_at[current] = f) & cut_count < CUT_DEPTH
   ==>
   begin
@@ -1214,25 +1277,22 @@ end;
 rule "delete flow"
   DATA & live[current]
 ==>
-var a : array_ref_t;
 begin
+  abort_pass(current, true);
   live[current] := false;
-  a := array_of[current];
-  if a != ARRAYS then
-    if arr[a].drain = D_NONE & arr[a].segments = 0 & arr[a].pubs = 0 then
-      release_array(a);
-    elsif FIX_DYING then
-      arr[a].dying := true;
-      if arr[a].drain = D_NONE then make_drain(a, PLANS, true); endif;
-    else
-      array_of[current] := ARRAYS;
-      clear_array(a);
-    endif;
-  endif;
   if current = 0 then
     current := 1;
     live[1] := true;
   endif;
+end;
+
+-- the flow stays live after a valid RST but sends nothing more
+rule "valid RST"
+  DATA & FIN & live[current] & !reset[current]
+==>
+begin
+  abort_pass(current, false);
+  reset[current] := true;
 end;
 
 -- a store engine hands every write of its oldest plan to cro_mem
@@ -1679,6 +1739,9 @@ invariant "a FIN that the in-order point reaches ends the stream"
     -> end_made[g]
   endforall;
 
+invariant "a stream end reaches the scanner only for a stream that began"
+  forall g : gen_t do ended[g] -> began[g] endforall;
+
 invariant "a block is free or owned by exactly one segment or drain"
   forall b : block_t do
     block_owner[b] = FREE | !isundefined(block_gen[b])
@@ -1726,6 +1789,17 @@ cover "a stream end without a drain"
 
 cover "a cut-through packet ends the stream"
   !DATA | !FIN | exists i : 0..CUT_DEPTH-1 do i < cut_count & cut_queue[i].eos endexists;
+
+cover "a held FIN alone keeps an array"
+  !DATA | !FIN | exists a : array_t do
+    arr[a].used & arr[a].segments = 0 & arr[a].drain = D_NONE & !began[arr[a].gen]
+  endexists;
+
+cover "a drain ends the stream with abort"
+  !DATA | !FIN | (slot.state = S_DONE & slot.eos & !closed(slot.desc.gen));
+
+cover "an abort without a drain"
+  !DATA | !FIN | (slot.state = S_END & !closed(slot.desc.gen));
 
 cover "a deletion waits for the dying table"
   !ADMIT | exists f : admit_flow_t do admit_flow[f] = AF_WAIT endexists;
