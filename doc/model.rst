@@ -590,7 +590,7 @@ Results
 
 The runs below are made by ``dv/murphi/run.sh seg_msg`` on a shared eight-core machine under
 load from other builds, with times that do not include compiling the generated C. The whole
-script took about 28 minutes there, most of it compiling. The passing runs use two verifier threads.
+script took about 23 minutes there, most of it compiling. The passing runs use two verifier threads.
 Each old variant is a copy of the model with one rule switched off and is run with one thread, so
 that it stops at the shortest failing trace, which is the one kept as a counterexample. It must
 fail with the property named.
@@ -607,7 +607,7 @@ fail with the property named.
      - all rules, last-wins
      - passes
      - 2,523,710
-     - 42 s
+     - 41 s
    * - seg_msg_first
      - all rules, first-wins
      - passes
@@ -617,12 +617,12 @@ fail with the property named.
      - all rules, last-wins, a stream of 5 bytes
      - passes
      - 7,844,659
-     - 144 s
+     - 148 s
    * - seg_msg_fin
      - all rules with FIN packets, one flow of 4 packets
      - passes
      - 4,066,273
-     - 67 s
+     - 68 s
    * - seg_msg_full
      - as ``seg_msg_fin`` with a range of 1 byte and 1 segment, so closed segments fill every entry
      - passes
@@ -652,7 +652,7 @@ fail with the property named.
      - ``FIX_NODE_ORDER`` false
      - fails "a drain finds an entry for every byte before its stop"
      - 584,960
-     - 19 s
+     - 18 s
    * - seg_msg_nowalk
      - ``FIX_WALK`` false
      - fails "an overlap walk reads the current index node"
@@ -662,17 +662,17 @@ fail with the property named.
      - ``FIX_SIDE`` false
      - fails "bytes are delivered in order, each once"
      - 182,600
-     - 5 s
+     - 4 s
    * - seg_msg_nogen
      - ``FIX_GEN`` false
      - fails "drain-done is for a running drain"
      - 441,009
-     - 15 s
+     - 14 s
    * - seg_msg_nodying
      - ``FIX_DYING`` false
      - fails "every block is freed"
      - 8,482
-     - below 1 s
+     - 1 s
    * - seg_msg_noclose
      - ``FIX_CLOSE`` false, rule 7 off
      - fails "an entry that ends at the in-order point stays within its field range"
@@ -692,7 +692,7 @@ fail with the property named.
      - ``FIX_OPEN`` false, rule 10 off
      - fails "a stream end reaches the scanner only for a stream that began"
      - 10,945
-     - below 1 s
+     - 1 s
    * - seg_msg_admit
      - admission alone (``ADMIT``), the dying table and the spill queue of one entry
      - passes
