@@ -236,8 +236,9 @@ cro_emit
 ~~~~~~~~
 
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
-cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On the tree
-of this release it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
+cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On cro_emit
+before its drain reads chained the next leaf read from a leaf header (:doc:`emit`, Reads in
+flight), it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
 61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
 and Yosys peaked at 7.5 GB. The failing paths, grouped
 by endpoint with ``sta`` on the same netlist, were of three kinds:
@@ -270,16 +271,17 @@ cro_seg
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
 cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`` keeps cro_seg alone. Mapped as one
 netlist, abc was killed for want of memory after 39 minutes (the Yosys process held 10.5 GB).
-Mapped in parts, the run takes about 20 minutes and 2.3 GB. On this release's cro_seg it gives
-767,051 cells and a worst slack of -9,072.6 ps, with 7,111 of 115,214 endpoints failing. The
-previous release's cro_seg gave -10,510.8 ps (7,065 of 114,639) in the same flow, and the RTL
-before the root packing, the retry order of the array pipe and the whole-node writes gave
--4,849.5 ps (7,141 of 114,524).
+Mapped in parts, the run takes about 15 to 20 minutes and 2.3 GB. On this release's cro_seg it
+gives 770,746 cells and a worst slack of -10,162.6 ps, with 7,098 of 115,248 endpoints failing.
+Earlier cro_seg RTL gave -9,072.6 ps (7,111 of 115,214) before the case decision bounded the
+entry at the in-order point and data operations were admitted by stream-end room, -10,510.8 ps
+(7,065 of 114,639) on a tree before that, and -4,849.5 ps (7,141 of 114,524) before the root
+packing, the retry order of the array pipe and the whole-node writes.
 
 The worst paths start at the fill-select register of the array pipe's second stage in
 ``cro_seg_front``. In that stage the array line is read, its owner compared, the case decided
 (``cro_seg_decide``, with the prepend and merge packing) and applied (``cro_seg_apply``) and the
-line, the parking queues and the line flags written, in one cycle of up to 319 cells. The second
+line, the parking queues and the line flags written, in one cycle of up to 306 cells. The second
 stage must be split in two, with the decision registered and the pipe's line hazard covering the
 extra stage.
 
@@ -330,6 +332,11 @@ a machine shared with other runs.
      - 362,691
      - 26.8
      - 0 of 51,802
+   * - cro_flow of this release, with the dispatch restores for old stores
+     - 12 min
+     - 363,697
+     - -33.1
+     - 1 of 51,640
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408
@@ -524,8 +531,12 @@ meets timing, and the worst five endpoint groups are:
 In the second run the worst group was the occupancy of the dispatch queue's RAM
 (``u_queue.g_ram.ram_count``, 100.1 ps, 29 cells from ``u_handles.out_valid``). The dispatch
 paths now start at the handle stack, which decides whether the head needs a handle it cannot get.
-The re-read answer of cro_parse into cro_flow is not timed, because
-no run has kept both units.
+On this release one endpoint fails by 33.1 ps: the
+count of dispatch's main queue (``u_dispatch.u_queue.u_fifo.g_ram.ram_count``), 33 cells from the
+table's sweep state (``u_table.sweep_state``) through dispatch's completion decision, whose
+release waits on the hazard table's ready. Holding a release that meets a divert in a register
+met timing on an earlier cro_flow but is not in this release (README, Known issues). The re-read
+answer of cro_parse into cro_flow is not timed, because no run has kept both units.
 
 cro_frag
 ~~~~~~~~

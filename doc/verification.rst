@@ -514,7 +514,7 @@ simulation as a failed check, and fail when the model does not cover their stimu
 Seed probes
 ~~~~~~~~~~~
 
-The out-of-order tests were repeated on the RTL of this release with stimulus seeds 4242, 60606
+The out-of-order tests were repeated on the RTL of an earlier release with stimulus seeds 4242, 60606
 and 271828 on initial state 12345, and with initial states 1, 7 and 31337 on stimulus seed 12345,
 one simulation per pytest node. Every run in the table passed, ``test_pool_reset_stale`` as its
 expected failure.
@@ -543,8 +543,8 @@ expected failure.
 
 The other seeds of these tests were not run, and
 ``test_block_fill_seed_2024`` and ``test_mixed_plain_90210`` pin their own seeds. The
-full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) fails on this release at five of its eight
-segment walks, as the README states.
+full-length ``test_mixed_plain`` (``CRO_MEASURE=1``) failed on that release at five of its eight
+segment walks, and it passes in ``make measure`` on this release.
 
 Block pool tests
 ~~~~~~~~~~~~~~~~

@@ -78,10 +78,10 @@ The top-level figures of `make test` below (latency, line rate at 0%, the 48-flo
 the scattered-pool drain and the latency during drains) and the coverage figures were read from
 `build/results/` of a `.ci/run` of this release, seed 12345. The unit figures were
 read from the unit test runs, with the same seed, of the branch that last changed each unit before
-it was merged into an earlier release. The two `make measure` rows of the out-of-order line rate
-were read from full-length runs (`CRO_MEASURE=1`) of this tree, and the 256-flow block fill from a
-full-length run on an earlier release with the same cro_buf and cro_emit. The rest of `make
-measure` was not run on this release.
+it was merged into an earlier release. The `make measure` rows were read from one `make measure`
+run of this release's RTL, from `build/results/` and, for the flow table, from the log of
+`test_table_fill`. In that run `test_line_rate_out_of_order[10]` and `test_mixed_fragments` failed
+(see Known issues) and the other 16 tests passed.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -105,41 +105,41 @@ measure` was not run on this release.
 | Block-stack DRAM transfers over 1,012 alternating allocations and frees | no thrash | 1 | `dv/tests/unit/buf/test_buf.py::test_buf` (alternating_without_thrash) |
 | Lookup requests accepted per cycle on record-cache hits, both ports and port 0 alone | 1 | 0.970 (both ports), 1.000 (port 0 alone) | `dv/tests/unit/lookup/test_lookup.py::test_lookup` (sustained_hits) |
 | Flow-table load reached with no refusal, 2^10 and 2^12 buckets, SYNs paced to the stash | 95.4% | 95.4% at both sizes, no refusal, every flow found again | `make measure` (`dv/tests/unit/lookup/test_lookup.py::test_table_fill`; `make test` runs the 2^10 table only) |
-| Flow-table load at the first refusal, 2^10 and 2^12 buckets, same pacing | reported only | 98.4% (2^10), 96.5% (2^12) | `make measure` (`dv/tests/unit/lookup/test_lookup.py::test_table_fill`) |
+| Flow-table load at the first refusal, 2^10 and 2^12 buckets, same pacing | reported only | 98.3% (2^10), 96.3% (2^12) | `make measure` (`dv/tests/unit/lookup/test_lookup.py::test_table_fill`) |
 | Single-beat DRAM reads per cycle per port at a 120-cycle latency | about 1 | 0.977 and 0.966 | `dv/tests/unit/mem/test_mem.py::test_mem` |
 | Ingress stall cycles for back-to-back 65-byte frames on one port | 0 | 0 | `dv/tests/unit/parse/test_parse.py::test_parse` (line_rate_test) |
 
-The two flow-table figures and the lane-alone drain and rotation figures were read from runs of
-`python -m pytest dv/tests/unit/lookup` and `dv/tests/unit/emit` with the same seed, outside
-`.ci/run`.
+The lane-alone drain and rotation figures were read from a run of `python -m pytest
+dv/tests/unit/emit` with the same seed, outside `.ci/run`.
 
 ### Synthesis
 
 Each row below was read from one run of `make synth BLACKBOX="<units>"` that keeps one unit, or
 a group of small units, and leaves every other unit of `cro_parse cro_flow cro_fcache cro_tcpst
 cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag` out as a
-black box. No run was made on the final tree. The cro_parse and cro_buf runs were made on an earlier
-release, before cro_frag was added and before the slot table of cro_parse was halved. The
-cro_mem, cro_csr and aging runs (one run) and the cro_emit run were made on an earlier
-tree with the same cro_emit, cro_mem and cro_csr as this release; cro_age_track has
-changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`. The cro_flow run was
-made on the previous release's cro_flow, which lacks only the decode of `REASON_OLD_DATA` results in
-dispatch, and the cro_fcache run on this release's cro_fcache. cro_parse was not synthesized after the one-entry
-head register of its read-out verdict queue was added (`doc/synthesis.rst`, Units synthesized alone). The cro_frag run was made on this release's cro_frag before its tag
-ways and free list were narrowed, and the cro_seg run on this release's cro_seg, mapped
-in parts as `syn/config.mk` sets. Paths from and to the units left out are not timed. Cells are
-counted after mapping onto ASAP7 RVT cells, and slack is the worst setup slack at the slow corner (WC) on the netlist before placement, at a clock
-period of 2,604 ps. Macros and SRAM bits come from `make sram` on this tree, which counts the
-macros of the elaborated design as `make synth` does.
+black box. The cro_flow and cro_seg runs were made on this release's RTL, cro_seg mapped in parts
+as `syn/config.mk` sets, and the cro_fcache run on a tree whose cro_fcache is that of this release.
+The other rows come from earlier trees. The cro_parse and cro_buf runs were made before cro_frag
+was added and before the slot table of cro_parse was halved, and cro_parse was not synthesized
+after the one-entry head register of its read-out verdict queue was added (`doc/synthesis.rst`,
+Units synthesized alone). The cro_mem, cro_csr and aging runs (one run) were made with the
+cro_mem and cro_csr of this release, and cro_age_track has changed since. The cro_emit run was
+made before the drain reads chained the next leaf read from a leaf header (`doc/emit.rst`, Reads
+in flight). The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`, and
+the cro_frag run before its tag ways and free list were narrowed. Paths from and to the units
+left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
+worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
+2,604 ps. Macros and SRAM bits come from `make sram` on this release, which counts the macros of
+the elaborated design as `make synth` does.
 
 | Unit | Cells | Macros | SRAM bits | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 363,269 | 89 | 172,992 | -11.3 | 1 of 51,632 |
+| cro_flow | 363,697 | 89 | 172,992 | -33.1 | 1 of 51,640 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
-| cro_seg | 767,051 | 252 | 693,504 | -9,072.6 | 7,111 of 115,214 |
+| cro_seg | 770,746 | 252 | 693,504 | -10,162.6 | 7,098 of 115,248 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
@@ -180,19 +180,19 @@ their stimulus in the unit and top-level tests named.
 | The block fill with the responder's ACK after every handshake (`dv/tests/top/top_buf_tb.py`, 48 flows, stimulus seed 3, initial state 12345) stopped once with 109 frames not sent and 66 frames owed on pass-through, both lanes idle | seen in one run outside the suite on a tree before the free-port change of this release; it has no pytest node and was not traced |
 | In `cro_fcache_decide` the last replay of a miss entry evicts a deleted line without checking whether a displacement chain has pinned it, where the deletion drop waits for the unpin | found by reading; a wrong DRAM record would need the chain's write to trail the replay's write-back by about four cycles, and no case builds it |
 | The `REASON_OLD_DATA` answer of cro_seg for a packet behind the array's record leaves `last_seen` unchanged through the same decode in dispatch as the answer after a quota flush | no test reaches that answer |
-| A direction that sent no payload before a FIN held out of order was seen with a stream on lane 0 that the model does not predict, where a direction that never carries payload has no bursts | seen in a draft of `test_top_age.py::test_age_fin_below_held_fin`, which now sends 100 bytes first; not traced |
 | 19 of the 119 RTL files differ from the output of `verible-verilog-format` with its default settings (for example `rtl/seg/cro_seg.sv` and `rtl/tcpst/cro_tcpst.sv`) | found by running the formatter over `rtl/`; the project keeps no formatter settings and `make lint` does not run it |
 | Verilator reports `UNOPTFLAT` for `lock_valid` in `cro_flow_disp` in the lookup builds | a bit-level false loop; `make lint` passes and the simulations are unaffected |
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
-| Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on the previous release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 on this release. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
+| Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on an earlier release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 once merged. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
+| `test_top_mixed.py::test_mixed_fragments` fails at the length `make measure` runs (`CRO_MEASURE=1`, 64 flows a round): `STAT_EVENT_OVERFLOWS` reaches 112 and events of kind `EVENT_RETRANS_DIFFER` that the model raises are missing. It fails the same way at commit be99488, before the changes of this release. The length of `make test` passes | events that find the queue full are lost and counted, as the specification allows, and the testbench expects every event the model raises. Whether the bench reads the queue too slowly at this length or the queue fills for another reason was not traced |
 | On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.740 beats per cycle at the top level from a scattered pool on this release (0.758 on the previous release after two attempts, 0.747 before them), 1,202 beats in 1,625 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.740 beats per cycle at the top level from a scattered pool on this release (0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,625 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; the stale DRAM copy of a deleted flow is probed until its line is evicted, which is at the deletion or at the end of the chain that pinned the line, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
@@ -200,9 +200,9 @@ their stimulus in the unit and top-level tests named.
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_flow, cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
-| cro_flow fails 2,604 ps before placement by -11.3 ps, 1 of 51,632 endpoints, on the previous release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, with one gate driving 37 loads. Holding a release that meets a divert in a register gave +26.8 ps, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
+| cro_flow fails 2,604 ps before placement by -33.1 ps, 1 of 51,640 endpoints, on this release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, 33 cells deep. An earlier cro_flow gave -11.3 ps at the same endpoint. Holding a release that meets a divert in a register gave +26.8 ps on that cro_flow, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
 | cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
-| cro_seg fails 2,604 ps before placement: worst slack -9,072.6 ps with 7,111 of 115,214 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -10,510.8 ps with 7,065 of 114,639 on the previous release's cro_seg in the same flow and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 316 to 319 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
+| cro_seg fails 2,604 ps before placement: worst slack -10,162.6 ps with 7,098 of 115,248 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -9,072.6 ps (7,111 of 115,214) on an earlier cro_seg, before the case decision bounded the entry at the in-order point and data operations were admitted by stream-end room, -10,510.8 ps (7,065 of 114,639) on a cro_seg before that in the same flow, and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 300 to 306 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
