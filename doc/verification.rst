@@ -1345,16 +1345,15 @@ that reason.
      - Continuous assignments between the flat AXI ports and the interfaces only, which line
        coverage does not instrument.
 
-``make coverage`` over the 117 simulations of a ``make test`` of this release, run by ``.ci/run``
-before the last change of a stimulus (the handle exhaustion of ``test_bypass_reasons``, which
-failed in that run), reached 98.3% of the lines (8,853 of 9,002) and 94.1% of the branches (30,447
-of 32,343). By unit, lines range from 96.0% (cro_fcache) to 100%, and branches from 88.4%
-(cro_flow) to 100%; the per-unit table is part of the report. 62 of the 65 cover properties were
-hit. The three that were not, ``cro_fcache_chk.c_miss_entries_busy``,
-``cro_fcache_chk.c_miss_in_write_back`` and ``cro_flow_hazard_chk.c_park_slots_full``, are declared
-in ``expected_shortfall.txt``, because no test aims at them. The bench bin of event kind 3
-(``EVENT_TABLE_FULL``), which that run did not reach either, is raised by
-``top/test_top.py::test_stash_slot_of_deleted_flow`` and is no longer declared. Building with
+``make coverage`` over the 206 simulations of the ``make test`` that ``.ci/run`` ran on this
+release reached 98.5% of the lines (9,283 of 9,429) and 95.2% of the branches (32,089 of
+33,711). By unit, lines range from 95.4% (cro_fcache) to 100%, and branches from 93.3% (cro_fcache
+and cro_seg) to 100%; the per-unit table is part of the report. 69 of the 72 cover properties were
+hit, and every bench bin was reached. The three properties that were not,
+``cro_fcache_chk.c_miss_entries_busy``, ``cro_fcache_chk.c_miss_in_write_back`` and
+``cro_flow_hazard_chk.c_park_slots_full``, are declared in ``expected_shortfall.txt``, because no
+test aims at them. The bench bin of event kind 3 (``EVENT_TABLE_FULL``) is raised by
+``top/test_top.py::test_stash_slot_of_deleted_flow``. Building with
 coverage did not slow the simulations measurably: ``unit/emit`` and five top-level tests (``-n 2``)
 took 544 s without coverage and 525 s with it, both under the same load from other runs on the
 machine.

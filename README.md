@@ -52,8 +52,8 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
-`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,439 s, of which
-`make test` took 914 s (328 passed, 1 skipped, 4 expected failures, every simulation built for
+`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,372 s, of which
+`make test` took 852 s (339 passed, 1 skipped, 4 expected failures, every simulation built for
 coverage).
 
 | Target | What it does |
@@ -98,7 +98,7 @@ run of this release's RTL, from `build/results/` and, for the flow table, from t
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.2% of lines (9,229 of 9,397), 94.9% of branches (31,911 of 33,619) | `make coverage` |
+| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.5% of lines (9,283 of 9,429), 95.2% of branches (32,089 of 33,711) | `make coverage` |
 | Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin, the three misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,107,008 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
