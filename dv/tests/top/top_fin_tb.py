@@ -154,6 +154,32 @@ async def fin_rst_hole(dut):
 
 # deletion of an expired flow with a held fin
 
+async def expire(bench, flows, ticks, sweep):
+    """After `ticks` ticks of 64 cycles, deletes the expired flows, given as (conversation,
+    first packet) pairs, by one pass of the sweep or by an ACK of the initiator at byte 100
+    that must get REASON_NO_FLOW."""
+    await bench.wait_ticks(ticks)
+    if sweep:
+        # at 20 cycles a bucket the sweep keeps up with the DRAM, so one pass reaches the flow
+        await bench.set_sweep(20)
+        await bench.wait_ticks(2 + (bench.sweep_cycles() + 1000) // 64)
+        await bench.set_sweep(0)
+        deleted = bench.model.sweep(bench.now())
+        for conversation, first in flows:
+            if first.outcome.flow not in deleted:
+                bench.error(f"{conversation.name}: the model's sweep does not delete the "
+                            f"expired flow")
+    else:
+        touches = []
+        for conversation, _ in flows:
+            conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
+            touches.append(conversation.ack(0))
+        await bench.run([[touch] for touch in touches])
+        for touch in touches:
+            expect_reason(bench, touch, L.REASON_NO_FLOW)
+    await settle(bench)
+
+
 async def expiry(dut, seed, name, port, held, fin_payload, sweep, runs, kind, end):
     bench = await setup(dut, seed, name)
     timeout = 20
@@ -161,21 +187,7 @@ async def expiry(dut, seed, name, port, held, fin_payload, sweep, runs, kind, en
     conversation, first, script = held_flow(bench, name, port, held, fin_payload)
     await bench.run([script])
     await settle(bench)
-    await bench.wait_ticks(timeout + 6)
-    if sweep:
-        # at 20 cycles a bucket the sweep keeps up with the DRAM, so one pass reaches the flow
-        await bench.set_sweep(20)
-        await bench.wait_ticks(2 + (bench.sweep_cycles() + 1000) // 64)
-        await bench.set_sweep(0)
-        deleted = bench.model.sweep(bench.now())
-        if first.outcome.flow not in deleted:
-            bench.error("the model's sweep does not delete the expired flow")
-    else:
-        conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
-        touch = conversation.ack(0)
-        await bench.run([[touch]])
-        expect_reason(bench, touch, L.REASON_NO_FLOW)
-    await settle(bench)
+    await expire(bench, [(conversation, first)], timeout + 6, sweep)
     stream = model_stream(first, 0)
     expect_runs(bench, stream, runs)
     expect_end(bench, stream, kind, end)
@@ -411,34 +423,21 @@ async def run_bare(bench, flows):
 
 
 async def bare_expiry(bench, flows, sweep):
-    await bench.wait_ticks(QUIET_TIMEOUTS["idle_timeout"] + 5)
-    if sweep:
-        await bench.set_sweep(20)
-        await bench.wait_ticks(2 + (bench.sweep_cycles() + 1000) // 64)
-        await bench.set_sweep(0)
-        deleted = bench.model.sweep(bench.now())
-        for conversation, first, _, _ in flows:
-            if first.outcome.flow not in deleted:
-                bench.error(f"{conversation.name}: the model's sweep does not delete the "
-                            f"expired flow")
-    else:
-        touches = []
-        for conversation, _, _, _ in flows:
-            conversation.next[0] = (conversation.isn[0] + 1 + 100) & MASK32
-            touches.append(conversation.ack(0))
-        await bench.run([[touch] for touch in touches])
-        for touch in touches:
-            expect_reason(bench, touch, L.REASON_NO_FLOW)
-    await settle(bench)
+    await expire(bench, [(conversation, first) for conversation, first, _, _ in flows],
+                 QUIET_TIMEOUTS["idle_timeout"] + 5, sweep)
+
+
+def expect_bare_ends(bench, flows):
+    for _, first, _, _ in flows:
+        expect_aborted(bench, first)
+        expect_no_stream(bench, first)
 
 
 async def bare_expiry_case(dut, seed, name, sweep):
     bench, flows = await bare_setup(dut, seed, name)
     await run_bare(bench, flows)
     await bare_expiry(bench, flows, sweep)
-    for _, first, _, _ in flows:
-        expect_aborted(bench, first)
-        expect_no_stream(bench, first)
+    expect_bare_ends(bench, flows)
     await bench.finish()
 
 
@@ -464,9 +463,8 @@ async def bare_rst(dut, seed, name, side):
     for rst in resets:
         if not any(event.kind == L.EVENT_RST_VALID for event in rst.outcome.events):
             bench.error(f"{rst.conversation.name}: the model does not take the RST as valid")
-    for conversation, first, _, _ in flows:
-        expect_aborted(bench, first)
-        expect_no_stream(bench, first)
+    expect_bare_ends(bench, flows)
+    for conversation, _, _, _ in flows:
         await delete_closed(bench, conversation)
     await bench.finish()
 
@@ -499,9 +497,7 @@ async def bare_refused(dut, seed, name, beyond):
     for item in refused:
         expect_reason(bench, item, L.REASON_OUT_OF_WINDOW)
     await bare_expiry(bench, flows, False)
-    for _, first, _, _ in flows:
-        expect_aborted(bench, first)
-        expect_no_stream(bench, first)
+    expect_bare_ends(bench, flows)
     await bench.finish()
 
 

@@ -549,6 +549,21 @@ def stream_drains(bench, flow):
              d["abort"]) for d in bench.drains if d["flow_id"]["handle"] == flow]
 
 
+def stream_ends(bench, flow):
+    """The flow's drains by direction and lane, in order, for the stream ends of a pass."""
+    return sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE, d["stop"] - BASE,
+                   d["end_of_stream"], d["abort"])
+                  for d in bench.drains if d["flow_id"]["handle"] == flow)
+
+
+def open_peer(bench, flow):
+    """Direction 0 of the flow, open on lane 1 at 700 without an array."""
+    peer = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
+    peer.next_seq = BASE + 700
+    peer.open = 1
+    return peer
+
+
 async def held_segment(bench, flow, offset, length, point=100):
     """A direction whose first `point` bytes were cut through, with one segment held."""
     direction = bench.direction(flow=flow, dir=0, isn=ISN, lane=0)
@@ -804,17 +819,13 @@ async def held_fin_only(dut):
                         f"{'begun' if began else 'never begun'}")
                 held = await held_fin(bench, flow, 300, dir=1, lane=0, point=100 if began else 0)
                 held.open = began
-                other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
-                other.next_seq = BASE + 700
-                other.open = 1
+                other = open_peer(bench, flow)
                 free_arrays = int(dut.free_seg_arrays.value)
 
                 first, second = (held, other) if held_first else (other, held)
                 result = await bench.wait(bench.op(first, kind, peer=second))
                 await bench.quiet()
-                ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
-                               d["stop"] - BASE, d["end_of_stream"], d["abort"])
-                              for d in bench.drains if d["flow_id"]["handle"] == flow)
+                ends = stream_ends(bench, flow)
                 expected = [(0, 1, 0, 700, 700, 0, 1)]
                 if began:
                     expected.append((1, 0, 0, 100, 100, 0, 1))
@@ -847,17 +858,13 @@ async def held_fin_cut_lane(dut):
             bench.check(result["action"] == ACTION_CUT and result["seg_valid"] and
                         result["next_seq"] == BASE + 100, f"{what}: bytes 0 to 99 {result}")
             held.open = 1
-            other = bench.direction(flow=flow, dir=0, isn=ISN, lane=1)
-            other.next_seq = BASE + 700
-            other.open = 1
+            other = open_peer(bench, flow)
             await bench.quiet()
 
             first, second = (held, other) if held_first else (other, held)
             await bench.wait(bench.op(first, kind, peer=second))
             await bench.quiet()
-            ends = sorted((d["dir"], d["lane"], d["entry"], d["start"] - BASE,
-                           d["stop"] - BASE, d["end_of_stream"], d["abort"])
-                          for d in bench.drains if d["flow_id"]["handle"] == flow)
+            ends = stream_ends(bench, flow)
             expected = [(0, 1, 0, 700, 700, 0, 1), (1, 1, 0, 100, 100, 0, 1)]
             bench.check(ends == expected, f"{what}: stream ends {ends}, expected {expected}")
             flow += 1
