@@ -85,9 +85,9 @@ mutants-draw:
 
 # outside ci: a surviving mutant proved equivalent with eqy
 mutants-prove:
-	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id> [HARNESS=<file> NOMATCH=<nets> DEPTH=<n>]"; exit 1; }
+	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id> [HARNESS=<file> NOMATCH=<nets> MERGE=<nets> DEPTH=<n>]"; exit 1; }
 	@$(PYTHON) dv/mutants/prove.py $(ID) --jobs $(JOBS) $(if $(HARNESS),--harness $(HARNESS)) \
-		$(if $(NOMATCH),--nomatch $(NOMATCH)) $(if $(DEPTH),--depth $(DEPTH))
+		$(if $(NOMATCH),--nomatch $(NOMATCH)) $(if $(MERGE),--merge $(MERGE)) $(if $(DEPTH),--depth $(DEPTH))
 
 model:
 	@[[ -f dv/murphi/run.sh ]] || { echo "model: dv/murphi/run.sh is missing"; exit 1; }

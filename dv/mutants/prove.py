@@ -20,7 +20,10 @@ def main():
                         help="module around the mutated one that uses its outputs as the parent "
                         "does, proved in its place")
     parser.add_argument("--nomatch", nargs="*", default=[],
-                        help="nets of the flattened harness that the mutant changes, left unmatched")
+                        help="nets left unmatched, so the logic driving them joins the partitions "
+                        "that read them (for a harness, the nets that the mutant changes)")
+    parser.add_argument("--merge", nargs="*", default=[],
+                        help="nets whose bit partitions are proved as one partition")
     parser.add_argument("--depth", type=int, help="induction depth of the sat strategy (eqy: 5)")
     args = parser.parse_args()
 
@@ -52,12 +55,15 @@ def main():
     gate_files = " ".join(str(gate if path == source else path) for path in files)
     config = work / f"{args.id}.eqy"
     match = "".join(f"gold-nomatch {net}\n" for net in args.nomatch)
+    # the partitioner rejects a merge rule with one net, so each net is named twice
+    merge = "".join(f"merge {net} {net}\n" for net in args.merge)
     config.write_text(
         f"[gold]\nread_slang {gold_files} --top {top} --allow-toplevel-iface-ports\n"
         f"{prepare}\n\n"
         f"[gate]\nread_slang {gate_files} --top {top} --allow-toplevel-iface-ports\n"
         f"{prepare}\n\n"
         + (f"[match *]\n{match}\n" if match else "")
+        + (f"[partition *]\n{merge}\n" if merge else "")
         + "[strategy sat]\nuse sat\n"
         + (f"depth {args.depth}\n" if args.depth else ""))
     environment = dict(os.environ, TMPDIR="/tmp")
