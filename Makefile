@@ -83,7 +83,7 @@ mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --count $(COUNT) \
 		$(if $(SEED),--seed $(SEED)) $(if $(TEST),--test $(TEST))
 
-# outside ci: a surviving mutant proved equivalent with eqy
+# eqy proof of a surviving mutant. make mutants re-runs it from the row's waiver
 mutants-prove:
 	@[[ -n "$(ID)" ]] || { echo "usage: make mutants-prove ID=<mutant id> [HARNESS=<file> NOMATCH=<nets> DEPTH=<n>]"; exit 1; }
 	@$(PYTHON) dv/mutants/prove.py $(ID) --jobs $(JOBS) $(if $(HARNESS),--harness $(HARNESS)) \
