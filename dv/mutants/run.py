@@ -393,7 +393,8 @@ def main():
     for problem in problems:
         print(f"mutants: {problem}")
     results = ", ".join(f"{counts[name]} {name}" for name in RESULTS)
-    print(f"mutants: {len(rows)} rows, {len(enabled)} run ({results}), {left_out} left out by --only, "
+    table = f"{len(rows)} row" + ("" if len(rows) == 1 else "s")
+    print(f"mutants: {table}, {len(enabled)} run ({results}), {left_out} left out by --only, "
           f"{len(outside)} not in CI, {len(waived)} of at most {WAIVERS_MAX} waived on an argument"
           + (f" (logs in {args.output})" if enabled else ""))
     failed = counts["survived"] + counts["not proved"] + counts["could not run"]
