@@ -15,7 +15,7 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 PROVED = "equivalent by eqy"
 PROVE_COMMAND = f"{PROVED}: make mutants-prove"
-PROVE_SETTINGS = ("ID", "HARNESS", "NOMATCH", "DEPTH")
+PROVE_SETTINGS = ("ID", "HARNESS", "NOMATCH", "MERGE", "DEPTH")
 PROVE_JOBS = 2
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "ci", "waiver"]
 WAIVERS_MAX = 2
@@ -72,8 +72,9 @@ def proof_settings(row):
         return None, f"DEPTH={settings['DEPTH']} is no positive number"
     if "HARNESS" in settings and not (REPO / settings["HARNESS"]).is_file():
         return None, f"the harness {settings['HARNESS']} does not exist"
-    if "NOMATCH" in settings and not settings["NOMATCH"].split():
-        return None, "NOMATCH is empty"
+    for name in ("NOMATCH", "MERGE"):
+        if name in settings and not settings[name].split():
+            return None, f"{name} is empty"
     return settings, None
 
 

@@ -34,6 +34,11 @@ def test_quoted_settings():
     assert problem is None
     assert settings == {"ID": "m016", "HARNESS": HARNESS, "NOMATCH": "u.a u.b c", "DEPTH": "20"}
 
+    waiver = 'equivalent by eqy: make mutants-prove ID=m016 NOMATCH="u.a" MERGE="cfg table" proves it'
+    settings, problem = run.proof_settings(row(waiver))
+    assert problem is None
+    assert settings == {"ID": "m016", "NOMATCH": "u.a", "MERGE": "cfg table"}
+
 
 @pytest.mark.parametrize("waiver", [
     "equivalent by eqy, see the notes",
@@ -47,6 +52,7 @@ def test_quoted_settings():
     "equivalent by eqy: make mutants-prove ID=m016 HARNESS=dv/mutants/harness/none.sv proves it",
     'equivalent by eqy: make mutants-prove ID=m016 NOMATCH="u.a u.b proves it',
     'equivalent by eqy: make mutants-prove ID=m016 NOMATCH=" " proves it',
+    'equivalent by eqy: make mutants-prove ID=m016 MERGE="" proves it',
     'equivalent by eqy: make mutants-prove ID=m016 NOMATCH="u.a"u.b proves it',
 ])
 def test_rejected_commands(waiver):
