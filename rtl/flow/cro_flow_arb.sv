@@ -105,7 +105,7 @@ module cro_flow_arb
         '0
       );
     end else begin
-      // build_req reads the slot and descriptor of a fragment request only
+      // every slot request carries the fragment slot and descriptor, used by a fragment request only
       next_req = build_req(SLOT_SOURCE[slot_index], 1'b0, frag_slot, frag_desc, slot_ctl);
     end
   end
