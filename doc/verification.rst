@@ -1179,9 +1179,16 @@ bench, about 190 s alone on an idle machine). ``make mutants-draw UNIT=<unit> CO
      - A numeric literal is incremented or decremented
 
 Half of each draw comes from control lines (inside ``always_ff`` and ``always_comb``) and half from
-data lines. A row counts as passed when its test fails (killed) or when it carries a waiver. A
-survivor, a build error, a timeout, a line that no longer matches and a test that cannot be found
-fail the run. At most two rows may carry a waiver, and both are in use:
+data lines. A row counts as passed when its test fails (killed), when it is proved equivalent, or
+when it carries a waiver. A survivor, a build error, a timeout, a line or file that no longer
+matches and a test that cannot be found fail the run.
+
+A row whose waiver column begins with ``equivalent by eqy`` holds the command of its equivalence
+proof and does not count as a waiver. m004 (``cro_parse_hdr.sv``) is proved with
+``make mutants-prove ID=m004``. m016 (``cro_flow_slots.sv``) is proved inside the harness
+``dv/mutants/harness/cro_flow_slots_used.sv``, which takes reads and registers their address and
+tag only while a read is found, as ``cro_flow_table`` does. At most two rows may carry a waiver,
+and both are in use:
 
 .. list-table::
    :header-rows: 1
@@ -1190,19 +1197,125 @@ fail the run. At most two rows may carry a waiver, and both are in use:
    * - Row
      - Location
      - Reason
-   * - m004
-     - ``cro_parse_hdr.sv``
-     - ``<`` replaced by ``<=`` in a select whose two arms are equal when the operands are equal
+   * - m006
+     - ``cro_tcpst.sv``
+     - ``&&`` replaced by ``||`` in the condition that writes the direction states of a packet
+       into the new record. 46,274 directed and random requests gave outputs identical to the
+       unmutated design, and eqy does not prove it because the stage-4 register of the new
+       record differs.
    * - m008
      - ``cro_csr_regs.sv``
-     - Inverted constant in a ``default`` arm that the access-type decode cannot reach
+     - Inverted constant in a ``default`` arm that the access-type decode cannot reach.
 
-Both waivers rest on a written argument, and m004 has also been proved equivalent with eqy
-(``make mutants-prove ID=m004``). m016 (``cro_flow_slots.sv``) is proved equivalent inside the
-harness ``dv/mutants/harness/cro_flow_slots_used.sv``, which takes reads and registers their address
-and tag only while a read is found, as ``cro_flow_table`` does. The command is in the row's waiver
-column, and a proved row does not count as a waiver. Any further survivor must be killed by a new test or proved. The
-table holds rows for every unit.
+Any further survivor must be killed by a new test or proved. The table has rows for the units
+parse, tcpst, csr, mem, emit, flow, fcache, buf, age, frag and seg, and none for the shared blocks,
+the packages or the top level (``rtl/common``, ``rtl/pkg`` and ``rtl/top``).
+
+Table history
+~~~~~~~~~~~~~
+
+Since each row was drawn, its fault (the ``old`` and ``new`` text) has stayed the same, except
+where m015 was placed on a rewritten line. Three draws made on side branches used ids that the
+integration branch held for other rows when they were merged, and they were renumbered at the
+merge with their faults kept. The other changes are listed below. Line numbers were also updated
+in many commits as the code above a row moved, and the revert ff9b3f2 returned m030 and m031 to
+their earlier lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 14 34
+
+   * - Row
+     - Change
+     - Commit
+     - Reason
+   * - m004
+     - Committed in its draw with a written equivalence argument as its waiver, which was later
+       replaced by the proof command
+     - 2e394e2, 7c954dc
+     - eqy proved the row equivalent
+   * - m008
+     - Waived
+     - 19ed3b8
+     - The ``default`` arm cannot be reached
+   * - m010
+     - Test ``test_mem.py::test_mem`` replaced by ``test_mem_status.py::test_mem_status``
+     - 4fd3b52
+     - The status outputs, which the row's line drives, got their own test
+   * - m006
+     - Waived
+     - 7c954dc
+     - No test shows a difference, and eqy does not prove it
+   * - m016
+     - ``ci`` set to no
+     - d148187
+     - It survived the lookup tests
+   * - m007
+     - Moved from ``cro_tcpst.sv`` to ``cro_tcpst_seq.sv``
+     - e640daf
+     - The sequence and window stages were moved with the line
+   * - m025, m026
+     - Drawn for cro_age as m022 and m023
+     - fc7fba9, 56457d7
+     - The cro_buf rows held m022 to m024 on the integration branch
+   * - m016
+     - Moved from ``cro_flow_table.sv`` to ``cro_flow_slots.sv``
+     - 55d8042
+     - The lookup read issue was moved with the line
+   * - m027 to m029
+     - ``ci`` set to yes
+     - 8738af7
+     - The cro_frag tests passed in CI
+   * - m012
+     - Moved from ``cro_emit_lane.sv`` to ``cro_emit_return.sv``
+     - 2ffb16e
+     - The replay write-back was moved with the line in eda3509
+   * - m013
+     - Removed
+     - 2ffb16e
+     - Its line, the default write enable ``ram_we = 1'b0;`` of ``cro_emit_cache.sv``, was gone after eda3509 split the data
+       RAM in two banks, each with its own write enable
+   * - m030, m031
+     - Drawn for cro_emit as m025 and m026
+     - 2ffb16e, 6b3afc2
+     - The cro_age rows held m025 and m026
+   * - m019
+     - Removed
+     - 6b3afc2
+     - Its line ``head <= '0;`` of ``cro_fcache_inflight.sv`` was gone after 2ffb16e, where
+       write-backs leave the in-flight list in any order and name their line, so the list has no
+       head pointer
+   * - m032
+     - ``ci`` set to yes
+     - cd38fef
+     - It had survived ``test_seg_store``, and the reset assertion of the store checker then
+       killed it
+   * - m037, m038
+     - Drawn for cro_frag as m033 and m034, and ``ci`` set to yes before the merge
+     - 5348c3a, b8176d6, 1959b3a
+     - The cro_age rows held m033 to m036
+   * - m030
+     - Test ``test_emit`` replaced by ``test_emit_modes``
+     - 7f70ea4
+     - A short run of the mode cases kills it within the mutant time limit
+   * - m027, m037
+     - Moved from ``cro_frag.sv`` to ``cro_frag_requests.sv``
+     - 7db5654
+     - The request decode was moved with the lines
+   * - m016
+     - Proved equivalent by eqy in a harness, ``ci`` set to yes
+     - 4c41705
+     - The proof finished
+   * - m015
+     - Removed
+     - 2717d14
+     - Its line was rewritten after m015 survived, so that every slot request passes the fragment
+       slot. The line still built the control requests, so the row had to stay
+   * - m015
+     - Returned with its first fault (control requests carry an all-ones slot) on line 109 of
+       ``cro_flow_arb.sv``
+     - 9fd0ff1
+     - Line 109 now builds every slot request
 
 CI targets
 ----------

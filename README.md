@@ -210,7 +210,7 @@ their stimulus in the unit and top-level tests named.
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
-| Mutants m006 and m008 are waived, m004 and m016 are proved equivalent with eqy, and m015 and m019 were removed because their lines are gone. m015 survived once drain-done reports left the lookup arbiter, because it changed only the slot of control requests, which no unit reads; the arbiter now passes the fragment slot and descriptor for every slot request, since `build_req` reads them for a fragment request only | m016 changes outputs of `cro_flow_slots` only while no read is found, which `cro_flow_table` then ignores; its proof inside the harness `dv/mutants/harness/cro_flow_slots_used.sv` (`make mutants-prove ID=m016 HARNESS=... NOMATCH="..." DEPTH=20`, the full command in the row's waiver) proves all 4,393 partitions |
+| Mutants m006 and m008 are waived, m004 and m016 are proved equivalent with eqy, and m013 and m019 were removed when a rewrite of their modules took their lines. m015 survived once drain-done reports left the lookup arbiter, because it changed only the slot of control requests, which no unit reads. Its line was then rewritten to pass the fragment slot and descriptor for every slot request, and the row was dropped with it. m015 is back in the table with its first fault, on the line that now builds every slot request (`doc/verification.rst`, Table history) | m016 changes outputs of `cro_flow_slots` only while no read is found, which `cro_flow_table` then ignores; its proof inside the harness `dv/mutants/harness/cro_flow_slots_used.sv` (`make mutants-prove ID=m016 HARNESS=... NOMATCH="..." DEPTH=20`, the full command in the row's waiver) proves all 4,393 partitions |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |

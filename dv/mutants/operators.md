@@ -24,11 +24,15 @@ Lines are drawn with `shuf -n` over the sorted candidate list of each class. The
 
 ## Table
 
-`mutants.tsv` is tab-separated. Rows are only ever appended by a draw. A row is removed by hand only when its mutant does not build or its line no longer exists.
+`mutants.tsv` is tab-separated. A draw only appends rows. A row is removed by hand only when its mutant does not build or its line no longer exists, and a line exists as long as some line of the unit still does its job.
+
+When the RTL around a row changes, the row follows its line and keeps its fault. A moved line or a renamed file changes only `file` and `line`. A rewritten line changes `file`, `line` and `old` to the line that now does the job, and `new` to that line with the same change in behaviour, which can take more than the operator's one edit (m015). The `operator` and `class` columns keep the values of the draw. A row dropped against this rule is added back with its first id and its original fault.
+
+Draws made on separate branches can use the same ids. At the merge, the rows already on the integration branch keep their ids, and the others take the next free ids with their faults unchanged.
 
 | Column | Content |
 | --- | --- |
-| id | `m` and a three-digit number, in draw order |
+| id | `m` and a three-digit number, in the order the rows reached the integration branch |
 | unit | RTL folder under `rtl/` |
 | file, line | location in the unmutated tree |
 | old, new | the whole line before and after the change, leading and trailing space removed |
@@ -46,10 +50,12 @@ Lines are drawn with `shuf -n` over the sorted candidate list of each class. The
 | --- | --- | --- |
 | killed | the test failed, by a check, an assertion or the cycle watchdog | passes |
 | survived | the test passed | fails |
-| waived | the test passed and the row has a waiver | passes |
+| equivalent | the test passed and the waiver column begins with `equivalent by eqy` | passes |
+| waived | the test passed and the row has any other waiver | passes |
 | build error | a simulator build failed | fails |
 | timeout | the time limit expired | fails |
-| line gone | the line no longer matches `old` | fails |
+| line gone, file gone | the line no longer matches `old`, or the file is missing | fails |
 | pytest exit N | the test was not found or pytest stopped abnormally | fails |
+| error | the runner itself failed on the row | fails |
 
-At most two rows may carry a waiver. A survivor is otherwise answered by a new test, or by an equivalence proof with eqy after which the row is waived with that reason.
+A survivor is answered by a new test or by an equivalence proof with eqy (`make mutants-prove`). A proved row records the proof command in its waiver column, starting with `equivalent by eqy`, and does not count as a waiver. At most two other rows may carry a waiver, each with its reason.
