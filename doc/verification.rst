@@ -1147,9 +1147,9 @@ under ``build/mutants/<id>``, applies the change to the copy, and runs the row's
 ``pytest -x`` under a wall-clock limit (``MUTANT_TIMEOUT``, 900 s). The run ends as soon as the
 simulation log of the copy reports a failed cocotb case, which counts as a kill, because a bench
 module otherwise runs its remaining cases first. A run that reaches the wall-clock limit could not
-run and fails the target, so the limit is set well above the longest passing run. The rows proved
-equivalent or waived must pass their whole test, and they are started first (m016 runs the lookup
-bench, about 190 s alone on an idle machine). ``make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>]
+run and fails the target, so the limit is set well above the longest passing run. The proofs start
+first, then the tests of proved and waived rows, which must pass whole (m016 and m015 run the
+lookup bench, about 190 s each on a loaded machine). ``make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>]
 [TEST=<node>]`` adds rows for a unit. The operators, the line selection with
 ``shuf`` and the table format are specified in ``dv/mutants/operators.md``.
 
@@ -1180,42 +1180,79 @@ bench, about 190 s alone on an idle machine). ``make mutants-draw UNIT=<unit> CO
 
 Half of each draw comes from control lines (inside ``always_ff`` and ``always_comb``) and half from
 data lines. A row counts as passed when its test fails (killed), when it is proved equivalent, or
-when it carries a waiver. A survivor, a build error, a timeout, a line or file that no longer
-matches and a test that cannot be found fail the run.
+when it carries a waiver. A survivor, a proof that does not pass again, a build error, a timeout, a
+line or file that no longer matches and a test that cannot be found fail the run. The last line of
+``make mutants`` counts every row of the table and each result (``dv/mutants/operators.md``,
+Results).
 
-A row whose waiver column begins with ``equivalent by eqy`` holds the command of its equivalence
-proof and does not count as a waiver. m004 (``cro_parse_hdr.sv``) is proved with
-``make mutants-prove ID=m004``. m016 (``cro_flow_slots.sv``) is proved inside the harness
-``dv/mutants/harness/cro_flow_slots_used.sv``, which takes reads and registers their address and
-tag only while a read is found, as ``cro_flow_table`` does. At most two rows may carry a waiver,
-and both are in use:
+A row whose waiver column begins with ``equivalent by eqy: make mutants-prove`` holds the command
+of its equivalence proof and does not count as a waiver. ``make mutants`` runs that proof again
+from the waiver, with two eqy jobs under the same time limit, and also runs the row's whole test,
+which must pass. Five rows are proved this way and none is waived on an argument. The figures
+below are from runs of ``make mutants-prove`` with two eqy jobs on a machine shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 70
+   :widths: 8 22 12 58
 
    * - Row
      - Location
-     - Reason
+     - Proof
+     - Why the mutant is equivalent
+   * - m004
+     - ``cro_parse_hdr.sv``
+     - 300 partitions, 2 min
+     - ``<`` becomes ``<=`` in a select whose two arms are equal when the operands are equal. The
+       bits of each wide buffer are merged into one partition (``MERGE``), which only makes
+       partitions larger.
    * - m006
      - ``cro_tcpst.sv``
-     - ``&&`` replaced by ``||`` in the condition that writes the direction states of a packet
-       into the new record. 46,274 directed and random requests gave outputs identical to the
-       unmutated design, and eqy does not prove it because the stage-4 register of the new
-       record differs.
+     - 3,661 partitions, 8 min
+     - ``&&`` becomes ``||`` in the condition that writes the two directions back into the new
+       record. ``no_record`` is set only for packets, so the mutant also writes them back for
+       control requests and for packets without a record, and in both cases every flag that
+       changes a direction is clear, so each direction is stored back as it was. The stage-3
+       nets and ``s4_next`` are left unmatched, so that the stage-3 flags are computed inside the
+       proof from ``s2`` instead of being free inputs at a cut.
    * - m008
      - ``cro_csr_regs.sv``
-     - Inverted constant in a ``default`` arm that the access-type decode cannot reach.
+     - 140 partitions, 4 min
+     - An inverted constant in the ``default`` arm of the access-type case. With ``write_word``
+       unmatched, the partition of ``write_allowed`` holds the address decode, every path of
+       which assigns one of the six access codes. The configuration registers and the policy
+       prefixes are merged into one partition each.
+   * - m015
+     - ``cro_flow_arb.sv``
+     - 3,693 partitions, 3 min
+     - Control requests of the lookup arbiter carry an all-ones slot. The harness
+       ``dv/mutants/harness/cro_flow_arb_used.sv`` compares the handshakes, the source, the port
+       and the slot, and clears the slot of a request that is neither a port packet nor a
+       reassembled datagram. That rule stands for the readers of the slot, which were read, not
+       proved: the record cache, ``cro_flow_hazard`` and ``cro_tcpst`` carry it, dispatch puts it
+       in the verdict of a port packet only and in the segment operation, which ``cro_seg`` never
+       reads, ``cro_flow_represent`` re-reads a descriptor only for a port packet and reads a held
+       fragment descriptor only for a datagram, and ``cro_flow`` frees a fragment slot only for a
+       datagram. The other request fields are left out, because the fault changes only the slot
+       argument of ``build_req``.
+   * - m016
+     - ``cro_flow_slots.sv``
+     - 4,979 partitions, 6 min
+     - The read slot index differs only while no read is found. The harness
+       ``dv/mutants/harness/cro_flow_slots_used.sv`` takes reads and registers their address and
+       tag only while a read is found, as ``cro_flow_table`` does (induction depth 20).
 
-Any further survivor must be killed by a new test or proved. The table has rows for the units
-parse, tcpst, csr, mem, emit, flow, fcache, buf, age, frag and seg, and none for the shared blocks,
-the packages or the top level (``rtl/common``, ``rtl/pkg`` and ``rtl/top``).
+The proofs of m006 and m008 are of the mutated module at its own ports. A proof inside a harness
+holds for the outputs as the harness uses them, so it is only as good as the harness's account of
+the parent. At most two rows may carry a waiver on an argument, and none does. The table has rows
+for the units parse, tcpst, csr, mem, emit, flow, fcache, buf, age, frag and seg, and none for the
+shared blocks, the packages or the top level (``rtl/common``, ``rtl/pkg`` and ``rtl/top``).
 
 Table history
 ~~~~~~~~~~~~~
 
 Since each row was drawn, its fault (the ``old`` and ``new`` text) has stayed the same, except
-where m015 was placed on a rewritten line. Three draws made on side branches used ids that the
+where m013 and m015 came back on rewritten lines. Three draws made on side branches used ids that the
 integration branch held for other rows when they were merged, and they were renumbered at the
 merge with their faults kept. The other changes are listed below. Line numbers were also updated
 in many commits as the code above a row moved, and the revert ff9b3f2 returned m030 and m031 to
@@ -1316,6 +1353,27 @@ their earlier lines.
        ``cro_flow_arb.sv``
      - 9fd0ff1
      - Line 109 now builds every slot request
+   * - m013
+     - Returned with its first fault (the data RAM is written in every cycle) on line 449 of
+       ``cro_emit_cache.sv``, ``ram_we[b] = 1'b1;``
+     - 6801297
+     - Line 449 sets the default write enable of each bank. ``test_emit`` kills it
+   * - m008
+     - Argued waiver replaced by an eqy proof
+     - 2da1c2f
+     - eqy proved the row equivalent once ``write_word`` was left unmatched
+   * - m015
+     - Proved equivalent by eqy in a harness
+     - 8147f9d
+     - It survived ``test_lookup``, and no reader of a control request's slot was found
+   * - m004
+     - Proof command given ``MERGE`` nets
+     - b07b7ec
+     - The proof runs in CI, and 7,125 bit partitions took 12 minutes
+   * - m006
+     - Simulation waiver replaced by an eqy proof
+     - e75a113
+     - eqy proved the row equivalent with the stage-3 nets left unmatched
 
 CI targets
 ----------

@@ -44,13 +44,16 @@ Draws made on separate branches can use the same ids. At the merge, the rows alr
 
 ## Results
 
-`make mutants` runs every row with `ci` set to `yes`, with a time limit per row (`MUTANT_TIMEOUT`, 900 s by default, wall clock). The row's test is run with `pytest -x` in the copy, and its outcome is classified as follows.
+`make mutants` runs every row with `ci` set to `yes`, with a time limit per row (`MUTANT_TIMEOUT`, 900 s by default, wall clock). The row's test is run with `pytest -x` in the copy. A row whose waiver begins with `equivalent by eqy: make mutants-prove` also has that proof run again, from the settings written in the waiver (`ID`, `HARNESS`, `NOMATCH`, `MERGE`, `DEPTH`), under the same time limit and with two eqy jobs. The proofs start first. The outcomes give the row's result as follows.
 
 | Result | Meaning | Target |
 | --- | --- | --- |
 | killed | the test failed, by a check, an assertion or the cycle watchdog | passes |
-| survived | the test passed | fails |
-| equivalent | the test passed and the waiver column begins with `equivalent by eqy` | passes |
+| survived | the test passed and the row has no waiver | fails |
+| proved equivalent | the test passed and the proof named in the waiver passed again | passes |
+| not proved | the row's proof failed, timed out or could not run | fails |
+| killed though proved | the test failed although the row is proved, so the proof or its harness is wrong | fails |
+| waiver rejected | the proof command in the waiver does not parse, sets an unknown or repeated setting, names another row, or names a missing harness | fails |
 | waived | the test passed and the row has any other waiver | passes |
 | build error | a simulator build failed | fails |
 | timeout | the time limit expired | fails |
@@ -58,4 +61,6 @@ Draws made on separate branches can use the same ids. At the merge, the rows alr
 | pytest exit N | the test was not found or pytest stopped abnormally | fails |
 | error | the runner itself failed on the row | fails |
 
-A survivor is answered by a new test or by an equivalence proof with eqy (`make mutants-prove`). A proved row records the proof command in its waiver column, starting with `equivalent by eqy`, and does not count as a waiver. At most two other rows may carry a waiver, each with its reason.
+A proof passes only when eqy exits with 0 and its log reports the designs proved equivalent. The last line of the run counts the rows of the table, the rows run and each result, and the rows waived on an argument against the limit. A rejected waiver or more than two such waivers fail the run whichever rows are run, and `run.py --check`, which `make lint` calls, checks that every row finds its line and every proof command parses.
+
+A survivor is answered by a new test or by an equivalence proof with eqy (`make mutants-prove`). A proved row records the proof command in its waiver column and does not count as a waiver. At most two other rows may carry a waiver, each with its reason.
