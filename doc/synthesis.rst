@@ -236,12 +236,15 @@ cro_emit
 ~~~~~~~~
 
 ``make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age
-cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On cro_emit
-before its drain reads chained the next leaf read from a leaf header (:doc:`emit`, Reads in
-flight), it gave 524,455 cells and a worst slack of -2,040.4 ps, with 16,234 of
-61,003 endpoints failing. The run took about 90 minutes on a shared machine, abc alone about 45,
-and Yosys peaked at 7.5 GB. The failing paths, grouped
-by endpoint with ``sta`` on the same netlist, were of three kinds:
+cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`` synthesizes cro_emit alone. On this
+release's cro_emit it gave 535,028 cells and a worst slack of -2,026.6 ps, with 16,896 of 61,009
+endpoints failing, and the run took about 70 minutes on a shared machine. On cro_emit before its
+drain reads chained the next leaf read from a leaf header (:doc:`emit`, Reads in flight), it gave
+524,455 cells and -2,040.4 ps, with 16,234 of 61,003 endpoints failing. That run took about 90
+minutes, abc alone about 45, and Yosys peaked at 7.5 GB. The five worst paths of this release's
+run start at the side-queue stage of a lane and end in the cache's reference counts, tags and
+prefetch queue, and in the read queue of the context slots, 121 to 127 cells deep. The failing paths of the earlier
+run, grouped by endpoint with ``sta`` on its netlist, were of three kinds:
 
 * the claim path: a lane picks the head, a side queue or a drain for a burst, the cache looks the
   direction up in its tags, and the grant drives the tag state, the data RAM read, the lane's burst

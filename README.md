@@ -62,9 +62,9 @@ coverage).
 | `make test` | every cocotb and model test under `dv/tests` (cocotb 2.1, Verilator 5, random initial state, assertions on), with every simulation built for line, branch and cover-property coverage |
 | `make elab` | Yosys reads each build, and the proof configurations of `rtl/proof_builds.txt`, and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make coverage` | merges the coverage data of the last `make test` of this tree, counts the lines and branches of the RTL under `rtl/` less the exclusions of `dv/coverage/exclusions.tsv` against 90% each, and the hits of every cover property of the bound checkers and every bin the top-level bench counts, report in `build/results/coverage.txt`. A figure short of its target fails unless `dv/coverage/expected_shortfall.txt` declares it with a reason, and a declared shortfall that is met fails as well |
-| `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree |
+| `make mutants` | the deliberate one-line test bugs of `dv/mutants/mutants.tsv` enabled in CI, each on a copy of the tree against its test, and the eqy proof of every row proved equivalent run again from the row's waiver; the last line counts every row of the table and each result |
 | `make model` | the Murphi models of the flow-record protocol, of the segment and drain protocol and of the store engine's plan order (`dv/murphi`, outside CI) |
-| `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does (outside CI) |
+| `make mutants-prove ID=<id> [HARNESS=<file> NOMATCH="<nets>" MERGE="<nets>" DEPTH=<n>]` | an eqy equivalence proof of a surviving mutant, optionally inside a harness that uses the mutated module's outputs as its parent does, with nets left unmatched or merged into one partition (`make mutants` runs the proofs written in the table) |
 | `make formal` | SymbiYosys tasks on cro_buf with 16 numbers per kind and on cro_seg with four segments and 8-bit sequence numbers (`dv/formal`), one line per task, failing on anything but PASS: cro_buf answers and decisions proved and block ownership bounded to 13 cycles, cro_seg line writes proved, the plan builder checked on arrays of one segment and its ownership bounded to 20 steps on two |
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills, and the eight-round stalled-scanner run), figures in `build/results/` (outside CI) |
 | `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
@@ -117,15 +117,13 @@ dv/tests/unit/emit` with the same seed, outside `.ci/run`.
 Each row below was read from one run of `make synth BLACKBOX="<units>"` that keeps one unit, or
 a group of small units, and leaves every other unit of `cro_parse cro_flow cro_fcache cro_tcpst
 cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag` out as a
-black box. The cro_flow and cro_seg runs were made on this release's RTL, cro_seg mapped in parts
+black box. The cro_flow, cro_seg and cro_emit runs were made on this release's RTL, cro_seg mapped in parts
 as `syn/config.mk` sets, and the cro_fcache run on a tree whose cro_fcache is that of this release.
 The other rows come from earlier trees. The cro_parse and cro_buf runs were made before cro_frag
 was added and before the slot table of cro_parse was halved, and cro_parse was not synthesized
 after the one-entry head register of its read-out verdict queue was added (`doc/synthesis.rst`,
 Units synthesized alone). The cro_mem, cro_csr and aging runs (one run) were made with the
-cro_mem and cro_csr of this release, and cro_age_track has changed since. The cro_emit run was
-made before the drain reads chained the next leaf read from a leaf header (`doc/emit.rst`, Reads
-in flight). The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`, and
+cro_mem and cro_csr of this release, and cro_age_track has changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`, and
 the cro_frag run before its tag ways and free list were narrowed. Paths from and to the units
 left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
 worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
@@ -138,7 +136,7 @@ the elaborated design as `make synth` does.
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
 | cro_flow | 363,697 | 89 | 172,992 | -33.1 | 1 of 51,640 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
-| cro_emit | 524,455 | 152 | 625,664 | -2,040.4 | 16,234 of 61,003 |
+| cro_emit | 535,028 | 152 | 625,664 | -2,026.6 | 16,896 of 61,009 |
 | cro_seg | 770,746 | 252 | 693,504 | -10,162.6 | 7,098 of 115,248 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
@@ -201,7 +199,7 @@ their stimulus in the unit and top-level tests named.
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
 | cro_parse, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_flow, cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
 | cro_flow fails 2,604 ps before placement by -33.1 ps, 1 of 51,640 endpoints, on this release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, 33 cells deep. An earlier cro_flow gave -11.3 ps at the same endpoint. Holding a release that meets a divert in a register gave +26.8 ps on that cro_flow, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
-| cro_emit fails 2,604 ps before placement: worst slack -2,040.4 ps with 16,234 of 61,003 endpoints failing on this release (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
+| cro_emit fails 2,604 ps before placement: worst slack -2,026.6 ps with 16,896 of 61,009 endpoints failing on this release's cro_emit, against -2,040.4 ps (16,234 of 61,003) on a cro_emit before the drain reads chained the next leaf read from a leaf header (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
 | cro_seg fails 2,604 ps before placement: worst slack -10,162.6 ps with 7,098 of 115,248 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -9,072.6 ps (7,111 of 115,214) on an earlier cro_seg, before the case decision bounded the entry at the in-order point and data operations were admitted by stream-end room, -10,510.8 ps (7,065 of 114,639) on a cro_seg before that in the same flow, and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 300 to 306 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
@@ -210,7 +208,7 @@ their stimulus in the unit and top-level tests named.
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
-| Mutants m006 and m008 are waived, m004 and m016 are proved equivalent with eqy, and m013 and m019 were removed when a rewrite of their modules took their lines. m015 survived once drain-done reports left the lookup arbiter, because it changed only the slot of control requests, which no unit reads. Its line was then rewritten to pass the fragment slot and descriptor for every slot request, and the row was dropped with it. m015 is back in the table with its first fault, on the line that now builds every slot request (`doc/verification.rst`, Table history) | m016 changes outputs of `cro_flow_slots` only while no read is found, which `cro_flow_table` then ignores; its proof inside the harness `dv/mutants/harness/cro_flow_slots_used.sv` (`make mutants-prove ID=m016 HARNESS=... NOMATCH="..." DEPTH=20`, the full command in the row's waiver) proves all 4,393 partitions |
+| No mutant is waived on an argument. m004, m006, m008, m015 and m016 survive their tests and are proved equivalent with eqy, and `make mutants` runs each proof again (`doc/verification.rst`, Mutants). The proof of m015 is made inside a harness that clears the slot of a control request, and that the design's readers ignore this slot rests on reading their source, not on a tool; m016's harness likewise stands for `cro_flow_table`. m013 and m015 had left the table when their lines were rewritten and are back with their first faults on the lines that now do the same job; m013 is killed by `test_emit`. m019's job, the head pointer of the record cache's in-flight list, no longer exists | a proof at the level of `cro_flow` does not close, because parked and replayed requests hold slots for an unbounded time, and a proof of the arbiter with every request field compared split into 4,559 partitions of about 5 s each |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
