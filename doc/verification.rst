@@ -1208,13 +1208,14 @@ jobs.
        partitions larger.
    * - m006
      - ``cro_tcpst.sv``
-     - 3,661 partitions, 8 min
+     - 459 partitions, 4 min
      - ``&&`` becomes ``||`` in the condition that writes the two directions back into the new
        record. ``no_record`` is set only for packets, so the mutant also writes them back for
        control requests and for packets without a record, and in both cases every flag that
        changes a direction is clear, so each direction is stored back as it was. The stage-3
        nets and ``s4_next`` are left unmatched, so that the stage-3 flags are computed inside the
-       proof from ``s2`` instead of being free inputs at a cut.
+       proof from ``s2`` instead of being free inputs at a cut, and the bits of each stage
+       register are merged into one partition.
    * - m008
      - ``cro_csr_regs.sv``
      - 140 partitions, 4 min
@@ -1234,7 +1235,9 @@ jobs.
        reads, ``cro_flow_represent`` re-reads a descriptor only for a port packet and reads a held
        fragment descriptor only for a datagram, and ``cro_flow`` frees a fragment slot only for a
        datagram. The other request fields are left out, because the fault changes only the slot
-       argument of ``build_req``.
+       argument of ``build_req``. The mutant also passed the 73 top-level tests of
+       ``test_top_age.py``, ``test_top_fin.py`` and ``test_top_frag.py``, which send age probes,
+       age flushes and segment flushes (70 passed, 1 skipped, 2 expected failures).
    * - m016
      - ``cro_flow_slots.sv``
      - 4,979 partitions, 6 min
@@ -1374,6 +1377,10 @@ their earlier lines.
      - Simulation waiver replaced by an eqy proof
      - e75a113
      - eqy proved the row equivalent with the stage-3 nets left unmatched
+   * - m006
+     - Proof command given ``MERGE`` nets
+     - 61f14fb
+     - 3,661 partitions took 8 minutes, 459 take 4
 
 CI targets
 ----------
