@@ -208,7 +208,7 @@ their stimulus in the unit and top-level tests named.
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
-| No mutant is waived on an argument. m004, m006, m008, m015 and m016 survive their tests and are proved equivalent with eqy, and `make mutants` runs each proof again (`doc/verification.rst`, Mutants). The proof of m015 is made inside a harness that clears the slot of a control request, and that the design's readers ignore this slot rests on reading their source, not on a tool; m016's harness likewise stands for `cro_flow_table`. m013 and m015 had left the table when their lines were rewritten and are back with their first faults on the lines that now do the same job; m013 is killed by `test_emit`. m019's job, the head pointer of the record cache's in-flight list, no longer exists | a proof at the level of `cro_flow` does not close, because parked and replayed requests hold slots for an unbounded time, and a proof of the arbiter with every request field compared split into 4,559 partitions of about 5 s each |
+| No mutant is waived on an argument. m004, m006, m008, m015 and m016 survive their tests and are proved equivalent with eqy, and `make mutants` runs each proof again (`doc/verification.rst`, Mutants). The proof of m015 is made inside a harness that clears the slot of a control request, and that the design's readers ignore this slot rests on reading their source, not on a tool (the m015 mutant also passed the 73 top-level tests of `test_top_age.py`, `test_top_fin.py` and `test_top_frag.py`); m016's harness likewise stands for `cro_flow_table`. m013 and m015 had left the table when their lines were rewritten and are back with their first faults on the lines that now do the same job; m013 is killed by `test_emit`. m019's job, the head pointer of the record cache's in-flight list, no longer exists | a proof at the level of `cro_flow` does not close, because parked and replayed requests hold slots for an unbounded time, and a proof of the arbiter with every request field compared split into 4,559 partitions of about 5 s each |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
 | No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
