@@ -1240,10 +1240,11 @@ jobs.
        age flushes and segment flushes (70 passed, 1 skipped, 2 expected failures).
    * - m016
      - ``cro_flow_slots.sv``
-     - 4,979 partitions, 6 min
+     - 428 partitions, 2 min
      - The read slot index differs only while no read is found. The harness
        ``dv/mutants/harness/cro_flow_slots_used.sv`` takes reads and registers their address and
-       tag only while a read is found, as ``cro_flow_table`` does (induction depth 20).
+       tag only while a read is found, as ``cro_flow_table`` does (induction depth 20). The bits of
+       each wide net of the slot table are merged into one partition.
 
 The proofs of m006 and m008 are of the mutated module at its own ports. A proof inside a harness
 holds for the outputs as the harness uses them, so it is only as good as the harness's account of
@@ -1381,6 +1382,10 @@ their earlier lines.
      - Proof command given ``MERGE`` nets
      - 61f14fb
      - 3,661 partitions took 8 minutes, 459 take 4
+   * - m016
+     - Proof command given ``MERGE`` nets
+     - 616e523
+     - 4,979 partitions took 6 to 9 minutes in ``make mutants``, 428 take 2
 
 CI targets
 ----------
