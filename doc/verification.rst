@@ -1149,7 +1149,7 @@ simulation log of the copy reports a failed cocotb case, which counts as a kill,
 module otherwise runs its remaining cases first. A run that reaches the wall-clock limit could not
 run and fails the target, so the limit is set well above the longest passing run. The proofs start
 first, then the tests of proved and waived rows, which must pass whole (m016 and m015 run the
-lookup bench, about 190 s each on a loaded machine). ``make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>]
+lookup bench, about 250 s each in a whole ``make mutants`` run on 8 cores). ``make mutants-draw UNIT=<unit> COUNT=<n> [SEED=<n>]
 [TEST=<node>]`` adds rows for a unit. The operators, the line selection with
 ``shuf`` and the table format are specified in ``dv/mutants/operators.md``.
 
@@ -1407,7 +1407,8 @@ and then calls ``make ci``.
        ``dv/lint/waivers.vlt`` and ``slang -Weverything -Werror``. Each Verilator waiver carries
        its reason in the waiver file. slang waives only unused definitions and unused package
        items, because a build reads whole file lists. Every row of ``dv/mutants/mutants.tsv``
-       must still find its original text at its line (``run.py --check``).
+       must still find its original text at its line, and every proof command written in a
+       waiver must parse (``run.py --check``).
      - yes
    * - test
      - ``pytest -n $(JOBS)`` over ``dv/tests``, log in ``build/test.log``. It fails when a test
