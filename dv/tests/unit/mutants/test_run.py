@@ -92,7 +92,8 @@ def test_build_errors(tmp_path):
 
 def test_verdicts():
     table = table_rows()
-    plain, argued, proved = table["m009"], table["m006"], table["m016"]
+    plain, proved = table["m009"], table["m016"]
+    argued = row("the default arm cannot be reached", name="m900")
     assert run.verdict(plain, "killed", None) == ("killed", "killed")
     assert run.verdict(plain, "passed", None) == ("survived", "survived")
     assert run.verdict(plain, "build error", None) == ("build error", "could not run")
