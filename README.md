@@ -52,9 +52,10 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
-`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,372 s, of which
-`make test` took 852 s (339 passed, 1 skipped, 4 expected failures, every simulation built for
-coverage).
+`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,817 s, of which
+`make test` took 1,052 s (357 passed, 1 skipped, 4 expected failures, every simulation built for
+coverage) and `make mutants` about 10 minutes (37 rows: 32 killed, 5 proved equivalent with
+their proofs run again, none waived).
 
 | Target | What it does |
 |---|---|
