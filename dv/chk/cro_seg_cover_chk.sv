@@ -5,8 +5,8 @@ module cro_seg_cover_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input logic       clk,
     input logic       rst_n,
-    input logic       s2_valid,
-    input seg_req_t   s2_req,
+    input logic       s3_valid,
+    input seg_req_t   s3_req,
     input logic       stale,
     input logic       cut,
     input decide_t    decision,
@@ -28,14 +28,14 @@ module cro_seg_cover_chk
   logic                   overlap;
   logic [SEG_COUNT_W-1:0] holes_written;
 
-  assign payload = s2_valid && !stale && s2_req.kind == REQ_OP &&
-      s2_req.op.op inside {SEG_DATA, SEG_DATAGRAM} && s2_req.op.length != '0;
+  assign payload = s3_valid && !stale && s3_req.kind == REQ_OP &&
+      s3_req.op.op inside {SEG_DATA, SEG_DATAGRAM} && s3_req.op.length != '0;
   assign store = payload && !cut;
   assign single = decision.touch_any && decision.first == decision.last;
   assign merge = decision.touch_any && decision.first != decision.last;
   assign first_entry = image.entries[decision.first];
-  assign packet_stop = s2_req.op.seq + seq_t'(s2_req.op.length);
-  assign covers_start = !seq_lt(first_entry.start, s2_req.op.seq);
+  assign packet_stop = s3_req.op.seq + seq_t'(s3_req.op.length);
+  assign covers_start = !seq_lt(first_entry.start, s3_req.op.seq);
   assign covers_end = !seq_lt(packet_stop, seg_stop(first_entry));
   assign overlap = store && decision.overlap_valid[decision.first];
 
@@ -95,30 +95,30 @@ module cro_seg_cover_chk
   // overlap with the first touched segment, by policy and place
   c_first_wins_start :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_FIRST_WINS && covers_start && !covers_end);
+      overlap && s3_req.op.policy == POLICY_FIRST_WINS && covers_start && !covers_end);
   c_first_wins_middle :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_FIRST_WINS && !covers_start && !covers_end);
+      overlap && s3_req.op.policy == POLICY_FIRST_WINS && !covers_start && !covers_end);
   c_first_wins_end :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_FIRST_WINS && !covers_start && covers_end);
+      overlap && s3_req.op.policy == POLICY_FIRST_WINS && !covers_start && covers_end);
   c_last_wins_start :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_LAST_WINS && covers_start && !covers_end);
+      overlap && s3_req.op.policy == POLICY_LAST_WINS && covers_start && !covers_end);
   c_last_wins_middle :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_LAST_WINS && !covers_start && !covers_end);
+      overlap && s3_req.op.policy == POLICY_LAST_WINS && !covers_start && !covers_end);
   c_last_wins_end :
   cover property (@(posedge clk) disable iff (!rst_n)
-      overlap && s2_req.op.policy == POLICY_LAST_WINS && !covers_start && covers_end);
+      overlap && s3_req.op.policy == POLICY_LAST_WINS && !covers_start && covers_end);
 
 endmodule
 
 bind cro_seg_front cro_seg_cover_chk u_cro_seg_cover_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .s2_valid (s2_valid),
-    .s2_req   (s2_req),
+    .s3_valid (s3_valid),
+    .s3_req   (s3_req),
     .stale    (stale),
     .cut      (cut),
     .decision (decision),

@@ -9,8 +9,8 @@ module cro_seg_front_chk
     input logic       rst_n,
     input logic       ram_we,
     input seg_array_t ram_wdata,
-    input logic       s2_valid,
-    input seg_req_t   s2_req,
+    input logic       s3_valid,
+    input seg_req_t   s3_req,
     input logic       answer,
     input logic       hand_over,
     input logic       pop_out,
@@ -72,11 +72,11 @@ module cro_seg_front_chk
   // a pop takes a queued drain only
   a_pop_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid && pop_out |-> s2_req.kind == REQ_POP && image.header.drain == DRAIN_QUEUED);
+      s3_valid && pop_out |-> s3_req.kind == REQ_POP && image.header.drain == DRAIN_QUEUED);
 
   // an operation either answers or goes to the plan builder, never both
   a_answer_or_build :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> !(answer && hand_over));
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(answer && hand_over));
   a_result_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(res_valid && build_valid));
 
@@ -91,7 +91,7 @@ module cro_seg_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) 6'(ends_done) <= ends_owed);
   a_parked_deletion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_delete |-> s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE && parked_count < 3'd4);
+      park_delete |-> s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE && parked_count < 3'd4);
 
   // room shown for a data operation lasts until an operation is taken
   a_data_room_take :
@@ -104,25 +104,25 @@ endmodule
 bind cro_seg_front cro_seg_front_chk #(
     .SEGMENTS(SEGMENTS)
 ) u_cro_seg_front_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ram_we     (ram_we),
-    .ram_wdata  (ram_wdata),
-    .s2_valid   (s2_valid),
-    .s2_req     (s2_req),
-    .answer     (answer),
-    .hand_over  (hand_over),
-    .pop_out    (pop_out),
-    .image      (image),
-    .res_valid  (res_valid),
-    .build_valid(build_valid),
-    .end_valid  (end_valid),
-    .end_drain  (end_drain),
-    .ends_owed  (ends_owed),
-    .ends_done  (ends_done),
-    .end_room   (end_room),
-    .data_room  (data_room),
-    .op_ready   (op_ready),
-    .park_delete(park_delete),
-    .parked_count(parked_count)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ram_we        (ram_we),
+    .ram_wdata     (ram_wdata),
+    .s3_valid      (s3_valid),
+    .s3_req        (s3_req),
+    .answer        (answer),
+    .hand_over     (hand_over),
+    .pop_out       (pop_out),
+    .image         (image),
+    .res_valid     (res_valid),
+    .build_valid   (build_valid),
+    .end_valid     (end_valid),
+    .end_drain     (end_drain),
+    .ends_owed     (ends_owed),
+    .ends_done     (ends_done),
+    .end_room      (end_room),
+    .data_room     (data_room),
+    .op_ready      (op_ready),
+    .park_delete   (park_delete),
+    .parked_count  (parked_count)
 );

@@ -129,13 +129,13 @@ bind cro_seg_ctrl cro_seg_order_chk #(
     .root_free_node (root_free_node),
     .line_write     (u_front.ram_we),
     .line           (u_front.ram_wdata),
-    .line_finish    (u_front.s2_valid && u_front.finish),
+    .line_finish    (u_front.s3_valid && u_front.finish),
     .finish_root    (u_front.image.entries[0].root),
-    .hand_over      (u_front.s2_valid && u_front.hand_over),
-    .commit_pass    (u_front.s2_valid && u_front.s2_req.kind == REQ_COMMIT &&
+    .hand_over      (u_front.s3_valid && u_front.hand_over),
+    .commit_pass    (u_front.s3_valid && u_front.s3_req.kind == REQ_COMMIT &&
                      u_front.commit.outcome == STORE_DONE && !u_front.commit.new_array &&
                      u_front.commit.op.length != '0),
     .line_read      (u_front.image),
-    .pass_op        (u_front.s2_req.op),
+    .pass_op        (u_front.s3_req.op),
     .copy_entries   (u_back.g.entries)
 );

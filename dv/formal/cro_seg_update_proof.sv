@@ -31,7 +31,7 @@ module cro_seg_update_proof
 
   localparam int ENTRIES = SEGMENTS + 1;
 
-  // stage 2 of the array pipe as cro_seg_front wires it, every other input free
+  // stage 3 of the array pipe as cro_seg_front wires it, every other input free
   seg_header_t                     head;
   seg_entry_t  [ARRAY_ENTRIES-1:0] ent;
   logic                            write_line;
@@ -131,7 +131,7 @@ module cro_seg_update_proof
     m_commit : assume (commit_ok);
   end
 
-  // what stage 3 writes back, a returned array as zeros
+  // what stage 3 writes to the line, a returned array as zeros
   logic written;
 
   assign written = !stale && on_line && !settle_free;

@@ -136,7 +136,12 @@ module cro_seg_front
   logic                    s1_park;
   logic                    s1_go;
   logic                    s3_valid;
+  seg_req_t                s3_req;
   logic       [LINE_W-1:0] s3_line;
+  logic                    s3_install;
+  logic                    s3_replace;
+  logic                    s4_valid;
+  logic       [LINE_W-1:0] s4_line;
 
   seg_array_t              ram_rdata;
   logic                    ram_we;
@@ -195,7 +200,7 @@ module cro_seg_front
 
   assign end_room = ends_owed + 6'd2 <= 6'(end_free);
 
-  // A stream end in stage 3 has already left ends_owed but is not yet counted by its queue, so
+  // A stream end in stage 4 has already left ends_owed but is not yet counted by its queue, so
   // the room shown to dispatch includes it. That room then falls only when an operation is taken.
   assign data_room = ends_owed + 6'd2 + 6'(end_valid) <= 6'(end_free);
 
@@ -294,6 +299,26 @@ module cro_seg_front
     end
     return request.kind != REQ_FILL;
   endfunction
+
+  // the array a request works on, or a new one when the request has no line of its own
+  function automatic seg_array_t line_image(seg_array_t line_read, logic start_new,
+                                            seg_op_t owner);
+    seg_array_t built;
+    built = line_read;
+    if (start_new) begin
+      built                  = '0;
+      built.header.flow_id   = owner.flow_id;
+      built.header.dir       = owner.dir;
+      built.header.lane      = owner.lane;
+      built.header.isn       = owner.isn;
+      built.header.next_seq  = owner.next_seq;
+      // a gap owed by the record goes to the first drain, which counts no bytes for it
+      built.header.delivered = owner.next_seq;
+      built.header.drain_gap = owner.gap;
+      built.header.ctx_valid = owner.ctx_valid;
+    end
+    return built;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 1: tags, conflicts with the lines in flight, park on a miss
@@ -306,14 +331,15 @@ module cro_seg_front
   assign s1_replace = s1_new && line_valid[s1_line] && line_dirty[s1_line] && writeback_free;
   assign s1_install = s1_req.kind == REQ_FILL ||
       (s1_new && (!line_valid[s1_line] || !line_dirty[s1_line] || writeback_free));
-  assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line);
+  assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line) ||
+      (s4_valid && s4_line == s1_line);
   assign s1_park = s1_valid && needs_line(s1_req, commit) && !s1_hit && !s1_install;
   assign s1_go = s1_valid && !s1_conflict && !s1_park;
 
   assign park_valid = s1_park;
   assign writeback_claim = s1_go && s1_replace;
 
-  // lines that a request in stages 1 and 2 may still install or change
+  // lines that a request in stages 1 to 3 may still install or change
   always_comb begin
     pipe_lines = '0;
     if (s1_valid) begin
@@ -322,6 +348,9 @@ module cro_seg_front
     if (s2_valid) begin
       pipe_lines[s2_line] = 1'b1;
     end
+    if (s3_valid) begin
+      pipe_lines[s3_line] = 1'b1;
+    end
   end
   assign park_req = s1_req;
 
@@ -329,6 +358,7 @@ module cro_seg_front
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
     end else begin
       if (take) begin
         s1_valid <= 1'b1;
@@ -336,6 +366,7 @@ module cro_seg_front
         s1_valid <= 1'b0;
       end
       s2_valid <= s1_go;
+      s3_valid <= s2_valid;
     end
   end
 
@@ -365,8 +396,91 @@ module cro_seg_front
       .rdata(ram_rdata)
   );
 
-  // stage 2: the request against the line
+  // stage 2: owner test and case decision
+  seg_array_t s2_read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_array_t s2_image;
+  /* verilator lint_on UNUSEDSIGNAL */
+  decide_t    s2_decision;
+  seq_t       s2_pkt_stop;
+  logic       s2_in_order;
+  logic       s2_cut;
+  logic       s2_fresh;
+  logic       s2_owned;
+  logic       s2_stale;
+  logic       s2_on_line;
+  seg_op_t    s2_fresh_op;
+
+  // a fill brings its own image, which is taken here, so its slot is released from stage 2
+  assign s2_read = s2_req.kind == REQ_FILL ? fill_image : ram_rdata;
+
+  // an operation whose record names an array that was freed since finds another owner's line
+  assign s2_owned = ram_rdata.header.live && ram_rdata.header.flow_id == s2_req.op.flow_id &&
+      ram_rdata.header.dir == (s2_req.peer ? !s2_req.op.dir : s2_req.op.dir);
+  assign s2_stale = s2_req.kind == REQ_OP && needs_line(s2_req, commit) && !s2_owned;
+
+  // requests without a line of their own write nothing back
+  assign s2_on_line = s2_req.kind == REQ_FILL ||
+      (s2_req.kind == REQ_COMMIT && commit.new_array) || needs_line(s2_req, commit);
+  assign s2_fresh = s2_req.kind != REQ_FILL && ((s2_req.kind == REQ_COMMIT && commit.new_array) ||
+      !needs_line(s2_req, commit) || (s2_stale && stores_payload(s2_req.op.op)));
+  assign s2_fresh_op = s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
+  assign s2_image = line_image(s2_read, s2_fresh, s2_fresh_op);
+
+  cro_seg_decide #(
+      .SEGMENTS(SEGMENTS),
+      .SEQ_BITS(SEQ_BITS)
+  ) u_decide (
+      .next_seq(s2_image.header.next_seq),
+      .seq     (s2_req.op.seq),
+      .length  (s2_req.op.length),
+      .count   (s2_image.header.count),
+      .entries (s2_image.entries),
+      .close   (s2_req.close),
+      .decision(s2_decision)
+  );
+
+  assign s2_pkt_stop = s2_req.op.seq + seq_t'(s2_req.op.length);
+  assign s2_in_order = s2_req.op.seq == s2_image.header.next_seq;
+  // a datagram's payload is already in the pool, so it is never cut through
+  assign s2_cut = s2_req.op.op == SEG_DATA && s2_in_order && s2_image.header.drain == DRAIN_NONE &&
+      !s2_image.header.flushing && s2_req.op.port == s2_req.op.lane &&
+      s2_image.header.delivered == s2_image.header.next_seq && !s2_image.header.drain_gap &&
+      s2_req.trim == '0 && !s2_decision.overlap_valid[0] && s2_req.op.length != '0;
+
+  assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;
+  assign fill_select = s2_req.array;
+
+  // decision registers
+  seg_array_t s3_read;
+  decide_t    decision;
+  seq_t       pkt_stop;
+  logic       in_order;
+  logic       cut;
+  logic       fresh;
+  logic       stale;
+  logic       on_line;
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s3_req     <= s2_req;
+      s3_line    <= s2_line;
+      s3_install <= s2_install;
+      s3_replace <= s2_replace;
+      s3_read    <= s2_read;
+      decision   <= s2_decision;
+      pkt_stop   <= s2_pkt_stop;
+      in_order   <= s2_in_order;
+      cut        <= s2_cut;
+      fresh      <= s2_fresh;
+      stale      <= s2_stale;
+      on_line    <= s2_on_line;
+    end
+  end
+
+  // stage 3: the request applied to the line
   seg_array_t                   image;
+  seg_op_t                      fresh_op;
   seg_header_t                  head;
   seg_entry_t [ARRAY_ENTRIES-1:0] ent;
   seg_header_t                  settled_header;
@@ -385,70 +499,10 @@ module cro_seg_front
   logic                         settle_fin_end;
   logic                         hand_gap;
   logic                         data_answer;
-  decide_t                      decision;
-  seq_t                         pkt_stop;
-  logic                         in_order;
-  logic                         cut;
 
-  logic    s2_fresh;
-  logic    owned;
-  logic    stale;
-  logic    on_line;
-  /* verilator lint_off UNUSEDSIGNAL */
-  seg_op_t s2_fresh_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // an operation whose record names an array that was freed since finds another owner's line
-  assign owned = ram_rdata.header.live && ram_rdata.header.flow_id == s2_req.op.flow_id &&
-      ram_rdata.header.dir == (s2_req.peer ? !s2_req.op.dir : s2_req.op.dir);
-  assign stale = s2_req.kind == REQ_OP && needs_line(s2_req, commit) && !owned;
-
-  // requests without a line of their own write nothing back
-  assign on_line = s2_req.kind == REQ_FILL || (s2_req.kind == REQ_COMMIT && commit.new_array) ||
-      needs_line(s2_req, commit);
-  assign s2_fresh = (s2_req.kind == REQ_COMMIT && commit.new_array) ||
-      !needs_line(s2_req, commit) || (stale && stores_payload(s2_req.op.op));
-  assign s2_fresh_op = s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
-
-  always_comb begin
-    image = ram_rdata;
-    if (s2_req.kind == REQ_FILL) begin
-      image = fill_image;
-    end else if (s2_fresh) begin
-      image                  = '0;
-      image.header.flow_id   = s2_fresh_op.flow_id;
-      image.header.dir       = s2_fresh_op.dir;
-      image.header.lane      = s2_fresh_op.lane;
-      image.header.isn       = s2_fresh_op.isn;
-      image.header.next_seq  = s2_fresh_op.next_seq;
-      // a gap owed by the record goes to the first drain, which counts no bytes for it
-      image.header.delivered = s2_fresh_op.next_seq;
-      image.header.drain_gap = s2_fresh_op.gap;
-      image.header.ctx_valid = s2_fresh_op.ctx_valid;
-    end
-  end
-
-  cro_seg_decide #(
-      .SEGMENTS(SEGMENTS),
-      .SEQ_BITS(SEQ_BITS)
-  ) u_decide (
-      .next_seq(image.header.next_seq),
-      .seq     (s2_req.op.seq),
-      .length  (s2_req.op.length),
-      .count   (image.header.count),
-      .entries (image.entries),
-      .close   (s2_req.close),
-      .decision(decision)
-  );
-
-  assign pkt_stop = s2_req.op.seq + seq_t'(s2_req.op.length);
-  assign in_order = s2_req.op.seq == image.header.next_seq;
-  // a datagram's payload is already in the pool, so it is never cut through
-  assign cut = s2_req.op.op == SEG_DATA && in_order && image.header.drain == DRAIN_NONE &&
-      !image.header.flushing &&
-      s2_req.op.port == s2_req.op.lane && image.header.delivered == image.header.next_seq &&
-      !image.header.drain_gap && s2_req.trim == '0 &&
-      !decision.overlap_valid[0] && s2_req.op.length != '0;
+  // formed again from the line as read, so only one copy of the array is registered
+  assign fresh_op = s3_req.kind == REQ_COMMIT ? commit.op : s3_req.op;
+  assign image = line_image(s3_read, fresh, fresh_op);
 
   // deletions
   logic delete_pass;
@@ -463,13 +517,13 @@ module cro_seg_front
   drain_done_t done_report;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign delete_pass = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE;
-  assign first_pass = !s2_req.peer;
-  assign second_pending = !s2_req.peer && s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} &&
-      (s2_req.op.peer_seg_valid || s2_req.op.peer_open);
-  assign pass_open = s2_req.peer ? s2_req.op.peer_open : s2_req.op.open;
-  assign done_report = drain_done_t'(s2_req.op.detail);
-  assign leafless_end = s2_req.kind == REQ_OP && s2_req.op.op == SEG_DRAIN_END &&
+  assign delete_pass = s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE;
+  assign first_pass = !s3_req.peer;
+  assign second_pending = !s3_req.peer && s3_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} &&
+      (s3_req.op.peer_seg_valid || s3_req.op.peer_open);
+  assign pass_open = s3_req.peer ? s3_req.op.peer_open : s3_req.op.open;
+  assign done_report = drain_done_t'(s3_req.op.detail);
+  assign leafless_end = s3_req.kind == REQ_OP && s3_req.op.op == SEG_DRAIN_END &&
       done_report.leafless;
 
   // A deletion that finds the dying table full changes nothing and waits in a queue of its own,
@@ -498,7 +552,7 @@ module cro_seg_front
   cro_seg_apply #(
       .STORES(STORES)
   ) u_apply (
-      .request          (s2_req),
+      .request          (s3_req),
       .line_header      (image.header),
       .line_entries     (image.entries),
       .commit           (commit),
@@ -542,11 +596,11 @@ module cro_seg_front
 
   // A result that dispatch writes into the record can take over an owed gap marker. The answer
   // to a data operation may end its stream, because its stream end was counted at admission.
-  assign hand_gap = answer && !stale && (s2_req.kind == REQ_COMMIT ||
-      (s2_req.kind == REQ_OP && s2_req.op.seg_valid && s2_req.op.seg_ptr == s2_req.array &&
-       !s2_req.peer && !leafless_end && s2_req.op.op != SEG_DELETE));
-  assign data_answer = s2_valid && answer && !bounce && stores_payload(s2_req.op.op) &&
-      (s2_req.kind == REQ_OP || s2_req.kind == REQ_COMMIT);
+  assign hand_gap = answer && !stale && (s3_req.kind == REQ_COMMIT ||
+      (s3_req.kind == REQ_OP && s3_req.op.seg_valid && s3_req.op.seg_ptr == s3_req.array &&
+       !s3_req.peer && !leafless_end && s3_req.op.op != SEG_DELETE));
+  assign data_answer = s3_valid && answer && !bounce && stores_payload(s3_req.op.op) &&
+      (s3_req.kind == REQ_OP || s3_req.kind == REQ_COMMIT);
 
   cro_seg_settle u_settle (
       .header_in    (head),
@@ -571,16 +625,16 @@ module cro_seg_front
   );
 
   // second passes wait here; operations are admitted only while it has room
-  assign again_in = s2_valid && again_valid && !delete_wait;
-  assign park_delete = s2_valid && delete_wait;
+  assign again_in = s3_valid && again_valid && !delete_wait;
+  assign park_delete = s3_valid && delete_wait;
   always_comb begin
     again_in_req = again;
     if (!bounce) begin
-      again_in_req.carry_seg_ptr   = s2_req.array;
+      again_in_req.carry_seg_ptr   = s3_req.array;
       again_in_req.carry_seg_valid = on_line && !settle_free && !stale;
-      again_in_req.carry_next_seq  = (stale || !on_line) ? s2_req.op.next_seq :
+      again_in_req.carry_next_seq  = (stale || !on_line) ? s3_req.op.next_seq :
           settled_header.next_seq;
-      again_in_req.carry_hold      = s2_req.op.op == SEG_DELETE && pass_dying != '0;
+      again_in_req.carry_hold      = s3_req.op.op == SEG_DELETE && pass_dying != '0;
     end
   end
 
@@ -636,9 +690,7 @@ module cro_seg_front
   assign parked_room = parked_count <= 3'd1;
   assign delete_room = data_room && parked_room;
 
-  assign commit_done = s2_valid && s2_req.kind == REQ_COMMIT;
-  assign fill_done   = s2_valid && s2_req.kind == REQ_FILL;
-  assign fill_select = s2_req.array;
+  assign commit_done = s3_valid && s3_req.kind == REQ_COMMIT;
 
   // the drain of a pop, read from the array
   drain_t drain_next;
@@ -647,7 +699,7 @@ module cro_seg_front
     drain_next               = '0;
     drain_next.flow_id       = head.flow_id;
     drain_next.dir           = head.dir;
-    drain_next.seg_ptr       = s2_req.array;
+    drain_next.seg_ptr       = s3_req.array;
     drain_next.leaf          = ent[0].head_leaf;
     drain_next.entry         = leaf_entry_index_t'(1);
     drain_next.start         = ent[0].start;
@@ -670,34 +722,34 @@ module cro_seg_front
 
   always_comb begin
     end_next               = '0;
-    end_next.flow_id       = s2_req.op.flow_id;
-    end_next.dir           = s2_req.peer ? !s2_req.op.dir : s2_req.op.dir;
+    end_next.flow_id       = s3_req.op.flow_id;
+    end_next.dir           = s3_req.peer ? !s3_req.op.dir : s3_req.op.dir;
     end_next.end_of_stream = settle_fin_end || stream_end_fin;
     end_next.abort         = !end_next.end_of_stream;
-    end_next.dying         = s2_req.op.op == SEG_DELETE;
+    end_next.dying         = s3_req.op.op == SEG_DELETE;
     if (on_line && !stale) begin
       end_lane_next      = head.lane;
       end_next.start     = head.delivered;
       end_next.offset    = head.delivered - head.isn - 1'b1;
       end_next.ctx_valid = image.header.ctx_valid;
     end else begin
-      end_lane_next      = s2_req.peer ? s2_req.op.peer_lane : s2_req.op.lane;
-      end_next.start     = s2_req.peer ? s2_req.op.peer_next_seq : s2_req.op.next_seq;
-      end_next.offset    = end_next.start - (s2_req.peer ? s2_req.op.peer_isn : s2_req.op.isn) -
+      end_lane_next      = s3_req.peer ? s3_req.op.peer_lane : s3_req.op.lane;
+      end_next.start     = s3_req.peer ? s3_req.op.peer_next_seq : s3_req.op.next_seq;
+      end_next.offset    = end_next.start - (s3_req.peer ? s3_req.op.peer_isn : s3_req.op.isn) -
           1'b1;
-      end_next.ctx_valid = s2_req.peer ? s2_req.op.peer_ctx_valid : s2_req.op.ctx_valid;
+      end_next.ctx_valid = s3_req.peer ? s3_req.op.peer_ctx_valid : s3_req.op.ctx_valid;
     end
     end_next.stop      = end_next.start;
-    end_next.cut_count = s2_req.peer ? s2_req.op.peer_cut_count : s2_req.op.cut_count;
+    end_next.cut_count = s3_req.peer ? s3_req.op.peer_cut_count : s3_req.op.cut_count;
     end_next.seg_ptr   = SEG_PTR_W'({end_next.dying, end_lane_next});
   end
 
   // a pass that went round again still owes its stream ends
-  assign ends_done = (s2_valid && s2_req.kind == REQ_OP &&
-                      s2_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !bounce) ?
-      ((s2_req.peer || second_pending) ? 2'd1 : 2'd2) : {1'b0, data_answer};
+  assign ends_done = (s3_valid && s3_req.kind == REQ_OP &&
+                      s3_req.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} && !bounce) ?
+      ((s3_req.peer || second_pending) ? 2'd1 : 2'd2) : {1'b0, data_answer};
 
-  // stage 3: line write and side effects, registered
+  // line write, and the side effects registered for stage 4
   logic track_change;
   logic report_push;
   logic report_extend;
@@ -709,19 +761,19 @@ module cro_seg_front
   assign pass_dying = delete_pass && !delete_wait ? 2'(own_dying) + 2'(stream_end) : '0;
 
   // a report publishes appended bytes to a running drain
-  assign report_extend = s2_req.kind == REQ_REPORT && publish_read.valid &&
+  assign report_extend = s3_req.kind == REQ_REPORT && publish_read.valid &&
       image.header.drain == DRAIN_RUNNING &&
       (head.drain_published != image.header.drain_published ||
        head.published_end_of_stream != image.header.published_end_of_stream ||
        head.published_abort != image.header.published_abort);
-  assign publish_read_plan = s2_req.plan[PLAN_W-1:0];
+  assign publish_read_plan = s3_req.plan[PLAN_W-1:0];
 
-  assign report_push = s2_req.kind == REQ_REPORT && head.drain == DRAIN_WAIT &&
+  assign report_push = s3_req.kind == REQ_REPORT && head.drain == DRAIN_WAIT &&
       !head.drain_plan_valid && head.drain_counted;
   assign track_change = settled_header.blocks != image.header.blocks;
 
-  assign ram_we    = s2_valid && !stale && on_line && (write_line || s2_install || settle_free);
-  assign ram_waddr = s2_line;
+  assign ram_we    = s3_valid && !stale && on_line && (write_line || s3_install || settle_free);
+  assign ram_waddr = s3_line;
   always_comb begin
     ram_wdata         = image;
     ram_wdata.header  = settled_header;
@@ -729,7 +781,7 @@ module cro_seg_front
     if (settle_free) begin
       ram_wdata = '0;
     end
-    if (report_push || (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT &&
+    if (report_push || (s3_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT &&
                         !head.drain_plan_valid)) begin
       ram_wdata.header.drain = DRAIN_QUEUED;
     end
@@ -740,29 +792,29 @@ module cro_seg_front
     if (!rst_n) begin
       line_valid <= '0;
       line_dirty <= '0;
-    end else if (s2_valid) begin
-      if (s2_req.kind == REQ_FILL) begin
-        line_valid[s2_line] <= 1'b1;
-        line_dirty[s2_line] <= 1'b0;
+    end else if (s3_valid) begin
+      if (s3_req.kind == REQ_FILL) begin
+        line_valid[s3_line] <= 1'b1;
+        line_dirty[s3_line] <= 1'b0;
       end else if (array_gone) begin
-        line_valid[s2_line] <= 1'b0;
-        line_dirty[s2_line] <= 1'b0;
-      end else if (!stale && on_line && (write_line || s2_install || settle_free)) begin
-        line_valid[s2_line] <= 1'b1;
-        line_dirty[s2_line] <= 1'b1;
+        line_valid[s3_line] <= 1'b0;
+        line_dirty[s3_line] <= 1'b0;
+      end else if (!stale && on_line && (write_line || s3_install || settle_free)) begin
+        line_valid[s3_line] <= 1'b1;
+        line_dirty[s3_line] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid && (s2_req.kind == REQ_FILL || (s2_install && s2_req.kind == REQ_COMMIT))) begin
-      line_array[s2_line] <= s2_req.array;
+    if (s3_valid && (s3_req.kind == REQ_FILL || (s3_install && s3_req.kind == REQ_COMMIT))) begin
+      line_array[s3_line] <= s3_req.array;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid         <= 1'b0;
+      s4_valid         <= 1'b0;
       res_valid        <= 1'b0;
       build_valid      <= 1'b0;
       push_valid       <= 1'b0;
@@ -783,23 +835,23 @@ module cro_seg_front
       link_done        <= 1'b0;
       evicted_valid    <= 1'b0;
     end else begin
-      s3_valid         <= s2_valid;
-      pop_done         <= s2_valid && s2_req.kind == REQ_POP;
-      link_done        <= s2_valid && (s2_req.kind == REQ_LINK || s2_req.kind == REQ_UNLINK);
-      res_valid        <= s2_valid && answer;
-      build_valid      <= s2_valid && hand_over;
-      push_valid       <= s2_valid && !stale && (settle_push || report_push ||
-          (s2_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
-      drain_valid      <= s2_valid && pop_out;
-      end_valid        <= s2_valid && (stream_end || settle_fin_end);
-      extend_valid     <= s2_valid && !stale && (settle_extend || report_extend);
-      finish_valid     <= s2_valid && (finish || leafless_finish);
-      publish_valid    <= s2_valid && !stale && settle_publish;
-      free_root_valid  <= s2_valid && finish;
-      free_array_valid <= s2_valid && settle_free;
+      s4_valid         <= s3_valid;
+      pop_done         <= s3_valid && s3_req.kind == REQ_POP;
+      link_done        <= s3_valid && (s3_req.kind == REQ_LINK || s3_req.kind == REQ_UNLINK);
+      res_valid        <= s3_valid && answer;
+      build_valid      <= s3_valid && hand_over;
+      push_valid       <= s3_valid && !stale && (settle_push || report_push ||
+          (s3_req.kind == REQ_COUNT && head.drain == DRAIN_WAIT && !head.drain_plan_valid));
+      drain_valid      <= s3_valid && pop_out;
+      end_valid        <= s3_valid && (stream_end || settle_fin_end);
+      extend_valid     <= s3_valid && !stale && (settle_extend || report_extend);
+      finish_valid     <= s3_valid && (finish || leafless_finish);
+      publish_valid    <= s3_valid && !stale && settle_publish;
+      free_root_valid  <= s3_valid && finish;
+      free_array_valid <= s3_valid && settle_free;
       // A deletion with a second pass to come counts the peer in advance, so the handle cannot
       // come back between the passes. The second pass withdraws or adds to that count.
-      if (!s2_valid || !delete_pass || delete_wait) begin
+      if (!s3_valid || !delete_pass || delete_wait) begin
         dying_add    <= '0;
         dying_cancel <= 1'b0;
       end else if (first_pass) begin
@@ -809,72 +861,72 @@ module cro_seg_front
         dying_add    <= pass_dying == 2'd2 ? 2'd1 : 2'd0;
         dying_cancel <= pass_dying == '0;
       end
-      dying_release    <= s2_valid && ((settle_free && head.dying &&
-          !(s2_req.kind == REQ_OP && s2_req.op.op == SEG_DELETE)) ||
+      dying_release    <= s3_valid && ((settle_free && head.dying &&
+          !(s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE)) ||
           (leafless_end && done_report.seg_ptr[1]));
-      track_valid      <= s2_valid && track_change && !array_gone && !stale &&
-          s2_req.kind != REQ_FILL;
+      track_valid      <= s3_valid && track_change && !array_gone && !stale &&
+          s3_req.kind != REQ_FILL;
       // a store's report goes out with its answer, while dispatch still holds the key
-      track_keyed      <= s2_valid && s2_req.kind == REQ_COMMIT && answer;
-      event_valid      <= s2_valid && raise;
-      evicted_valid    <= s2_valid && (array_gone || s2_replace);
+      track_keyed      <= s3_valid && s3_req.kind == REQ_COMMIT && answer;
+      event_valid      <= s3_valid && raise;
+      evicted_valid    <= s3_valid && (array_gone || s3_replace);
     end
   end
 
   // results carry the direction's new state when the record names this array
   always_ff @(posedge clk) begin
-    s3_line      <= s2_line;
+    s4_line      <= s3_line;
     res          <= answer_res;
-    res_datagram <= (s2_req.kind == REQ_COMMIT ? commit.op.op : s2_req.op.op) == SEG_DATAGRAM;
-    if (s2_req.kind == REQ_COMMIT || (s2_req.kind == REQ_OP && s2_req.op.seg_valid &&
-                                      s2_req.op.seg_ptr == s2_req.array && !s2_req.peer &&
+    res_datagram <= (s3_req.kind == REQ_COMMIT ? commit.op.op : s3_req.op.op) == SEG_DATAGRAM;
+    if (s3_req.kind == REQ_COMMIT || (s3_req.kind == REQ_OP && s3_req.op.seg_valid &&
+                                      s3_req.op.seg_ptr == s3_req.array && !s3_req.peer &&
                                       !leafless_end)) begin
-      res.seg_ptr   <= s2_req.array;
+      res.seg_ptr   <= s3_req.array;
       res.seg_valid <= !settle_free && !stale;
-      res.next_seq  <= (stale && !stores_payload(s2_req.op.op)) ? s2_req.op.next_seq :
+      res.next_seq  <= (stale && !stores_payload(s3_req.op.op)) ? s3_req.op.next_seq :
           settled_header.next_seq;
-      res.fin_reached <= (!stale || stores_payload(s2_req.op.op)) &&
+      res.fin_reached <= (!stale || stores_payload(s3_req.op.op)) &&
           settled_header.fin_valid &&
           !seq_lt(settled_header.next_seq, settled_header.fin_seq + seq_t'(1));
       res.stream_begun <= !stale && settled_header.drain != DRAIN_NONE;
     end
-    if (s2_req.kind == REQ_OP && s2_req.peer) begin
-      res.seg_ptr   <= s2_req.carry_seg_ptr;
-      res.seg_valid <= s2_req.carry_seg_valid;
-      res.next_seq  <= s2_req.carry_next_seq;
+    if (s3_req.kind == REQ_OP && s3_req.peer) begin
+      res.seg_ptr   <= s3_req.carry_seg_ptr;
+      res.seg_valid <= s3_req.carry_seg_valid;
+      res.next_seq  <= s3_req.carry_next_seq;
     end
     res.gap <= settle_gap;
-    if (s2_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
+    if (s3_req.kind == REQ_COMMIT && commit.new_array && commit.outcome != STORE_DONE) begin
       res.seg_valid   <= 1'b0;
       res.fin_reached <= settle_fin_end;
       res.gap         <= (commit.op.gap || settled_header.next_seq != commit.op.next_seq) &&
           !settled_header.ended;
     end
     if (fin_only) begin
-      res.seg_ptr     <= s2_req.op.seg_ptr;
+      res.seg_ptr     <= s3_req.op.seg_ptr;
       res.seg_valid   <= 1'b0;
-      res.next_seq    <= s2_req.op.seq + seq_t'(s2_req.op.fin);
-      res.fin_reached <= s2_req.op.fin;
+      res.next_seq    <= s3_req.op.seq + seq_t'(s3_req.op.fin);
+      res.fin_reached <= s3_req.op.fin;
     end
     res.count_needed <= settle_created && !settle_counted;
-    res.hold_handle <= s2_req.carry_hold || pass_dying != '0;
+    res.hold_handle <= s3_req.carry_hold || pass_dying != '0;
     res.event_valid <= answer_res.event_valid;
     res.event_data  <= raise_event;
 
-    build.op        <= s2_req.kind == REQ_COMMIT ? commit.op : s2_req.op;
-    build.array     <= s2_req.array;
-    build.new_array <= !s2_req.op.seg_valid || stale;
-    build.trim      <= s2_req.trim;
+    build.op        <= s3_req.kind == REQ_COMMIT ? commit.op : s3_req.op;
+    build.array     <= s3_req.array;
+    build.new_array <= !s3_req.op.seg_valid || stale;
+    build.trim      <= s3_req.trim;
     build.decision  <= decision;
     build.header    <= image.header;
     build.entries   <= image.entries;
 
     push_lane  <= settled_header.lane;
-    push_array <= s2_req.array;
+    push_array <= s3_req.array;
 
-    drain_lane            <= s2_req.lane;
-    pop_done_lane         <= s2_req.lane;
-    link_done_lane        <= s2_req.lane;
+    drain_lane            <= s3_req.lane;
+    pop_done_lane         <= s3_req.lane;
+    link_done_lane        <= s3_req.lane;
     link_done_next        <= image.header.ready_next;
     drain                 <= drain_next;
 
@@ -884,20 +936,20 @@ module cro_seg_front
     extend_stop          <= settled_header.drain_published;
     extend_end_of_stream <= settled_header.published_end_of_stream;
     extend_abort         <= settled_header.published_abort;
-    if (s2_req.kind == REQ_REPORT) begin
+    if (s3_req.kind == REQ_REPORT) begin
       extend_stop          <= head.drain_published;
       extend_end_of_stream <= head.published_end_of_stream;
       extend_abort         <= head.published_abort;
     end
 
     finish_lane    <= leafless_end ? done_report.seg_ptr[0] : head.lane;
-    finish_flow_id <= leafless_end ? s2_req.op.flow_id : head.flow_id;
-    finish_dir     <= leafless_end ? s2_req.op.dir : head.dir;
+    finish_flow_id <= leafless_end ? s3_req.op.flow_id : head.flow_id;
+    finish_dir     <= leafless_end ? s3_req.op.dir : head.dir;
     end_lane       <= end_lane_next;
     end_drain      <= end_next;
     free_root      <= image.entries[0].root;
-    free_array     <= s2_req.array;
-    dying_flow_id  <= delete_pass ? s2_req.op.flow_id : head.flow_id;
+    free_array     <= s3_req.array;
+    dying_flow_id  <= delete_pass ? s3_req.op.flow_id : head.flow_id;
 
     publish_plan <= settle_publish_plan;
     publish      <= settle_publish_data;
@@ -905,13 +957,13 @@ module cro_seg_front
     track_flow_id <= settled_header.flow_id;
     track_dir     <= settled_header.dir;
     track_blocks  <= settled_header.blocks;
-    track_tag     <= s2_req.op.tag;
+    track_tag     <= s3_req.op.tag;
 
     event_data    <= raise_event;
-    evicted_image  <= s2_replace ? ram_rdata : image;
-    evicted_array  <= s2_replace ? line_array[s2_line] : s2_req.array;
-    evicted_dirty  <= line_dirty[s2_line];
-    evicted_direct <= s2_replace;
+    evicted_image  <= s3_replace ? s3_read : image;
+    evicted_array  <= s3_replace ? line_array[s3_line] : s3_req.array;
+    evicted_dirty  <= line_dirty[s3_line];
+    evicted_direct <= s3_replace;
   end
 
 endmodule
