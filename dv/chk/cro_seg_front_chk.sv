@@ -25,7 +25,9 @@ module cro_seg_front_chk
     input logic       data_room,
     input logic       op_ready,
     input logic       park_delete,
-    input logic [2:0] parked_count
+    input logic [2:0] parked_count,
+    input logic       again_in,
+    input logic       again_in_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -91,7 +93,11 @@ module cro_seg_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) 6'(ends_done) <= ends_owed);
   a_parked_deletion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_delete |-> s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE && parked_count < 3'd4);
+      park_delete |-> s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE && parked_count < 3'd5);
+
+  // the second-pass queue is written without a look at its ready
+  a_again_room :
+  assert property (@(posedge clk) disable iff (!rst_n) again_in |-> again_in_ready);
 
   // room shown for a data operation lasts until an operation is taken
   a_data_room_take :
@@ -124,5 +130,7 @@ bind cro_seg_front cro_seg_front_chk #(
     .data_room     (data_room),
     .op_ready      (op_ready),
     .park_delete   (park_delete),
-    .parked_count  (parked_count)
+    .parked_count  (parked_count),
+    .again_in      (again_in),
+    .again_in_ready(again_in_ready)
 );

@@ -624,7 +624,8 @@ module cro_seg_front
       .fin_end      (settle_fin_end)
   );
 
-  // second passes wait here; operations are admitted only while it has room
+  // Second passes wait here. Operations, and commits that may go round, are taken only while it
+  // is empty, and then the three stages behind stage 0 and the request taken fill it at most.
   assign again_in = s3_valid && again_valid && !delete_wait;
   assign park_delete = s3_valid && delete_wait;
   always_comb begin
@@ -673,7 +674,7 @@ module cro_seg_front
 
   cro_fifo #(
       .WIDTH($bits(seg_req_t)),
-      .DEPTH(4)
+      .DEPTH(5)
   ) u_parked (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -686,7 +687,8 @@ module cro_seg_front
       .count    (parked_count)
   );
 
-  // the deletions in stages 1 and 2 and the one taken back out may all have to wait
+  // One waiting deletion leaves room for the deletions in stages 1 to 3 and the one taken. The
+  // room stays up with one waiting, so it does not fall while dispatch offers a second deletion.
   assign parked_room = parked_count <= 3'd1;
   assign delete_room = data_room && parked_room;
 
