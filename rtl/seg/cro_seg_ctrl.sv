@@ -575,7 +575,8 @@ module cro_seg_ctrl
       .count    (arrays_count)
   );
 
-  assign free_room = roots_count <= 4'd4 && arrays_count <= 4'd4;
+  // stages 1 to 4 and the request taken may each still free one root and one array
+  assign free_room = roots_count <= 4'd3 && arrays_count <= 4'd3;
 
   // a free offered and not taken keeps its source, because a free must not change while it waits
   typedef enum logic [1:0] {

@@ -65,9 +65,9 @@ module cro_seg_reserve
       .count    (fifo_count)
   );
 
-  // An operation can still reach the queue from the three pipe stages, the four second passes
+  // An operation can still reach the queue from the four pipe stages, the four second passes
   // and every parked request, so those are kept free. The queue never refuses an entry.
-  assign room = 7'(fifo_count) + 7'(held) <= 7'(unsigned'(BUILD_DEPTH - 3 - 4));
+  assign room = 7'(fifo_count) + 7'(held) <= 7'(unsigned'(BUILD_DEPTH - 4 - 4));
 
   // reservation
   r_state_e       r_state;

@@ -67,7 +67,7 @@ module cro_seg_spill
   );
 
   // requests in flight to the lane can each still push one
-  assign room = enter_count <= ENTER_COUNT_W'(unsigned'(ENTER_DEPTH - 6));
+  assign room = enter_count <= ENTER_COUNT_W'(unsigned'(ENTER_DEPTH - 7));
   assign spilled = count != '0;
 
   // the on-chip list takes arrays directly while nothing is spilled
