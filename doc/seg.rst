@@ -394,8 +394,8 @@ with or without ``fin``, and is admitted only while the queues have room for it 
 
 ``data_room`` tells dispatch that a ``SEG_DATA`` or ``SEG_DATAGRAM`` offered now will be admitted,
 and dispatch offers one only while it is set. It is set while the queues have room for two stream
-ends beyond those counted and beyond a stream end in stage 3, which has already left the count but
-is not yet in its queue. While the operation is offered no other operation is admitted, and only
+ends beyond those counted and beyond a stream end in stage 4 of the array pipe, which has already
+left the count but is not yet in its queue. While the operation is offered no other operation is admitted, and only
 counted operations make stream ends, so the room cannot fall before the operation is admitted. A
 data operation therefore never waits on the operation port in front of the drain-done reports
 whose finishes free the drain slots that the queued stream ends need.
@@ -433,45 +433,112 @@ them changes the segments that the commit is about to write.
 Array pipe
 ----------
 
-Every request that reads or writes a segment array goes through one pipe of three stages
-(``cro_seg_front``, with the application of each request in ``cro_seg_apply``). Stage 0
-picks one request a cycle in the priority order fill, eviction, commit, retry of a request
+Every request that reads or writes a segment array goes through one pipe (``cro_seg_front``).
+Stage 0 picks one request a cycle in the priority order fill, eviction, commit, retry of a request
 other than an operation, second pass, retry of an operation, cut-through count, report, link or
 pop, operation. An operation that meets a line whose plan is being built goes round as a second
 pass until the plan's commit arrives, and that commit is a retry when the array was evicted while
 the plan was built. Retries other than operations therefore go ahead of the second passes, and
-the miss engine offers them before the retries of operations. Stage 1 checks the tag of the
-array's cache line and stalls while an earlier request to the same line is in stages 2 or 3. Stage 2 reads the line,
-decides the case and applies the request. Stage 3 writes the line and registers the results, pushes,
-extensions, finishes, frees and events. Stages 2 and 3 never stall, so each request is admitted only
-while the structures it can fill have room for everything in flight: the ready lists' spill queues,
-the park queue and the free queues for every operation, commit, count and report, the plan builder
-for ``SEG_DATA`` and ``SEG_DATAGRAM`` only, and the queues of stream ends for ``SEG_FLUSH_ALL``,
-``SEG_DELETE``, ``SEG_DATA`` and ``SEG_DATAGRAM`` only. Links and unlinks, which empty the spill queues, and pops wait only
-for the park queue. A commit that flushed for the quota also waits for an empty second-pass queue,
-because it may go round again.
+the miss engine offers them before the retries of operations.
 
-The dying table holds 16 flows. A deletion whose first pass finds fewer than two free entries
-changes nothing and waits in a queue of four deletions, apart from the second passes, and goes
-round again once the table has room. A deletion is admitted only while that queue has room for
-it. Drain-done operations, pops, reports and counts never wait for the table, so the drains of
-the dying arrays finish and release their entries while the deletion waits. ``delete_room`` tells
-dispatch that both the stream-end queues, counted as for ``data_room``, and this queue have room,
-and dispatch offers a deletion or valid RST only then, with at most two deletions unanswered, so neither waits on the operation
-port in front of the drain-done reports that make the room.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
 
-The cache is direct-mapped by the array number. A request whose array is not in its line parks
-in an eight-entry queue, so other flows pass it. The miss engine hands parked requests in order to
-eight fetch slots. A slot taken for a line that an earlier slot is working on waits until every
-such slot is free, so the slots of one line work in the order they were taken while the queue
-behind them moves on. A waiting slot whose array is already in the line goes first once no slot
-works on the line, because otherwise two live arrays of one line would evict each other for every
-request. Only one slot of a line starts at a time. A slot first evicts the line's array through the array pipe, which
-invalidates the line in pipe order, and writes it back (four beats on ``CLIENT_SEG``) if it was
-dirty, then reads the wanted array (one four-beat read, tagged with the slot), fills the line and
-sends the request again. One eviction at a time holds the write-back buffer. A slot judges its
-line only once no request in stages 1 and 2 holds that line, so an install or write already in the
-pipe is never overtaken by the fill.
+   * - Stage
+     - Work
+   * - 1
+     - Checks the tag of the array's cache line, parks the request on a miss and reads the line.
+       Stalls while an earlier request to the same line is in stages 2, 3 or 4.
+   * - 2
+     - Tests the owner of the line, forms the image (the line, the fill's image, or a new array
+       for a request without one) and decides the case (``cro_seg_decide``). The request, the
+       line as read, the decision and its flags are registered.
+   * - 3
+     - Forms the image again from the registered line, applies the request (``cro_seg_apply``),
+       settles the drain (``cro_seg_settle``) and writes the line, its tag and flags, and the
+       second-pass and deletion queues.
+   * - 4
+     - Holds the registered results, hand-overs, pushes, extensions, finishes, frees and events.
+
+A fill takes its image from its fetch slot in stage 2, which then releases the slot
+(``fill_done``). A commit is held by the plan builder until it leaves stage 3 (``commit_done``),
+because stages 1 to 3 read it.
+
+Stages 2 to 4 never stall, so each request is admitted only while the structures it can fill have
+room for everything in flight: the ready lists' spill queues, the park queue and the free queues
+for every operation, commit, count and report, the plan builder for ``SEG_DATA`` and
+``SEG_DATAGRAM`` only, and the queues of stream ends for ``SEG_FLUSH_ALL``, ``SEG_DELETE``,
+``SEG_DATA`` and ``SEG_DATAGRAM`` only. Links and unlinks, which empty the spill queues, and pops
+wait only for the park queue. Operations, and commits that flushed for the quota, also wait for an
+empty second-pass queue, because they may go round again. The margins are listed below. A request
+taken in stage 0 is counted with those in flight.
+
+.. list-table:: Admission margins
+   :header-rows: 1
+   :widths: 24 10 26 40
+
+   * - Queue
+     - Depth
+     - Admits while
+     - Counted in flight
+   * - Free roots, free arrays
+     - 8 each
+     - 3 or fewer queued
+     - One root and one array from each of stages 1 to 4 and the request taken
+   * - Plan builder (``cro_seg_reserve``)
+     - 16
+     - Queued, parked and in busy fetch slots together 8 or fewer
+     - Four pipe stages and four second passes
+   * - Park queue (``cro_seg_miss``)
+     - 16
+     - 8 or fewer queued
+     - Stage 1, the request taken and four second passes. Requests park only in stage 1.
+   * - Spill queue, per lane
+     - 16
+     - 9 or fewer queued
+     - One push from each request in flight to the lane
+   * - Second passes
+     - 4
+     - Empty
+     - Stages 1 to 3 and the request taken
+   * - Deletions waiting for the dying table
+     - 5
+     - 1 or fewer queued
+     - The deletions in stages 1 to 3 and the one taken
+   * - Stream ends, per lane
+     - 16
+     - Owed stream ends and 2 fit in the free entries
+     - Counted from admission to stage 3, see ``data_room``
+   * - Datagram plans, per port
+     - 8
+     - Unanswered datagrams and queued plans fewer than 8
+     - Counted from admission to the answer
+
+The dying table holds 16 flows. It is checked in stage 3 and updated from stage 4, so two free
+entries cover the deletion checked and one in stage 4. A deletion whose first pass finds fewer than
+two free entries, or six or more returned handles waiting, changes nothing and waits in the queue
+of deletions, apart from the second passes, and goes round again once the table has room. A
+deletion is admitted only while that queue has room for it, and the room stays up while one
+deletion waits, so it does not fall while dispatch offers a second one. Drain-done operations,
+pops, reports and counts never wait for the table, so the drains of the dying arrays finish and
+release their entries while the deletion waits. ``delete_room`` tells dispatch that both the
+stream-end queues, counted as for ``data_room``, and this queue have room, and dispatch offers a
+deletion or valid RST only then, with at most two deletions unanswered, so neither waits on the
+operation port in front of the drain-done reports that make the room.
+
+The cache is direct-mapped by the array number. A request whose array is not in its line parks,
+so other flows pass it. The miss engine hands parked requests in order to eight fetch slots. A
+slot taken for a line that an earlier slot is working on waits until every such slot is free, so
+the slots of one line work in the order they were taken while the queue behind them moves on. A
+waiting slot whose array is already in the line goes first once no slot works on the line,
+because otherwise two live arrays of one line would evict each other for every request. Only one
+slot of a line starts at a time. A slot first evicts the line's array through the array pipe,
+which invalidates the line in pipe order, and writes it back (four beats on ``CLIENT_SEG``) if it
+was dirty, then reads the wanted array (one four-beat read, tagged with the slot), fills the line
+and sends the request again. One eviction at a time holds the write-back buffer. A slot judges its
+line only once no request in stages 1 to 3 holds that line (``pipe_lines``), so an install or
+write already in the pipe is never overtaken by the fill.
 
 A new array is installed in its line by its commit without a read. If the line holds another
 dirty array, the commit hands the old image to the write-back buffer in the same pass and the
@@ -509,9 +576,8 @@ queue and the reservation are held in ``cro_seg_reserve`` and the builder in ``c
 instantiates it.
 
 Operations wait for the builder in a queue of 16 entries, which never refuses one. A parked
-operation comes back through a retry of the miss engine, which nothing holds, so an operation is
-admitted only while the queued operations, the parked requests and busy fetch slots, three pipe
-stages and four second passes together fit in the queue.
+operation comes back through a retry of the miss engine, which nothing holds, so the queue's
+admission margin counts the parked requests and busy fetch slots (`Array pipe`_).
 
 Store plans
 -----------

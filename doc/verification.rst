@@ -939,8 +939,8 @@ cro_seg is checked in its proof configuration, four segments (``SEGMENTS``) and 
 numbers (``SEQ_BITS``), in which the case decision compares the low eight bits of every sequence
 number relative to the in-order point. The segments of an array change in two places. The plan
 builder (``cro_seg_back``) computes the segments of a store from the array that was handed over
-with the operation, and stage 2 of the array pipe (``cro_seg_apply`` and ``cro_seg_settle``)
-computes every line that stage 3 writes, taking the builder's segments with the commit and
+with the operation, and stage 3 of the array pipe (``cro_seg_apply`` and ``cro_seg_settle``)
+computes every line that it writes, taking the builder's segments with the commit and
 dropping the head segment when its drain finishes. Each has its own harness in ``dv/formal``.
 The invariant functions are in ``cro_seg_order_pkg`` (``dv/chk``), which the harnesses and the
 checker share.
