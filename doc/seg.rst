@@ -449,7 +449,8 @@ the miss engine offers them before the retries of operations.
      - Work
    * - 1
      - Checks the tag of the array's cache line, parks the request on a miss and reads the line.
-       Stalls while an earlier request to the same line is in stages 2, 3 or 4.
+       Stalls while an earlier request to the same line is in stage 2 or 3, because the line is
+       written at the end of stage 3 and a read in that cycle returns the old contents.
    * - 2
      - Tests the owner of the line, forms the image (the line, the fill's image, or a new array
        for a request without one) and decides the case (``cro_seg_decide``). The request, the

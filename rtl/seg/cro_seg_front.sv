@@ -140,8 +140,6 @@ module cro_seg_front
   logic       [LINE_W-1:0] s3_line;
   logic                    s3_install;
   logic                    s3_replace;
-  logic                    s4_valid;
-  logic       [LINE_W-1:0] s4_line;
 
   seg_array_t              ram_rdata;
   logic                    ram_we;
@@ -331,8 +329,10 @@ module cro_seg_front
   assign s1_replace = s1_new && line_valid[s1_line] && line_dirty[s1_line] && writeback_free;
   assign s1_install = s1_req.kind == REQ_FILL ||
       (s1_new && (!line_valid[s1_line] || !line_dirty[s1_line] || writeback_free));
-  assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line) ||
-      (s4_valid && s4_line == s1_line);
+  // The line is written at the end of stage 3, and a read in the cycle of that write returns the
+  // old contents, so stage 1 waits while stage 2 or 3 holds its line. The tag and flags change
+  // at the same edge.
+  assign s1_conflict = (s2_valid && s2_line == s1_line) || (s3_valid && s3_line == s1_line);
   assign s1_park = s1_valid && needs_line(s1_req, commit) && !s1_hit && !s1_install;
   assign s1_go = s1_valid && !s1_conflict && !s1_park;
 
@@ -816,7 +816,6 @@ module cro_seg_front
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid         <= 1'b0;
       res_valid        <= 1'b0;
       build_valid      <= 1'b0;
       push_valid       <= 1'b0;
@@ -837,7 +836,6 @@ module cro_seg_front
       link_done        <= 1'b0;
       evicted_valid    <= 1'b0;
     end else begin
-      s4_valid         <= s3_valid;
       pop_done         <= s3_valid && s3_req.kind == REQ_POP;
       link_done        <= s3_valid && (s3_req.kind == REQ_LINK || s3_req.kind == REQ_UNLINK);
       res_valid        <= s3_valid && answer;
@@ -877,7 +875,6 @@ module cro_seg_front
 
   // results carry the direction's new state when the record names this array
   always_ff @(posedge clk) begin
-    s4_line      <= s3_line;
     res          <= answer_res;
     res_datagram <= (s3_req.kind == REQ_COMMIT ? commit.op.op : s3_req.op.op) == SEG_DATAGRAM;
     if (s3_req.kind == REQ_COMMIT || (s3_req.kind == REQ_OP && s3_req.op.seg_valid &&
