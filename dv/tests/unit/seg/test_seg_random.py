@@ -1,5 +1,7 @@
 from pathlib import Path
 
+import pytest
+
 import cro_sim
 from cro_model import layout as L
 from cro_model.seg_unit_model import DirectionModel
@@ -11,6 +13,9 @@ SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/buf/buf.f", "rtl/seg/seg
 
 # a small array cache, so that segment arrays are written back and checked in DRAM
 PARAMETERS = {"LINES": 4}
+
+# ready lists of four as well, so that drains spill to the arrays
+PIPE_PARAMETERS = {"LINES": 4, "READY_DEPTH": 4}
 
 
 def test_seg_random():
@@ -25,6 +30,24 @@ def test_seg_datagram():
     both policies, as a ninth hole and past the quota."""
     cro_sim.run("seg_datagram", "tb_cro_seg", SOURCES, "seg_datagram_tb", parameters=PARAMETERS,
                 module_dir=HERE)
+
+
+def test_seg_pipe():
+    """Back-to-back requests on one array and on arrays that share a cache line. SEG_PIPE_SEEDS
+    and SEG_PIPE_OPS select a longer sweep."""
+    cro_sim.run("seg_pipe", "tb_cro_seg", SOURCES, "seg_pipe_tb", parameters=PIPE_PARAMETERS,
+                module_dir=HERE, testcase=["one_array", "shared_line"])
+
+
+@pytest.mark.xfail(strict=True, raises=AssertionError,
+                   reason="drains pushed in a burst of plan reports while the ready list spills "
+                          "are never popped")
+def test_seg_pipe_rooms():
+    """Admission while a held scanner fills the spill queue, the stream ends of a lane and the
+    dying table."""
+    cro_sim.run_known_failure("seg_pipe_rooms", "tb_cro_seg", SOURCES, "seg_pipe_tb",
+                              parameters=PIPE_PARAMETERS, module_dir=HERE,
+                              testcase=["full_rooms"])
 
 
 def payload(offset, length, version=0):
