@@ -130,7 +130,8 @@ def check_results(results_xml):
 
 
 def run_known_failure(name, *args, **kwargs):
-    """run() for a strict expected failure: only a failed check raises AssertionError."""
+    """run() for a strict expected failure: only a failed check, or an assertion of the design
+    stopping the simulation, raises AssertionError."""
     import xml.etree.ElementTree as ElementTree
 
     # its own build folder, so that under xdist it never shares results.xml with another test
@@ -139,14 +140,15 @@ def run_known_failure(name, *args, **kwargs):
         results.unlink()
     try:
         run(name, *args, **kwargs)
-    except SystemExit as failure:
-        # the runner exits on a failed cocotb test, and a build or a crash is no expected failure
+    except (SystemExit, RuntimeError) as failure:
+        # The runner exits on a failed cocotb test, and raises when a design assertion stops the
+        # simulator. A build error leaves no results and is no expected failure.
         if not results.exists():
             raise RuntimeError(f"{name} left no results") from failure
         for case in ElementTree.parse(results).iter("testcase"):
             found = case.find("failure")
             if found is None:
                 found = case.find("error")
-            if found is not None and found.get("type", "") == "AssertionError":
+            if found is not None and found.get("type", "") in ("AssertionError", "SimFailure"):
                 raise AssertionError(found.get("message", "")) from failure
         raise RuntimeError(f"{name} failed without a failed check") from failure

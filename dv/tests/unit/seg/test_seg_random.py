@@ -40,8 +40,8 @@ def test_seg_pipe():
 
 
 @pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="drains pushed in a burst of plan reports while the ready list spills "
-                          "are never popped")
+                   reason="a burst of plan reports while the ready list spills pushes a drain "
+                          "into a full spill queue (a_enter_room)")
 def test_seg_pipe_rooms():
     """Admission while a held scanner fills the spill queue, the stream ends of a lane and the
     dying table."""
