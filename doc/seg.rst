@@ -1363,8 +1363,22 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
    * - ``datagram_limits`` (``test_seg_datagram``)
      - A datagram as a ninth hole, refused with its event, and a datagram past ``DIR_QUOTA``,
        stored behind the in-order point of the flush it causes
+   * - ``one_array`` (``test_seg_pipe``, ready lists of four, four cache lines)
+     - One flow whose directions each offer the next packet in the cycle after the answer, in and
+       out of order, with pressure flushes, drain-done reports and pops between them, deleted half
+       way and replaced: results, delivered bytes and DRAM images match the model
+   * - ``shared_line`` (``test_seg_pipe``)
+     - Eight flows on 16 arrays, every idle direction of one cache line offered back to back and
+       then those of the next line, with deletions, so that requests stall, evict and fetch behind
+       earlier requests to the same line
+   * - ``full_rooms`` (``test_seg_pipe_rooms``, expected failure)
+     - Pops of both lanes held, 40 drains on lane 0 and 20 open streams on lane 1, plan reports
+       held and then released in a burst, deletions that fill the stream ends of lane 1 and the
+       dying table while packets keep the operation port busy: every operation answered and every
+       stream complete once the lanes resume, with ``data_room``, ``delete_room`` and the spill
+       room each seen low
 
-``test_seg_datagram`` runs on the bench of ``test_seg_random``, whose expected results come from
+``test_seg_datagram``, ``test_seg_pipe`` and ``test_seg_pipe_rooms`` run on the bench of ``test_seg_random``, whose expected results come from
 ``DirectionModel`` (``dv/model/cro_model/seg_unit_model.py``, a datagram being never cut through),
 whose store stand-in applies every plan to the DRAM image and whose slots check the delivered
 bytes. It also checks that every stored datagram hands exactly one head, with its chain and
@@ -1387,6 +1401,11 @@ Limitations
 
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
+* A retry of a report, count or commit from the miss engine that finds the spill queue without
+  room is taken through the branch for retried operations, which checks no room, so a drain can
+  be pushed into a full spill queue. ``full_rooms`` reaches this with a burst of plan reports while
+  the ready list spills, and ``a_enter_room`` of ``cro_seg_ctrl_chk`` stops it. This cause was
+  found by reading the selection of stage 0 and has not been confirmed by a run.
 * Line rate at 5% and 10% out of order is not met. The full-length runs of
   ``test_line_rate_out_of_order`` stop ingress for 0 and 103 cycles of 29,766 at 5%, and for 0
   and 318 cycles of 29,455 at 10%. At 10% the stalls begin when the operations in the unit hold

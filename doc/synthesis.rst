@@ -275,18 +275,15 @@ cro_seg
 cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`` keeps cro_seg alone. Mapped as one
 netlist, abc was killed for want of memory after 39 minutes (the Yosys process held 10.5 GB).
 Mapped in parts, the run takes about 15 to 20 minutes and 2.3 GB. On this release's cro_seg it
-gives 770,746 cells and a worst slack of -10,162.6 ps, with 7,098 of 115,248 endpoints failing.
-Earlier cro_seg RTL gave -9,072.6 ps (7,111 of 115,214) before the case decision bounded the
-entry at the in-order point and data operations were admitted by stream-end room, -10,510.8 ps
-(7,065 of 114,639) on a tree before that, and -4,849.5 ps (7,141 of 114,524) before the root
-packing, the retry order of the array pipe and the whole-node writes.
+gives 787,299 cells and a worst slack of -6,569.1 ps, with 4,667 of 118,879 endpoints failing.
 
-The worst paths start at the fill-select register of the array pipe's second stage in
-``cro_seg_front``. In that stage the array line is read, its owner compared, the case decided
-(``cro_seg_decide``, with the prepend and merge packing) and applied (``cro_seg_apply``) and the
-line, the parking queues and the line flags written, in one cycle of up to 306 cells. The second
-stage must be split in two, with the decision registered and the pipe's line hazard covering the
-extra stage.
+The worst paths end at the decision register of stage 2 of the array pipe in ``cro_seg_front``.
+They start at the fetch slots of ``cro_seg_miss`` and pass the fill image and the owner test, and
+227 of their 252 cells (8.2 ns) are in the case decision (``cro_seg_decide``). Stage 3, which
+applies the decision, settles the line and writes it with the line flags and the parking queues,
+fails by up to 2,149.2 ps over about 105 cells. Before placement one buffer drives the write
+enable of every macro of the line array, which takes 764 ps of the path into it. The case
+decision must be spread over more than one cycle.
 
 Units synthesized alone
 -----------------------

@@ -138,7 +138,7 @@ the elaborated design as `make synth` does.
 | cro_flow | 363,697 | 89 | 172,992 | -33.1 | 1 of 51,640 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 535,028 | 152 | 625,664 | -2,026.6 | 16,896 of 61,009 |
-| cro_seg | 770,746 | 252 | 693,504 | -10,162.6 | 7,098 of 115,248 |
+| cro_seg | 787,299 | 252 | 693,504 | -6,569.1 | 4,667 of 118,879 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
 | cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
@@ -188,6 +188,8 @@ their stimulus in the unit and top-level tests named.
 | `test_top_mixed.py::test_mixed_fragments` fails at the length `make measure` runs (`CRO_MEASURE=1`, 64 flows a round): `STAT_EVENT_OVERFLOWS` reaches 112 and events of kind `EVENT_RETRANS_DIFFER` that the model raises are missing. It fails the same way at commit be99488, before the changes of this release. The length of `make test` passes | events that find the queue full are lost and counted, as the specification allows, and the testbench expects every event the model raises. Whether the bench reads the queue too slowly at this length or the queue fills for another reason was not traced |
 | On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
+| A retry of a report, count or commit that finds the ready list's spill queue without room is taken through the stage-0 branch for retried operations, which checks no room, so a drain can be pushed into a full spill queue, where it is lost (`unit/seg/test_seg_random.py::test_seg_pipe_rooms`, expected failure: a burst of plan reports while the ready list spills, stopped by `a_enter_room`) | the cause was found by reading stage 0 of `cro_seg_front` and has not been confirmed by a run. Links and unlinks, which empty the spill queue, must keep passing that branch |
+| Longer runs of the random bench of cro_seg fail checks that the default seeds of `make test` pass. A sweep of seeds 21 to 40 and serial seeds 23 and 24 at 4,000 operations (`SEG_RANDOM_SEEDS`, `SEG_RANDOM_SERIAL_SEEDS`, `SEG_RANDOM_OPS` of `unit/seg/test_seg_random.py::test_seg_random`) fails seed 24 on this release, where the bench's model raises "9 segments" while it builds a packet. Which seeds fail moves with the timing of the pipe, and the same sweep on the RTL before the array pipe had four stages also failed on a drain popped as live while an in-order packet with a FIN was in flight, whose extension then carried end_of_stream, and on one packet refused with reason 15 where the model stores it | the first two are in the bench: its model, and its pop check, which excuses the race above for abort only. The refusal was not traced |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
@@ -201,7 +203,7 @@ their stimulus in the unit and top-level tests named.
 | cro_parse, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_flow, cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
 | cro_flow fails 2,604 ps before placement by -33.1 ps, 1 of 51,640 endpoints, on this release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, 33 cells deep. An earlier cro_flow gave -11.3 ps at the same endpoint. Holding a release that meets a divert in a register gave +26.8 ps on that cro_flow, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
 | cro_emit fails 2,604 ps before placement: worst slack -2,026.6 ps with 16,896 of 61,009 endpoints failing on this release's cro_emit, against -2,040.4 ps (16,234 of 61,003) on a cro_emit before the drain reads chained the next leaf read from a leaf header (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
-| cro_seg fails 2,604 ps before placement: worst slack -10,162.6 ps with 7,098 of 115,248 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`), against -9,072.6 ps (7,111 of 115,214) on an earlier cro_seg, before the case decision bounded the entry at the in-order point and data operations were admitted by stream-end room, -10,510.8 ps (7,065 of 114,639) on a cro_seg before that in the same flow, and -4,849.5 ps on the RTL before root packing, retry order and whole-node writes | the worst paths run from the fill-select register of `cro_seg_front`'s array pipe through the array read, the ownership test, the case decision with its prepend and merge packing and its application to the line flags, the parked and second-pass queues and the line macro's write enable, 300 to 306 cells deep in one cycle. The stage must be split, with the pipe's line hazard covering the extra stage |
+| cro_seg fails 2,604 ps before placement: worst slack -6,569.1 ps with 4,667 of 118,879 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`) | the worst paths run from the fetch slots of `cro_seg_miss` through the fill image and the owner test into the decision register of the array pipe's stage 2, 252 cells deep, 227 of them in the case decision (`cro_seg_decide`). Stage 3, which applies the decision and writes the line, fails by up to 2,149.2 ps. The case decision must be spread over more than one cycle (`doc/synthesis.rst`) |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
 | The fakeram macros of ASAP7 have no defined read behaviour, and the RAM wrappers rely on a macro holding its read data through write and idle cycles | the simulation models in `dv/tb/macros` follow that rule; a real RAM library must be checked against it |
 | Block ownership in cro_buf is checked by `make formal` to a depth of 13 cycles only, the stack spill and refill path is outside the proofs, and no answer-latency bound is proved | the induction step of the ownership tasks was not decided in 10 minutes, and 16 numbers cannot fill the rows a spill needs |
