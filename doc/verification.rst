@@ -1529,10 +1529,10 @@ that reason.
      - Continuous assignments between the flat AXI ports and the interfaces only, which line
        coverage does not instrument.
 
-``make coverage`` over the 206 simulations of the ``make test`` that ``.ci/run`` ran on this
-release reached 98.5% of the lines (9,283 of 9,429) and 95.2% of the branches (32,089 of
-33,711). By unit, lines range from 95.4% (cro_fcache) to 100%, and branches from 93.3% (cro_fcache
-and cro_seg) to 100%; the per-unit table is part of the report. 69 of the 72 cover properties were
+``make coverage`` over the 208 simulations of the ``make test`` that ``.ci/run`` ran on this
+release reached 98.5% of the lines (9,300 of 9,446) and 95.3% of the branches (32,242 of
+33,846). By unit, lines range from 95.4% (cro_fcache) to 100%, and branches from 93.3% (cro_fcache)
+to 100%; the per-unit table is part of the report. 69 of the 72 cover properties were
 hit, and every bench bin was reached. The three properties that were not,
 ``cro_fcache_chk.c_miss_entries_busy``, ``cro_fcache_chk.c_miss_in_write_back`` and
 ``cro_flow_hazard_chk.c_park_slots_full``, are declared in ``expected_shortfall.txt``, because no

@@ -52,8 +52,8 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
-`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,817 s, of which
-`make test` took 1,052 s (357 passed, 1 skipped, 4 expected failures, every simulation built for
+`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,961 s, of which
+`make test` took 1,239 s (358 passed, 1 skipped, 5 expected failures, every simulation built for
 coverage) and `make mutants` about 10 minutes (37 rows: 32 killed, 5 proved equivalent with
 their proofs run again, none waived).
 
@@ -90,16 +90,16 @@ run of this release's RTL, from `build/results/` and, for the flow table, from t
 | The same with the context slot missing, 500 bytes | reported only | 160 cycles | `dv/tests/top/test_top.py::test_latency` |
 | Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.505 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | The same with 5% of the data frames sent late (120 of 2,400, 163 classed out of order) | none | none (0.516 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
-| The same with 10% of the data frames sent late (240 of 2,400, 313 classed out of order) | none | not met: 231 and 678 backpressure cycles in 30,517 (0.514 and 0.504 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
+| The same with 10% of the data frames sent late (240 of 2,400, 313 classed out of order) | none | not met: 234 and 556 backpressure cycles in 30,517 (0.514 and 0.504 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.740 beats per cycle (1,202 beats in 1,625 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
-| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 110 cycles (median 49 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.760 beats per cycle (1,202 beats in 1,582 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 76 cycles (median 49 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 20.1 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.5% of lines (9,283 of 9,429), 95.2% of branches (32,089 of 33,711) | `make coverage` |
+| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.5% of lines (9,300 of 9,446), 95.3% of branches (32,242 of 33,846) | `make coverage` |
 | Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin, the three misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,107,008 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
@@ -184,8 +184,8 @@ their stimulus in the unit and top-level tests named.
 | The Murphi model of the store engine's plan order (`dv/murphi/seg_plan.m`, `make model`) holds the plans of one direction in buffer slots of a whole plan each, so the hold's effect on the plans of other directions and on buffer room counted in beats is argued in `doc/model.rst`, not model-checked | the model is kept to the smallest size at which a late datagram meets the packets behind it; the run of six plans has 174,877 states and larger ones were not tried |
 | While a datagram of a port waits for its `after` plan and its chain read, the store-stream packets of that port with younger plans wait at their first beat, and behind them the port's read-out | the datagram's payload is ready only once its chain is copied, one block read at a time; the cost is not measured |
 | By reasoning, not reproduced: dispatch completes its lowest wait slot first, so packets of different directions can enter one port's store stream out of creation order, and two store engines each holding a packet behind an older plan queued behind the other's head could wait for each other; and a datagram's wait for a packet held in its port's ring behind a fragment frame could last for good once eight datagrams are outstanding and cro_frag has stopped taking fragments | no test reaches either state |
-| Line rate is not met at 10% out of order: 231 and 678 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on an earlier release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 once merged. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
-| `test_top_mixed.py::test_mixed_fragments` fails at the length `make measure` runs (`CRO_MEASURE=1`, 64 flows a round): `STAT_EVENT_OVERFLOWS` reaches 112 and events of kind `EVENT_RETRANS_DIFFER` that the model raises are missing. It fails the same way at commit be99488, before the changes of this release. The length of `make test` passes | events that find the queue full are lost and counted, as the specification allows, and the testbench expects every event the model raises. Whether the bench reads the queue too slowly at this length or the queue fills for another reason was not traced |
+| Line rate is not met at 10% out of order: 234 and 556 backpressure cycles in 30,517 on this release (0.514 and 0.504 beats per cycle accepted; `make measure`, `test_line_rate_out_of_order[10]`), after two attempts (1,454 and 250 before them, 729 and 883 on an earlier release) | measured with a queue probe (`CRO_PROBE=1`, `dv/tests/top/top_probe.py`): ingress stops only when a port's packet ring fills behind a frame whose verdict is late, and each stall starts with dispatch's seven data wait slots out to cro_seg, whose plan builder waits for commits that miss the segment-array cache (a new array on a line holding another modified array, or an array evicted while its plan is built). The first attempt let a new array replace a modified line in the pipe and queued requests for a line being fetched in their fetch slot (`doc/seg.rst`, Array pipe), giving 840 and 329. The second took drain-done reports straight into dispatch instead of through the lookup, and lets retried commits, reports and pops ahead of second passes in cro_seg, giving 623 and 944 on its own tree and 729 and 883 once merged. A tree with the drain-done change and the first attempt, without the retry order, met the target (0 and 0), but that tree hung in `test_block_fill_seed_2024`, which the retry order fixes. Next steps not tried: keeping a line whose array is in the plan builder, and set associativity |
+| `test_top_mixed.py::test_mixed_fragments` fails at the length `make measure` runs (`CRO_MEASURE=1`, 64 flows a round): `STAT_EVENT_OVERFLOWS` reaches 119 and events of kind `EVENT_RETRANS_DIFFER` that the model raises are missing. It fails the same way at commit be99488, before the changes of this release. The length of `make test` passes | events that find the queue full are lost and counted, as the specification allows, and the testbench expects every event the model raises. Whether the bench reads the queue too slowly at this length or the queue fills for another reason was not traced |
 | On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | A retry of a report, count or commit that finds the ready list's spill queue without room is taken through the stage-0 branch for retried operations, which checks no room, so a drain can be pushed into a full spill queue, where it is lost (`unit/seg/test_seg_random.py::test_seg_pipe_rooms`, expected failure: a burst of plan reports while the ready list spills, stopped by `a_enter_room`) | the cause was found by reading stage 0 of `cro_seg_front` and has not been confirmed by a run. Links and unlinks, which empty the spill queue, must keep passing that branch |
@@ -193,7 +193,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.740 beats per cycle at the top level from a scattered pool on this release (0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,625 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.760 beats per cycle at the top level from a scattered pool on this release (0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,582 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; the stale DRAM copy of a deleted flow is probed until its line is evicted, which is at the deletion or at the end of the chain that pinned the line, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
