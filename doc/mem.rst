@@ -192,11 +192,13 @@ happen.
      - The order is free, also for beats of one block.
 
 A read that waits for a write holds off further writes to the same write ID on its port
-from the next cycle, until it is issued. A stream of writes to a block therefore cannot
-starve a read of that block. Because write IDs are a hash, a read can also wait for
-writes to other blocks with the same write ID on its port. This costs time and never
-changes data. While one of its reads waits, a client's later reads wait behind it in its
-skid buffer.
+from the next cycle, and a granted read holds them off from the cycle of its grant. Both
+last until the read's AR handshake, also while ``arready`` is low. A stream of writes to
+a block therefore cannot starve a read of that block, and a write accepted after a read
+is granted never sends its AW before that read's AR. Because write IDs are a hash, a read
+can also wait for writes to other blocks with the same write ID on its port, and a write
+can wait for reads of such blocks. This costs time and never changes data. While one of
+its reads waits, a client's later reads wait behind it in its skid buffer.
 
 Buffers
 -------
@@ -301,9 +303,10 @@ The bound checker ``cro_mem_chk`` asserts on each AXI port that valid and payloa
 until ready, that bursts follow the rules of the address mapping section, that read IDs
 are unique in flight and at most 128, that R beats are not interleaved, that every W beat
 follows its AW and ``wlast`` marks exactly the last beat, that an AW leaves only with its
-whole burst buffered, and that R and B responses carry IDs in flight. For the status
-outputs it asserts that ``stat_error`` equals the number of error responses of the
-previous cycle, and that ``writes_in_flight`` is at most 128 and not below the number of
+whole burst buffered, that no AR is presented while an AW of its write ID waits for its B
+response, and that R and B responses carry IDs in flight. For the status outputs it
+asserts that ``stat_error`` equals the number of error responses of the previous cycle,
+and that ``writes_in_flight`` is at most 128 and not below the number of
 AW handshakes still waiting for their B response. On the client side it asserts that
 nothing is accepted in reset, that read responses and completions are given only for
 accepted requests with their tags, and that each burst arrives contiguous and no longer

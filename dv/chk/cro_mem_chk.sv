@@ -56,6 +56,18 @@ module cro_mem_chk
   localparam int BLOCK_W = MEM_ADDR_W - $clog2(BLOCK_BYTES);
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_BYTES_W);
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int WID_W = MEM_ID_W - 1;
+
+  function automatic logic [MEM_ID_W-1:0] write_id(mem_addr_t addr);
+    logic [BLOCK_W-1:0] block;
+    logic [  WID_W-1:0] fold;
+    block = addr[MEM_ADDR_W-1-:BLOCK_W];
+    fold  = '0;
+    for (int i = 1; i < BLOCK_W; i += WID_W) begin
+      fold = fold ^ WID_W'(block >> i);
+    end
+    return {1'b1, fold};
+  endfunction
 
   function automatic logic burst_ok(logic [7:0] offset, logic [7:0] len, logic [2:0] size,
                                     logic [1:0] burst);
@@ -223,6 +235,11 @@ module cro_mem_chk
     assert property (@(posedge clk) disable iff (!rst_n) !w_last_wrong);
     a_b_id_known :
     assert property (@(posedge clk) disable iff (!rst_n) !b_unknown);
+
+    // no ar while a write of its id waits for its b, which covers every write to its block
+    a_ar_after_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        axi_arvalid[p] |-> writes_open[write_id(axi_araddr[p])] == 0);
 
     // an address goes out only when its whole burst is buffered
     a_aw_whole_burst :

@@ -231,6 +231,11 @@ module cro_mem
     logic [MEM_CLIENTS-1:0] rd_grant;
     logic [CLIENT_W-1:0] rd_index;
     logic rd_issue_ready;
+    logic [WID_W-1:0] rd_issue_wid;
+    logic ar_out_waiting;
+    logic [WID_W-1:0] ar_out_wid;
+    logic ar_skid_waiting;
+    logic [WID_W-1:0] ar_skid_wid;
 
     always_comb begin
       for (int c = 0; c < MEM_CLIENTS; c++) begin
@@ -254,41 +259,48 @@ module cro_mem
         .grant_index(rd_index)
     );
 
-    assign rd_issue[p] = rd_grant & {MEM_CLIENTS{rd_issue_ready}};
+    assign rd_issue[p]  = rd_grant & {MEM_CLIENTS{rd_issue_ready}};
+    assign rd_issue_wid = rd_head_wid[rd_index];
 
     cro_mem_rd_engine u_rd (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .issue_valid (rd_request != '0),
-        .issue_ready (rd_issue_ready),
-        .issue_addr  (rd_head_addr[rd_index]),
-        .issue_beats (rd_head_beats[rd_index]),
-        .issue_client(rd_index),
-        .issue_tag   (rd_head_tag[rd_index]),
-        .arid        (axi_arid[p]),
-        .araddr      (axi_araddr[p]),
-        .arlen       (axi_arlen[p]),
-        .arsize      (axi_arsize[p]),
-        .arburst     (axi_arburst[p]),
-        .arvalid     (axi_arvalid[p]),
-        .arready     (axi_arready[p]),
-        .rid         (axi_rid[p]),
-        .rdata       (axi_rdata[p]),
-        .rresp       (axi_rresp[p]),
-        .rlast       (axi_rlast[p]),
-        .rvalid      (axi_rvalid[p]),
-        .rready      (axi_rready[p]),
-        .beat_valid  (beat_valid[p]),
-        .beat_client (beat_client[p]),
-        .beat_tag    (beat_tag[p]),
-        .beat_data   (beat_data[p]),
-        .beat_last   (beat_last[p]),
-        .beat_taken  (beat_taken[p]),
-        .in_flight   (reads_in_flight[p]),
-        .error       (read_error[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .issue_valid    (rd_request != '0),
+        .issue_ready    (rd_issue_ready),
+        .issue_addr     (rd_head_addr[rd_index]),
+        .issue_beats    (rd_head_beats[rd_index]),
+        .issue_client   (rd_index),
+        .issue_tag      (rd_head_tag[rd_index]),
+        .issue_wid      (rd_issue_wid),
+        .ar_out_waiting (ar_out_waiting),
+        .ar_out_wid     (ar_out_wid),
+        .ar_skid_waiting(ar_skid_waiting),
+        .ar_skid_wid    (ar_skid_wid),
+        .arid           (axi_arid[p]),
+        .araddr         (axi_araddr[p]),
+        .arlen          (axi_arlen[p]),
+        .arsize         (axi_arsize[p]),
+        .arburst        (axi_arburst[p]),
+        .arvalid        (axi_arvalid[p]),
+        .arready        (axi_arready[p]),
+        .rid            (axi_rid[p]),
+        .rdata          (axi_rdata[p]),
+        .rresp          (axi_rresp[p]),
+        .rlast          (axi_rlast[p]),
+        .rvalid         (axi_rvalid[p]),
+        .rready         (axi_rready[p]),
+        .beat_valid     (beat_valid[p]),
+        .beat_client    (beat_client[p]),
+        .beat_tag       (beat_tag[p]),
+        .beat_data      (beat_data[p]),
+        .beat_last      (beat_last[p]),
+        .beat_taken     (beat_taken[p]),
+        .in_flight      (reads_in_flight[p]),
+        .error          (read_error[p])
     );
 
-    // writes to an id that a read is waiting on are held back, so the read cannot starve
+    // writes to an id that a read is waiting on are held back, so the read cannot starve. a
+    // granted read holds its id until its ar handshake, so that no later write sends its aw first
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         wait_mask[p] <= '0;
@@ -298,6 +310,15 @@ module cro_mem
           if (rd_blocked[p][c]) begin
             wait_mask[p][rd_head_wid[c]] <= 1'b1;
           end
+        end
+        if (rd_issue[p] != '0) begin
+          wait_mask[p][rd_issue_wid] <= 1'b1;
+        end
+        if (ar_out_waiting) begin
+          wait_mask[p][ar_out_wid] <= 1'b1;
+        end
+        if (ar_skid_waiting) begin
+          wait_mask[p][ar_skid_wid] <= 1'b1;
         end
       end
     end
@@ -328,9 +349,11 @@ module cro_mem
         && ((WRITE_COUNT_W + 1)'(bursts) + (WRITE_COUNT_W + 1)'(w1_valid[p])
             < WRITES_IN_FLIGHT[WRITE_COUNT_W:0]);
 
+    // the mask shows a read only from the cycle after its grant, so the grant itself holds its id
     always_comb begin
       for (int c = 0; c < MEM_CLIENTS; c++) begin
         wr_request[c] = wr_req_valid[c] && (wr_port[c] == p[0]) && !wait_mask[p][wr_wid[c]]
+            && !((rd_issue[p] != '0) && (wr_wid[c] == rd_issue_wid))
             && (!wr_req_ack[c] || ack_space);
       end
     end

@@ -2,6 +2,7 @@ module cro_mem_rd_engine
   import cro_pkg::*;
 #(
     localparam int READ_ID_W = $clog2(READS_IN_FLIGHT),
+    localparam int WID_W     = MEM_ID_W - 1,
     localparam int CLIENT_W  = $clog2(MEM_CLIENTS),
     localparam int COUNT_W   = $clog2(READS_IN_FLIGHT + 1)
 ) (
@@ -13,6 +14,11 @@ module cro_mem_rd_engine
     input  mem_beats_t                issue_beats,
     input  logic       [CLIENT_W-1:0] issue_client,
     input  mem_tag_t                  issue_tag,
+    input  logic       [   WID_W-1:0] issue_wid,
+    output logic                      ar_out_waiting,
+    output logic       [   WID_W-1:0] ar_out_wid,
+    output logic                      ar_skid_waiting,
+    output logic       [   WID_W-1:0] ar_skid_wid,
     output logic       [MEM_ID_W-1:0] arid,
     output mem_addr_t                 araddr,
     output logic       [         7:0] arlen,
@@ -36,7 +42,7 @@ module cro_mem_rd_engine
     output logic                      error
 );
 
-  localparam int AR_W = READ_ID_W + MEM_ADDR_W + MEM_BEATS_W;
+  localparam int AR_W = WID_W + READ_ID_W + MEM_ADDR_W + MEM_BEATS_W;
   localparam int R_W = READ_ID_W + DATA_W + 1;
   localparam logic [2:0] SIZE_BEAT = 3'(BEAT_BYTES_W);
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -67,11 +73,21 @@ module cro_mem_rd_engine
       .rst_n    (rst_n),
       .in_valid (ar_in_valid),
       .in_ready (ar_in_ready),
-      .in_data  ({alloc_id, issue_addr, issue_beats}),
+      .in_data  ({issue_wid, alloc_id, issue_addr, issue_beats}),
       .out_valid(arvalid),
       .out_ready(arready),
-      .out_data ({ar_slot, araddr, ar_beats})
+      .out_data ({ar_out_wid, ar_slot, araddr, ar_beats})
   );
+
+  // reads still short of their ar handshake next cycle. the skid entry is always the latest push
+  always_ff @(posedge clk) begin
+    if (ar_in_valid && ar_in_ready) begin
+      ar_skid_wid <= issue_wid;
+    end
+  end
+
+  assign ar_out_waiting  = arvalid && !arready;
+  assign ar_skid_waiting = !ar_in_ready;
 
   assign arid    = MEM_ID_W'(ar_slot);
   assign arlen   = 8'(ar_beats);
