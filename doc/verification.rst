@@ -219,9 +219,13 @@ signals, resets the unit in mid-traffic and presents a transfer in the first cyc
        merged_victim_deleted_in_chain (``::test_lookup_chain_deletions``)
    * - cro_mem
      - ``tb_cro_mem``
-     - ``unit/mem/test_mem.py::test_mem``
+     - ``unit/mem/test_mem.py::test_mem``, ``::test_mem_random``, ``::test_mem_stalled_ar``;
+       ``unit/mem/test_mem_status.py::test_mem_status``, ``::test_mem_status_random``
      - first_cycle_after_reset, priority_order, starvation_guard_writes,
-       starvation_guard_reads, read_after_write, random_traffic_with_reset, throughput
+       starvation_guard_reads, read_after_write, throughput; random_traffic_with_reset
+       (``::test_mem_random``); granted_read_behind_stalled_ar (``::test_mem_stalled_ar``);
+       write_stall_under_backpressure, read_stall_and_reads_in_flight
+       (``::test_mem_status``); random_traffic_with_errors (``::test_mem_status_random``)
    * - cro_buf
      - ``tb_cro_buf``
      - ``unit/buf/test_buf.py::test_buf``, ``::test_buf_small`` (proof configuration)
@@ -262,6 +266,20 @@ model except the datagrams whose lookup deletes the flow and creates it again (i
 latency that changes or lies outside 1 to 6 cycles, and when fewer than 5,001 steps are checked.
 random_stream_strict runs the same stream with those datagrams checked as well and is a strict
 expected failure until a datagram on an expired flow that holds segments is stored.
+
+Every cro_mem test checks the order of reads and writes at both AXI ports. An AW handshake opens
+its bytes until the B response of its ID, and an AR whose bytes overlap an open write must not be
+presented, so the AR of a read that comes before a write must have its handshake before that
+write's AW. An AR and an AW in the same cycle count as the AW first, and a write is still open in
+the cycle of its B. granted_read_behind_stalled_ar holds ``arready`` low while a read of a block is
+granted behind zero, one or two other reads, and then offers a write to that block from the same
+or another client with ``awready``, ``wready`` and ``bvalid`` prompt (B after 60 to 80 cycles).
+``arready`` rises once the write's AW is out, or after 150 cycles without it. Both ports are
+covered. The test then runs random traffic on four blocks with ``arready`` low for 40 to 200 cycles
+at a time, and fails when fewer than 20 writes are offered while a read of their block is waiting
+for its AR. The order check fails on the current RTL in granted_read_behind_stalled_ar,
+random_traffic_with_reset and random_traffic_with_errors, so their nodes are strict expected
+failures that accept only a failure of this check.
 
 The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
 store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected
@@ -1659,10 +1677,11 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        starvation_guard_writes, starvation_guard_reads), ``::test_model_mapping``
    * - F19
      - cro_mem: read-after-write order per block
-     - test: ``unit/mem/test_mem.py::test_mem`` (read_after_write, random_traffic_with_reset)
+     - test: ``unit/mem/test_mem.py::test_mem`` (read_after_write), ``::test_mem_random``
+       (random_traffic_with_reset), ``::test_mem_stalled_ar`` (granted_read_behind_stalled_ar)
    * - F20
      - cro_mem: coalesced block writes
-     - test: ``unit/mem/test_mem.py::test_mem`` (random_traffic_with_reset checks the memory
+     - test: ``unit/mem/test_mem.py::test_mem_random`` (random_traffic_with_reset checks the memory
        contents). planned: a directed sequence of partial writes to one block that counts the AW
        bursts issued
    * - F21
@@ -2289,7 +2308,8 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        and short_pulse); ``unit/parse/test_parse.py::test_parse`` (reset_test);
        ``unit/tcpst/test_tcpst.py::test_tcpst`` (reset_in_traffic);
        ``unit/lookup/test_lookup.py::test_lookup`` (reset_in_traffic);
-       ``unit/mem/test_mem.py::test_mem`` (first_cycle_after_reset, random_traffic_with_reset);
+       ``unit/mem/test_mem.py::test_mem`` (first_cycle_after_reset), ``::test_mem_random``
+       (random_traffic_with_reset);
        ``unit/emit/test_emit.py::test_emit`` (reset_mid_traffic);
        ``unit/csr/test_csr.py::test_csr`` (reset_in_mid_traffic);
        ``unit/age/test_age.py::test_age`` (reset_mid_sweep). planned: cro_seg, cro_buf and

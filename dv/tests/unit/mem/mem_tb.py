@@ -5,7 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cro_model.dram import LINE_BYTES, AxiDram, Memory
-from cro_model.mem_model import AGE_LIMIT, CLIENTS, MemModel
+from cro_model.mem_model import AGE_LIMIT, CLIENTS, MemModel, write_id
+from order_check import ORDER_FAILURE, ReadAfterWriteCheck
 
 CLOCK_PS = 2604
 ADDR_MASK = (1 << 40) - 1
@@ -61,6 +62,7 @@ class MemBench:
                     w_rate=axi_ready, r_rate=r_rate, b_latency=b_latency)
             for port in range(2)
         ]
+        self.orders = [ReadAfterWriteCheck(dut, f"m{port}_axi_") for port in range(2)]
         self.cycle = 0
         self.errors = []
         self.rst_n = 0
@@ -99,6 +101,10 @@ class MemBench:
         for dram in self.drams:
             problems += dram.errors
         assert not problems, "\n".join(problems[:REPORT_LIMIT])
+
+        # the order check fails last and on its own, so its failures can be told from others
+        order = [text for check in self.orders for text in check.errors]
+        assert not order, "\n".join([ORDER_FAILURE] + order[:REPORT_LIMIT])
 
     # requests
 
@@ -297,6 +303,8 @@ class MemBench:
         rsp_valid = int(dut.rd_rsp_valid.value)
         ack_valid = int(dut.wr_rsp_valid.value)
         if not self.rst_n:
+            for order in self.orders:
+                order.reset()
             if rd_ready or wr_ready:
                 self.error(f"req_ready in reset (read {rd_ready:#x}, write {wr_ready:#x})")
             if (rsp_valid or ack_valid) and self.reset_edges:
@@ -320,6 +328,8 @@ class MemBench:
                      ack_tag)
         for dram in self.drams:
             dram.sample()
+        for order in self.orders:
+            order.sample(self.cycle)
 
     async def step(self, count=1):
         clk = self.dut.clk
@@ -581,6 +591,137 @@ async def read_after_write(dut):
     dut._log.info(f"{same} of 4 reads accepted in the cycle of their write")
     bench.compare_memory()
     bench.check()
+
+
+@cocotb.test()
+async def granted_read_behind_stalled_ar(dut):
+    bench = MemBench(dut, "stalled_ar", latency=40, jitter=0, axi_ready=1.0, b_latency=(60, 80))
+    await bench.start()
+    rng = bench.rng
+    bench.log_accepts = True
+    for dram in bench.drams:
+        dram.log_ar = True
+    requests = {"read": {}, "write": {}}
+    presented = {}
+
+    def read(client, cycle):
+        return requests["read"].pop(client, None)
+
+    def write(client, cycle):
+        request = requests["write"].pop(client, None)
+        if request is not None:
+            presented[request[0]] = cycle
+        return request
+
+    bench.read_source = read
+    bench.write_source = write
+
+    reader, other_writer = 4, 7
+    cases = [(port, depth, writer) for port in range(2) for depth in range(3)
+             for writer in (other_writer, reader)]
+    results = []
+    for port, depth, writer in cases:
+        dram = bench.drams[port]
+        before = bench.orders[port].violations
+        target = block_on_port(rng, port)
+        fillers = []
+        while len(fillers) < depth:
+            block = block_on_port(rng, port, [target] + fillers)
+            if write_id(block << 8) != write_id(target << 8):
+                fillers.append(block)
+        addr = target << 8
+        line = addr + rng.randrange(4) * LINE_BYTES
+        dram.ar_rate = 0.0
+        await bench.step(2)
+
+        # reads of other blocks wait in the AR path ahead of the read under test
+        for client, block in enumerate(fillers):
+            requests["read"][client] = (block << 8, 4)
+        await bench.step(depth + 1)
+        requests["read"][reader] = (addr, 4)
+        await bench.step(4)
+        requests["write"][writer] = (line, rng.getrandbits(512), ALL_STROBES, 1)
+
+        # arready rises once the write's AW is out, or after a long stall without it
+        held = 0
+        while held < 150 and not bench.orders[port].open_writes(write_id(addr)):
+            await bench.step()
+            held += 1
+        await bench.step(2)
+        dram.ar_rate = 1.0
+        await bench.drain(limit=800, quiet=20)
+        bench.read_source = read
+        bench.write_source = write
+
+        accepted = [cycle for cycle, client, seen in bench.read_accepts
+                    if client == reader and seen == addr]
+        written = [cycle for cycle, client, seen in bench.write_accepts if seen == line]
+        issued = [cycle for cycle, _, seen, _ in dram.ar_log if seen == addr]
+        assert accepted and written and issued, \
+            f"port {port} depth {depth}: the read or the write of {addr:#x} was not served"
+        assert accepted[0] < presented[line] < issued[0], \
+            f"port {port} depth {depth}: read accepted in cycle {accepted[0]}, write presented " \
+            f"in {presented[line]}, AR in {issued[0]}, so the write did not follow a waiting read"
+        results.append((port, depth, "same" if writer == reader else "other",
+                        written[0] - presented[line], issued[0] - presented[line],
+                        bench.orders[port].violations - before))
+
+    for port, depth, who, accept_wait, ar_wait, violations in results:
+        dut._log.info(f"port {port}, {depth} reads ahead, {who} client writes: write accepted "
+                      f"after {accept_wait} cycles, AR after {ar_wait}, {violations} ARs presented "
+                      f"against an open write")
+
+    # random traffic on a few blocks with arready low for long stretches
+    traffic = RandomTraffic(rng, hot_blocks=4, read_rate=0.2, write_rate=0.2)
+    offered = []
+
+    def logged_write(client, cycle):
+        request = traffic.write(client, cycle)
+        if request is not None:
+            offered.append((cycle, request[0] >> 8))
+        return request
+
+    bench.read_source = traffic.read
+    bench.write_source = logged_write
+    start = len(bench.read_accepts)
+    marks = [len(dram.ar_log) for dram in bench.drams]
+    before = sum(check.violations for check in bench.orders)
+    stretch = [0, 0]
+    for _ in range(4000):
+        for port, dram in enumerate(bench.drams):
+            if stretch[port] == 0:
+                stalling = dram.ar_rate > 0
+                dram.ar_rate = 0.0 if stalling else 1.0
+                stretch[port] = rng.randint(40, 200) if stalling else rng.randint(1, 12)
+            stretch[port] -= 1
+        await bench.step()
+    for dram in bench.drams:
+        dram.ar_rate = 1.0
+    await bench.drain(limit=1500, quiet=20)
+
+    followed = count_writes_behind_reads(bench.read_accepts[start:],
+                                         [entry for dram, mark in zip(bench.drams, marks)
+                                          for entry in dram.ar_log[mark:]], offered)
+    violations = sum(check.violations for check in bench.orders) - before
+    dut._log.info(f"long AR stalls: {len(bench.read_accepts) - start} reads, {len(offered)} "
+                  f"writes, {followed} writes offered while a read of their block waited for AR, "
+                  f"{violations} ARs presented against an open write")
+    assert followed >= 20, f"only {followed} writes were offered behind a waiting read"
+    bench.compare_memory()
+    bench.check()
+
+
+def count_writes_behind_reads(read_accepts, ar_log, offered):
+    # reads of one address are paired with their ARs in order
+    issued = {}
+    for cycle, _, addr, _ in sorted(ar_log):
+        issued.setdefault(addr, []).append(cycle)
+    windows = {}
+    for cycle, _, addr in read_accepts:
+        if issued.get(addr):
+            windows.setdefault(addr >> 8, []).append((cycle, issued[addr].pop(0)))
+    return sum(1 for cycle, block in offered
+               if any(accepted < cycle < ar for accepted, ar in windows.get(block, ())))
 
 
 @cocotb.test()
