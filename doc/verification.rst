@@ -277,9 +277,7 @@ or another client with ``awready``, ``wready`` and ``bvalid`` prompt (B after 60
 ``arready`` rises once the write's AW is out, or after 150 cycles without it. Both ports are
 covered. The test then runs random traffic on four blocks with ``arready`` low for 40 to 200 cycles
 at a time, and fails when fewer than 20 writes are offered while a read of their block is waiting
-for its AR. The order check fails on the current RTL in granted_read_behind_stalled_ar,
-random_traffic_with_reset and random_traffic_with_errors, so their nodes are strict expected
-failures that accept only a failure of this check.
+for its AR.
 
 The cro_seg testbench holds the control half with cro_buf, a DRAM model and stand-ins for the
 store engine and the drain slots (described in :doc:`seg`). Its directed tests take their expected

@@ -1,29 +1,10 @@
 from pathlib import Path
 
-import pytest
-
 import cro_sim
-from order_check import ORDER_FAILURE
 
 HERE = Path(__file__).parent
 SOURCES = ["rtl/pkg/pkg.f", "rtl/common/common.f", "rtl/mem/mem.f", "dv/chk/common_chk.f",
            "dv/chk/mem_chk.f", "dv/tests/unit/mem/tb.f"]
-KNOWN_ORDER_FAILURE = pytest.mark.xfail(
-    strict=True, raises=AssertionError,
-    reason="a read granted while its port's AR channel is stalled can reach AR after the AW of a "
-           "later write to its block, before that write's B")
-
-
-def run_order_failure(name, module, testcase):
-    # only the AXI order check counts as the expected failure, any other check fails the test
-    try:
-        cro_sim.run_known_failure(name, "tb_cro_mem", SOURCES, module, module_dir=HERE,
-                                  testcase=[testcase])
-    except AssertionError as failure:
-        if not str(failure).startswith(ORDER_FAILURE):
-            raise RuntimeError(f"{testcase} failed a check other than the AXI order: "
-                               f"{failure}") from failure
-        raise
 
 
 def test_model_mapping():
@@ -57,11 +38,11 @@ def test_mem():
                           "starvation_guard_reads", "read_after_write", "throughput"])
 
 
-@KNOWN_ORDER_FAILURE
 def test_mem_random():
-    run_order_failure("mem_random", "mem_tb", "random_traffic_with_reset")
+    cro_sim.run("mem_random", "tb_cro_mem", SOURCES, "mem_tb", module_dir=HERE,
+                testcase=["random_traffic_with_reset"])
 
 
-@KNOWN_ORDER_FAILURE
 def test_mem_stalled_ar():
-    run_order_failure("mem_stalled_ar", "mem_tb", "granted_read_behind_stalled_ar")
+    cro_sim.run("mem_stalled_ar", "tb_cro_mem", SOURCES, "mem_tb", module_dir=HERE,
+                testcase=["granted_read_behind_stalled_ar"])

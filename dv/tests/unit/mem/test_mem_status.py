@@ -1,7 +1,7 @@
 from pathlib import Path
 
 import cro_sim
-from test_mem import KNOWN_ORDER_FAILURE, SOURCES, run_order_failure
+from test_mem import SOURCES
 
 HERE = Path(__file__).parent
 
@@ -11,6 +11,6 @@ def test_mem_status():
                 testcase=["write_stall_under_backpressure", "read_stall_and_reads_in_flight"])
 
 
-@KNOWN_ORDER_FAILURE
 def test_mem_status_random():
-    run_order_failure("mem_status_random", "status_tb", "random_traffic_with_errors")
+    cro_sim.run("mem_status_random", "tb_cro_mem", SOURCES, "status_tb", module_dir=HERE,
+                testcase=["random_traffic_with_errors"])
