@@ -204,9 +204,9 @@ unscaled and refuses payload beyond a FIN.
      - 1,978.1
      - 0 of 6,772
    * - cro_mem
-     - 167,444
-     - 673.0
-     - 0 of 21,125
+     - 170,243
+     - 542.0
+     - 0 of 21,167
    * - cro_csr
      - 209,030
      - 1,272.9
@@ -228,8 +228,11 @@ unscaled and refuses payload beyond a FIN.
      - 1,225.9
      - 0 of 1,390
 
-The worst path of cro_mem starts at the ``wready`` input of AXI port 1 and ends at the occupancy
-count of the write-data queue (18 cells). The write-address decode of the register bus limits
+The cro_mem row is from a later run of cro_mem alone (``make synth BLACKBOX="cro_parse cro_flow
+cro_fcache cro_tcpst cro_emit cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf
+cro_frag"``) on the cro_mem whose granted reads hold off writes to their write ID until the AR
+handshake (:doc:`mem`, Ordering). Its worst path runs from ``rst_n`` to the occupancy count of
+the write buffer (20 cells). The write-address decode of the register bus limits
 cro_csr (40 cells), and the top row is limited by the AXI write-address outputs of cro_mem.
 
 cro_emit

@@ -123,8 +123,9 @@ as `syn/config.mk` sets, and the cro_fcache run on a tree whose cro_fcache is th
 The other rows come from earlier trees. The cro_parse and cro_buf runs were made before cro_frag
 was added and before the slot table of cro_parse was halved, and cro_parse was not synthesized
 after the one-entry head register of its read-out verdict queue was added (`doc/synthesis.rst`,
-Units synthesized alone). The cro_mem, cro_csr and aging runs (one run) were made with the
-cro_mem and cro_csr of this release, and cro_age_track has changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`, and
+Units synthesized alone). The cro_mem run kept cro_mem alone and was made on
+this release's RTL. The cro_csr and aging runs (one run) were made with the cro_csr of this
+release, and cro_age_track has changed since. The cro_tcpst run was made on cro_tcpst alone, before its result carried `prior`, and
 the cro_frag run before its tag ways and free list were narrowed. Paths from and to the units
 left out are not timed. Cells are counted after mapping onto ASAP7 RVT cells, and slack is the
 worst setup slack at the slow corner (WC) on the netlist before placement, at a clock period of
@@ -141,7 +142,7 @@ the elaborated design as `make synth` does.
 | cro_seg | 787,299 | 252 | 693,504 | -6,569.1 | 4,667 of 118,879 |
 | cro_buf | 111,760 | 12 | 17,664 | 1,085.9 | 0 of 21,102 |
 | cro_frag | 220,687 | 17 | 315,392 | 358.6 | 0 of 31,030 |
-| cro_mem | 167,444 | 26 | 38,272 | 673.0 | 0 of 21,125 |
+| cro_mem | 170,243 | 26 | 38,272 | 542.0 | 0 of 21,167 |
 | cro_tcpst | 16,904 | 0 | 0 | 1,978.1 | 0 of 6,772 |
 | cro_csr | 209,030 | 0 | 0 | 1,272.9 | 0 of 32,904 |
 | cro_age | 908 | 0 | 0 | 2,152.4 | 0 of 88 |
