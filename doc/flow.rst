@@ -428,13 +428,17 @@ Dispatch
 
 The results of cro_tcpst enter the 16-entry main queue in cro_tcpst order. cro_fcache sends a
 request to cro_tcpst only while ``dispatch_space`` covers every request in its own pipeline, so
-the queue never overflows. A result that finds the queue empty is held in a one-entry register
-ahead of it and is the head in the next cycle, because the queue RAM takes three cycles from push
-to head. Results that arrive while the register is full go through the queue behind it. Drain-done reports (``SOURCE_DRAIN``) need no record and are not
-ordered with their flow's packets, so they do not enter the lookup. The two drain-done request
-slots are taken round robin into a 16-entry drain-done queue of their own, which holds the
-``ctl`` of each report and is read as an item with ``seg_op`` ``SEG_DRAIN_END`` and lookup
-``LOOKUP_ABSENT``. A drain-done report releases no hazard entry. Through the lookup they would
+the queue never overflows. The queue is a RAM with two front registers ahead of it, and its head
+is always in a front register. A result that finds the RAM empty and a front register free goes
+straight to that register and is the head in the next cycle, because the RAM takes three cycles
+from push to head. Other results go through the RAM. The RAM moves its oldest item to the front
+only while a front register was free at the start of the cycle, which keeps its read enable off
+the completion decision.
+
+Drain-done reports (``SOURCE_DRAIN``) need no record and are not ordered with their flow's
+packets, so they do not enter the lookup. The two drain-done request slots are taken round robin
+into a 16-entry drain-done queue of their own, which holds the ``ctl`` of each report and is read
+as an item with ``seg_op`` ``SEG_DRAIN_END`` and lookup ``LOOKUP_ABSENT``. A drain-done report releases no hazard entry. Through the lookup they would
 all carry key 0 and pass cro_fcache one at a time behind the hazard entry of that key, each
 with a bucket read, which held the drain slots of a lane for many microseconds under load.
 

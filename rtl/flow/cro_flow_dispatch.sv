@@ -237,19 +237,59 @@ module cro_flow_dispatch
     drain_head.lookup     = LOOKUP_ABSENT;
   end
 
-  cro_fifo_direct #(
+  // The main queue is a RAM fifo behind two front registers, and the head is always in front. The
+  // fifo is popped only while a front register is free at the start of the cycle, because its read
+  // enable drives every macro of the RAM and must not wait for the completion. A result that finds
+  // the fifo empty goes straight to a free front register.
+  item_t                                front       [2];
+  logic                                 front_head;
+  logic  [                         1:0] front_count;
+  logic                                 front_room;
+  logic                                 front_fill;
+  logic                                 direct;
+  logic                                 queue_valid;
+  logic                                 queue_pop;
+  item_t                                queue_item;
+  logic  [$clog2(DISPATCH_DEPTH+1)-1:0] queue_count;
+
+  assign front_room = front_count != 2'd2;
+  assign direct     = tcpst_out_valid && front_room && queue_count == '0;
+  assign queue_pop  = queue_valid && front_room;
+  assign front_fill = direct || queue_pop;
+
+  cro_fifo #(
       .WIDTH(ITEM_W),
       .DEPTH(DISPATCH_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tcpst_out_valid),
+      .in_valid (tcpst_out_valid && !direct),
       .in_ready (queue_in_ready),
       .in_data  (push_item),
-      .out_valid(head_valid),
-      .out_ready(pop_head),
-      .out_data (head)
+      .out_valid(queue_valid),
+      .out_ready(front_room),
+      .out_data (queue_item),
+      .count    (queue_count)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_head  <= 1'b0;
+      front_count <= '0;
+    end else begin
+      front_head  <= front_head ^ pop_head;
+      front_count <= front_count + 2'(front_fill) - 2'(pop_head);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_fill) begin
+      front[front_head^front_count[0]] <= direct ? push_item : queue_item;
+    end
+  end
+
+  assign head_valid = front_count != '0;
+  assign head       = front[front_head];
 
   cro_fifo #(
       .WIDTH(CTL_REQ_W),
