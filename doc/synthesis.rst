@@ -335,11 +335,16 @@ a machine shared with other runs.
      - 362,691
      - 26.8
      - 0 of 51,802
-   * - cro_flow of this release, with the dispatch restores for old stores
+   * - cro_flow, with the dispatch restores for old stores
      - 12 min
      - 363,697
      - -33.1
      - 1 of 51,640
+   * - cro_flow of this release, main queue of dispatch read into two front registers
+     - 35 min
+     - 368,458
+     - 94.2
+     - 0 of 52,851
    * - cro_fcache, write queues rebuilt
      - 42 min
      - 490,408
@@ -499,47 +504,54 @@ item and the readiness of its verdict, handle and chain. The head fires only whe
 does, so the pop is now decided from the head's own fields, and the free wait slots are found by a
 tree of pairs instead of a count. The second run was made on the tree of that change alone, and
 the third on the tree with the change of the saved-context flag that followed it (:doc:`flow`,
-dispatch record) and the changes of cro_fcache described above. In the third run every endpoint
-meets timing, and the worst five endpoint groups are:
+dispatch record) and the changes of cro_fcache described above. In the second run the worst group
+was the occupancy of the dispatch queue's RAM (``u_queue.g_ram.ram_count``, 100.1 ps, 29 cells
+from ``u_handles.out_valid``), and in the third the read pointer of that RAM (187.6 ps, 25 cells
+from ``u_handles.empty``).
+
+The tree with the dispatch restores for old stores failed at one endpoint by 33.1 ps, the count of
+the main queue's RAM (``u_dispatch.u_queue.u_fifo.g_ram.ram_count``), 33 cells from the table's
+sweep state (``u_table.sweep_state``). The path ran through dispatch's completion decision and the
+pop of the queue into the read enable of the RAM. A single AOI21 gate drove that enable to the 31
+macros of the RAM (158 fF) and took 1,017 ps, and its slow edge added 272 ps to the next gate. The
+RAM is now read only into a free front register, judged from registers (:doc:`flow`, Dispatch),
+so the completion no longer reaches the read enable. On this release every endpoint meets the
+clock. The endpoints of the main queue have at least 769.8 ps of slack (the read pointer of its
+RAM), and the worst five endpoint groups are:
 
 .. list-table::
    :header-rows: 1
    :widths: 44 14 12 30
 
-   * - Endpoint group (third run)
+   * - Endpoint group
      - Worst slack ps
      - Depth
      - Start
-   * - Read pointer of the dispatch queue (``u_dispatch.u_queue.g_ram.rd_ptr``)
-     - 187.6
-     - 25
-     - ``u_handles.empty``
    * - Used count of the stash (``u_table.u_stash.used_count``)
-     - 246.9
-     - 46
-     - ``u_handles.empty``
+     - 94.2
+     - 47
+     - ``u_handles.out_valid``
    * - Keys of the stash (``u_table.u_stash.key``)
-     - 332.1
-     - 42
-     - ``u_handles.empty``
+     - 184.9
+     - 43
+     - ``u_handles.out_valid``
    * - Used bits of the stash (``u_table.u_stash.used``)
-     - 367.2
-     - 42
-     - ``u_handles.empty``
-   * - Replay-ready array of the hazard table (``u_hazard.u_replay_ready``)
-     - 448.0
-     - 56
-     - ``u_handles.empty``
+     - 219.9
+     - 43
+     - ``u_handles.out_valid``
+   * - Replay-ready queue of the hazard table (``u_hazard.u_replay_ready``)
+     - 409.6
+     - 54
+     - ``u_handles.out_valid``
+   * - Plain-ready queue of the hazard table (``u_hazard.u_plain_ready``)
+     - 429.1
+     - 54
+     - ``u_handles.out_valid``
 
-In the second run the worst group was the occupancy of the dispatch queue's RAM
-(``u_queue.g_ram.ram_count``, 100.1 ps, 29 cells from ``u_handles.out_valid``). The dispatch
-paths now start at the handle stack, which decides whether the head needs a handle it cannot get.
-On this release one endpoint fails by 33.1 ps: the
-count of dispatch's main queue (``u_dispatch.u_queue.u_fifo.g_ram.ram_count``), 33 cells from the
-table's sweep state (``u_table.sweep_state``) through dispatch's completion decision, whose
-release waits on the hazard table's ready. Holding a release that meets a divert in a register
-met timing on an earlier cro_flow but is not in this release (README, Known issues). The re-read
-answer of cro_parse into cro_flow is not timed, because no run has kept both units.
+Holding a release that meets a divert in a register gave 26.8 ps on an earlier cro_flow, but with
+it ``test_top_mixed.py::test_mixed_fragments`` found a segment array in DRAM listing a free block,
+and that change is not in this release. The re-read answer of cro_parse into cro_flow is not
+timed, because no run has kept both units.
 
 cro_frag
 ~~~~~~~~

@@ -136,7 +136,7 @@ the elaborated design as `make synth` does.
 |---|---|---|---|---|---|
 | cro_parse, port 0 | 329,341 | 78 | 343,296 | 683.6 | 0 of 57,007 |
 | cro_parse, port 1 | 331,673 | 78 | 343,296 | 682.7 | 0 of 57,007 |
-| cro_flow | 363,697 | 89 | 172,992 | -33.1 | 1 of 51,640 |
+| cro_flow | 368,458 | 89 | 172,992 | 94.2 | 0 of 52,851 |
 | cro_fcache | 496,956 | 144 | 4,548,096 | 203.5 | 0 of 92,265 |
 | cro_emit | 535,028 | 152 | 625,664 | -2,026.6 | 16,896 of 61,009 |
 | cro_seg | 787,299 | 252 | 693,504 | -6,569.1 | 4,667 of 118,879 |
@@ -171,7 +171,7 @@ their stimulus in the unit and top-level tests named.
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). The unit case `unit/seg` `nine_closed_segments` reaches the nine segments and the refusal. At the top level `test_top_stall.py::test_stall_nine_segments` reaches them with pieces of 8,960 bytes and checks the refusal, the event and the gap marker |
 | A store plan that waits for the direction's previous plan holds the run stage of its port's store engine, so later plans of other directions on that port wait as well, where internal rule 4 parks only the waiting direction | the run stage executes the plans of a port one at a time in slot order (`doc/seg.rst`, Store plans, rule 1); the cost was not measured |
-| `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains. With the dispatch change that holds a release meeting a divert (not in this release, see the cro_flow timing row) the test passed | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
+| `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains. With the dispatch change that holds a release meeting a divert (not in this release, `doc/synthesis.rst`, cro_flow) the test passed | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
@@ -201,8 +201,7 @@ their stimulus in the unit and top-level tests named.
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_flow, cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
-| cro_flow fails 2,604 ps before placement by -33.1 ps, 1 of 51,640 endpoints, on this release's cro_flow (`make synth BLACKBOX="cro_parse cro_fcache cro_tcpst cro_emit cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`) | the path runs from the table's sweep state through the completion decision of dispatch, whose release waits on the hazard table's ready, into the count of dispatch's main queue, 33 cells deep. An earlier cro_flow gave -11.3 ps at the same endpoint. Holding a release that meets a divert in a register gave +26.8 ps on that cro_flow, but with it `test_top_mixed.py::test_mixed_fragments` found a segment array in DRAM listing a free block, so that change is not in this release |
+| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
 | cro_emit fails 2,604 ps before placement: worst slack -2,026.6 ps with 16,896 of 61,009 endpoints failing on this release's cro_emit, against -2,040.4 ps (16,234 of 61,003) on a cro_emit before the drain reads chained the next leaf read from a leaf header (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
 | cro_seg fails 2,604 ps before placement: worst slack -6,569.1 ps with 4,667 of 118,879 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`) | the worst paths run from the fetch slots of `cro_seg_miss` through the fill image and the owner test into the decision register of the array pipe's stage 2, 252 cells deep, 227 of them in the case decision (`cro_seg_decide`). Stage 3, which applies the decision and writes the line, fails by up to 2,149.2 ps. The case decision must be spread over more than one cycle (`doc/synthesis.rst`) |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
