@@ -1403,6 +1403,215 @@ their earlier lines.
      - 616e523
      - 4,979 partitions took 6 to 9 minutes in ``make mutants``, 428 take 2
 
+Gate-level checks
+-----------------
+
+``dv/gls/run.sh`` simulates a netlist of ``make synth`` or ``make pnr`` with the ASAP7 RVT cell
+models and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models of
+``dv/tb/macros``. Icarus compiles it with ``-g2012 -gno-specify``, so the cells have zero delay
+and their timing checks are left out. The netlist's top is ``cro_tre`` unless ``--top`` names a
+unit, whose interface ports Yosys has flattened into ports such as ``rd.req_valid``.
+
+.. code-block:: console
+
+   bash dv/gls/run.sh <netlist.v> --check x|test|all [--top <module>]
+
+``make pnr`` runs the X check on the routed netlist of every unit it lays out, and both checks on
+the netlist of ``make synth``. The work files go to ``$CRO_BUILD/gls/<top>`` (``build/gls`` by
+default), and the log of a run to ``<check>.log`` there. The last line of the output is the
+summary, ``gls: <check> PASS|FAIL <reason>``. The exit status is 0 only if every requested check
+ran and passed. A check that cannot run, because a tool, file or model is missing, the memory
+estimate is too high or the time limit is reached, fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Check
+     - What it does
+   * - ``x``
+     - Starts the netlist from X, holds reset and then checks that the control outputs are known
+       (see below)
+   * - ``test``
+     - Runs ``one_connection`` of ``dv/gls/gls_tb.py`` on the netlist
+   * - ``all``
+     - Both, in that order
+
+X check
+~~~~~~~
+
+A testbench generated for the netlist's ports (``x/gls_x.sv``) runs the clock at 2,604 ps from
+time 0. Every input, reset included, is X for the first two cycles, and every flop starts at X,
+because the flops of the cell library are UDPs without an initial value. Reset is then asserted for
+16 cycles with every other input at 0 and released on a falling edge. The reset input is the
+one-bit input named ``rst_n``, ``rst`` or ``reset`` (or ending in one of them after a ``.`` or
+``_``), active low when its name ends in ``n``. A top with no such input, or with more than one,
+fails. For the 100 cycles after the release the inputs stay at 0 and the signals below are
+sampled in the middle of the high and of the low half of every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Must be known
+   * - One-bit output
+     - In every sample
+   * - Multi-bit output with a valid
+     - In every sample in which its valid is 1
+   * - Multi-bit output without a valid
+     - In every sample
+   * - ``ce_in`` and ``we_in`` of a ``fakeram`` macro, ``ren_in`` and ``wen_in`` of a
+       ``fakeregfile`` macro
+     - In every sample
+
+The valid of a multi-bit output is the one-bit output whose name ends in ``valid`` and whose name
+without ``valid`` is the longest non-empty prefix of the output's name, or is the output's name
+followed by ``_`` or ``.``. For example, ``m0_axi_awaddr`` goes with ``m0_axi_awvalid``,
+``rd.req_addr`` with ``rd.req_valid``, ``probe.req`` with ``probe.valid`` and ``seg.res`` with
+``seg.res_valid``. Three outputs are read under a signal of another name, listed in
+``OTHER_VALIDS`` of ``dv/gls/gls.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Output
+     - Valid
+     - Unit
+   * - ``req_desc``
+     - ``req.valid``
+     - cro_frag
+   * - ``seg.key_tag``
+     - ``track.keyed``
+     - cro_seg
+   * - ``stat.amount``
+     - ``stat.inc``
+     - Every unit with a ``cro_stat_if`` port, each 16-bit amount under its own bit of ``inc``
+
+A multi-bit output without a valid is read by its receiver in every cycle (``now``, ``cfg.cfg``,
+the counters of cro_mem). The macro enables are checked because the macro models treat an X enable
+as low, so they would neither write nor read where the silicon can do either.
+
+Any sample that holds an X or Z bit fails the check, and the log lists the first sample of each
+signal. With the reset term of the D input of ``now[0]`` tied away in a copy of the ``cro_age``
+netlist, the check fails on ``now`` in every sample, and with the reset term of one probe-buffer
+counter flop removed in a copy of the ``cro_age_sweep`` netlist, it fails on ``probe.valid``.
+
+Test check
+~~~~~~~~~~
+
+``one_connection`` uses the top-level bench (``top_bench.py``). After bring-up it sends one TCP
+connection whose client and server are both on port 0: the handshake, client segments of 300,
+1,400, 64 and 900 bytes, an ACK, and a FIN each way. It passes when ``Bench.finish`` finds no
+error and the scanner lane has received the client's 2,664 bytes in order. A watchdog fails the
+test after ``GLS_CYCLES`` cycles (60,000 unless set). On the RTL under Verilator
+(``python -m pytest dv/gls/test_gls.py``) it takes 6,003 cycles, and ``STATUS.READY`` is set 4,104
+cycles after enable.
+
+With ``--top cro_tre`` the test runs on the netlist in Icarus through cocotb. With a unit as top,
+the RTL of ``cro_tre`` is built with that unit's module replaced by a wrapper, generated under the
+work folder, that has the unit's RTL header and connects each netlist port to the interface member
+of the same name. Because Icarus cannot read the RTL, this build runs under Verilator, which
+evaluates the cells' UDP tables in two states. It therefore checks the function of the netlist but
+not the propagation of X. The bound checkers of ``dv/tests/top/tb.f`` are left out, because they
+refer to signals inside the replaced unit. ``cro_parse`` is instantiated once per port with
+different parameters, so the unit test is not implemented for it and fails.
+
+Memory and time
+~~~~~~~~~~~~~~~
+
+Before Icarus starts, its peak memory is estimated as 64 MB plus 12 KB per cell of the flattened
+netlist, macros and physical-only cells included. A netlist whose estimate exceeds ``MemTotal`` in
+``/proc/meminfo`` is refused, and the check fails. The figure covers the compile, which always
+needed more memory than the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Netlist
+     - Cells
+     - Compile
+     - Run, X check
+     - KB per cell
+   * - cro_age, synthesized
+     - 874
+     - 30 MB
+     - 12 MB
+     - 35
+   * - cro_age_sweep, synthesized
+     - 4,762
+     - 70 MB
+     - 24 MB
+     - 15
+   * - cro_tcpst, synthesized
+     - 16,993
+     - 221 MB
+     - 77 MB
+     - 13.3
+   * - cro_age_track, synthesized
+     - 26,852
+     - 298 MB
+     - 108 MB
+     - 11.4
+   * - 20 copies of cro_age_sweep
+     - 95,240
+     - 866 MB
+     - 351 MB
+     - 9.3
+   * - 80 copies of cro_age_sweep
+     - 380,960
+     - 3,382 MB
+     - 1,381 MB
+     - 9.1
+
+The whole design has about 3.7 million cells, an estimate of about 43 GB, so on a machine of
+24 GB the netlist of ``cro_tre`` is refused for both checks, and the top-level test has not been
+run on a netlist.
+
+``GLS_TIMEOUT`` (14,400 s unless set) limits the wall-clock time of the whole run. A tool still
+running at the limit is stopped, and its check fails.
+
+Results
+~~~~~~~
+
+The table gives the runs of both checks so far, on the netlists of the first layouts. The X check
+took under 10 s on each of them. The unit test times were taken while layout runs loaded the
+machine, and nearly all of each is the Verilator build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 18 40
+
+   * - Netlist
+     - Cells
+     - X check
+     - Test check
+   * - cro_age, synthesized
+     - 874
+     - PASS
+     - PASS, 6,003 cycles, 154 s
+   * - cro_age, routed
+     - 915
+     - PASS
+     - Not run
+   * - cro_age_sweep, synthesized
+     - 4,762
+     - PASS
+     - SWEEP_TEST
+   * - cro_tcpst, synthesized
+     - 16,993
+     - PASS
+     - PASS, 6,003 cycles, 1,829 s
+   * - cro_age_track, synthesized
+     - 26,852
+     - PASS
+     - TRACK_TEST
+
+The routed netlists of cro_age_sweep, cro_tcpst and cro_age_track, the netlists of the other units
+and the netlist of ``cro_tre`` were not available, so neither check has been run on them.
+
 CI targets
 ----------
 
@@ -1570,8 +1779,8 @@ The following parts of the verification flow do not exist yet:
 * Complete proofs of cro_seg's plan builder. Its result is checked for every build on an array of
   one segment, and its ownership to 20 steps on two segments. Larger arrays were not decided (see
   `Formal proofs`_). Block ownership in cro_buf is bounded, not proved by induction.
-* Gate-level simulation. No synthesized netlist is simulated, and the Icarus check that every
-  control output is known after reset from an all-X start has not been written.
+* A top-level test on a netlist of the whole design. Icarus would need about 43 GB for it (see
+  `Gate-level checks`_), so it has only been run with one unit at a time in gates.
 * Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
   cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow,
   cro_fcache, cro_frag and cro_seg have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`

@@ -22,6 +22,8 @@ MEMORY_PER_CELL_KB = 12.0
 
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign",
             "supply0", "supply1", "tri", "parameter", "localparam", "specify", "endspecify"}
+# outputs read under a strobe of another name, element by element where the strobe is a vector
+OTHER_VALIDS = {"req_desc": "req.valid", "seg.key_tag": "track.keyed", "stat.amount": "stat.inc"}
 MACRO_ENABLES = {"fakeram": ("ce_in", "we_in"), "fakeregfile": ("ren_in", "wen_in")}
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*|\\\S+)\s+([A-Za-z_][\w$]*|\\\S+)\s*\(")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?"
@@ -128,13 +130,18 @@ def find_reset(netlist):
 
 
 def find_valid(port, outputs):
-    """The one-bit output ending in valid whose stem is the longest prefix of the port's name."""
+    """The one-bit output named like the port with valid in place of its last words, the longest
+    match first (rd.req_addr and rd.req_valid, probe.req and probe.valid, seg.res and
+    seg.res_valid), or the valid of OTHER_VALIDS."""
+    if port.name in OTHER_VALIDS:
+        return next((other for other in outputs if other.name == OTHER_VALIDS[port.name]), None)
     best = None
     for other in outputs:
         if other.width != 1 or not other.name.endswith("valid") or other is port:
             continue
         stem = other.name[:-len("valid")]
-        if stem and port.name.startswith(stem) and (best is None or len(stem) > len(best[0])):
+        named = port.name.startswith(stem) or port.name == stem.rstrip("_.")
+        if stem and named and (best is None or len(stem) > len(best[0])):
             best = (stem, other)
     return None if best is None else best[1]
 
@@ -235,21 +242,28 @@ def x_bench(netlist, reset, asserted):
                       f'               "{label}", cycle, half_name, dut.{path}.{pin});',
                       "    end"]
     for index, port in enumerate(outputs):
-        condition = f"$isunknown(out{index})"
+        conditions = [f"$isunknown(out{index})"]
+        valid = find_valid(port, outputs) if port.width > 1 else None
         if port.width == 1:
             kinds["one-bit"] += 1
+        elif valid is None:
+            kinds["without valid"] += 1
         else:
-            valid = find_valid(port, outputs)
-            if valid is None:
-                kinds["without valid"] += 1
+            kinds["with valid"] += 1
+            strobe = f"out{outputs.index(valid)}"
+            if valid.width > 1 and port.width % valid.width == 0:
+                element = port.width // valid.width
+                conditions = [f"{strobe}[{bit}] === 1'b1 && "
+                              f"$isunknown(out{index}[{bit * element} +: {element}])"
+                              for bit in range(valid.width)]
             else:
-                kinds["with valid"] += 1
-                condition = f"out{outputs.index(valid)} === 1'b1 && {condition}"
-        lines += [f"    if ({condition}) begin",
-                  "      unknown = unknown + 1;",
-                  f'      $display("gls-x: %0s unknown in cycle %0d, clock %0s half, %b",',
-                  f'               "{port.name}", cycle, half_name, out{index});',
-                  "    end"]
+                conditions = [f"(|{strobe}) === 1'b1 && $isunknown(out{index})"]
+        for condition in conditions:
+            lines += [f"    if ({condition}) begin",
+                      "      unknown = unknown + 1;",
+                      f'      $display("gls-x: %0s unknown in cycle %0d, clock %0s half, %b",',
+                      f'               "{port.name}", cycle, half_name, out{index});',
+                      "    end"]
     lines += ["  endtask", "", "  initial begin", "    reset = 1'bx;"]
     lines += [f"    in{index} = 'x;" for index in range(len(inputs))]
     lines += [f"    repeat ({X_CYCLES}) @(posedge clk);", "    @(negedge clk);",
@@ -304,21 +318,77 @@ def check_x(netlist, work, deadline, log):
             f"macro enables known for {CHECK_CYCLES} cycles after {RESET_CYCLES} cycles of reset")
 
 
+def unit_header(top):
+    """The unit's module header from its RTL, up to the end of its port list."""
+    for path in sorted((REPO / "rtl").rglob("*.sv")):
+        lines = path.read_text().splitlines()
+        start = next((index for index, line in enumerate(lines)
+                      if re.match(rf"module\s+{re.escape(top)}\b", line)), None)
+        if start is None:
+            continue
+        end = next((index for index in range(start, len(lines))
+                    if re.match(r"\s*\);\s*$", lines[index])), None)
+        if end is None:
+            raise Failure(f"no end of the port list of {top} in {path}")
+        return path, lines[start:end + 1]
+    raise Failure(f"no RTL of {top} under rtl")
+
+
+def unit_sources(netlist, work):
+    """cro_tre's RTL with the unit's module replaced by a wrapper around its netlist."""
+    # both ports' parsers are one module, and the netlist of a layout is built for one of them
+    if netlist.top == "cro_parse":
+        raise Failure("the test check is not implemented for cro_parse, which has two instances")
+    source, header = unit_header(netlist.top)
+
+    renamed = {name: f"{name}_gates" for name in netlist.modules}
+    gates = work / f"{netlist.top}_gates.v"
+    with open(netlist.path, errors="replace") as text, open(gates, "w") as out:
+        for line in text:
+            stripped = line.lstrip()
+            if stripped.startswith("module "):
+                name = stripped[7:].split("(")[0].split()[0].lstrip("\\")
+                line = line.replace(name, renamed[name], 1)
+            else:
+                found = INSTANCE.match(line)
+                if found and found.group(1).lstrip("\\") in renamed:
+                    kind = found.group(1)
+                    line = line.replace(kind, "\\" + renamed[kind.lstrip("\\")] + " "
+                                        if kind.startswith("\\") else renamed[kind], 1)
+            out.write(line)
+
+    connections = [f".{port.reference}({port.name})" for port in netlist.ports]
+    wrapper = work / f"{netlist.top}_wrapper.sv"
+    wrapper.write_text("\n".join(header) + f"\n\n  {renamed[netlist.top]} u_gates (\n    "
+                       + ",\n    ".join(connections) + "\n  );\n\nendmodule\n")
+
+    sys.path.insert(0, str(REPO / "dv"))
+    import cro_sim
+    rtl = [path for path in cro_sim.read_filelist("rtl/cro_tre.f") if path != source]
+    return rtl + [wrapper, gates]
+
+
 def check_test(netlist, work, deadline, log):
-    if netlist.top != "cro_tre":
-        raise Failure(f"the test check is not implemented for a unit ({netlist.top})")
     guard_memory(netlist, log)
+    if netlist.top == "cro_tre":
+        simulator = "icarus"
+        sources = [netlist.path] + cell_models()
+    else:
+        simulator = "verilator"
+        sources = unit_sources(netlist, work) + cell_models()
+        log(f"{netlist.top} replaced by its netlist in the RTL of cro_tre, under Verilator")
     environment = dict(os.environ, CRO_BUILD=str(BUILD))
-    command = [sys.executable, Path(__file__).with_name("top_netlist.py"), netlist.path, work]
-    command += [str(path) for path in cell_models()]
+    command = [sys.executable, Path(__file__).with_name("top_netlist.py"), simulator, work]
+    command += [str(path) for path in sources]
     start = len(log.path.read_text())
-    code, seconds, _ = run(command, deadline, log, "cocotb on Icarus", env=environment,
+    code, seconds, _ = run(command, deadline, log, f"cocotb on {simulator}", env=environment,
                            cwd=REPO)
     verdict = [line for line in log.path.read_text()[start:].splitlines()
                if line.startswith("one_connection: ")]
     if code != 0 or not verdict:
-        raise Failure(verdict[-1] if verdict else f"cocotb ended without a verdict, log in {log.path}")
-    return f"one_connection passed on the netlist in {seconds:.0f} s"
+        raise Failure(verdict[-1] if verdict else
+                      f"cocotb ended without a verdict, log in {log.path}")
+    return f"one_connection passed on {simulator} in {seconds:.0f} s"
 
 
 def parse(arguments):

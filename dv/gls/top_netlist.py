@@ -9,17 +9,23 @@ for folder in (REPO / "dv" / "tests" / "top", REPO / "dv" / "model", REPO / "dv"
 
 import cro_sim  # noqa: E402
 
+VERILATOR_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+                  "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME", "-Wno-SPECIFYIGN", "-O2",
+                  "-j", "2", "--output-groups", "0"]
 
-def main(netlist, work, models):
+
+def main(simulator, work, sources):
     work = Path(work)
     results = work / "results.xml"
     results.unlink(missing_ok=True)
-    runner = cro_sim.get_runner("icarus")
+    runner = cro_sim.get_runner(simulator)
+    icarus = simulator == "icarus"
     runner.build(
-        sources=[Path(netlist)] + [Path(model) for model in models],
+        sources=[Path(source) for source in sources],
         hdl_toplevel="cro_tre",
         build_dir=work,
-        build_args=["-gno-specify"],
+        build_args=["-gno-specify"] if icarus else VERILATOR_ARGS,
+        includes=[] if icarus else [REPO / "rtl" / "pkg"],
         timescale=("1ns", "1ps"),
         always=True,
         log_file=work / "build.log",
@@ -31,6 +37,7 @@ def main(netlist, work, models):
             build_dir=work,
             test_dir=work,
             testcase=["one_connection"],
+            plusargs=[] if icarus else ["+verilator+rand+reset+2"],
             results_xml=str(results),
             log_file=work / "test.log",
         )
