@@ -1490,8 +1490,8 @@ followed by ``_`` or ``.``. For example, ``m0_axi_awaddr`` goes with ``m0_axi_aw
      - Every unit with a ``cro_stat_if`` port, each 16-bit amount under its own bit of ``inc``
 
 A multi-bit output without a valid is read by its receiver in every cycle (``now``, ``cfg.cfg``,
-the counters of cro_mem). The macro enables are checked because the macro models treat an X enable
-as low, so they would neither write nor read where the silicon can do either.
+the statistics outputs of cro_mem). The macro enables are checked because the macro models treat an
+X enable as low, so they would neither write nor read where the silicon can do either.
 
 Any sample that holds an X or Z bit fails the check, and the log lists the first sample of each
 signal. With the reset term of the D input of ``now[0]`` tied away in a copy of the ``cro_age``
@@ -1516,7 +1516,9 @@ of the same name. Because Icarus cannot read the RTL, this build runs under Veri
 evaluates the cells' UDP tables in two states. It therefore checks the function of the netlist but
 not the propagation of X. The bound checkers of ``dv/tests/top/tb.f`` are left out, because they
 refer to signals inside the replaced unit. ``cro_parse`` is instantiated once per port with
-different parameters, so the unit test is not implemented for it and fails.
+different parameters, so the unit test is not implemented for it and fails. With ``now[20]`` driven
+by a counter modulo three in a copy of the ``cro_age`` netlist, the unit test fails, because the
+connection's packets find their flow expired and leave on pass-through with ``REASON_NO_FLOW``.
 
 Memory and time
 ~~~~~~~~~~~~~~~
@@ -1524,7 +1526,8 @@ Memory and time
 Before Icarus starts, its peak memory is estimated as 64 MB plus 12 KB per cell of the flattened
 netlist, macros and physical-only cells included. A netlist whose estimate exceeds ``MemTotal`` in
 ``/proc/meminfo`` is refused, and the check fails. The figure covers the compile, which always
-needed more memory than the run.
+needed more memory than the run. The guard also applies to the unit test, whose Verilator build
+peaked at 2.0 GB with the cro_age_track netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1599,7 +1602,7 @@ machine, and nearly all of each is the Verilator build.
    * - cro_age_sweep, synthesized
      - 4,762
      - PASS
-     - SWEEP_TEST
+     - PASS, 6,003 cycles, 331 s
    * - cro_tcpst, synthesized
      - 16,993
      - PASS
@@ -1607,10 +1610,11 @@ machine, and nearly all of each is the Verilator build.
    * - cro_age_track, synthesized
      - 26,852
      - PASS
-     - TRACK_TEST
+     - PASS, 6,003 cycles, 1,979 s
 
-The routed netlists of cro_age_sweep, cro_tcpst and cro_age_track, the netlists of the other units
-and the netlist of ``cro_tre`` were not available, so neither check has been run on them.
+The layouts of cro_age_sweep and cro_tcpst stopped in clock tree synthesis, and the layout of
+cro_age_track had not finished, so cro_age is the only routed netlist checked. Neither check has
+been run on the other units or on a netlist of ``cro_tre``, none of which was available.
 
 CI targets
 ----------

@@ -161,7 +161,7 @@ def guard_memory(netlist, log):
     cells = netlist.cells()
     need = memory_estimate_mb(cells)
     total = memory_total_mb()
-    log(f"cells {cells}, Icarus estimate {need / 1024:.1f} GB, machine {total / 1024:.1f} GB")
+    log(f"cells {cells}, memory estimate {need / 1024:.1f} GB, machine {total / 1024:.1f} GB")
     if need > total:
         raise Failure(f"refused: {cells} cells need about {need / 1024:.1f} GB for Icarus, "
                       f"the machine has {total / 1024:.1f} GB")

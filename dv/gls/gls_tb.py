@@ -29,8 +29,8 @@ async def connection(bench):
     sent = bytes(conversation.sent[0])
     if delivered != sent:
         length = None if delivered is None else len(delivered)
-        bench.error(f"scanner received {length} bytes of the client's {len(sent)}, or "
-                    f"not in order")
+        bench.error(f"scanner stream of the client differs from the {len(sent)} bytes sent "
+                    f"({length} bytes received)")
     await bench.finish([conversation])
     cocotb.log.info(f"one_connection: {len(sent)} bytes in order at the scanner port after "
                     f"{bench.cycle} cycles, READY {bench.ready_cycles} cycles after enable")
