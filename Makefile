@@ -101,8 +101,11 @@ coverage:
 formal:
 	@CRO_BUILD=$${CRO_BUILD:-$(CURDIR)/$(BUILD)} JOBS=$(JOBS) bash dv/formal/run.sh
 
+# every unit laid out alone, smallest first; LAYOUTS="cro_age ..." runs some of
+# them (and fails, because the rest is missing), PNR_JOBS runs layouts side by side
 pnr:
-	@echo "pnr: not yet available: syn/config.mk has only been run through synthesis"; exit 1
+	@CRO_BUILD=$${CRO_BUILD:-$(CURDIR)/$(BUILD)} CRO_PNR_LAYOUTS="$(LAYOUTS)" \
+		CRO_PNR_JOBS="$(or $(PNR_JOBS),1)" bash syn/pnr.sh
 
 # BLACKBOX="cro_fcache ..." leaves units out of synthesis and timing
 synth:

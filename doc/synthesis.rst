@@ -574,6 +574,104 @@ their own row select (478.2 ps and 547.7 ps) and the stash from the table B row 
 (667.8 ps). The longer Yosys time of the second run is that of a busier machine, not of the
 design.
 
+Layout
+------
+
+``make pnr`` takes the design through the stock OpenROAD flow to a routed layout, one unit at a
+time. The whole design is about 3.7 million cells, far beyond what a layout run can hold, so
+every unit instance of ``cro_tre`` is laid out alone, from the same ``syn/config.mk`` and
+``syn/constraints.sdc`` that ``make synth`` uses. The two parsers are laid out separately
+(``cro_parse_0`` and ``cro_parse_1``), which gives fourteen layouts. The logic of ``cro_tre``
+itself (reset synchronizer, statistics mapping, AXI flattening, about 95 cells) sits in no
+unit and is timed only by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Content
+   * - ``syn/pnr.sh``
+     - Runs each layout (synthesis, die sizing, the flow to ``finish``, the checks), then the
+       gate-level checks, then the report
+   * - ``syn/pnr_check.tcl``
+     - Reads the final database with its extracted parasitics and writes the figures the report
+       judges
+   * - ``syn/pnr_report.py``
+     - Sizes the die of a layout, and judges and prints the results
+   * - ``syn/cts_repair.tcl``
+     - Timing repair after the clock tree, in place of the flow's own (below)
+
+``make pnr`` runs every layout, smallest first, and passes only when all of them pass and the
+gate-level checks pass. ``make pnr LAYOUTS="cro_age cro_tcpst"`` runs some of them, and then
+fails, because the others are missing. ``PNR_JOBS=2`` runs two layouts at once, each on half the
+cores. Each layout is written to ``$CRO_BUILD/pnr/<layout>``, with ``status.txt``, the flow log
+``flow.log``, the figures ``check.txt``, the routed netlist ``netlist.v`` and the flow's own
+``logs``, ``reports`` and ``results``. The report is ``$CRO_BUILD/pnr/report.txt``.
+
+Units as tops
+~~~~~~~~~~~~~
+
+A unit has SystemVerilog interface ports, which the slang front end refuses on a top module.
+``syn/pnr.sh`` therefore runs the read step of the flow on ``cro_tre`` (``CRO_READ=1``), and the
+hook ``syn/blackbox.tcl`` keeps the unit's instance as the top and renames it to the unit's name
+(``CRO_UNIT``, and ``CRO_UNIT_INDEX`` for the second parser). The rest of the flow runs with the
+unit as ``DESIGN_NAME``. The unit's parameters are those of its instance in ``cro_tre``, so each
+layout is the full-size unit. cro_seg is mapped in parts, as in ``make synth``, and the other
+units are flattened.
+
+Every port of the unit gets the budgets of ``syn/constraints.sdc``: 859 ps maximum and 50 ps
+minimum input delay, 859 ps maximum and -50 ps minimum output delay, the ``BUFx2`` driving cell
+and the 4 fF load. A path between two units therefore has a third of the cycle on each side. The
+clock is propagated after the clock tree, and setup and hold are checked at the WC and BC corners.
+
+Floorplan
+~~~~~~~~~
+
+The die is square. Its side is the larger of the side at 40% utilization plus a 2 um margin on
+each side, and the side that holds the unit's ports on two layers per edge (M4 and M6 on the left
+and right edges, M5 and M7 on the top and bottom) at 17.9 pins per micron of edge, filled to 85%.
+Most units have thousands of ports, nearly 4,000 of them the configuration bus, so the small units
+are sized by their pins.
+
+Hold repair
+~~~~~~~~~~~
+
+A unit registers most of its inputs. An input reaches its flop 50 ps after the clock edge at the
+port, while the clock reaches the flop after the insertion delay of the tree (112 to 146 ps at BC
+in cro_age_sweep), so at the BC corner every registered input needs hold delay. The platform's
+list of cells not to use takes in the ASAP7 hold buffers (``HB1xp67`` to ``HB4xp67``), and the
+flow's repair after the clock tree stops at buffers for 20% of the instances. With ``BUFx2``
+alone, cro_age_sweep stopped at that limit with 1,308 buffers and a hold slack of -84 ps, and
+cro_tcpst, with 1,724 failing endpoints, had inserted 15,642 buffers and was still at -88.9 ps
+when it was stopped. The flow's repair is therefore skipped (``SKIP_CTS_REPAIR_TIMING``), and
+``syn/cts_repair.tcl`` runs the same repair with the hold buffers allowed and a limit of 100%,
+followed by the same detailed placement. cro_tcpst then met hold at the clock tree with 5,484
+buffers (12.6% more area).
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Passes when
+   * - Routing
+     - No signal net with two or more pins is without a wire in ``6_final.odb``
+   * - Router DRC
+     - ``5_route_drc.rpt`` of the detailed router lists no violation (the report must exist)
+   * - Setup and hold
+     - The worst setup and the worst hold slack at WC and at BC are not negative, with the
+       parasitics extracted into ``6_final.spef`` and the clock propagated
+   * - Memory
+     - The layout's estimated memory, 1 GB plus 0.3 GB per 1,000 cells after synthesis, fits the
+       machine's memory divided by ``PNR_JOBS``. A layout that does not fit is not run and fails
+   * - Gate level
+     - ``dv/gls/run.sh`` passes on every routed unit netlist (X check) and on the netlist of
+       ``make synth`` (X check and one top-level test), see :doc:`verification`
+
 SRAM
 ----
 

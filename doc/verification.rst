@@ -1416,8 +1416,8 @@ unit, whose interface ports Yosys has flattened into ports such as ``rd.req_vali
 
    bash dv/gls/run.sh <netlist.v> --check x|test|all [--top <module>]
 
-``make pnr`` runs the X check on the routed netlist of every unit it lays out, and both checks on
-the netlist of ``make synth``. The work files go to ``$CRO_BUILD/gls/<top>`` (``build/gls`` by
+``make pnr`` runs both checks on the routed netlist of every unit it lays out, and on the
+netlist of ``make synth``. The work files go to ``$CRO_BUILD/gls/<top>`` (``build/gls`` by
 default), and the log of a run to ``<check>.log`` there. The last line of the output is the
 summary, ``gls: <check> PASS|FAIL <reason>``. The exit status is 0 only if every requested check
 ran and passed. A check that cannot run, because a tool, file or model is missing, the memory
@@ -1674,7 +1674,7 @@ and then calls ``make ci``.
      - See :doc:`synthesis`
      - no
    * - pnr
-     - Not available. The target prints the reason and fails.
+     - Lays out every unit and runs the gate-level checks, see :doc:`synthesis`, Layout
      - no
 
 Coverage
@@ -1785,10 +1785,9 @@ The following parts of the verification flow do not exist yet:
   `Formal proofs`_). Block ownership in cro_buf is bounded, not proved by induction.
 * A top-level test on a netlist of the whole design. Icarus would need about 43 GB for it (see
   `Gate-level checks`_), so it has only been run with one unit at a time in gates.
-* Layout. ``make pnr`` fails. ``make synth`` and ``make sram`` exist (:doc:`synthesis`), and
-  cro_parse, cro_buf, cro_tcpst, cro_mem, cro_csr, the aging modules, cro_emit, cro_flow,
-  cro_fcache, cro_frag and cro_seg have been synthesized and timed unit by unit before placement. A unit without a run in :doc:`synthesis`
-  has not been timed.
+* Layout of every unit. ``make pnr`` lays out one unit at a time (:doc:`synthesis`, Layout), and
+  only the units listed there have been laid out. The other units have been synthesized and timed
+  before placement only.
 * Linking of reassembled datagrams. cro_seg copies a stored datagram's bytes rather than
   linking its chain (:doc:`seg`, Limitations), so no test checks that a chain's blocks end up in
   a segment.

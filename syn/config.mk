@@ -1,5 +1,18 @@
+# CRO_UNIT lays out one unit instance (CRO_UNIT_INDEX picks the instance of a
+# unit placed twice) under the layout name CRO_LAYOUT. units have interface
+# ports, which the slang front end refuses on a top, so the read step
+# elaborates cro_tre (CRO_READ=1) and keeps the one instance as the top
+CRO_LAYOUT ?= $(CRO_UNIT)
+ifeq ($(strip $(CRO_UNIT)),)
 export DESIGN_NAME     = cro_tre
 export DESIGN_NICKNAME = cro_tre
+else ifeq ($(CRO_READ),1)
+export DESIGN_NAME     = cro_tre
+export DESIGN_NICKNAME = $(CRO_LAYOUT)
+else
+export DESIGN_NAME     = $(CRO_UNIT)
+export DESIGN_NICKNAME = $(CRO_LAYOUT)
+endif
 export PLATFORM        = asap7
 
 CRO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -52,13 +65,21 @@ SEG_PARTS = \
 	cro_seg_store$$cro_tre.u_seg.u_store \
 	cro_seg_store_port$$cro_tre.u_seg.u_store.g_port[0].u_port \
 	cro_seg_store_port$$cro_tre.u_seg.u_store.g_port[1].u_port
+ifeq ($(strip $(CRO_UNIT)),)
 export SYNTH_HIERARCHICAL = 1
-ifneq ($(strip $(CRO_BLACKBOX)),)
-export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl
-endif
 export SYNTH_KEEP_MODULES = $(foreach unit,$(UNIT_INSTANCES),\
 	$(if $(filter $(word 1,$(subst $$, ,$(unit))),$(CRO_BLACKBOX)),,$(unit))) \
 	$(if $(filter cro_seg,$(CRO_BLACKBOX)),,$(SEG_PARTS))
+else
+export CRO_UNIT_INSTANCE = $(word $(or $(CRO_UNIT_INDEX),1),$(filter $(CRO_UNIT)$$%,$(UNIT_INSTANCES)))
+ifeq ($(CRO_UNIT),cro_seg)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = $(SEG_PARTS)
+endif
+endif
+ifneq ($(strip $(CRO_BLACKBOX) $(CRO_UNIT)),)
+export SYNTH_CANONICALIZE_TCL = $(CRO_ROOT)/syn/blackbox.tcl
+endif
 
 # macros
 MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
@@ -78,3 +99,14 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT  = 100
+
+# clock tree
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(CRO_ROOT)/syn/cts_repair.tcl
+
+# a unit alone has thousands of ports, mostly the configuration bus, so its
+# pins take two layers on each side
+ifneq ($(strip $(CRO_UNIT)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif

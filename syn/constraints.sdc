@@ -1,5 +1,3 @@
-current_design cro_tre
-
 # clock, in picoseconds
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]

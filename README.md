@@ -70,8 +70,7 @@ their proofs run again, none waived).
 | `make measure` | the measured targets at full length (line rate at 0%, 5% and 10% out of order, block fill, the scattered-pool drain, the 2^10 and 2^12 table fills, and the eight-round stalled-scanner run), figures in `build/results/` (outside CI) |
 | `make sram` | every RAM wrapper with its depth, width and macros, and the macros and on-chip SRAM bits of each unit, from an elaboration of `cro_tre` with the RAM macros (outside CI, under a minute) |
 | `make synth [BLACKBOX="<unit> ..."]` | Yosys and the OpenROAD flow synthesize `cro_tre` for ASAP7 with the RAMs on fakeram macros, OpenSTA times it at the slow corner, and a report gives cells, SRAM bits and worst slack per unit (outside CI, `doc/synthesis.rst`) |
-
-`make pnr` is not set up yet and fails with a message saying so.
+| `make pnr [LAYOUTS="<layout> ..."] [PNR_JOBS=<n>]` | every unit of `cro_tre` laid out alone by the OpenROAD flow for ASAP7, from the config and SDC of `make synth`, and judged on unrouted nets, router DRC and setup and hold slack at WC and BC; then the gate-level checks of `dv/gls` on each routed netlist and on the netlist of `make synth`. It fails when a layout or check fails or was not run (outside CI, `doc/synthesis.rst`, Layout) |
 
 ## Measured results
 
