@@ -634,6 +634,10 @@ and right edges, M5 and M7 on the top and bottom) at 17.9 pins per micron of edg
 Most units have thousands of ports, nearly 4,000 of them the configuration bus, so the small units
 are sized by their pins.
 
+The RAM macros are placed by the flow's macro placer with a halo of 5 um
+(``MACRO_PLACE_HALO``). With a halo of 2 um the macros of cro_buf were stacked 4.5 um apart, and
+the power grid step stopped because it could not fill those channels (``PDN-0179``).
+
 Hold repair
 ~~~~~~~~~~~
 

@@ -97,7 +97,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+# a halo of 2 um left channels of 4.5 um between the RAM macros of cro_buf,
+# which the power grid could not fill
+export MACRO_PLACE_HALO = 5 5
 export TNS_END_PERCENT  = 100
 
 # clock tree
