@@ -650,7 +650,9 @@ alone, cro_age_sweep stopped at that limit with 1,308 buffers and a hold slack o
 cro_tcpst, with 1,724 failing endpoints, had inserted 15,642 buffers and was still at -88.9 ps
 when it was stopped. The flow's repair is therefore skipped (``SKIP_CTS_REPAIR_TIMING``), and
 ``syn/cts_repair.tcl`` runs the same repair with the hold buffers allowed and a limit of 100%,
-followed by the same detailed placement. cro_tcpst then met hold at the clock tree with 5,484
+followed by the same detailed placement. Hold is repaired to a slack of 20 ps
+(``HOLD_SLACK_MARGIN``), because the routed wires change the BC delays after the repair: with
+no margin, cro_age_sweep met hold after the clock tree and ended at -1.2 ps at BC after routing. cro_tcpst then met hold at the clock tree with 5,484
 buffers (12.6% more area).
 
 Checks

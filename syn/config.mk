@@ -102,8 +102,10 @@ export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 5 5
 export TNS_END_PERCENT  = 100
 
-# clock tree
+# clock tree. hold is repaired to 20 ps above zero, because the routed wires
+# change the fast-corner delays after the repair
 export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN      = 20
 export POST_CTS_TCL           = $(CRO_ROOT)/syn/cts_repair.tcl
 
 # a unit alone has thousands of ports, mostly the configuration bus, so its

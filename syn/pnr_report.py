@@ -12,9 +12,9 @@ CORE_MARGIN_UM = 2.0
 PIN_SLOTS_PER_UM = 17.9
 PIN_FILL = 0.85
 # layout memory on ASAP7: 18 GB for 60,000 cells, and the detailed router of a
-# unit with thousands of pins on a small die needs about 0.6 GB per 1,000 pins
+# unit with thousands of pins on a small die needs about 1 GB per 1,000 pins
 MEMORY_GB_PER_KCELL = 0.3
-MEMORY_GB_PER_KPIN = 0.6
+MEMORY_GB_PER_KPIN = 1.0
 MEMORY_BASE_GB = 1.0
 CORNERS = ("WC", "BC")
 CHECK_KEYS = ["unrouted", "drc", "instances", "macros", "die_um"] + [
