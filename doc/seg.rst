@@ -332,8 +332,9 @@ threaded through ``ready_next`` of their headers: the tail's header is written w
 (a link request through the array pipe) and the head is read back when the on-chip list has room
 (an unlink request), one link request per lane at a time. A push therefore never waits for a pop,
 and pops run from the on-chip list. Arrays that wait to be threaded sit in a queue of 16 per lane,
-and operations, commits, reports and counts are admitted only while it has room. Link and unlink
-requests, which empty that queue, are not held by it. A pop
+and operations, commits, reports and counts are admitted only while it has room for every push
+that the requests already admitted still owe (`Array pipe`_). Link and unlink requests, which empty
+that queue, are not held by it. A pop
 reads the array through the array pipe, forms ``drain_t`` from the header and the head segment
 (start, the published stop, the first leaf, entry 1, skip 0, and with a gap the bytes from
 ``delivered`` to the start in ``gap_bytes``) and marks the drain running. The
@@ -475,6 +476,15 @@ wait only for the park queue. Operations, and commits that flushed for the quota
 empty second-pass queue, because they may go round again. The margins are listed below. A request
 taken in stage 0 is counted with those in flight.
 
+Pushes to the ready lists are counted per request instead (``push_owed``), because a request can
+park in the miss engine for any length of time. From its admission until its last pass leaves
+stage 3, an operation, commit, report or count owes one push, and a deletion or valid RST with a
+peer direction to flush, or a commit that flushed for the quota, owes two. A request keeps what it
+owes while it is parked or goes round again, so a retry or second pass never waits for the spill
+queues. A deletion that waits for the dying table owes nothing until it is taken from its queue,
+which it is only while the spill queues have room, so the drain-done reports that release the
+table are still admitted while it waits.
+
 .. list-table:: Admission margins
    :header-rows: 1
    :widths: 24 10 26 40
@@ -497,8 +507,8 @@ taken in stage 0 is counted with those in flight.
      - Stage 1, the request taken and four second passes. Requests park only in stage 1.
    * - Spill queue, per lane
      - 16
-     - 9 or fewer queued
-     - One push from each request in flight to the lane
+     - Queued arrays and owed pushes together 13 or fewer
+     - The pushes owed, one push in stage 4 and two for the request taken
    * - Second passes
      - 4
      - Empty
@@ -1169,7 +1179,8 @@ Checkers
        equal to stop and exactly one of abort and end_of_stream set; every stream end was counted
        when its operation was admitted; only a deletion waits for the dying table, and its queue
        never overflows; ``data_room`` implies the room that admits a data operation and falls
-       only in a cycle in which an operation is admitted.
+       only in a cycle in which an operation is admitted; every push to a ready list was owed by
+       its request, and no request releases more than it owes.
    * - ``cro_seg_back_chk``
      - Pops stay within the granted reservation and all are taken before the commit; one
        reservation at a time; reservation and plan allocation hold until taken; items follow the
@@ -1371,7 +1382,7 @@ against the plans the stand-in has reported: it may cover only bytes whose plans
      - Eight flows on 16 arrays, every idle direction of one cache line offered back to back and
        then those of the next line, with deletions, so that requests stall, evict and fetch behind
        earlier requests to the same line
-   * - ``full_rooms`` (``test_seg_pipe_rooms``, expected failure)
+   * - ``full_rooms`` (``test_seg_pipe_rooms``)
      - Pops of both lanes held, 40 drains on lane 0 and 20 open streams on lane 1, plan reports
        held and then released in a burst, deletions that fill the stream ends of lane 1 and the
        dying table while packets keep the operation port busy: every operation answered and every
@@ -1401,11 +1412,6 @@ Limitations
 
 * The unit testbench drives the control half with a stand-in for the store engine. The two halves
   run together only at the top level.
-* A retry of a report, count or commit from the miss engine that finds the spill queue without
-  room is taken through the branch for retried operations, which checks no room, so a drain can
-  be pushed into a full spill queue. ``full_rooms`` reaches this with a burst of plan reports while
-  the ready list spills, and ``a_enter_room`` of ``cro_seg_ctrl_chk`` stops it. This cause was
-  found by reading the selection of stage 0 and has not been confirmed by a run.
 * Line rate at 5% and 10% out of order is not met. The full-length runs of
   ``test_line_rate_out_of_order`` stop ingress for 0 and 103 cycles of 29,766 at 5%, and for 0
   and 318 cycles of 29,455 at 10%. At 10% the stalls begin when the operations in the unit hold

@@ -21,6 +21,9 @@ module cro_seg_front_chk
     input drain_t     end_drain,
     input logic [5:0] ends_owed,
     input logic [1:0] ends_done,
+    input logic [4:0] push_owed,
+    input logic [1:0] pushes_done,
+    input logic       push_valid,
     input logic       end_room,
     input logic       data_room,
     input logic       op_ready,
@@ -91,6 +94,12 @@ module cro_seg_front_chk
   // every stream end is counted at admission, and only deletions wait for the dying table
   a_ends_counted :
   assert property (@(posedge clk) disable iff (!rst_n) 6'(ends_done) <= ends_owed);
+  // every push to a ready list was counted at admission, so its spill queue has room for it
+  a_pushes_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(pushes_done) <= push_owed);
+  a_push_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> $past(pushes_done) != '0);
+
   a_parked_deletion :
   assert property (@(posedge clk) disable iff (!rst_n)
       park_delete |-> s3_req.kind == REQ_OP && s3_req.op.op == SEG_DELETE && parked_count < 3'd5);
@@ -126,6 +135,9 @@ bind cro_seg_front cro_seg_front_chk #(
     .end_drain     (end_drain),
     .ends_owed     (ends_owed),
     .ends_done     (ends_done),
+    .push_owed     (push_owed),
+    .pushes_done   (pushes_done),
+    .push_valid    (push_valid),
     .end_room      (end_room),
     .data_room     (data_room),
     .op_ready      (op_ready),

@@ -64,6 +64,7 @@ module cro_seg_ctrl
   logic                     pop_ready;
   logic                     room;
   logic                     push_room;
+  logic       [4:0]         push_owed;
   seg_ptr_t   [LINES-1:0]   line_array;
   logic       [LINES-1:0]   line_valid;
   logic                     park_valid;
@@ -208,6 +209,7 @@ module cro_seg_ctrl
       .back_room           (back_room),
       .gram_room           (gram_room),
       .push_room           (push_room),
+      .push_owed           (push_owed),
       .park_room           (miss_room),
       .dying_room          (dying_room),
       .end_free            (end_free),
@@ -435,6 +437,7 @@ module cro_seg_ctrl
       .push_valid    (push_valid),
       .push_lane     (push_lane),
       .push_array    (push_array),
+      .owed          (push_owed),
       .room          (ready_room),
       .pop_valid     (pop_valid),
       .pop_ready     (pop_ready),

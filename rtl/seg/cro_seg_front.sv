@@ -42,6 +42,7 @@ module cro_seg_front
     input  logic                       back_room,
     input  logic                       gram_room,
     input  logic                       push_room,
+    output logic       [4:0]           push_owed,
     input  logic                       park_room,
     input  logic                       dying_room,
     input  logic       [4:0]           end_free,
@@ -250,7 +251,7 @@ module cro_seg_front
     end else if (again_valid_q) begin
       pick        = again_req;
       again_ready = take;
-    end else if (parked_valid && dying_room) begin
+    end else if (parked_valid && dying_room && push_room) begin
       pick         = parked_req;
       parked_ready = take;
     end else if (retry_valid) begin
@@ -278,6 +279,21 @@ module cro_seg_front
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // a deletion or valid rst with a peer to flush can push twice, and so can a commit that
+  // flushed, whose packet goes round again
+  function automatic logic [1:0] pushes(seg_req_t request, seg_commit_t held);
+    case (request.kind)
+      REQ_OP: begin
+        return 2'd1 + 2'(!request.peer && request.op.op inside {SEG_FLUSH_ALL, SEG_DELETE} &&
+                         (request.op.peer_seg_valid || request.op.peer_open));
+      end
+      REQ_COMMIT: return 2'd1 + 2'(held.outcome == STORE_FLUSHED);
+      REQ_REPORT, REQ_COUNT: return 2'd1;
+      REQ_POP, REQ_EVICT, REQ_FILL, REQ_LINK, REQ_UNLINK: return 2'd0;
+      default: return 2'd0;
+    endcase
+  endfunction
+
   // a drain-done report of a stream end names no array
   function automatic logic leafless(logic [31:0] detail);
     drain_done_t report;
@@ -662,6 +678,24 @@ module cro_seg_front
   );
 
   assign again_free = again_count == '0;
+
+  // pushes owed to the ready lists
+  // Retries and second passes keep what their first pass owed, so they never wait for the spill
+  // queues. A deletion that waits for the dying table owes nothing until it is taken again.
+  logic       pushes_fresh;
+  logic [1:0] pushes_done;
+
+  assign pushes_fresh = commit_ready || report_ready || count_ready || op_ready || parked_ready;
+  assign pushes_done = !s3_valid ? 2'd0 :
+      pushes(s3_req, commit) - (again_in ? pushes(again_in_req, commit) : 2'd0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_owed <= '0;
+    end else begin
+      push_owed <= push_owed + 5'(pushes_fresh ? pushes(pick, commit) : 2'd0) - 5'(pushes_done);
+    end
+  end
 
   // Deletions that found the dying table full wait here, apart from the second passes, and go
   // round again only once the table has room, so every other request keeps flowing.

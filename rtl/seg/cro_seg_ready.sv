@@ -13,6 +13,7 @@ module cro_seg_ready
     input  logic             push_valid,
     input  logic             push_lane,
     input  seg_ptr_t         push_array,
+    input  logic [4:0]       owed,
     output logic             room,
     // pops through the array pipe, which read the drain from the array
     output logic             pop_valid,
@@ -123,6 +124,7 @@ module cro_seg_ready
         .rst_n     (rst_n),
         .push_valid(push_valid && push_lane == 1'(unsigned'(l))),
         .push_array(push_array),
+        .owed      (owed),
         .room      (enter_room[l]),
         .list_valid(spill_list_valid[l]),
         .list_array(spill_list_array[l]),

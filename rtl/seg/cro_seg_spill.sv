@@ -9,6 +9,7 @@ module cro_seg_spill
     // arrays whose drain is ready, in order
     input  logic     push_valid,
     input  seg_ptr_t push_array,
+    input  logic [4:0] owed,
     output logic     room,
     // the lane's on-chip list
     output logic     list_valid,
@@ -66,8 +67,9 @@ module cro_seg_spill
       .count    (enter_count)
   );
 
-  // requests in flight to the lane can each still push one
-  assign room = enter_count <= ENTER_COUNT_W'(unsigned'(ENTER_DEPTH - 7));
+  // Room is kept for every push owed. One more push can be in stage 4, and the request taken can
+  // owe two.
+  assign room = 6'(enter_count) + 6'(owed) <= 6'(unsigned'(ENTER_DEPTH - 3));
   assign spilled = count != '0;
 
   // the on-chip list takes arrays directly while nothing is spilled

@@ -1,7 +1,5 @@
 from pathlib import Path
 
-import pytest
-
 import cro_sim
 from cro_model import layout as L
 from cro_model.seg_unit_model import DirectionModel
@@ -39,15 +37,11 @@ def test_seg_pipe():
                 module_dir=HERE, testcase=["one_array", "shared_line"])
 
 
-@pytest.mark.xfail(strict=True, raises=AssertionError,
-                   reason="a burst of plan reports while the ready list spills pushes a drain "
-                          "into a full spill queue (a_enter_room)")
 def test_seg_pipe_rooms():
     """Admission while a held scanner fills the spill queue, the stream ends of a lane and the
     dying table."""
-    cro_sim.run_known_failure("seg_pipe_rooms", "tb_cro_seg", SOURCES, "seg_pipe_tb",
-                              parameters=PIPE_PARAMETERS, module_dir=HERE,
-                              testcase=["full_rooms"])
+    cro_sim.run("seg_pipe_rooms", "tb_cro_seg", SOURCES, "seg_pipe_tb", parameters=PIPE_PARAMETERS,
+                module_dir=HERE, testcase=["full_rooms"])
 
 
 def payload(offset, length, version=0):

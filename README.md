@@ -188,7 +188,6 @@ their stimulus in the unit and top-level tests named.
 | `test_top_mixed.py::test_mixed_fragments` fails at the length `make measure` runs (`CRO_MEASURE=1`, 64 flows a round): `STAT_EVENT_OVERFLOWS` reaches 119 and events of kind `EVENT_RETRANS_DIFFER` that the model raises are missing. It fails the same way at commit be99488, before the changes of this release. The length of `make test` passes | events that find the queue full are lost and counted, as the specification allows, and the testbench expects every event the model raises. Whether the bench reads the queue too slowly at this length or the queue fills for another reason was not traced |
 | On-chip SRAM is 7,107,008 bits in macros, 1,107,008 over the 6 Mbit target (`make sram`, R25) | the record cache takes 4.55 Mbit; the store payload buffers, plan rings, drain read rings, lane side stores and the wider lane FIFOs were not in the budget, and small arrays of 16 or fewer entries leave most of their macros empty. The proposals of `doc/synthesis.rst` (the store engine reading from the packet ring, and the cro_seg and cro_emit arrays) would save about 394 kbit and leave about 766 kbit. A 256-beat packet ring would save 262,144 bits more, but it fills behind the store path at 5% out of order (502 and 41 backpressure cycles in `test_line_rate_out_of_order[5]` under `make measure`) |
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
-| A retry of a report, count or commit that finds the ready list's spill queue without room is taken through the stage-0 branch for retried operations, which checks no room, so a drain can be pushed into a full spill queue, where it is lost (`unit/seg/test_seg_random.py::test_seg_pipe_rooms`, expected failure: a burst of plan reports while the ready list spills, stopped by `a_enter_room`) | the cause was found by reading stage 0 of `cro_seg_front` and has not been confirmed by a run. Links and unlinks, which empty the spill queue, must keep passing that branch |
 | Longer runs of the random bench of cro_seg fail checks that the default seeds of `make test` pass. A sweep of seeds 21 to 40 and serial seeds 23 and 24 at 4,000 operations (`SEG_RANDOM_SEEDS`, `SEG_RANDOM_SERIAL_SEEDS`, `SEG_RANDOM_OPS` of `unit/seg/test_seg_random.py::test_seg_random`) fails seed 24 on this release, where the bench's model raises "9 segments" while it builds a packet. Which seeds fail moves with the timing of the pipe, and the same sweep on the RTL before the array pipe had four stages also failed on a drain popped as live while an in-order packet with a FIN was in flight, whose extension then carried end_of_stream, and on one packet refused with reason 15 where the model stores it | the first two are in the bench: its model, and its pop check, which excuses the race above for abort only. The refusal was not traced |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
