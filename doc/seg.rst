@@ -478,7 +478,7 @@ taken in stage 0 is counted with those in flight.
 
 Pushes to the ready lists are counted per request instead (``push_owed``), because a request can
 park in the miss engine for any length of time. From its admission until its last pass leaves
-stage 3, an operation, commit, report or count owes one push, and a deletion or valid RST with a
+stage 4, an operation, commit, report or count owes one push, and a deletion or valid RST with a
 peer direction to flush, or a commit that flushed for the quota, owes two. A request keeps what it
 owes while it is parked or goes round again, so a retry or second pass never waits for the spill
 queues. A deletion that waits for the dying table owes nothing until it is taken from its queue,
@@ -507,8 +507,8 @@ table are still admitted while it waits.
      - Stage 1, the request taken and four second passes. Requests park only in stage 1.
    * - Spill queue, per lane
      - 16
-     - Queued arrays and owed pushes together 13 or fewer
-     - The pushes owed, one push in stage 4 and two for the request taken
+     - Queued arrays and owed pushes together 14 or fewer
+     - The pushes owed and two for the request taken
    * - Second passes
      - 4
      - Empty

@@ -278,14 +278,14 @@ cro_seg
 cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`` keeps cro_seg alone. Mapped as one
 netlist, abc was killed for want of memory after 39 minutes (the Yosys process held 10.5 GB).
 Mapped in parts, the run takes about 15 to 20 minutes and 2.3 GB. On this release's cro_seg it
-gives 787,299 cells and a worst slack of -6,569.1 ps, with 4,667 of 118,879 endpoints failing.
+gives 788,009 cells and a worst slack of -6,568.6 ps, with 4,823 of 118,886 endpoints failing.
 
 The worst paths end at the decision register of stage 2 of the array pipe in ``cro_seg_front``.
 They start at the fetch slots of ``cro_seg_miss`` and pass the fill image and the owner test, and
 227 of their 252 cells (8.2 ns) are in the case decision (``cro_seg_decide``). Stage 3, which
 applies the decision, settles the line and writes it with the line flags and the parking queues,
-fails by up to 2,149.2 ps over about 105 cells. Before placement one buffer drives the write
-enable of every macro of the line array, which takes 764 ps of the path into it. The case
+fails by up to 1,699.2 ps over about 104 cells. Before placement one buffer drives the write
+enable of every macro of the line array, which takes 284 ps of the path into it. The case
 decision must be spread over more than one cycle.
 
 Units synthesized alone

@@ -22,7 +22,7 @@ module cro_seg_front_chk
     input logic [5:0] ends_owed,
     input logic [1:0] ends_done,
     input logic [4:0] push_owed,
-    input logic [1:0] pushes_done,
+    input logic [1:0] pushes_released,
     input logic       push_valid,
     input logic       end_room,
     input logic       data_room,
@@ -96,9 +96,9 @@ module cro_seg_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) 6'(ends_done) <= ends_owed);
   // every push to a ready list was counted at admission, so its spill queue has room for it
   a_pushes_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) 5'(pushes_done) <= push_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(pushes_released) <= push_owed);
   a_push_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> $past(pushes_done) != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> pushes_released != '0);
 
   a_parked_deletion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,7 +136,7 @@ bind cro_seg_front cro_seg_front_chk #(
     .ends_owed     (ends_owed),
     .ends_done     (ends_done),
     .push_owed     (push_owed),
-    .pushes_done   (pushes_done),
+    .pushes_released(pushes_released),
     .push_valid    (push_valid),
     .end_room      (end_room),
     .data_room     (data_room),

@@ -681,9 +681,12 @@ module cro_seg_front
 
   // pushes owed to the ready lists
   // Retries and second passes keep what their first pass owed, so they never wait for the spill
-  // queues. A deletion that waits for the dying table owes nothing until it is taken again.
+  // queues. A deletion that waits for the dying table owes nothing until it is taken again. A pass
+  // releases what it owed from stage 4, in the cycle its push enters the spill queue, which keeps
+  // stage 3 off the count.
   logic       pushes_fresh;
   logic [1:0] pushes_done;
+  logic [1:0] pushes_released;
 
   assign pushes_fresh = commit_ready || report_ready || count_ready || op_ready || parked_ready;
   assign pushes_done = !s3_valid ? 2'd0 :
@@ -691,9 +694,12 @@ module cro_seg_front
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      push_owed <= '0;
+      push_owed       <= '0;
+      pushes_released <= '0;
     end else begin
-      push_owed <= push_owed + 5'(pushes_fresh ? pushes(pick, commit) : 2'd0) - 5'(pushes_done);
+      push_owed <= push_owed + 5'(pushes_fresh ? pushes(pick, commit) : 2'd0) -
+          5'(pushes_released);
+      pushes_released <= pushes_done;
     end
   end
 

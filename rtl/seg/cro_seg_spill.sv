@@ -67,9 +67,8 @@ module cro_seg_spill
       .count    (enter_count)
   );
 
-  // Room is kept for every push owed. One more push can be in stage 4, and the request taken can
-  // owe two.
-  assign room = 6'(enter_count) + 6'(owed) <= 6'(unsigned'(ENTER_DEPTH - 3));
+  // room for every push owed, and two for the request taken
+  assign room = 6'(enter_count) + 6'(owed) <= 6'(unsigned'(ENTER_DEPTH - 2));
   assign spilled = count != '0;
 
   // the on-chip list takes arrays directly while nothing is spilled
