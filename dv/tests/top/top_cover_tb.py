@@ -129,8 +129,13 @@ async def root_node_full(dut):
     # reads its 31 leaves from DRAM
     others = [with_body(Conversation(rng, f"evict{index}", client_port=index & 1,
                                      server_port=index & 1), (1000, 0)) for index in range(40)]
-    await bench.run([other.handshake() + spans(other, 0, [(0, 100), (500, 800)])
-                     for other in others])
+    await bench.run([other.handshake() + spans(other, 0, [(0, 100)]) for other in others])
+    await bench.settle()
+
+    # the streams are opened first so that their context writes are done before the evictions.
+    # A context write wins the port between the beats of a write-back and splits its burst, and
+    # the shadow only trusts an array written back in one burst.
+    await bench.run([spans(other, 0, [(500, 800)]) for other in others])
     await bench.settle()
     if not any(len(leaves) == 31 for leaves in bench.shadow.leaf_counts.values()):
         bench.error("the walk never read the full root's leaves from DRAM")
