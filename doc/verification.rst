@@ -2317,7 +2317,11 @@ T targets, R design-review findings, M Murphi counterexamples and X reset requir
        arrays whose DRAM copy is current are walked to their blocks and compared with the
        model. At the end every delivered byte must match the model at its offset, with the
        model's gap markers and stream ends, and counters, events and gauges must match too.
-       ``test_stall_random_2`` is an expected failure, listed under known issues in the README.
+       A quota flush whose block count exceeds the model's, with the same cause, is kept apart
+       as the check ``queued_blocks`` (``test_stall_random_1_queued`` and
+       ``test_stall_random_2_queued``), because the model leaves out the tail leaf of a drain
+       still running at the flush. ``test_stall_random_1_queued`` is an expected failure,
+       listed under known issues in the README.
    * - C31
      - Nine segments at or before the in-order point of a direction whose drains cannot start
      - test: ``top/test_top_stall.py::test_stall_nine_segments`` (``POOL_BLOCKS`` 16,384, the

@@ -1,4 +1,5 @@
 from test_top import known, run_checked
+from test_top_age import expect
 
 MODULE = "top_stall_tb"
 
@@ -8,9 +9,17 @@ def test_stall_nine_segments():
 
 
 def test_stall_random_1():
-    run_checked("stall_random_1", module=MODULE)
+    expect("stall_random_1", "stall_random_1_queued", "stall_random_1", MODULE)
 
 
-@known("EVENT_QUOTA_FLUSH of flow 0x24 dir 0 carries 511 blocks, the model gives 497")
+@known("EVENT_QUOTA_FLUSH of flow 0x11 dir 0 carries 486 blocks, the model gives 483")
+def test_stall_random_1_queued():
+    expect("stall_random_1", "stall_random_1_queued", "stall_random_1_queued", MODULE)
+
+
 def test_stall_random_2():
-    run_checked("stall_random_2", module=MODULE)
+    expect("stall_random_2", "stall_random_2_queued", "stall_random_2", MODULE)
+
+
+def test_stall_random_2_queued():
+    expect("stall_random_2", "stall_random_2_queued", "stall_random_2_queued", MODULE)

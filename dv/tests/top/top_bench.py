@@ -820,12 +820,37 @@ class Bench:
         for event in self.model.events:
             flow_id = 0 if event.flow is None else self.binding.get(event.flow.number, -1)
             expected[(event.kind, flow_id, event.dir, event.seq, event.detail)] += 1
+        self._queued_blocks(expected, seen)
         for event, count in (expected - seen).items():
             self.error(f"event missing: kind {event[0]} flow {event[1]:#x} dir {event[2]} "
                        f"seq {event[3]:#x} detail {event[4]:#x} (x{count})")
         for event, count in (seen - expected).items():
             self.error(f"event not expected: kind {event[0]} flow {event[1]:#x} dir {event[2]} "
                        f"seq {event[3]:#x} detail {event[4]:#x} (x{count})")
+
+    def _queued_blocks(self, expected, seen):
+        """A quota flush that counts more blocks than the model, with the same cause, is the
+        known error queued_blocks where a case declares it. The model takes drains as
+        instantaneous, so it leaves out the tail leaf of a drain still running at the flush."""
+        if "queued_blocks" not in self.known:
+            return
+        missing = expected - seen
+        extra = seen - expected
+        for event in list(missing.elements()):
+            if event[0] != L.EVENT_QUOTA_FLUSH:
+                continue
+            match = next((other for other in extra.elements() if other[:4] == event[:4]
+                          and other[4] >> 24 == event[4] >> 24
+                          and other[4] & 0xFFFFFF > event[4] & 0xFFFFFF), None)
+            if match is None:
+                continue
+            extra[match] -= 1
+            extra += Counter()
+            expected[event] -= 1
+            seen[match] -= 1
+            self.known_error("queued_blocks", f"EVENT_QUOTA_FLUSH of flow {event[1]:#x} dir "
+                             f"{event[2]} seq {event[3]:#x} carries {match[4] & 0xFFFFFF} "
+                             f"blocks, the model gives {event[4] & 0xFFFFFF}")
 
     def check_tshark(self, conversations, limit=48):
         """tshark's follow-TCP as an independent view of each clean conversation."""

@@ -8,6 +8,7 @@ from cro_model.invariants import observed_runs
 from cro_model.ownership import (ARRAY_BYTES, ARRAY_COUNT, ARRAY_ENTRIES, ARRAY_LIVE,
                                  ARRAY_NEXT_SEQ, ENTRY_BASE, ENTRY_BITS, LINE_BYTES)
 
+import top_bench as B
 from top_pool_tb import (HELD_LANE, MEASURE, SEED, SLOT_FLOWS, check_stimulus, flow_of,
                          hold_scanner, lane_conversations, open_on_lane, setup,
                          take_drain_slots, wait_held)
@@ -232,7 +233,8 @@ async def toggle_scanner(bench, rng, rate):
 
 async def stall_random(dut, seed, name):
     # the slow DRAM of some seeds keeps drains waiting for the plans ahead of them
-    bench = await setup(dut, seed, name, dram_ready=random.Random(seed).choice((0.85, 0.4)))
+    bench = await setup(dut, seed, name, dram_ready=random.Random(seed).choice((0.85, 0.4)),
+                        known=("queued_blocks",))
     rng = bench.rng
     held = random.Random(seed * 31 + 7)
     watch = PointWatch(bench.shadow)
@@ -301,5 +303,15 @@ async def stall_random_1(dut):
 
 
 @cocotb.test()
+async def stall_random_1_queued(dut):
+    B.check_known("queued_blocks")
+
+
+@cocotb.test()
 async def stall_random_2(dut):
     await stall_random(dut, SEED + 93, "stall_random_2")
+
+
+@cocotb.test()
+async def stall_random_2_queued(dut):
+    B.check_known("queued_blocks")

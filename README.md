@@ -170,7 +170,7 @@ their stimulus in the unit and top-level tests named.
 | A picked-up flow whose only direction has closed at its FIN is aged by the half-open timeout | a closed direction does not count as established or picked up |
 | A direction whose drains cannot start, because the scanner takes no beats or a drain waits for its cut-through count, holds at most nine segments at or before the in-order point (about 9 x 1,023 blocks of in-order bytes), and its next in-order packet that needs an entry is then refused with `REASON_NO_BUFFER` and `EVENT_NINTH_HOLE` and skipped with a gap marker | a segment at the in-order point that a store could take past its entry's 1,023 blocks or 262,143 bytes is closed, and keeps its entry until its drain has finished (`doc/seg.rst`, Root at the in-order point). The unit case `unit/seg` `nine_closed_segments` reaches the nine segments and the refusal. At the top level `test_top_stall.py::test_stall_nine_segments` reaches them with pieces of 8,960 bytes and checks the refusal, the event and the gap marker |
 | A store plan that waits for the direction's previous plan holds the run stage of its port's store engine, so later plans of other directions on that port wait as well, where internal rule 4 parks only the waiting direction | the run stage executes the plans of a port one at a time in slot order (`doc/seg.rst`, Store plans, rule 1); the cost was not measured |
-| `EVENT_QUOTA_FLUSH` of a direction in `test_top_stall.py::test_stall_random_2` (expected failure) carries 511 blocks where the model gives 497. The quota flush comes while lane 0's scanner is held and the direction's in-order bytes are stored behind other drains. With the dispatch change that holds a release meeting a divert (not in this release, `doc/synthesis.rst`, cro_flow) the test passed | the event's detail is the direction's block count, which the specification defines to include queued bytes, while the model counts only the blocks of segments after the in-order point and cannot know how far a held lane has drained. Whether the 14 blocks are queued bytes is not traced |
+| `EVENT_QUOTA_FLUSH` of flow 0x11 direction 0 in `test_top_stall.py::test_stall_random_1` carries 486 blocks where the model gives 483, so the check `test_stall_random_1_queued` is an expected failure. The rest of the case must match the model and passes | the RTL follows the specification: the event's detail is the direction's block count, which holds queued bytes not yet drained (`doc/interface.rst`, `doc/seg.rst`). A probe of cro_seg showed a drain of 665 in-order bytes in 3 blocks still running at the flush, besides the 483 blocks after the in-order point that the model counts. The model takes drains as instantaneous and cannot give that count. An exact expectation would need the order of the direction's drains and commits in cro_seg, which the bench does not record. The earlier mismatch of `test_stall_random_2` (511 against 497 blocks) no longer occurs, because that run has no quota flush since the dispatch front registers changed the timing |
 | The block count that cro_seg reports to cro_age leaves out the earlier leaves of a running drain from the store that passes them, before the drain slot has freed them, so with a slow scanner the count is below the blocks held | cro_seg gets no report of how far a drain has freed its blocks |
 | One run of `test_scattered_pool_single_connection` on an intermediate tree, whose stimulus had out-of-window refusals in a direction holding a segment array, ended with `STAT_FREE_SEG_ARRAYS` at 1,023 of 1,024 | not reproduced on this release: `dv/tests/top/test_top_buf.py::test_out_of_window_refusals` sends packets beyond the window, RSTs beyond the window and payload past a held or reached FIN into directions holding holes, draining on a slow scanner or holding a FIN, and all three gauges return to their reset values. Which array state each refusal met was not observed, and the cause on the intermediate tree was not traced |
 | The deadlock of datagrams completed in a random order (`test_top_frag.py::test_frag_sixteen_last_shuffled`, `::test_frag_random_split`) depends on timing: the reported stimulus alone did not deadlock the previous release, and `test_frag_next_segment_close` found the lost segment only for delays under 130 cycles | the tests add the segments and delays that made the previous release fail with two stimulus seeds |
