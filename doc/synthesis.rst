@@ -672,11 +672,94 @@ Checks
      - The worst setup and the worst hold slack at WC and at BC are not negative, with the
        parasitics extracted into ``6_final.spef`` and the clock propagated
    * - Memory
-     - The layout's estimated memory, 1 GB plus 0.3 GB per 1,000 cells after synthesis, fits the
-       machine's memory divided by ``PNR_JOBS``. A layout that does not fit is not run and fails
+     - The layout's estimated memory, 1 GB plus 0.3 GB per 1,000 cells after synthesis and 1 GB
+       per 1,000 ports, fits the machine's memory divided by ``PNR_JOBS``. A layout that does not
+       fit is not run and fails
    * - Gate level
      - ``dv/gls/run.sh`` passes on every routed unit netlist (X check) and on the netlist of
        ``make synth`` (X check and one top-level test), see :doc:`verification`
+
+Layout results
+~~~~~~~~~~~~~~
+
+The four layouts below were run on this release's RTL with ``make pnr LAYOUTS="cro_age
+cro_age_sweep cro_age_track"`` and ``make pnr LAYOUTS=cro_tcpst``, side by side on 8 cores and
+24 GB. Each passes every check of its own, and the gate-level checks of ``dv/gls`` (X check and
+``one_connection`` with the unit in gates) pass on each routed netlist. Both runs fail as a
+whole, because the other layouts are missing. Slack is in ps, the die is square and the time is
+that of the layout without its gate-level checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 11 8 10 10 10 10 8 7
+
+   * - Layout
+     - Cells
+     - Instances
+     - Die (um)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC, unrouted
+     - Time (min)
+   * - cro_age
+     - 874
+     - 916
+     - 65
+     - 1,257.7
+     - 1,535.2
+     - 24.2
+     - 34.8
+     - 0, 0
+     - 11
+   * - cro_age_sweep
+     - 4,762
+     - 6,614
+     - 79
+     - 350.3
+     - 635.1
+     - 67.8
+     - 17.7
+     - 0, 0
+     - 25
+   * - cro_age_track
+     - 26,852
+     - 27,081
+     - 100
+     - 676.0
+     - 791.6
+     - 97.0
+     - 45.8
+     - 0, 0
+     - 39
+   * - cro_tcpst
+     - 16,993
+     - 27,231
+     - 118
+     - 367.4
+     - 1,124.0
+     - 43.2
+     - 17.4
+     - 0, 0
+     - 76
+
+Cells are counted after the unit's synthesis, and instances in the final layout, with the hold
+clock and hold buffers, the tap cells and the six macros of cro_age_sweep. Hold at BC ends below the
+20 ps repair margin on cro_age_sweep and cro_tcpst, but above zero, which is the check.
+
+The other ten layouts have not been run. They range from about 106,000 cells (cro_buf) to
+788,000 (cro_seg), and the memory estimate of the check above refuses every one of them on this
+machine. From the cell counts of ``make synth`` alone the estimate is 34.5 GB for cro_buf and
+52.1 GB for cro_mem, the smallest two, before their ports are counted. The sizing step of an
+earlier cro_buf layout, with 105,765 cells and 7,047 ports, gave 39.8 GB. An earlier cro_buf run, started before the estimate existed with a
+halo of 5 um, passed the power grid and was stopped during placement. The requirements allow a
+block past 40,000 cells to be laid out at reduced sizes, but the sizes of most units are package
+constants of the specification, not unit parameters, and no reduced-size layout has been built.
+Plain ``make pnr`` therefore fails. It has not been run end to end on this release, so the unit
+syntheses that it runs ahead of each refusal were not timed or checked for memory. The gate-level
+check of the netlist of ``make synth`` runs only with every layout, and Icarus would need about
+43 GB for it (:doc:`verification`, Gate-level checks), so it has not been run either.
 
 SRAM
 ----

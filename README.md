@@ -153,6 +153,18 @@ The total SRAM is 1,107,008 bits over the 6,000,000-bit target. `doc/synthesis.r
 budget by unit against the plan and the changes that would close the rest, with their figures. No
 run of the whole design has finished on this release.
 
+Four units have been laid out, with `make pnr LAYOUTS="cro_age cro_age_sweep cro_age_track"`
+and `make pnr LAYOUTS=cro_tcpst` on this release's RTL. Each passes routing, router DRC and setup
+and hold at WC and BC, and its routed netlist passes the gate-level checks. Slack is in ps after
+routing, with extracted parasitics and the clock propagated (`doc/synthesis.rst`, Layout results).
+
+| Layout | Cells | Die (um) | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|
+| cro_age | 874 | 65 x 65 | 1,257.7 | 1,535.2 | 24.2 | 34.8 |
+| cro_age_sweep | 4,762 | 79 x 79 | 350.3 | 635.1 | 67.8 | 17.7 |
+| cro_age_track | 26,852 | 100 x 100 | 676.0 | 791.6 | 97.0 | 45.8 |
+| cro_tcpst | 16,993 | 118 x 118 | 367.4 | 1,124.0 | 43.2 | 17.4 |
+
 ## Known issues
 
 Each failing check below stays in the test suite as an expected failure (pytest `xfail` with
@@ -190,7 +202,7 @@ their stimulus in the unit and top-level tests named.
 | Lookup requests on record-cache hits are accepted at 0.970 a cycle from both ports, against one a cycle before the tag read took its own stage (`test_lookup.py::test_lookup`, sustained_hits, which requires 0.95) | admission stops while a data write queue is long, and the queues fill more often with the extra stage for a reason not found (above). Both ports at line rate need 294 million requests a second, 0.766 a cycle |
 | Longer runs of the random bench of cro_seg fail checks that the default seeds of `make test` pass. A sweep of seeds 21 to 40 and serial seeds 23 and 24 at 4,000 operations (`SEG_RANDOM_SEEDS`, `SEG_RANDOM_SERIAL_SEEDS`, `SEG_RANDOM_OPS` of `unit/seg/test_seg_random.py::test_seg_random`) fails seed 24 on this release, where the bench's model raises "9 segments" while it builds a packet. Which seeds fail moves with the timing of the pipe, and the same sweep on the RTL before the array pipe had four stages also failed on a drain popped as live while an in-order packet with a FIN was in flight, whose extension then carried end_of_stream, and on one packet refused with reason 15 where the model stores it | the first two are in the bench: its model, and its pop check, which excuses the race above for abort only. The refusal was not traced |
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
-| The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked | the walk reads the DRAM image |
+| The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked, nor arrays whose write-back reached DRAM in more than one burst | the walk reads the DRAM image, and the shadow takes an array image only from a single four-beat write. A write of a client of higher priority can win the port between the beats of a write-back (`doc/mem.rst`, Write path), which is legal and splits it. In `test_top_cover.py::test_root_node_full` a context write split the full root's write-back in this way, so the test now opens its 40 evicting streams before their out-of-order segments are sent |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
 | One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.760 beats per cycle at the top level from a scattered pool on this release (0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,582 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
@@ -209,10 +221,15 @@ their stimulus in the unit and top-level tests named.
 | cro_buf does not flag a free of a number that is not held, its four refusal counts have no statistics counter in the register map, and a 39-block reservation that finds the staging queue empty waits 43 cycles for its grant | pops carry no valid signal, so a granted pointer must be staged before the grant |
 | Every context return and replay update is written through to DRAM | the context cache keeps no dirty lines, so evictions need no write-back |
 | cro_mem needs a DRAM controller that returns the beats of one read burst together | per-client burst order depends on it; the checker asserts it |
+| By reasoning, not tested: a granted read holds off writes to its write ID on its port until its AR handshake, and a held write's age counter clears, so reads to one write ID granted back to back can hold off a write to that ID for longer than the bound of `doc/mem.rst` (about `AGE_LIMIT` plus 13 grants) | the read-after-write order on AXI needs the hold. The arbiter gives the write no priority over later reads of its write ID |
+| With Verilator's random initial state of seed 7 (`CRO_SEED=7`), `dv/tests/unit/mem/test_mem.py::test_mem` stops at 3 ns on `a_rdata_held` of the write data RAM of port 0 (`u_mem.g_port[0].u_wr.u_w`), and did so on the release before cro_mem's hold of writes behind granted reads | the checker samples the RAM during reset from a random initial state; the other tests of the unit were not run with that seed on this release, and the cause was not traced |
 | No mutant is waived on an argument. m004, m006, m008, m015 and m016 survive their tests and are proved equivalent with eqy, and `make mutants` runs each proof again (`doc/verification.rst`, Mutants). The proof of m015 is made inside a harness that clears the slot of a control request, and that the design's readers ignore this slot rests on reading their source, not on a tool (the m015 mutant also passed the 73 top-level tests of `test_top_age.py`, `test_top_fin.py` and `test_top_frag.py`); m016's harness likewise stands for `cro_flow_table`. m013 and m015 had left the table when their lines were rewritten and are back with their first faults on the lines that now do the same job; m013 is killed by `test_emit`. m019's job, the head pointer of the record cache's in-flight list, no longer exists | a proof at the level of `cro_flow` does not close, because parked and replayed requests hold slots for an unbounded time, and a proof of the arbiter with every request field compared split into 4,559 partitions of about 5 s each |
 | Two lint waivers were added with the reason the existing ones give (a build reads whole file lists, so package items that only other units use are expected): Verilator `UNUSEDPARAM` on `cro_seg_pkg.sv` and slang `-Wno-unused-package-subroutine` | as stated |
 | The proof configurations of `rtl/proof_builds.txt` are elaborated by `make elab` but not linted | they raise unused-bit and unused-parameter warnings, and a waiver for them has not been granted |
-| No layout runs; timing after placement is unmeasured, and no synthesized netlist is simulated | `make pnr` is not set up |
+| `make pnr` fails: ten of the fourteen layouts (cro_buf, cro_mem, cro_csr, cro_frag, cro_parse_0, cro_parse_1, cro_flow, cro_fcache, cro_emit and cro_seg) have not been run, so those units are timed before placement only, and plain `make pnr` has not been run end to end on this release | each is past 100,000 cells, and the layout memory estimate (`doc/synthesis.rst`, Checks) refuses it on a machine of 24 GB: 34.5 GB for cro_buf and 52.1 GB for cro_mem from their `make synth` cell counts alone. No unit has been built at reduced sizes, because most of their sizes are package constants of the specification. The four layouts that fit pass (Measured results) |
+| The netlist of `make synth` has not passed the gate-level checks, and no top-level test has run on a netlist of the whole design | `make pnr` runs that check only with every layout present, and Icarus would need about 43 GB for it (`doc/verification.rst`, Gate-level checks). Each routed unit netlist passes both checks inside the RTL of `cro_tre` |
+| `dv/gls/run.sh --check test --top cro_parse` fails without running | cro_tre holds two cro_parse instances, and the test check places one netlist in one instance only; it is not implemented for cro_parse, whose layouts have not been run |
+| The logic of `cro_tre` outside its units (reset synchronizer, statistics mapping, AXI flattening, about 95 cells) is in no layout | every layout takes one unit; those cells are timed by `make synth` only |
 | Three cover properties (`cro_fcache_chk.c_miss_entries_busy`, `cro_fcache_chk.c_miss_in_write_back`, `cro_flow_hazard_chk.c_park_slots_full`) are never reached by `make test` and are declared short in `dv/coverage/expected_shortfall.txt` | no test aims at all 64 miss entries busy, a lookup of a record between its eviction and its write to DRAM, or every park slot taken |
 | slang reports useless casts in `cro_ram_1r1w_macro` for parameters other than the defaults | `make lint` checks the default parameters only |
 | The top-level bench writes its cover counts from a private hook of cocotb 2.1 (`RegressionManager._test_complete`) | a failed test must also write its counts; the hook may change with a cocotb upgrade |
