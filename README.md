@@ -52,9 +52,10 @@ is `include/cro_tre_regs.h`. The top level is `cro_tre` (`rtl/cro_tre.f`).
 The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `make coverage`,
 `make formal` and `make mutants` in that order and stops at the first failure. `.ci/run` installs what these need (Debian packages, and
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
-`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 1,961 s, of which
-`make test` took 1,239 s (358 passed, 1 skipped, 5 expected failures, every simulation built for
-coverage) and `make mutants` about 10 minutes (37 rows: 32 killed, 5 proved equivalent with
+`make ci`. A `.ci/run` of this release's integration tree on 8 cores took 2,250 s, of which
+`make test` took 1,243 s (364 passed, 1 skipped, 4 expected failures, every simulation built for
+coverage) and `make mutants` about 10 minutes, with a `make synth` running beside its last 15
+minutes (37 rows: 32 killed, 5 proved equivalent with
 their proofs run again, none waived).
 
 | Target | What it does |
@@ -79,26 +80,27 @@ the scattered-pool drain and the latency during drains) and the coverage figures
 `build/results/` of a `.ci/run` of this release, seed 12345. The unit figures were
 read from the unit test runs, with the same seed, of the branch that last changed each unit before
 it was merged into an earlier release. The `make measure` rows were read from one `make measure`
-run of this release's RTL, from `build/results/` and, for the flow table, from the log of
-`test_table_fill`. In that run `test_line_rate_out_of_order[10]` and `test_mixed_fragments` failed
+run of the previous release's RTL, from `build/results/` and, for the flow table, from the log of
+`test_table_fill`. `make measure` has not been run on this release, whose cro_mem, dispatch
+and cro_seg changes alter the top-level timing. In that run `test_line_rate_out_of_order[10]` and `test_mixed_fragments` failed
 (see Known issues) and the other 16 tests passed.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | First payload byte at the scanner after an in-order packet's last beat, record and context slot cached, payloads of 1 to 1,460 bytes (143 lengths, three packets each) | 48 cycles | 46 cycles worst (1 to 202 bytes), 41 at 500 bytes, 40 from 523 bytes | `dv/tests/top/test_top.py::test_latency` |
 | The same with the context slot missing, 500 bytes | reported only | 160 cycles | `dv/tests/top/test_top.py::test_latency` |
-| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.505 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
+| Ingress backpressure at 100 Gb/s on both ports, 0% out of order, frames of 65 to 1,518 bytes, 1,024 flows, 120-cycle DRAM | none | none (0.506 and 0.516 beats per cycle accepted) | `dv/tests/top/test_top.py::test_line_rate` |
 | The same with 5% of the data frames sent late (120 of 2,400, 163 classed out of order) | none | none (0.516 and 0.515 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[5]`, 1,200 frames per port) |
 | The same with 10% of the data frames sent late (240 of 2,400, 313 classed out of order) | none | not met: 234 and 556 backpressure cycles in 30,517 (0.514 and 0.504 beats per cycle accepted) | `make measure` (`dv/tests/top/test_top.py::test_line_rate_out_of_order[10]`, 1,200 frames per port) |
 | Allocated block bytes holding payload, segments uniform from 64 to 1,460 bytes, one to eight holes per flow | at least 80% | 85.5% over 256 flows (3,965 blocks, 597,504 index-node bytes and 65,536 segment-array bytes beside them); 85.5% over the 48 flows of `make test` | `make measure` (`dv/tests/top/test_top.py::test_block_fill`) |
-| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.760 beats per cycle (1,202 beats in 1,582 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
-| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 76 cycles (median 49 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
+| One direction drained from a scattered pool at the top level, 120-cycle DRAM | lane rate | 0.721 beats per cycle (1,202 beats in 1,668 cycles), not met | `dv/tests/top/test_top.py::test_scattered_pool_single_connection` |
+| Worst in-order latency of other flows, last beat to first byte at the scanner, while about 1 MiB of drains (five directions of 210,100 bytes) runs on their lane | reported only | 85 cycles (median 51 over 139 packets) | `dv/tests/top/test_top.py::test_latency_during_drains` |
 | One direction drained from consecutive and from scattered blocks in the lane alone, 64 KiB and 1 MiB | lane rate | 0.975 and 0.969 of the lane rate | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_single) |
 | One-block drains started per lane, 120-cycle DRAM | 14.7 million a second (10% of 65-byte frames late) | 20.1 million a second | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_start_rate) |
 | Worst in-order latency on the cut-through queue while a 1 MiB drain runs | reported only | 45 cycles | `dv/tests/unit/emit/test_emit.py::test_emit` (drain_rotation) |
 | Lane throughput over 1,024 directions with context-cache misses, frames of 65 to 1,518 bytes, 65 to 200 bytes and 65 bytes, context and replay mode | line rate | line rate, no stall | `dv/tests/unit/emit/test_emit.py::test_emit` (directions_1024, directions_1024_short_frames, directions_1024_65_byte_frames) |
 | Scanner-lane stall cycles for one direction's 65-byte and 600-byte trains, context returned after 20 and 100 cycles | 0 | 0 | `dv/tests/unit/emit/test_emit.py::test_emit` (single_direction_trains) |
-| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.5% of lines (9,300 of 9,446), 95.3% of branches (32,242 of 33,846) | `make coverage` |
+| Line and branch coverage of the RTL under `rtl/`, less the exclusions of `dv/coverage/exclusions.tsv`, over every simulation of `make test` | 90% each | 98.4% of lines (9,331 of 9,483), 95.1% of branches (32,293 of 33,954) | `make coverage` |
 | Cover properties of the bound checkers and bins of the bench's cover counts reached | every one | 69 of 72 cover properties and every bench bin, the three misses declared short (`dv/coverage/expected_shortfall.txt`) | `make coverage` |
 | On-chip SRAM in RAM macros | at most 6 Mbit | 7,107,008 bits, not met (see Synthesis) | `make sram` |
 | Block pointers popped and freed per cycle, one client with one free a cycle | 1 each | 1.000 and 1.000 | `dv/tests/unit/buf/test_buf.py::test_buf` (sustained_rate) |
@@ -204,7 +206,7 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked, nor arrays whose write-back reached DRAM in more than one burst | the walk reads the DRAM image, and the shadow takes an array image only from a single four-beat write. A write of a client of higher priority can win the port between the beats of a write-back (`doc/mem.rst`, Write path), which is legal and splits it. In `test_top_cover.py::test_root_node_full` a context write split the full root's write-back in this way, so the test now opens its 40 evicting streams before their out-of-order segments are sent |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.760 beats per cycle at the top level from a scattered pool on this release (0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,582 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.721 beats per cycle at the top level from a scattered pool on this release (0.760 on the previous release; 0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,668 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). The figure moves with the stimulus timing: over stimulus seeds 1, 2, 3 and 12345 the drain took 1,662 cycles on average on the previous release, 1,610 with cro_mem's hold of writes behind granted reads and 1,634 with dispatch's front registers as well. The spread comes from a drain block read whose write ID matches a free-stack write, which waits 9 to 43 cycles for that write's B, and the hold of granted reads stalled no write during any of those drains. Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; the stale DRAM copy of a deleted flow is probed until its line is evicted, which is at the deletion or at the end of the chain that pinned the line, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
