@@ -54,9 +54,8 @@ The test command is `make ci`. It runs `make lint`, `make test`, `make elab`, `m
 the Python packages of `requirements-dv.txt` in a virtual environment under `build/`) and then runs
 `make ci`. A `.ci/run` of this release's integration tree on 8 cores took 2,250 s, of which
 `make test` took 1,243 s (364 passed, 1 skipped, 4 expected failures, every simulation built for
-coverage) and `make mutants` about 10 minutes, with a `make synth` running beside its last 15
-minutes (37 rows: 32 killed, 5 proved equivalent with
-their proofs run again, none waived).
+coverage) and `make mutants` about 10 minutes (37 rows: 32 killed, 5 proved equivalent with
+their proofs run again, none waived). A `make synth` ran beside its last 15 minutes.
 
 | Target | What it does |
 |---|---|
@@ -81,9 +80,9 @@ the scattered-pool drain and the latency during drains) and the coverage figures
 read from the unit test runs, with the same seed, of the branch that last changed each unit before
 it was merged into an earlier release. The `make measure` rows were read from one `make measure`
 run of the previous release's RTL, from `build/results/` and, for the flow table, from the log of
-`test_table_fill`. `make measure` has not been run on this release, whose cro_mem, dispatch
-and cro_seg changes alter the top-level timing. In that run `test_line_rate_out_of_order[10]` and `test_mixed_fragments` failed
-(see Known issues) and the other 16 tests passed.
+`test_table_fill`. In that run `test_line_rate_out_of_order[10]` and `test_mixed_fragments` failed
+(see Known issues) and the other 16 tests passed. `make measure` has not been run on this
+release, whose cro_mem, dispatch and cro_seg changes alter the top-level timing.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
@@ -152,8 +151,12 @@ the elaborated design as `make synth` does.
 | Total | | 854 | 7,107,008 | | |
 
 The total SRAM is 1,107,008 bits over the 6,000,000-bit target. `doc/synthesis.rst` (SRAM) gives the
-budget by unit against the plan and the changes that would close the rest, with their figures. No
-run of the whole design has finished on this release.
+budget by unit against the plan and the changes that would close the rest, with their figures.
+One plain `make synth` of this release has finished, in 192 minutes on 8 cores beside a `.ci/run`.
+It gave 3,547,004 cells and a worst slack of -6,376.2 ps. Its per-unit figures are not in the
+table above, and its worst paths have not been read. With every unit present, paths between units
+fail in cro_parse (-656.7 ps), cro_flow (-829.5 ps), cro_fcache (-536.6 ps), cro_mem (-363.9 ps),
+cro_buf (-290.0 ps) and cro_frag (-541.2 ps), which meet the clock when synthesized alone.
 
 Four units have been laid out, with `make pnr LAYOUTS="cro_age cro_age_sweep cro_age_track"`
 and `make pnr LAYOUTS=cro_tcpst` on this release's RTL. Each passes routing, router DRC and setup
@@ -206,14 +209,14 @@ their stimulus in the unit and top-level tests named.
 | The cro_seg unit testbench drives the control half with a stand-in for the store engine; the two halves run together only at the top level | the store engine has a unit testbench of its own (`dv/tests/unit/seg_store`) |
 | The top-level bench walks only arrays written back to DRAM when it checks block ownership; arrays held in the 32-line cache are not walked, nor arrays whose write-back reached DRAM in more than one burst | the walk reads the DRAM image, and the shadow takes an array image only from a single four-beat write. A write of a client of higher priority can win the port between the beats of a write-back (`doc/mem.rst`, Write path), which is legal and splits it. In `test_top_cover.py::test_root_node_full` a context write split the full root's write-back in this way, so the test now opens its 40 evicting streams before their out-of-order segments are sent |
 | A drain whose direction has left the context cache waits at the ring head for its slot read when its slot flag is set, and the drains behind it wait too | the ring is read in order and drains do not prefetch their context |
-| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.721 beats per cycle at the top level from a scattered pool on this release (0.760 on the previous release; 0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,668 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the fall was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). The figure moves with the stimulus timing: over stimulus seeds 1, 2, 3 and 12345 the drain took 1,662 cycles on average on the previous release, 1,610 with cro_mem's hold of writes behind granted reads and 1,634 with dispatch's front registers as well. The spread comes from a drain block read whose write ID matches a free-stack write, which waits 9 to 43 cycles for that write's B, and the hold of granted reads stalled no write during any of those drains. Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
+| One direction drains at 0.975 (64 KiB) and 0.969 (1 MiB) of the lane rate in the lane alone at a 120-cycle DRAM latency (`python -m pytest dv/tests/unit/emit`, drain_single), and at 0.721 beats per cycle at the top level from a scattered pool on this release (0.760 on the previous release; 0.758 on an earlier release after two attempts, 0.747 before them), 1,202 beats in 1,668 cycles where the lane rate within 5% plus 300 cycles allows 1,562. The stimulus of this release sends the responder's ACK before the out-of-order segment, which a SYN+ACK window that is no longer scaled requires, and the figure's change with that stimulus was not analysed (`python -m pytest dv/tests/top/test_top.py::test_scattered_pool_single_connection`, the length `make measure` uses) | in the lane alone the 128-beat read ring holds about 32 block reads against a loop of about 132 cycles. At the top level the drain read client never waits at cro_mem. The span includes 271 cycles from the fill packet's first beat to the first drain beat (a leaf read, then a block read), the leaf chain gives at most 124 beats every 127 to 132 cycles, and after each leaf gap the block reads of the next leaf are issued one a cycle, fall due faster than the client's response path returns them and come back in any order, so the in-order ring waits 90 cycles in all for its head block (`doc/emit.rst`, Reads in flight). The figure moves with the stimulus timing: over stimulus seeds 1, 2, 3 and 12345 the drain took 1,662 cycles on average on the previous release, 1,610 with cro_mem's hold of writes behind granted reads and 1,634 with dispatch's front registers as well. The spread comes from a drain block read whose write ID matches a free-stack write, which waits 9 to 43 cycles for that write's B, and the hold of granted reads stalled no write during any of those drains. Reads paced to the lane rate were not tried. Chaining the next leaf from its header cost the unit case with reads returned in any order 0.900 to 0.852 of the lane rate |
 | cro_frag handles one fragment at a time, so two ports of small fragments are taken at 0.0296 fragments a cycle (about 34 cycles a fragment) at a 40- and a 120-cycle DRAM latency (`dv/tests/unit/frag/test_frag.py::test_frag`, small_fragments_latency_40 and small_fragments_latency_120), a port's read-out waits at a fragment until cro_frag takes its payload, and the lookup pipeline takes at most four reassembled datagrams at a time | fragments of different datagrams are not handled in parallel, a fragment whose descriptor is not among the four cached ones waits a DRAM round trip for it, and cro_flow holds four datagram descriptors, because parked and replayed requests are rebuilt without one |
 | cro_frag's tags and free list take 315,392 bits of macros (310,320 bits of array, the stash in flops) by `make sram`, against about 200 kbit planned | the macros are filled by rows of 256 bits, and a tag way that holds the descriptor index, the other row, a 15-bit signature and a 14-bit opening stamp takes 51 bits (`doc/frag.rst`, Limits) |
 | The background sweep probes every valid record older than the shortest nonzero timeout on each pass, so a flow idle for longer than that but within its own timeout is looked up, and fetched into the record cache when it is not cached, once per pass; the stale DRAM copy of a deleted flow is probed until its line is evicted, which is at the deletion or at the end of the chain that pinned the line, and a DRAM copy last seen 2^24 or more ticks ago looks young | the DRAM copy of a cached record can be of another timeout class, because the record cache writes back only on eviction |
 | Flows whose record sits in the 64-entry stash are not reached by the background sweep, and the sweep reads at most one bucket every 15 cycles at a 120-cycle DRAM latency | the sweep reads the DRAM buckets only, with eight reads in flight |
 | Near full load the table takes new flows only as fast as the stash empties, so `test_table_fill` paces its SYNs to the stash, and a burst of new flows larger than the free stash entries is refused | one chain is searched and carried out at a time and every step costs a DRAM round trip |
 | About 60 kbit of lookup state stays in flip-flops: the data write queues of the record cache (33 kbit), the write-back buffer (6 kbit) and the keys of the stash and the miss entries (10 kbit each) | a write queue takes two writes a cycle, and neither a queue nor the write-back buffer is larger than the 4,096 bits up to which the RAM wrappers keep an array in flops; the stash and miss-entry keys are compared with every lookup in one cycle (`doc/fcache.rst`, Registers and RAMs) |
-| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). No run of the whole design has finished | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
+| cro_parse, cro_flow, cro_fcache, cro_buf, cro_tcpst, cro_mem, cro_csr, cro_frag and the aging modules meet 2,604 ps before placement, each timed with the other units left out; cro_emit and cro_seg fail (below). The one whole-design run of this release (Measured results, Synthesis) fails in six of those units on paths between units, not yet read | a whole-design run on an earlier release was stopped after about three hours while abc mapped cro_fcache. cro_seg is now mapped in parts (`syn/config.mk`, `SEG_PARTS`): a run of the whole unit was killed with abc out of memory after 39 minutes, and the run in parts took about 20 minutes and 2.3 GB |
 | cro_emit fails 2,604 ps before placement: worst slack -2,026.6 ps with 16,896 of 61,009 endpoints failing on this release's cro_emit, against -2,040.4 ps (16,234 of 61,003) on a cro_emit before the drain reads chained the next leaf read from a leaf header (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_seg cro_buf cro_frag"`); the best figure of two attempts is -1,357.9 ps with 7,284 of 68,527 failing, on a separate tree | the worst paths run from the side-queue stage of a lane through the context cache's claim into its prefetch queues, references and tags. The first set of fixes (read addresses from flops, allocation a cycle later, side queues written through a register, a drain ring with three output entries) gave -1,357.9 ps. With drain-done reports now taken straight into dispatch it passes both block-fill cases, but then `test_top_mixed.py::test_mixed_plain` and `test_mixed_fragments` find no segment array written back, so their check of the array order in DRAM cannot run; that was not analysed, and the fixes are not in this release. A registered claim (claims leave the lane from a register and are granted a cycle later) was built on a separate tree: with it `test_block_fill_seed_2024` stops after its fill phase, cause not found, and its synthesis was stopped with abc holding 9.9 GB after 67 minutes, so it gave no timing |
 | cro_seg fails 2,604 ps before placement: worst slack -6,568.6 ps with 4,823 of 118,886 endpoints failing on this release's cro_seg (`make synth BLACKBOX="cro_parse cro_flow cro_fcache cro_tcpst cro_mem cro_csr cro_age cro_age_sweep cro_age_track cro_emit cro_buf cro_frag"`) | the worst paths run from the fetch slots of `cro_seg_miss` through the fill image and the owner test into the decision register of the array pipe's stage 2, 252 cells deep, 227 of them in the case decision (`cro_seg_decide`). Stage 3, which applies the decision and writes the line, fails by up to 1,699.2 ps. The case decision must be spread over more than one cycle (`doc/synthesis.rst`) |
 | The re-read answer of cro_parse now comes straight from the slot-table RAM output into cro_flow | that path has not been timed at the top level |
